@@ -1,0 +1,104 @@
+module mqr_ram_sp #(
+    parameter integer DEPTH = 256,
+    parameter integer WIDTH = 32
+) (
+    input  wire                     clk,
+    input  wire                     en,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] addr,
+    input  wire [        WIDTH-1:0] wdata,
+    output wire [        WIDTH-1:0] rdata
+);
+
+  localparam integer ADDR_W = $clog2(DEPTH);
+  localparam integer BITS = DEPTH * WIDTH;
+
+  // macro choice: deep arrays on 2048x39, mid on 256x32, shallow on 128x64
+  localparam integer MACRO_KIND = (BITS <= 4096) ? 0 : (DEPTH > 256) ? 1 : (DEPTH > 128) ? 2 : 3;
+  localparam integer MACRO_DEPTH = (MACRO_KIND == 1) ? 2048 : (MACRO_KIND == 2) ? 256 : 128;
+  localparam integer MACRO_WIDTH = (MACRO_KIND == 1) ? 39 : (MACRO_KIND == 2) ? 32 : 64;
+  localparam integer MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam integer COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  generate
+    if (MACRO_KIND == 0) begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (en && we) begin
+          mem[addr] <= wdata;
+        end
+        if (en && !we) begin
+          rdata_reg <= mem[addr];
+        end
+      end
+
+      assign rdata = rdata_reg;
+    end else begin : g_macros
+      wire [ROWS*COLS*MACRO_WIDTH-1:0] row_rdata;
+      wire [          COLS*MACRO_WIDTH-1:0] wdata_padded;
+      wire [                    ROW_W-1:0] row_sel;
+      wire [             MACRO_ADDR_W-1:0] macro_addr;
+      reg  [                    ROW_W-1:0] row_sel_reg;
+
+      assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
+      assign macro_addr = addr[MACRO_ADDR_W-1:0];
+      if (ROWS > 1) begin : g_row_sel
+        assign row_sel = addr[ADDR_W-1:MACRO_ADDR_W];
+      end else begin : g_row_zero
+        assign row_sel = 1'b0;
+      end
+
+      always @(posedge clk) begin
+        if (en && !we) begin
+          row_sel_reg <= row_sel;
+        end
+      end
+
+      genvar row, col;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire row_en = en && (row_sel == row);
+        for (col = 0; col < COLS; col = col + 1) begin : g_col
+          wire [MACRO_WIDTH-1:0] macro_wd = wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH];
+          wire [MACRO_WIDTH-1:0] macro_rd;
+          assign row_rdata[(row*COLS+col)*MACRO_WIDTH+:MACRO_WIDTH] = macro_rd;
+          if (MACRO_KIND == 1) begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wd),
+                .rd_out (macro_rd)
+            );
+          end else if (MACRO_KIND == 2) begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wd),
+                .rd_out (macro_rd)
+            );
+          end else begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wd),
+                .rd_out (macro_rd)
+            );
+          end
+        end
+      end
+
+      wire [COLS*MACRO_WIDTH-1:0] selected_row = row_rdata[row_sel_reg*COLS*MACRO_WIDTH+:COLS*MACRO_WIDTH];
+      assign rdata = selected_row[WIDTH-1:0];
+    end
+  endgenerate
+
+endmodule
