@@ -1,0 +1,106 @@
+Soft demapper and output arbiter
+================================
+
+Each carrier lane ends in a soft demapper (``mqr_demapper``) that turns the
+equalized layers of one RE into max-log LLRs, one 64-bit beat per layer. The
+output arbiter (``mqr_llr_arbiter``) merges the lanes onto ``m_axis_llr``.
+
+Layers and modulation
+---------------------
+
+The demapper reads the context of each RE through its tag. The number of
+layers is one for the single-port and transmit-diversity schemes, and the
+context's layer field plus one for the spatial-multiplexing schemes. Layers
+map to codewords as in 3GPP TS 36.211 section 6.3.3.2:
+
+====== ====================== ======================
+layers codeword 0 (``MOD0``)  codeword 1 (``MOD1``)
+====== ====================== ======================
+1      layer 0                none
+2      layer 0                layer 1
+3      layer 0                layers 1 and 2
+4      layers 0 and 1         layers 2 and 3
+====== ====================== ======================
+
+A layer of modulation order Qm (2, 4, 6 or 8) gives Qm LLRs. LLR i, for bit
+b(i) of the symbol in the order of 3GPP TS 36.211 section 7.1, is placed in
+byte i of ``tdata``. ``tkeep`` has its low Qm bits set and the unused bytes
+of ``tdata`` are zero. A positive LLR means that the bit is more likely 0.
+
+Per-dimension levels
+--------------------
+
+The even bits b(0), b(2), ... select the in-phase level and the odd bits
+select the quadrature level, each by the Gray rule of section 7.1. With
+Q = Qm/2 bits per dimension, and u(j) = 1 − 2·c(j), the level of a
+dimension is the odd integer s = u(0) · M with
+
+    M = 2^(Q−1) − u(1) · (2^(Q−2) − u(2) · (… (2 − u(Q−1)) …))
+
+where c(0) … c(Q−1) are b(0), b(2), b(4), b(6) for I and b(1), b(3), b(5),
+b(7) for Q. For Q = 1, M = 1. For example, with 64QAM the
+in-phase level for (b0, b2, b4) = (0, 0, 0) is 3, for (0, 0, 1) is 1, for
+(0, 1, 0) is 5 and for (0, 1, 1) is 7. The transmitted point is s divided by
+the norm root √K, with K = 2, 10, 42 and 170 for QPSK, 16QAM, 64QAM and
+256QAM.
+
+Arithmetic
+----------
+
+Every step below is exact integer arithmetic. ``>>>`` is an arithmetic
+shift right, and rounding adds half an LSB before it.
+
+1. Grid value of each dimension. The equalized I or Q (16-bit signed, 12
+   fraction bits) is multiplied by the grid gain G and shifted:
+   ``y = (x · G + 2^15) >>> 16``, so y has 8 fraction bits. G is 5793, 12953,
+   26546 and 53406 for QPSK, 16QAM, 64QAM and 256QAM (√K · 2^12, rounded).
+   y is held in 18 bits signed.
+2. Level metric. For every level s of the dimension,
+   ``D(s) = s² · 2^8 − 2 · s · y`` (24 bits signed). The term y² is common
+   to all levels and is left out.
+3. Bit metric. For each bit c of the dimension,
+   ``Δ = min{D(s) : c = 1} − min{D(s) : c = 0}`` (25 bits signed).
+4. Weight. ``w1 = SINR · LLR_SCALE`` (SINR unsigned with 6 fraction bits,
+   ``LLR_SCALE`` the carrier's 8-bit register with 4 fraction bits, so w1 has
+   10 fraction bits), then ``w2 = (w1 · C + 2^17) >> 18`` with C = 32768,
+   6554, 1560 and 386 for QPSK, 16QAM, 64QAM and 256QAM (2^16 / K, rounded),
+   and ``w = min(w2, 65535)``, which has 8 fraction bits.
+5. LLR. ``L = (Δ · w + 2^15) >>> 16``, saturated to the range −127 to +127.
+
+With ``LLR_SCALE`` = 16 (1.0) the LLR is the max-log value
+SINR · (min over bit 1 − min over bit 0 of the squared distance), in natural
+units, for a unit-power constellation.
+
+Stream behaviour
+----------------
+
+The demapper takes one ``eq`` beat per RE and emits its layers in order, one
+beat per cycle. ``group_last`` marks the beat of the highest layer, and
+``last`` (``tlast`` on the bus) marks the highest layer of the RE whose
+``eq`` beat had ``last`` set. ``tuser`` carries the carrier, subframe, symbol
+and layer of the beat. A token on ``eq`` becomes one token beat on ``dm``
+with no data. The demapper holds up to 16 beats, and accepts an RE only when
+the beats of every RE it holds and of the new one fit, so its pipeline never
+stalls. An RE whose tag epoch is stale is dropped at the input, and every RE
+accepted is sent whole.
+
+The latency from an ``eq`` beat to its first ``dm`` beat is 12 cycles when the
+output is free.
+
+Output arbiter
+--------------
+
+The arbiter moves whole RE groups. It picks a lane only when no group is in
+progress, and then holds it until the beat with ``group_last`` has been
+accepted on ``m_axis_llr``. Among lanes with a beat waiting, it grants the one
+whose symbol is older, comparing (subframe, symbol) with the subframe
+difference taken modulo 10 in the range −5 to +4. On a tie it grants the lane
+with more groups left in its symbol (``left``), and on a further tie the lower
+lane. With one carrier the lane is always granted.
+
+A token beat at the head of a lane is consumed without any output, and in that
+cycle ``arb_ctx_free`` pulses for the token's carrier with its context number.
+A group whose first beat is stale is consumed without output. A group that has
+started on ``m_axis_llr`` is always completed, even if its carrier's epoch
+changes meanwhile. ``m_axis_llr`` comes from a registered output stage, so
+``tvalid`` and the beat hold until ``tready``.
