@@ -1,0 +1,177 @@
+Control unit
+============
+
+The control unit (``mqr_ctrl``) holds the register file, the descriptor
+queues, the subframe context tables and the interrupt logic. It is split into
+an AXI4-Lite slave, a global register block, one block per carrier, and in
+each carrier block a descriptor checker and a queue with its context table.
+The register map and every behaviour seen at the block ports are specified
+in the external interface. This section gives the internal timing and rules
+that verification needs.
+
+============================ ===============================================================
+module                       contents
+============================ ===============================================================
+``mqr_ctrl``                 address decode, response select, one carrier block per carrier
+``mqr_ctrl_axil``            AXI4-Lite slave: one holding register per request channel,
+                             registered responses
+``mqr_ctrl_regs``            interrupts, search control and results, lane overflow counters
+``mqr_ctrl_carrier``         carrier configuration, enables, drain and idle, counters,
+                             measurements, descriptor staging
+``mqr_ctrl_desc_check``      combinational descriptor validation
+``mqr_ctrl_queue``           four-entry descriptor queue, subframe decision, context table
+============================ ===============================================================
+
+Register access
+---------------
+
+The slave captures the write address, the write data and the read address
+each in a holding register, whose ready is low while it is full. A write is
+executed in the first cycle in which both write holding registers are full
+and the response register is free or being emptied. The register file
+decodes it and answers the error flag combinationally in that cycle, the
+registers are updated at the end of it, and ``s_axil_bvalid`` rises in the
+next cycle. A read is executed the same way from its holding register, and
+the read data are registered. ``s_axil_bvalid`` therefore rises at the
+earliest two cycles after the cycle in which the later of the address and
+data handshakes completes, and ``s_axil_rvalid`` two cycles after the read
+address handshake.
+
+The local address is bits 11:2 of the AXI address. Bits 11:10 select the
+global block (0) or a carrier block (1), and bit 9 selects the carrier. When
+``AXIL_ADDR_W`` is above 12, an address with any bit above bit 11 set is
+unmapped. Reads have no side effects.
+
+Subframe decision
+-----------------
+
+A request on ``trk_sf_req[c]`` in cycle R with ``trk_sf_num`` is registered,
+decided in cycle R + 1, and answered by ``ctx_grant_valid[c]`` in cycle R + 2
+together with ``ctx_grant_hit[c]`` and ``ctx_grant_ctx``. The granted
+context's fields are on ``ctx_table`` from cycle R + 2. Every request gets
+exactly one grant, and back-to-back requests are decided one per cycle.
+``ctx_grant_ctx`` is 0 when ``ctx_grant_hit`` is 0.
+
+The decision reads the queue as it stands in cycle R + 1, which includes a
+push executed in cycle R or earlier. It classifies all four entries at once
+by ``d = (n - SF) mod 10`` (behind for 1 to 5, match for 0), finds the first
+entry from the head that is not behind, and in the same cycle drops every
+entry before it, pops it if it matches, and writes it into the chosen
+context. A push executed in cycle R + 1 is checked against the level at the
+start of that cycle and is appended behind the entries that remain.
+
+============================= ================ =============================================
+case in cycle R + 1           grant            counters and interrupts (seen in R + 2)
+============================= ================ =============================================
+carrier not enabled, or a     hit 0            none, queue unchanged (emptied by the drain)
+drain write executes
+head matches, context free    hit 1            ``LATE`` and ``CNT_LATE`` by the entries dropped
+head matches, none free       hit 0            ``NO_CONTEXT``, entry discarded, drops counted
+head ahead                    hit 0            drops counted
+queue empty after the drops   hit 0            ``UNDERRUN``, drops counted
+============================= ================ =============================================
+
+Contexts
+--------
+
+Each carrier has four contexts. A context is marked in use in cycle R + 2 of
+its grant and freed at the end of the cycle in which ``arb_ctx_free[c]`` names
+it. The context chosen is the first free one from the round-robin pointer,
+which points to the context after the last one granted. A context freed in a
+decision cycle is not available to that decision. ``arb_ctx_free`` for a
+context not in use has no effect. In every cycle whose end sets the carrier's idle flag, every context is freed
+and the pointer is set to 0, so no context is in use while ``IDLE`` reads 1
+and the first context after a drain is context 0. The context table is written only on a
+grant, into a context that is not in use, so the fields of a context in use
+never change. It is reset to zero.
+
+Drain and idle
+--------------
+
+The write that clears ``INPUT_EN`` toggles ``cfg_epoch[c]``, clears
+``cfg_input_en[c]`` and ``cfg_rx_en[c]`` and empties the queue, all at the
+end of its cycle. The idle flag is a register loaded every cycle with
+``!cfg_input_en[c] && !unit_busy[c]``, forced to 0 by a write that sets the
+input enable. It therefore rises no earlier than two cycles after the cycle
+of the drain write, and ``unit_busy[c]`` must be high in every cycle in which any unit
+holds work of the carrier.
+
+Events
+------
+
+Every status and counter update is registered once, so each is visible in the
+cycle after the cycle of its cause: the write cycle for refused pushes and
+clears, the decision cycle for queue events, and the input pulse for
+``fe_overflow``, ``trk_slip``, ``pss_done``, ``sss_done``, ``pss_cand_valid``
+and the measurement valids. ``irq`` follows ``IRQ_STATUS`` and
+``IRQ_ENABLE`` one cycle later, gated low by ``rst_n``. ``cfg_search_start``
+and ``cfg_search_abort`` are one-cycle pulses in the cycle after the write.
+The search is considered busy while ``pss_busy`` or ``sss_busy`` is high and
+in the cycle of the start pulse, so the searchers must raise their busy flag
+in the cycle after ``cfg_search_start``.
+
+Timing
+------
+
+The longest paths are the push (staging registers through the descriptor
+checker to the queue write enable and the write response) and the decision
+(four modulo-10 compares, a four-way priority, the round-robin pick and a
+133-bit four-way multiplexer into the context table). Both are a few levels
+of small adders and multiplexers, inside one cycle at 307.2 MHz. The read
+multiplexer of about 100 words is registered in the slave.
+
+Assertions
+----------
+
+``mqr_ctrl_checker`` is bound into ``mqr_ctrl`` and
+``mqr_ctrl_carrier_checker`` into each ``mqr_ctrl_carrier``.
+
+====================================== =========================================================
+property                               statement
+====================================== =========================================================
+``a_quiet_in_reset``                   every AXI4-Lite ready and valid and ``irq`` low in reset
+``a_quiet_after_reset``                ready outputs low in the first cycle after reset
+``a_b_hold``, ``a_r_hold``             a response and its data hold until accepted
+``a_b_code``, ``a_r_code``             responses are OKAY or SLVERR, an SLVERR read returns 0
+``a_b_after_request`` and others       a response follows an accepted request, at most two open
+``a_search_pulses``                    start and abort are single-cycle and never together
+``a_grant_latency``                    a grant two cycles after every request, and only then
+``a_hit_in_grant``                     a hit only with a grant
+``a_rx_needs_input``                   ``cfg_rx_en`` implies ``cfg_input_en``
+``a_epoch_on_drain``                   the epoch changes exactly when the input enable falls
+``a_level_bound``, ``a_full_level``    queue level at most 4, full exactly at 4
+``a_no_push_full``                     no push into a full queue
+``a_drops_bound``, ``a_one_outcome``   drops at most the level, never underrun and no-context
+``a_idle_disabled``                    idle only while the input enable is low
+``a_owned_matches``                    contexts in use equal those granted and not freed
+``a_grant_free_context``               a grant names a context not in use
+``a_free_owned_context``               a free names a context in use (an input rule)
+``a_fields_hold``                      a context's fields hold while it is in use
+``a_idle_frees``                       no context is in use while the idle flag is set
+====================================== =========================================================
+
+Testbench
+---------
+
+``dv/ctrl/tb_ctrl.sv`` drives the unit alone and checks it against a
+cycle-level reference model written from the external interface and this
+section. The model steps each cycle from the sampled inputs and the write
+whose response starts in the next cycle, and compares every read, every
+write response and, every cycle, every configuration output, grant,
+context table entry, search pulse and ``irq``. Directed tests cover reset
+values and every register, byte strobes, unmapped and read-only addresses,
+the three channel orders with backpressure, 56 descriptor validation cases
+with expected results taken from the validation table plus random
+descriptors, a late push followed by on-time pushes, TDD configuration 1 with
+downlink-only descriptors, empty allocations and round robin, push and
+request swept over their relative timing on empty, partly filled and full
+queues, drain and refused re-enable, interrupts with W1C meeting a new event,
+the search registers with reads and results around a start, counter
+saturation at 65535, random traffic, and reset under random traffic followed by an access in
+the first cycle after reset. Coverage counters of the meeting cases must all
+be hit, and a cycle watchdog ends a hung run as a failure. The test prints
+``N passed, M failed`` and fails on any failed check or assertion.
+
+The output comparison skips the first cycle in which ``rst_n`` is low,
+because a write executed in the cycle before has its response cut off by the
+reset and the model cannot see it.

@@ -1,0 +1,220 @@
+#ifndef MQR_REGS_H
+#define MQR_REGS_H
+
+/* byte offsets from the block base, fields as SHIFT and MASK with the mask applied after the shift */
+
+/* responses */
+#define MQR_RESP_OKAY 0u
+#define MQR_RESP_SLVERR 2u
+
+/* global registers */
+#define MQR_BUILD 0x000u
+#define MQR_IRQ_STATUS 0x004u
+#define MQR_IRQ_ENABLE 0x008u
+#define MQR_IRQ_PENDING 0x00Cu
+#define MQR_SEARCH_CTRL 0x010u
+#define MQR_SEARCH_CFG 0x014u
+#define MQR_SEARCH_STATUS 0x018u
+#define MQR_SSS_RESULT 0x020u
+#define MQR_SSS_TIME 0x024u
+#define MQR_SSS_METRIC 0x028u
+#define MQR_CAND_INFO(i) (0x080u + 0x10u * (i))
+#define MQR_CAND_TIME(i) (0x084u + 0x10u * (i))
+#define MQR_CAND_METRIC(i) (0x088u + 0x10u * (i))
+#define MQR_LANE_STATUS(l) (0x100u + 0x4u * (l))
+
+#define MQR_NUM_CAND 8u
+#define MQR_NUM_LANES_MAX 8u
+
+/* BUILD */
+#define MQR_BUILD_CARRIERS_SHIFT 0
+#define MQR_BUILD_CARRIERS_MASK 0xFu
+#define MQR_BUILD_ANTENNAS_SHIFT 4
+#define MQR_BUILD_ANTENNAS_MASK 0xFu
+#define MQR_BUILD_LAYERS_SHIFT 8
+#define MQR_BUILD_LAYERS_MASK 0xFu
+
+/* IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING */
+#define MQR_IRQ_SEARCH_DONE (1u << 0)
+#define MQR_IRQ_PSS_DONE (1u << 1)
+#define MQR_IRQ_OVERFLOW (1u << 2)
+#define MQR_IRQ_CARRIER_SHIFT(c) (8u + 8u * (c))
+#define MQR_IRQ_UNDERRUN(c) (1u << (MQR_IRQ_CARRIER_SHIFT(c) + 0u))
+#define MQR_IRQ_LATE(c) (1u << (MQR_IRQ_CARRIER_SHIFT(c) + 1u))
+#define MQR_IRQ_REFUSED(c) (1u << (MQR_IRQ_CARRIER_SHIFT(c) + 2u))
+#define MQR_IRQ_NO_CONTEXT(c) (1u << (MQR_IRQ_CARRIER_SHIFT(c) + 3u))
+#define MQR_IRQ_IDLE(c) (1u << (MQR_IRQ_CARRIER_SHIFT(c) + 4u))
+
+/* SEARCH_CTRL */
+#define MQR_SEARCH_CTRL_START (1u << 0)
+#define MQR_SEARCH_CTRL_ABORT (1u << 1)
+
+/* SEARCH_CFG */
+#define MQR_SEARCH_CFG_CARRIER_SHIFT 0
+#define MQR_SEARCH_CFG_CARRIER_MASK 0x1u
+#define MQR_SEARCH_CFG_HALFFRAMES_SHIFT 8
+#define MQR_SEARCH_CFG_HALFFRAMES_MASK 0xFu
+#define MQR_SEARCH_CFG_THRESHOLD_SHIFT 16
+#define MQR_SEARCH_CFG_THRESHOLD_MASK 0xFFu
+#define MQR_SEARCH_CFG_RESET 0x00000400u
+
+/* SEARCH_STATUS */
+#define MQR_SEARCH_STATUS_BUSY (1u << 0)
+#define MQR_SEARCH_STATUS_PSS_DONE (1u << 1)
+#define MQR_SEARCH_STATUS_DONE (1u << 2)
+
+/* SSS_RESULT, SSS_TIME, SSS_METRIC */
+#define MQR_SSS_RESULT_FOUND (1u << 0)
+#define MQR_SSS_RESULT_CP_EXT (1u << 1)
+#define MQR_SSS_RESULT_CELL_ID_SHIFT 16
+#define MQR_SSS_RESULT_CELL_ID_MASK 0x1FFu
+#define MQR_SSS_TIME_MASK 0x7FFFFu
+#define MQR_SSS_METRIC_MASK 0xFFFFFFu
+
+/* CAND_INFO, CAND_TIME, CAND_METRIC */
+#define MQR_CAND_INFO_VALID (1u << 0)
+#define MQR_CAND_INFO_ROOT_SHIFT 4
+#define MQR_CAND_INFO_ROOT_MASK 0x3u
+#define MQR_CAND_INFO_FHYP_SHIFT 8
+#define MQR_CAND_INFO_FHYP_MASK 0x3u
+#define MQR_CAND_TIME_MASK 0x7FFFFu
+#define MQR_CAND_METRIC_MASK 0xFFFFFFu
+
+/* LANE_STATUS */
+#define MQR_LANE_STATUS_PEAK_SHIFT 0
+#define MQR_LANE_STATUS_PEAK_MASK 0x3Fu
+#define MQR_LANE_STATUS_OVERFLOWS_SHIFT 16
+#define MQR_LANE_STATUS_OVERFLOWS_MASK 0xFFFFu
+
+/* carrier registers */
+#define MQR_CARRIER_BASE(c) (0x400u + 0x200u * (c))
+#define MQR_CARRIER_REG(c, offset) (MQR_CARRIER_BASE(c) + (offset))
+
+#define MQR_CTRL 0x000u
+#define MQR_STATUS 0x004u
+#define MQR_CELL_CFG 0x008u
+#define MQR_FRAME_OFFSET 0x00Cu
+#define MQR_FREQ_INIT 0x010u
+#define MQR_BACKOFF 0x014u
+#define MQR_LOOP_GAIN 0x018u
+#define MQR_GAIN 0x01Cu
+#define MQR_DC_SHIFT 0x020u
+#define MQR_LLR_SCALE 0x024u
+#define MQR_CNT_REFUSED 0x040u
+#define MQR_CNT_LATE 0x044u
+#define MQR_CNT_UNDERRUN 0x048u
+#define MQR_CNT_NO_CONTEXT 0x04Cu
+#define MQR_TRK_COUNT 0x050u
+#define MQR_TRK_FREQ 0x054u
+#define MQR_TRK_TIMING 0x058u
+#define MQR_TRK_SLIPS 0x05Cu
+#define MQR_MEAS_RSRP 0x060u
+#define MQR_MEAS_RSSI 0x064u
+#define MQR_MEAS_SINR 0x068u
+#define MQR_DESC_CFG0 0x080u
+#define MQR_DESC_CFG1 0x084u
+#define MQR_DESC_RB(w) (0x088u + 0x4u * (w))
+#define MQR_DESC_PUSH 0x098u
+
+/* CTRL */
+#define MQR_CTRL_INPUT_EN (1u << 0)
+#define MQR_CTRL_RX_EN (1u << 1)
+
+/* STATUS */
+#define MQR_STATUS_IDLE (1u << 0)
+#define MQR_STATUS_EPOCH (1u << 1)
+#define MQR_STATUS_QUEUE_SHIFT 4
+#define MQR_STATUS_QUEUE_MASK 0x7u
+#define MQR_STATUS_CONTEXTS_SHIFT 8
+#define MQR_STATUS_CONTEXTS_MASK 0xFu
+#define MQR_STATUS_RESET 0x00000001u
+
+/* CELL_CFG */
+#define MQR_CELL_CFG_CELL_ID_SHIFT 0
+#define MQR_CELL_CFG_CELL_ID_MASK 0x1FFu
+#define MQR_CELL_CFG_CP_EXT (1u << 12)
+#define MQR_CELL_CFG_TDD (1u << 13)
+#define MQR_CELL_CFG_BW_SHIFT 16
+#define MQR_CELL_CFG_BW_MASK 0x7u
+#define MQR_CELL_CFG_RESET 0x00050000u
+#define MQR_CELL_ID_MAX 503u
+
+/* single-field configuration registers */
+#define MQR_FRAME_OFFSET_MASK 0x7FFFFu
+#define MQR_FRAME_OFFSET_MAX 307199u
+#define MQR_FREQ_INIT_MASK 0xFFFFFFu
+#define MQR_BACKOFF_MASK 0x3FFu
+#define MQR_GAIN_MASK 0xFFFFu
+#define MQR_DC_SHIFT_MASK 0xFu
+#define MQR_LLR_SCALE_MASK 0xFFu
+
+/* LOOP_GAIN */
+#define MQR_LOOP_GAIN_FREQ_P_SHIFT 0
+#define MQR_LOOP_GAIN_FREQ_I_SHIFT 4
+#define MQR_LOOP_GAIN_TIME_P_SHIFT 8
+#define MQR_LOOP_GAIN_TIME_I_SHIFT 12
+#define MQR_LOOP_GAIN_FIELD_MASK 0xFu
+
+/* counters and readback */
+#define MQR_COUNTER_MASK 0xFFFFu
+#define MQR_TRK_COUNT_MASK 0x1FFFFFFFu
+#define MQR_TRK_FREQ_MASK 0xFFFFFFu
+#define MQR_TRK_TIMING_MASK 0xFFFFu
+
+/* bandwidth codes */
+#define MQR_BW_1M4 0u
+#define MQR_BW_3M 1u
+#define MQR_BW_5M 2u
+#define MQR_BW_10M 3u
+#define MQR_BW_15M 4u
+#define MQR_BW_20M 5u
+
+/* DESC_CFG0 */
+#define MQR_DESC_SF_SHIFT 0
+#define MQR_DESC_SF_MASK 0xFu
+#define MQR_DESC_NSYM_SHIFT 4
+#define MQR_DESC_NSYM_MASK 0xFu
+#define MQR_DESC_BW_SHIFT 8
+#define MQR_DESC_BW_MASK 0x7u
+#define MQR_DESC_PORTS_SHIFT 11
+#define MQR_DESC_PORTS_MASK 0x3u
+#define MQR_DESC_CFI_SHIFT 13
+#define MQR_DESC_CFI_MASK 0x7u
+#define MQR_DESC_SCHEME_SHIFT 16
+#define MQR_DESC_SCHEME_MASK 0x3u
+#define MQR_DESC_LAYERS_SHIFT 18
+#define MQR_DESC_LAYERS_MASK 0x3u
+#define MQR_DESC_MOD0_SHIFT 20
+#define MQR_DESC_MOD0_MASK 0x3u
+#define MQR_DESC_MOD1_SHIFT 22
+#define MQR_DESC_MOD1_MASK 0x3u
+#define MQR_DESC_PMI_SHIFT 24
+#define MQR_DESC_PMI_MASK 0xFu
+#define MQR_DESC_PA_SHIFT 28
+#define MQR_DESC_PA_MASK 0x7u
+
+/* DESC_CFG1 */
+#define MQR_DESC_PB_SHIFT 0
+#define MQR_DESC_PB_MASK 0x3u
+
+/* DESC_RB3 */
+#define MQR_DESC_RB3_MASK 0xFu
+
+/* descriptor codes */
+#define MQR_PORTS_1 0u
+#define MQR_PORTS_2 1u
+#define MQR_PORTS_4 2u
+#define MQR_SCHEME_SINGLE 0u
+#define MQR_SCHEME_TXDIV 1u
+#define MQR_SCHEME_CLSM 2u
+#define MQR_SCHEME_OLSM 3u
+#define MQR_MOD_QPSK 0u
+#define MQR_MOD_16QAM 1u
+#define MQR_MOD_64QAM 2u
+#define MQR_MOD_256QAM 3u
+
+/* field helpers */
+#define MQR_FIELD(value, name) (((value) & name##_MASK) << name##_SHIFT)
+#define MQR_FIELD_GET(reg, name) (((reg) >> name##_SHIFT) & name##_MASK)
+
+#endif
