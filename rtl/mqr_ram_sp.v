@@ -96,7 +96,16 @@ module mqr_ram_sp #(
         end
       end
 
-      wire [COLS*MACRO_WIDTH-1:0] selected_row = row_rdata[row_sel_reg*COLS*MACRO_WIDTH+:COLS*MACRO_WIDTH];
+      // one-hot row select, rows need not be a power of two
+      wire [(ROWS+1)*COLS*MACRO_WIDTH-1:0] select_chain;
+      assign select_chain[0+:COLS*MACRO_WIDTH] = {(COLS * MACRO_WIDTH) {1'b0}};
+      for (row = 0; row < ROWS; row = row + 1) begin : g_select
+        localparam [ROW_W-1:0] ROW_ID = row;
+        assign select_chain[(row+1)*COLS*MACRO_WIDTH+:COLS*MACRO_WIDTH] =
+            select_chain[row*COLS*MACRO_WIDTH+:COLS*MACRO_WIDTH] |
+            ((row_sel_reg == ROW_ID) ? row_rdata[row*COLS*MACRO_WIDTH+:COLS*MACRO_WIDTH] : {(COLS * MACRO_WIDTH) {1'b0}});
+      end
+      wire [COLS*MACRO_WIDTH-1:0] selected_row = select_chain[ROWS*COLS*MACRO_WIDTH+:COLS*MACRO_WIDTH];
       assign rdata = selected_row[WIDTH-1:0];
     end
   endgenerate
