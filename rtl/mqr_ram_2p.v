@@ -45,6 +45,17 @@ module mqr_ram_2p #(
       wire [                ROW_W-1:0] rd_row;
       reg  [                ROW_W-1:0] rd_row_reg;
 
+      wire [MACRO_ADDR_W-1:0] macro_wr_addr;
+      wire [MACRO_ADDR_W-1:0] macro_rd_addr;
+
+      if (ADDR_W < MACRO_ADDR_W) begin : g_addr_pad
+        assign macro_wr_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+        assign macro_rd_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+      end else begin : g_addr_low
+        assign macro_wr_addr = wr_addr[MACRO_ADDR_W-1:0];
+        assign macro_rd_addr = rd_addr[MACRO_ADDR_W-1:0];
+      end
+
       assign wr_data_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
       if (ROWS > 1) begin : g_rows
         assign wr_row = wr_addr[ADDR_W-1:MACRO_ADDR_W];
@@ -72,11 +83,11 @@ module mqr_ram_2p #(
                 .wclk     (clk),
                 .rclk     (clk),
                 .wen_in   (row_wen),
-                .waddr_in (wr_addr[MACRO_ADDR_W-1:0]),
+                .waddr_in (macro_wr_addr),
                 .wdata_in (wr_data_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in ({MACRO_WIDTH{1'b1}}),
                 .ren_in   (row_ren),
-                .raddr_in (rd_addr[MACRO_ADDR_W-1:0]),
+                .raddr_in (macro_rd_addr),
                 .rdata_out(macro_rd)
             );
           end else begin : g_32x46
@@ -84,11 +95,11 @@ module mqr_ram_2p #(
                 .wclk     (clk),
                 .rclk     (clk),
                 .wen_in   (row_wen),
-                .waddr_in (wr_addr[MACRO_ADDR_W-1:0]),
+                .waddr_in (macro_wr_addr),
                 .wdata_in (wr_data_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in ({MACRO_WIDTH{1'b1}}),
                 .ren_in   (row_ren),
-                .raddr_in (rd_addr[MACRO_ADDR_W-1:0]),
+                .raddr_in (macro_rd_addr),
                 .rdata_out(macro_rd)
             );
           end

@@ -45,7 +45,11 @@ module mqr_ram_sp #(
       reg  [                    ROW_W-1:0] row_sel_reg;
 
       assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
-      assign macro_addr = addr[MACRO_ADDR_W-1:0];
+      if (ADDR_W < MACRO_ADDR_W) begin : g_addr_pad
+        assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, addr};
+      end else begin : g_addr_low
+        assign macro_addr = addr[MACRO_ADDR_W-1:0];
+      end
       if (ROWS > 1) begin : g_row_sel
         assign row_sel = addr[ADDR_W-1:MACRO_ADDR_W];
       end else begin : g_row_zero
