@@ -1,0 +1,250 @@
+SSS detector
+============
+
+The SSS detector turns the PSS candidates into a cell ID, a frame timing and
+a CP type. For each candidate it captures the PSS symbol and the SSS symbol of
+both CP lengths from the search stream of every antenna, removes the
+candidate's frequency hypothesis, and takes a 62-bin transform of each
+symbol. The PSS bins give a channel estimate per antenna and subcarrier. The
+SSS bins, weighted by that estimate and summed over antennas, are tested
+against all 168 cell-ID groups, both half-frame positions and both CP
+lengths. The metric is the squared magnitude of each test sum, so it does not
+depend on the common phase between the PSS and SSS symbols. Each candidate is
+measured in two captures, one half-frame apart, and the metrics are added.
+The best candidate that passes the detection test gives the result.
+
+Candidates are processed one at a time in rank order. A candidate needs two
+or three half-frames, most of it waiting for its windows.
+
+====================== ================================================
+module                 function
+====================== ================================================
+``mqr_sss_detect``     candidate store, sequence of captures, selection
+``mqr_sss_capture``    window timing, derotation, capture memory
+``mqr_sss_transform``  62-bin transform, channel estimate, antenna sum
+``mqr_sss_group_test`` hypothesis sums and metrics
+``mqr_sss_twiddle``    transform twiddle ROM (generated)
+``mqr_sss_rotation``   derotation ROM (generated)
+``mqr_sss_pss_conj``   conjugate PSS sequences (generated)
+``mqr_sss_group_rom``  m0 and m1 of each group (generated)
+====================== ================================================
+
+The generated tables and ``rtl/mqr_sss_mseq.vh`` come from
+``rtl/gen/mqr_sss_tables.py``, which also writes them as a C header with
+``--c-header``. Every complex table entry is the exact value times 2^14,
+rounded half away from zero, in 16-bit I and Q.
+
+Ports
+-----
+
+==================== === ===================================================
+port                 dir meaning
+==================== === ===================================================
+``cfg_search_start`` in  clears the detector and samples ``cfg_tdd``
+``cfg_search_abort`` in  stops the detector with no result
+``cfg_tdd``          in  duplex mode of the search carrier, 1 for TDD
+``s_srch_*``         in  search stream (see Internal streams)
+``s_cand_*``         in  candidates of the PSS searcher
+``pss_done``         in  end of the candidate list
+``sss_done``         out one-cycle pulse when the search result is ready
+``sss_found``        out a cell was detected
+``sss_cell_id``      out 3 * N_ID1 + N_ID2
+``sss_frame_time``   out time in frame of the first sample of subframe 0, Ts
+``sss_cp_ext``       out the cell uses the extended CP
+``sss_metric``       out combined metric of the result, 24 bits unsigned
+``sss_busy``         out the detector holds candidates
+==================== === ===================================================
+
+Candidates are stored at their ``s_cand_idx``, and the count of candidates is
+the number of beats received since the last start or abort. ``pss_done``
+starts the processing. ``sss_busy`` is high from the cycle after ``pss_done`` up to and
+including the ``sss_done`` cycle. The result outputs are valid in the
+``sss_done`` cycle and hold until the next ``cfg_search_start``. When the
+list is empty, ``sss_done`` is high with ``sss_found`` low two cycles after
+``pss_done``.
+
+``cfg_search_abort`` returns the detector to idle at once, with no
+``sss_done``. ``cfg_search_start`` does the same and clears the candidate
+store.
+
+Capture
+-------
+
+Each beat of the search stream is placed by its timing index ``idx`` (see PSS
+searcher, Instants), computed per beat from its own time field. For a
+candidate of time T (Ts, time in the half-frame) the capture has two regions:
+
+========= ================================ =================
+region    first index                      length in samples
+========= ================================ =================
+SSS (FDD) ``((T - 2560) mod 153600) >> 4`` 151
+SSS (TDD) ``((T - 7680) mod 153600) >> 4`` 196
+PSS       ``T >> 4``                       128
+========= ================================ =================
+
+A capture is armed by the detector. The first capture of the first
+candidate is armed in the cycle after ``pss_done``, so a beat presented in
+that cycle or later can open it. Every later capture is armed
+``23808 * NUM_ANTENNAS + 5420`` cycles after the beat that ended the capture
+before it, one cycle more when it is the first capture of the next
+candidate. A window that opened before its capture was armed is taken one
+half-frame later.
+
+An armed capture begins with the first beat of antenna
+0 whose index equals the first index of the SSS region, and every beat with
+an offset ``o = (idx - first) mod 9600`` below the region length is then
+written at that offset, for every antenna. The capture ends with the beat of
+the last antenna at offset 127 of the PSS region. The capture time ``Tc`` is
+the time in frame (bits 18:0 of the time field) of antenna 0's beat at offset
+0 of the PSS region.
+
+Inside the SSS region the useful part of the SSS starts at these offsets:
+
+==== ========= ===========
+mode normal CP extended CP
+==== ========= ===========
+FDD  23        0
+TDD  68        0
+==== ========= ===========
+
+These follow from the PSS-to-SSS distances of 2,192 and 2,560 Ts (FDD) and
+6,592 and 7,680 Ts (TDD, SSS three symbols before the PSS), 3GPP TS 36.211,
+section 6.11.
+
+Derotation
+----------
+
+Each captured sample x at offset o of its region is derotated before it is
+stored:
+
+``x' = sat16((x * R + 2^13) >> 14)`` for the real and the imaginary part,
+
+where the product is complex, ``>>`` is arithmetic and ``sat16`` clamps to
+-32,768 to 32,767. R is ``(16384, 0)`` for fhyp 1, ``R[o]`` of the rotation
+table for fhyp 2 (+9 kHz) and ``conj(R[o])`` for fhyp 0 (-9 kHz), with
+``R[o] = exp(-j*2*pi*9000*o/1.92e6)``. The phase restarts at offset 0 of each
+region, which only changes the common phase of a symbol.
+
+Transform
+---------
+
+The transform visits the 62 sequence positions n' = 0 to 61 in order, with
+subcarrier ``k = n' - 31`` for n' ≤ 30 and ``k = n' - 30`` for n' ≥ 31
+(3GPP TS 36.211, section 6.11.2.2), and bin ``b = k mod 128``. For each n',
+antenna by antenna in ascending order, it transforms the PSS window, then
+the normal-CP SSS window, then the extended-CP SSS window. Each is
+
+``Y = sum for m = 0..127 of x'[m] * W[(b * m) mod 128]``
+
+with ``x'[m]`` the window's m-th sample and W the twiddle table, in exact
+complex arithmetic. The bin is ``sat18((Y + 2^16) >> 17)`` per part, where
+``sat18`` clamps to -131,071 to +131,071.
+
+The channel estimate of antenna a at n' uses the conjugate PSS table D of the
+candidate's root:
+
+``H = sat18((Y_pss * D[root][n'] + 2^13) >> 14)``
+
+The weighted SSS bin of CP type c (0 normal, 1 extended) is
+
+``G_a = (conj(H) * Y_sss + 2^13) >> 14``
+
+which needs 23 bits and is not clamped, and ``G[c][n']`` is the exact sum of
+``G_a`` over antennas in ascending order (25 bits).
+
+Hypothesis test
+---------------
+
+For every group g = 0 to 167, half-frame position h (0 for subframe 0, 1 for
+subframe 5) and CP type c:
+
+``Z = sum for n' = 0..61 of s(n') * G[c][n']``
+
+exact, where ``s(n') = 1 - 2 * d_bit`` is the SSS ``d(n')`` of 3GPP TS 36.211,
+section 6.11.2.1, for N_ID1 = g and the candidate's N_ID2 (``d(2n)`` and
+``d(2n+1)`` with the subframe 0 or subframe 5 form). The metric of one
+capture is
+
+``Zs = sat24(Z >> 6)`` per part (clamp to -8,388,607 to +8,388,607), then
+``q = min((Zs_i^2 + Zs_q^2) >> 14, 2^24 - 1)``.
+
+Combining and selection
+-----------------------
+
+Hypotheses are indexed ``(g, h, c)`` relative to the first capture. The second
+capture adds its metric of ``(g, h XOR f, c)`` to hypothesis ``(g, h, c)``,
+where f is 1 when its capture time lies in the other half of the frame from
+the first (``Tc >= 153600`` differs), else 0. Sums clamp at 2^24 - 1.
+
+For each candidate the detector keeps the combined metric ``M`` of every
+hypothesis, its best ``Mb`` (the first maximum in the order g, then h, then c,
+all ascending) and the exact sum ``Ms`` of all 672 values. The candidate
+passes when ``Mb > 0`` and ``128 * Mb >= Ms``, that is, when its best
+hypothesis is at least 5.25 times the mean. The result is the passing
+candidate with the highest ``Mb``, the earlier rank on a tie. When no
+candidate passes, ``sss_found`` is low and the other outputs are zero.
+
+Results
+-------
+
+========== =====================================
+output     value
+========== =====================================
+cell ID    ``3 * g + root``
+CP type    c of the best hypothesis
+metric     ``Mb``
+frame time ``(Tc0 - D - 153600 * h) mod 307200``
+========== =====================================
+
+Tc0 is the capture time of the candidate's first capture, and D is the
+distance from the start of subframe 0 to the first useful sample of the PSS,
+which lies in subframe 0 (FDD) or subframe 1 (TDD):
+
+==== ========= ===========
+mode normal CP extended CP
+==== ========= ===========
+FDD  13,312    13,312
+TDD  35,264    36,352
+==== ========= ===========
+
+
+Reset
+-----
+
+Reset leaves the detector idle with ``sss_busy`` low, the candidate count
+zero and the result outputs zero. The capture, transform and metric memories
+are not cleared, because every word is written before it is read for a
+candidate.
+
+Model interface
+---------------
+
+.. code-block:: c
+
+   typedef struct {
+     int found;
+     int cell_id;
+     unsigned int frame_time;
+     int cp_ext;
+     unsigned int metric;
+   } mqr_sss_result_t;
+
+   /* samples[i * num_antennas + a] and times[i] as for mqr_pss_search,
+      one instant every 160 cycles; start_instant is the first instant
+      completed after pss_done */
+   void mqr_sss_detect(int num_antennas, int tdd, int num_instants,
+                       const unsigned int *samples, const unsigned int *times,
+                       int start_instant, int num_cands,
+                       const mqr_pss_cand_t *cands, mqr_sss_result_t *result);
+
+Numbers
+-------
+
+================================== ================================
+item                               value
+================================== ================================
+capture memory                     512 words of 32 bits per antenna
+transform cycles per capture       ``23808 * NUM_ANTENNAS + 9``
+hypothesis test cycles per capture 5,396
+hypothesis metric memory           672 words of 24 bits
+================================== ================================

@@ -1,0 +1,119 @@
+`include "mqr_defs.vh"
+
+module mqr_pss_search_checker #(
+    parameter integer NUM_ANTENNAS = 4
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       cfg_search_start,
+    input logic                       cfg_search_abort,
+    input logic                       s_srch_valid,
+    input logic [     `MQR_ANT_W-1:0] s_srch_ant,
+    input logic                       m_cand_valid,
+    input logic [`MQR_CAND_IDX_W-1:0] m_cand_idx,
+    input logic [    `MQR_TIME_W-1:0] m_cand_time,
+    input logic [    `MQR_FHYP_W-1:0] m_cand_fhyp,
+    input logic                       pss_done,
+    input logic                       pss_busy,
+    input logic                       instant,
+    input logic                       seq_active,
+    input logic                       ram_read,
+    input logic                       ram_write
+);
+
+  localparam int MAC_CYCLES = 144;
+
+  wire last_beat = s_srch_valid && (s_srch_ant == NUM_ANTENNAS - 1);
+
+  // stream contract
+  a_instant_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) last_beat |=> !last_beat [* MAC_CYCLES])
+  else $error("search instants closer than %0d cycles", MAC_CYCLES + 1);
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) instant |-> !seq_active)
+  else $error("instant while the mac sequence runs");
+
+  // half-frame memory is single port
+  a_ram_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && ram_write))
+  else $error("half-frame memory read and written in one cycle");
+
+  // candidate output
+  a_cand_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_cand_valid || pss_done) |-> pss_busy)
+  else $error("candidate or done while idle");
+
+  a_cand_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_cand_valid && !$past(
+      m_cand_valid
+  )) |-> (m_cand_idx == '0))
+  else $error("first candidate not rank 0");
+
+  a_cand_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_cand_valid && $past(
+      m_cand_valid
+  )) |-> (m_cand_idx == $past(
+      m_cand_idx
+  ) + 1'b1))
+  else $error("candidate ranks not consecutive");
+
+  a_cand_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_cand_valid |-> (m_cand_time < 153600) && (m_cand_fhyp <= 2))
+  else $error("candidate field out of range");
+
+  a_done_after_cand :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      m_cand_valid
+  ) && !m_cand_valid && !$past(
+      cfg_search_start || cfg_search_abort
+  )) |-> pss_done)
+  else $error("candidates stopped without done");
+
+  a_cand_then_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (m_cand_valid && (m_cand_idx == 3'd7)) |=> pss_done)
+  else $error("no done after the eighth candidate");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pss_done |=> !pss_done && !m_cand_valid)
+  else $error("done longer than one cycle or followed by a candidate");
+
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (pss_done && !cfg_search_start) |=> !pss_busy)
+  else $error("busy after done");
+
+  // start and abort
+  a_start_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cfg_search_start && !cfg_search_abort) |=> pss_busy)
+  else $error("not busy after start");
+
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_search_abort |=> !pss_busy && !m_cand_valid && !pss_done)
+  else $error("activity after abort");
+
+endmodule
+
+bind mqr_pss_search mqr_pss_search_checker #(
+    .NUM_ANTENNAS(NUM_ANTENNAS)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_search_start(cfg_search_start),
+    .cfg_search_abort(cfg_search_abort),
+    .s_srch_valid    (s_srch_valid),
+    .s_srch_ant      (s_srch_ant),
+    .m_cand_valid    (m_cand_valid),
+    .m_cand_idx      (m_cand_idx),
+    .m_cand_time     (m_cand_time),
+    .m_cand_fhyp     (m_cand_fhyp),
+    .pss_done        (pss_done),
+    .pss_busy        (pss_busy),
+    .instant         (instant),
+    .seq_active      (seq_active_reg),
+    .ram_read        (u_accum.read_en),
+    .ram_write       (u_accum.write_en)
+);

@@ -1,0 +1,91 @@
+`include "mqr_defs.vh"
+
+module mqr_sss_detect_checker #(
+    parameter integer NUM_ANTENNAS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cfg_search_start,
+    input logic cfg_search_abort,
+    input logic pss_done,
+    input logic sss_done,
+    input logic sss_found,
+    input logic sss_busy,
+    input logic capture_write,
+    input logic transform_read,
+    input logic q_valid,
+    input logic state_idle
+);
+
+  // the capture memory is single port
+  a_capture_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(capture_write && transform_read))
+  else $error("capture memory written and read in one cycle");
+
+  // the metric memory takes one read or write per test result
+  a_metric_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid |=> !q_valid [* 3])
+  else $error("hypothesis metrics closer than four cycles");
+
+  // the candidate list ends while the detector is idle
+  a_list_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pss_done |-> state_idle)
+  else $error("candidate list ended while the detector works");
+
+  // result
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sss_done |-> sss_busy)
+  else $error("done while idle");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sss_done |=> !sss_done)
+  else $error("done longer than one cycle");
+
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sss_done && !cfg_search_start && !cfg_search_abort && !pss_done) |=> !sss_busy)
+  else $error("busy after done");
+
+  a_found_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (sss_found && !$past(
+      sss_found
+  )) |-> sss_done)
+  else $error("found raised outside done");
+
+  a_found_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (!sss_found && $past(
+      sss_found
+  )) |-> $past(
+      cfg_search_start
+  ))
+  else $error("found dropped without a start");
+
+  // start and abort
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cfg_search_start || cfg_search_abort) |=> !sss_busy && !sss_done)
+  else $error("activity after start or abort");
+
+  a_busy_from_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pss_done && !cfg_search_start && !cfg_search_abort) |=> sss_busy)
+  else $error("not busy after the candidate list");
+
+endmodule
+
+bind mqr_sss_detect mqr_sss_detect_checker #(
+    .NUM_ANTENNAS(NUM_ANTENNAS)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_search_start(cfg_search_start),
+    .cfg_search_abort(cfg_search_abort),
+    .pss_done        (pss_done),
+    .sss_done        (sss_done),
+    .sss_found       (sss_found),
+    .sss_busy        (sss_busy),
+    .capture_write   (u_capture.b6_valid_reg),
+    .transform_read  (u_transform.rd_en),
+    .q_valid         (q_valid),
+    .state_idle      (state_reg == 4'd0)
+);

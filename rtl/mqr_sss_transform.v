@@ -1,0 +1,400 @@
+`include "mqr_defs.vh"
+
+module mqr_sss_transform #(
+    parameter integer NUM_ANTENNAS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    input  wire                   start,
+    input  wire [`MQR_ROOT_W-1:0] root,
+    input  wire                   tdd,
+    output wire                   done,
+
+    output wire                     rd_en,
+    output wire [             10:0] rd_addr,
+    input  wire [`MQR_SAMPLE_W-1:0] rd_data,
+
+    input  wire         g_rd_en,
+    input  wire [  4:0] g_rd_addr,
+    output wire [199:0] g_rd_data
+);
+
+  localparam integer IQ_W = `MQR_IQ_W;
+  localparam integer PROD_W = 2 * IQ_W;
+  localparam integer TERM_W = PROD_W + 1;
+  localparam integer ACC_W = 40;
+  localparam integer BIN_W = 18;
+  localparam integer BIN_SHIFT = 17;
+  localparam integer EST_SHIFT = 14;
+  localparam integer MUL_W = BIN_W + 18;
+  localparam integer ROUND_W = MUL_W + 2;
+  localparam integer G_W = 25;
+  localparam integer GA_W = 23;
+  localparam integer G_WORD_W = 8 * G_W;
+  localparam [5:0] POSITION_LAST = 6'd61;
+  localparam [1:0] WINDOW_LAST = 2'd2;
+  localparam integer LAST_ANT_INDEX = NUM_ANTENNAS - 1;
+  localparam [`MQR_ANT_W-1:0] LAST_ANT = LAST_ANT_INDEX[`MQR_ANT_W-1:0];
+  localparam [8:0] PSS_BASE = 9'd256;
+  localparam [8:0] SSS_NORMAL_FDD = 9'd23;
+  localparam [8:0] SSS_NORMAL_TDD = 9'd68;
+  localparam signed [ACC_W-1:0] BIN_ROUND = 1 <<< (BIN_SHIFT - 1);
+  localparam signed [ROUND_W-1:0] EST_ROUND = 1 <<< (EST_SHIFT - 1);
+  localparam signed [ACC_W-1:0] BIN_MAX = 131071;
+  localparam signed [ACC_W-1:0] BIN_MIN = -131071;
+  localparam signed [ROUND_W-EST_SHIFT-1:0] EST_MAX = 131071;
+  localparam signed [ROUND_W-EST_SHIFT-1:0] EST_MIN = -131071;
+
+  // issue counters
+  reg active_reg;
+  reg [6:0] sample_reg;
+  reg [1:0] window_reg;
+  reg [1:0] ant_reg;
+  reg [5:0] position_reg;
+  reg [6:0] twiddle_index_reg;
+
+  wire last_sample = (sample_reg == 7'd127);
+  wire last_window = (window_reg == WINDOW_LAST);
+  wire last_ant = (ant_reg == LAST_ANT);
+  wire last_position = (position_reg == POSITION_LAST);
+  wire [6:0] bin = (position_reg <= 6'd30) ? {1'b0, position_reg} + 7'd97 :
+      {1'b0, position_reg} - 7'd30;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      active_reg        <= 1'b0;
+      sample_reg        <= 7'd0;
+      window_reg        <= 2'd0;
+      ant_reg           <= 2'd0;
+      position_reg      <= 6'd0;
+      twiddle_index_reg <= 7'd0;
+    end else if (start) begin
+      active_reg        <= 1'b1;
+      sample_reg        <= 7'd0;
+      window_reg        <= 2'd0;
+      ant_reg           <= 2'd0;
+      position_reg      <= 6'd0;
+      twiddle_index_reg <= 7'd0;
+    end else if (active_reg) begin
+      sample_reg        <= sample_reg + 7'd1;
+      twiddle_index_reg <= last_sample ? 7'd0 : twiddle_index_reg + bin;
+      if (last_sample) begin
+        window_reg <= last_window ? 2'd0 : window_reg + 2'd1;
+        if (last_window) begin
+          ant_reg <= last_ant ? 2'd0 : ant_reg + 2'd1;
+          if (last_ant) begin
+            position_reg <= position_reg + 6'd1;
+            if (last_position) begin
+              active_reg <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  reg [8:0] window_base;
+
+  always @(*) begin
+    case (window_reg)
+      2'd0: window_base = PSS_BASE;
+      2'd1: window_base = tdd ? SSS_NORMAL_TDD : SSS_NORMAL_FDD;
+      default: window_base = 9'd0;
+    endcase
+  end
+
+  assign rd_en   = active_reg;
+  assign rd_addr = {ant_reg, window_base + {2'd0, sample_reg}};
+
+  wire [`MQR_SAMPLE_W-1:0] twiddle;
+
+  mqr_sss_twiddle u_twiddle (
+      .clk (clk),
+      .en  (active_reg),
+      .addr(twiddle_index_reg),
+      .data(twiddle)
+  );
+
+  // control pipeline: valid, first, last, window, ant, position
+  localparam integer CTL_W = 3 + 2 + 2 + 6;
+  reg [CTL_W-1:0] ctl0_reg;
+  reg [CTL_W-1:0] ctl1_reg;
+  reg [CTL_W-1:0] ctl2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ctl0_reg <= {CTL_W{1'b0}};
+      ctl1_reg <= {CTL_W{1'b0}};
+      ctl2_reg <= {CTL_W{1'b0}};
+    end else begin
+      ctl0_reg <= {active_reg, sample_reg == 7'd0, last_sample, window_reg, ant_reg, position_reg};
+      ctl1_reg <= ctl0_reg;
+      ctl2_reg <= ctl1_reg;
+    end
+  end
+
+  // products
+  wire signed [  IQ_W-1:0] x_i = rd_data[IQ_W-1:0];
+  wire signed [  IQ_W-1:0] x_q = rd_data[`MQR_SAMPLE_W-1:IQ_W];
+  wire signed [  IQ_W-1:0] w_i = twiddle[IQ_W-1:0];
+  wire signed [  IQ_W-1:0] w_q = twiddle[`MQR_SAMPLE_W-1:IQ_W];
+
+  reg signed  [PROD_W-1:0] prod_ii_reg;
+  reg signed  [PROD_W-1:0] prod_qq_reg;
+  reg signed  [PROD_W-1:0] prod_iq_reg;
+  reg signed  [PROD_W-1:0] prod_qi_reg;
+  reg signed  [TERM_W-1:0] term_i_reg;
+  reg signed  [TERM_W-1:0] term_q_reg;
+  reg signed  [ ACC_W-1:0] acc_i_reg;
+  reg signed  [ ACC_W-1:0] acc_q_reg;
+
+  always @(posedge clk) begin
+    prod_ii_reg <= x_i * w_i;
+    prod_qq_reg <= x_q * w_q;
+    prod_iq_reg <= x_i * w_q;
+    prod_qi_reg <= x_q * w_i;
+    term_i_reg  <= prod_ii_reg - prod_qq_reg;
+    term_q_reg  <= prod_iq_reg + prod_qi_reg;
+  end
+
+  // bin accumulate
+  always @(posedge clk) begin
+    if (ctl2_reg[CTL_W-1]) begin
+      if (ctl2_reg[CTL_W-2]) begin
+        acc_i_reg <= {{(ACC_W - TERM_W) {term_i_reg[TERM_W-1]}}, term_i_reg};
+        acc_q_reg <= {{(ACC_W - TERM_W) {term_q_reg[TERM_W-1]}}, term_q_reg};
+      end else begin
+        acc_i_reg <= acc_i_reg + {{(ACC_W - TERM_W) {term_i_reg[TERM_W-1]}}, term_i_reg};
+        acc_q_reg <= acc_q_reg + {{(ACC_W - TERM_W) {term_q_reg[TERM_W-1]}}, term_q_reg};
+      end
+    end
+  end
+
+  reg [CTL_W-1:0] ctl3_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ctl3_reg <= {CTL_W{1'b0}};
+    end else begin
+      ctl3_reg <= ctl2_reg;
+    end
+  end
+
+  // bin round and clamp
+  wire signed [ACC_W-1:0] bin_i_full = (acc_i_reg + BIN_ROUND) >>> BIN_SHIFT;
+  wire signed [ACC_W-1:0] bin_q_full = (acc_q_reg + BIN_ROUND) >>> BIN_SHIFT;
+
+  function [BIN_W-1:0] clamp_bin;
+    input signed [ACC_W-1:0] value;
+    begin
+      if (value > BIN_MAX) begin
+        clamp_bin = BIN_MAX[BIN_W-1:0];
+      end else if (value < BIN_MIN) begin
+        clamp_bin = BIN_MIN[BIN_W-1:0];
+      end else begin
+        clamp_bin = value[BIN_W-1:0];
+      end
+    end
+  endfunction
+
+  reg                    bin_valid_reg;
+  reg        [      1:0] bin_window_reg;
+  reg        [      1:0] bin_ant_reg;
+  reg        [      5:0] bin_position_reg;
+  reg signed [BIN_W-1:0] bin_i_reg;
+  reg signed [BIN_W-1:0] bin_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      bin_valid_reg <= 1'b0;
+    end else begin
+      bin_valid_reg <= ctl3_reg[CTL_W-1] && ctl3_reg[CTL_W-3];
+    end
+    if (ctl3_reg[CTL_W-1] && ctl3_reg[CTL_W-3]) begin
+      bin_window_reg   <= ctl3_reg[9:8];
+      bin_ant_reg      <= ctl3_reg[7:6];
+      bin_position_reg <= ctl3_reg[5:0];
+      bin_i_reg        <= clamp_bin(bin_i_full);
+      bin_q_reg        <= clamp_bin(bin_q_full);
+    end
+  end
+
+  // conjugate pss of the root
+  wire [`MQR_SAMPLE_W-1:0] pss_conj;
+
+  mqr_sss_pss_conj u_pss_conj (
+      .clk (clk),
+      .en  (1'b1),
+      .addr({root, bin_position_reg}),
+      .data(pss_conj)
+  );
+
+  // channel estimate and weighting share one complex multiplier
+  reg signed [BIN_W-1:0] est_i_reg;
+  reg signed [BIN_W-1:0] est_q_reg;
+
+  wire is_pss = (bin_window_reg == 2'd0);
+  wire signed [BIN_W-1:0] mul_a_i = is_pss ? bin_i_reg : est_i_reg;
+  wire signed [BIN_W-1:0] mul_a_q = is_pss ? bin_q_reg : -est_q_reg;
+  wire signed [BIN_W-1:0] mul_b_i = is_pss ?
+      {{(BIN_W - IQ_W) {pss_conj[IQ_W-1]}}, pss_conj[IQ_W-1:0]} : bin_i_reg;
+  wire signed [BIN_W-1:0] mul_b_q = is_pss ?
+      {{(BIN_W - IQ_W) {pss_conj[`MQR_SAMPLE_W-1]}}, pss_conj[`MQR_SAMPLE_W-1:IQ_W]} : bin_q_reg;
+
+  // the bin waits one cycle for the rom
+  reg m0_valid_reg;
+  reg [1:0] m0_window_reg;
+  reg [1:0] m0_ant_reg;
+  reg [5:0] m0_position_reg;
+  reg signed [MUL_W-1:0] mul_ii_reg;
+  reg signed [MUL_W-1:0] mul_qq_reg;
+  reg signed [MUL_W-1:0] mul_iq_reg;
+  reg signed [MUL_W-1:0] mul_qi_reg;
+  reg bin_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      bin_wait_reg <= 1'b0;
+      m0_valid_reg <= 1'b0;
+    end else begin
+      bin_wait_reg <= bin_valid_reg;
+      m0_valid_reg <= bin_wait_reg;
+    end
+    m0_window_reg   <= bin_window_reg;
+    m0_ant_reg      <= bin_ant_reg;
+    m0_position_reg <= bin_position_reg;
+    mul_ii_reg      <= mul_a_i * mul_b_i;
+    mul_qq_reg      <= mul_a_q * mul_b_q;
+    mul_iq_reg      <= mul_a_i * mul_b_q;
+    mul_qi_reg      <= mul_a_q * mul_b_i;
+  end
+
+  wire signed [          ROUND_W-1:0] mul_ii = {{2{mul_ii_reg[MUL_W-1]}}, mul_ii_reg};
+  wire signed [          ROUND_W-1:0] mul_qq = {{2{mul_qq_reg[MUL_W-1]}}, mul_qq_reg};
+  wire signed [          ROUND_W-1:0] mul_iq = {{2{mul_iq_reg[MUL_W-1]}}, mul_iq_reg};
+  wire signed [          ROUND_W-1:0] mul_qi = {{2{mul_qi_reg[MUL_W-1]}}, mul_qi_reg};
+
+  // the rounded-off bits are not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [          ROUND_W-1:0] prod_i = mul_ii - mul_qq + EST_ROUND;
+  wire signed [          ROUND_W-1:0] prod_q = mul_iq + mul_qi + EST_ROUND;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                                 m1_valid_reg;
+  reg         [                  1:0] m1_window_reg;
+  reg         [                  1:0] m1_ant_reg;
+  reg         [                  5:0] m1_position_reg;
+  reg signed  [ROUND_W-EST_SHIFT-1:0] scaled_i_reg;
+  reg signed  [ROUND_W-EST_SHIFT-1:0] scaled_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      m1_valid_reg <= 1'b0;
+    end else begin
+      m1_valid_reg <= m0_valid_reg;
+    end
+    m1_window_reg   <= m0_window_reg;
+    m1_ant_reg      <= m0_ant_reg;
+    m1_position_reg <= m0_position_reg;
+    scaled_i_reg    <= prod_i[ROUND_W-1:EST_SHIFT];
+    scaled_q_reg    <= prod_q[ROUND_W-1:EST_SHIFT];
+  end
+
+  // estimate register and antenna sums
+  reg signed [G_W-1:0] g_sum_i_reg[0:1];
+  reg signed [G_W-1:0] g_sum_q_reg[0:1];
+  reg signed [G_W-1:0] g_even_reg[0:3];
+
+  wire m1_sss = (m1_window_reg != 2'd0);
+  wire m1_cp = (m1_window_reg == 2'd2);
+  wire signed [G_W-1:0] ga_i = {{(G_W - GA_W) {scaled_i_reg[GA_W-1]}}, scaled_i_reg[GA_W-1:0]};
+  wire signed [G_W-1:0] ga_q = {{(G_W - GA_W) {scaled_q_reg[GA_W-1]}}, scaled_q_reg[GA_W-1:0]};
+  wire signed [G_W-1:0] g_next_i = (m1_ant_reg == 2'd0) ? ga_i : g_sum_i_reg[m1_cp] + ga_i;
+  wire signed [G_W-1:0] g_next_q = (m1_ant_reg == 2'd0) ? ga_q : g_sum_q_reg[m1_cp] + ga_q;
+
+  function [BIN_W-1:0] clamp_est;
+    input signed [ROUND_W-EST_SHIFT-1:0] value;
+    begin
+      if (value > EST_MAX) begin
+        clamp_est = EST_MAX[BIN_W-1:0];
+      end else if (value < EST_MIN) begin
+        clamp_est = EST_MIN[BIN_W-1:0];
+      end else begin
+        clamp_est = value[BIN_W-1:0];
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (m1_valid_reg && !m1_sss) begin
+      est_i_reg <= clamp_est(scaled_i_reg);
+      est_q_reg <= clamp_est(scaled_q_reg);
+    end
+    if (m1_valid_reg && m1_sss) begin
+      g_sum_i_reg[m1_cp] <= g_next_i;
+      g_sum_q_reg[m1_cp] <= g_next_q;
+    end
+  end
+
+  // store pairs of positions
+  wire                word_ready = m1_valid_reg && m1_cp && (m1_ant_reg == LAST_ANT);
+  wire                odd_position = m1_position_reg[0];
+  reg                 g_wr_en_reg;
+  reg  [         4:0] g_wr_addr_reg;
+  reg  [G_WORD_W-1:0] g_wr_data_reg;
+
+  always @(posedge clk) begin
+    if (word_ready && !odd_position) begin
+      g_even_reg[0] <= g_sum_i_reg[0];
+      g_even_reg[1] <= g_sum_q_reg[0];
+      g_even_reg[2] <= g_next_i;
+      g_even_reg[3] <= g_next_q;
+    end
+    g_wr_addr_reg <= m1_position_reg[5:1];
+    g_wr_data_reg <= {
+      g_next_q,
+      g_next_i,
+      g_even_reg[3],
+      g_even_reg[2],
+      g_sum_q_reg[0],
+      g_sum_i_reg[0],
+      g_even_reg[1],
+      g_even_reg[0]
+    };
+  end
+
+  reg done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      g_wr_en_reg <= 1'b0;
+      done_reg    <= 1'b0;
+    end else begin
+      g_wr_en_reg <= word_ready && odd_position;
+      done_reg    <= word_ready && (m1_position_reg == POSITION_LAST);
+    end
+  end
+
+  genvar cp;
+  generate
+    for (cp = 0; cp < 2; cp = cp + 1) begin : g_cp
+      mqr_ram_2p #(
+          .DEPTH(32),
+          .WIDTH(G_WORD_W / 2)
+      ) u_weighted_ram (
+          .clk    (clk),
+          .wr_en  (g_wr_en_reg),
+          .wr_addr(g_wr_addr_reg),
+          .wr_data(g_wr_data_reg[cp*G_WORD_W/2+:G_WORD_W/2]),
+          .rd_en  (g_rd_en),
+          .rd_addr(g_rd_addr),
+          .rd_data(g_rd_data[cp*G_WORD_W/2+:G_WORD_W/2])
+      );
+    end
+  endgenerate
+
+  assign done = done_reg;
+
+endmodule
