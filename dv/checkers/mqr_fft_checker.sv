@@ -1,0 +1,128 @@
+`include "mqr_defs.vh"
+
+module mqr_fft_checker #(
+    parameter int NUM_CARRIERS = 2,
+    parameter int NUM_ANTENNAS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_td_valid,
+    input logic s_td_ready,
+    input logic [`MQR_LANE_W-1:0] s_td_lane,
+    input logic [`MQR_SAMPLE_W-1:0] s_td_data,
+    input logic s_td_first,
+    input logic s_td_last,
+    input logic s_td_eos,
+    input logic [`MQR_TAG_W-1:0] s_td_tag,
+    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] rb_slot_free,
+    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] fft_slot_take,
+    input logic m_bin_valid,
+    input logic m_bin_first,
+    input logic m_bin_last,
+    input logic m_bin_eos,
+    input logic [`MQR_EXP_W-1:0] m_bin_exp,
+    input logic start_valid,
+    input logic flight_ready,
+    input logic flight_valid,
+    input logic bin_final,
+    input logic sample_take,
+    input logic beat_last,
+    input logic [10:0] beat_ptr,
+    input logic [`MQR_NSIZE_W-1:0] beat_nsize,
+    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] pending_valid,
+    input logic [2*NUM_CARRIERS*NUM_ANTENNAS-1:0] pending_write,
+    input logic [2*NUM_CARRIERS*NUM_ANTENNAS+NUM_CARRIERS-1:0] entry_valid,
+    input logic [2*NUM_CARRIERS*NUM_ANTENNAS+NUM_CARRIERS-1:0] older[2*NUM_CARRIERS*NUM_ANTENNAS+NUM_CARRIERS]
+);
+
+  localparam int LANES = NUM_CARRIERS * NUM_ANTENNAS;
+  localparam int ENTRIES = 2 * LANES + NUM_CARRIERS;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // td handshake
+  a_td_stable :
+  assert property (s_td_valid && !s_td_ready |=> s_td_valid && $stable(
+      {s_td_lane, s_td_data, s_td_first, s_td_last, s_td_eos, s_td_tag}
+  ));
+  a_td_size :
+  assert property (s_td_valid && !s_td_eos |-> `MQR_TAG_NSIZE(s_td_tag) <= `MQR_NSIZE_2048);
+  a_td_token :
+  assert property (s_td_valid && s_td_eos |-> !s_td_first && !s_td_last);
+
+  // a symbol ends exactly at its size
+  a_symbol_length :
+  assert property (sample_take && beat_last |-> beat_ptr == ((11'd128 << beat_nsize) - 1'b1));
+
+  // a queued sample is written in the next cycle, because reads alternate banks
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_queue_drains :
+    assert property (pending_valid[lane] |-> |pending_write[2*lane+:2]);
+  end
+
+  // slots
+  a_take_onehot :
+  assert property ($onehot0(fft_slot_take));
+  a_take_free :
+  assert property ((fft_slot_take & ~$past(rb_slot_free)) == '0);
+
+  // of two valid entries exactly one is the older
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_age_row
+    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_age_col
+      a_age_order :
+      assert property (entry_valid[i] && entry_valid[j] |-> older[i][j] != older[j][i]);
+    end
+  end
+
+  // items in flight
+  a_flight_room :
+  assert property (start_valid |-> flight_ready);
+  a_flight_known :
+  assert property (bin_final |-> flight_valid);
+
+  // bin stream
+  a_bin_run :
+  assert property (m_bin_valid && !m_bin_eos && !m_bin_last |=> m_bin_valid && !m_bin_eos && !m_bin_first);
+  a_bin_token :
+  assert property (m_bin_valid && m_bin_eos |-> !m_bin_first && !m_bin_last && m_bin_exp == '0);
+  a_bin_flags :
+  assert property (!m_bin_valid |-> !m_bin_first && !m_bin_last && !m_bin_eos);
+
+endmodule
+
+bind mqr_fft mqr_fft_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NUM_ANTENNAS(NUM_ANTENNAS)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_td_valid   (s_td_valid),
+    .s_td_ready   (s_td_ready),
+    .s_td_lane    (s_td_lane),
+    .s_td_data    (s_td_data),
+    .s_td_first   (s_td_first),
+    .s_td_last    (s_td_last),
+    .s_td_eos     (s_td_eos),
+    .s_td_tag     (s_td_tag),
+    .rb_slot_free (rb_slot_free),
+    .fft_slot_take(fft_slot_take),
+    .m_bin_valid  (m_bin_valid),
+    .m_bin_first  (m_bin_first),
+    .m_bin_last   (m_bin_last),
+    .m_bin_eos    (m_bin_eos),
+    .m_bin_exp    (m_bin_tag[`MQR_TAG_EXP_LSB+:`MQR_EXP_W]),
+    .start_valid  (start_valid),
+    .flight_ready (flight_ready),
+    .flight_valid (flight_valid),
+    .bin_final    (bin_final),
+    .sample_take  (u_buffer.sample_take),
+    .beat_last    (u_buffer.beat_last),
+    .beat_ptr     (u_buffer.beat_ptr),
+    .beat_nsize   (u_buffer.beat_tag[`MQR_TAG_NSIZE_LSB+:`MQR_NSIZE_W]),
+    .pending_valid(u_buffer.pending_valid_reg),
+    .pending_write(u_buffer.pending_write),
+    .entry_valid  (u_sched.entry_valid_reg),
+    .older        (u_sched.older_reg)
+);

@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Deliberate test bugs for the FFT testbench. Each one is applied to a copy of
+# rtl/ and dv/ under OUT, never to the product, and the testbench must fail on
+# it. A build error would not count as a kill, so every bug below compiles.
+# usage: dv/fft/mutants.sh OUT
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=${1:?usage: mutants.sh OUT}
+sim=${SIM_RUN:-$root/tools/sim_run.sh}
+mkdir -p "$out"
+
+# name@file@text in the product@text in the copy
+mutants="
+no_size_rule@mqr_fft_sched.v@(output_wait_reg < {1'b0, cand_size_reg})@1'b1
+twiddle_quadrant@mqr_fft_tw.v@twiddle_re_reg <= -sin_value;@twiddle_re_reg <= sin_value;
+lowest_lane_first@mqr_fft_sched.v@entry_eligible[other] && older_reg[other][entry]@entry_eligible[other] && (other < entry)
+token_overtaken@mqr_fft_sched.v@rb_slot_free[LANE] && !behind_token@rb_slot_free[LANE]
+butterfly_truncates@mqr_fft_bf.v@ROUND = 1 <<< (SHIFT - 1)@ROUND = 0
+stale_kept@mqr_fft_sched.v@(entry_valid_reg & ~entry_fresh)@{ENTRIES{1'b0}}
+bank_conflict@mqr_fft_buffer.v@wire sample_direct = sample_take && !beat_bank_busy;@wire sample_direct = sample_take;
+age_not_kept@mqr_fft_sched.v@older_reg[i] | (arrive & {ENTRIES{entry_valid_reg[i]}})@older_reg[i]
+"
+
+killed=0
+survived=0
+while IFS='@' read -r name file from to; do
+  [ -z "$name" ] && continue
+  copy="$out/$name"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+  if ! python3 - "$copy/rtl/$file" "$from" "$to" <<'PY'
+import sys
+path, old, new = sys.argv[1:]
+text = open(path).read()
+if old not in text:
+    sys.exit("text not found in " + path)
+open(path, "w").write(text.replace(old, new, 1))
+PY
+  then
+    echo "$name: could not be applied"
+    survived=$((survived + 1))
+    continue
+  fi
+  if "$sim" "$out/$name.log" "$copy/dv/fft/tb_fft.f" tb_fft 1 "$copy/dv/fft/fft_ref.c" \
+    "$copy/dv/model/mqr_model_fft.c" "-I$copy/dv/model" +define+MQR_FFT_BITEXACT; then
+    echo "$name: survived"
+    survived=$((survived + 1))
+  else
+    echo "$name: killed"
+    killed=$((killed + 1))
+  fi
+done <<<"$mutants"
+
+echo "$killed killed, $survived survived"
+[ "$survived" -eq 0 ]

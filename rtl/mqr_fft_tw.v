@@ -1,0 +1,163 @@
+`include "mqr_defs.vh"
+
+module mqr_fft_tw #(
+    parameter integer LOG_DELAY = 9,
+    parameter integer DATA_W = 20
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             in_valid,
+    input  wire                             in_eos,
+    input  wire        [`MQR_BIN_IDX_W-1:0] in_pos,
+    input  wire        [  `MQR_NSIZE_W-1:0] in_nsize,
+    input  wire signed [        DATA_W-1:0] in_re,
+    input  wire signed [        DATA_W-1:0] in_im,
+    output wire                             out_valid,
+    output wire                             out_eos,
+    output wire        [`MQR_BIN_IDX_W-1:0] out_pos,
+    output wire        [  `MQR_NSIZE_W-1:0] out_nsize,
+    output wire signed [        DATA_W-1:0] out_re,
+    output wire signed [        DATA_W-1:0] out_im
+);
+
+  localparam integer INDEX_W = 11;
+  localparam integer EXP_W = LOG_DELAY + 2;
+  localparam integer TW_W = 18;
+  localparam integer PROD_W = DATA_W + TW_W;
+  localparam integer ACC_W = PROD_W + 1;
+  localparam integer TW_FRAC = 16;
+  localparam integer LATENCY = 5;
+  localparam integer SIDE_W = 1 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
+  localparam signed [ACC_W-1:0] ROUND = 1 <<< (TW_FRAC - 1);
+
+  // twiddle index n3 * (k1 + 2 k2) in units of the 2048-point angle
+  wire k1 = in_pos[LOG_DELAY+1];
+  wire k2 = in_pos[LOG_DELAY];
+  wire [EXP_W-1:0] n3 = {2'b00, in_pos[LOG_DELAY-1:0]};
+  wire [EXP_W-1:0] twiddle_exp = (k2 ? {n3[EXP_W-2:0], 1'b0} : {EXP_W{1'b0}}) + (k1 ? n3 : {EXP_W{1'b0}});
+  wire [INDEX_W-1:0] twiddle_index = {{(INDEX_W - EXP_W) {1'b0}}, twiddle_exp} << (9 - LOG_DELAY);
+
+  // sideband delay
+  reg [SIDE_W-1:0] side_reg[0:LATENCY-1];
+  reg valid_reg[0:LATENCY-1];
+
+  integer i;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < LATENCY; i = i + 1) begin
+        valid_reg[i] <= 1'b0;
+      end
+    end else begin
+      valid_reg[0] <= in_valid;
+      for (i = 1; i < LATENCY; i = i + 1) begin
+        valid_reg[i] <= valid_reg[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    side_reg[0] <= {in_eos, in_pos, in_nsize};
+    for (i = 1; i < LATENCY; i = i + 1) begin
+      side_reg[i] <= side_reg[i-1];
+    end
+  end
+
+  // index
+  reg        [INDEX_W-1:0] index_reg;
+  reg signed [ DATA_W-1:0] index_re_reg;
+  reg signed [ DATA_W-1:0] index_im_reg;
+
+  always @(posedge clk) begin
+    index_reg    <= twiddle_index;
+    index_re_reg <= in_re;
+    index_im_reg <= in_im;
+  end
+
+  // table
+  wire       [      16:0] table_cos;
+  wire       [      16:0] table_sin;
+  reg        [       1:0] quadrant_reg;
+  reg signed [DATA_W-1:0] table_re_reg;
+  reg signed [DATA_W-1:0] table_im_reg;
+
+  mqr_fft_twiddle_rom u_rom (
+      .clk    (clk),
+      .en     (valid_reg[0]),
+      .addr   (index_reg[8:0]),
+      .cos_out(table_cos),
+      .sin_out(table_sin)
+  );
+
+  always @(posedge clk) begin
+    quadrant_reg <= index_reg[10:9];
+    table_re_reg <= index_re_reg;
+    table_im_reg <= index_im_reg;
+  end
+
+  // quadrant
+  wire signed [  TW_W-1:0] cos_value = {1'b0, table_cos};
+  wire signed [  TW_W-1:0] sin_value = {1'b0, table_sin};
+  reg signed  [  TW_W-1:0] twiddle_re_reg;
+  reg signed  [  TW_W-1:0] twiddle_im_reg;
+  reg signed  [DATA_W-1:0] twiddle_data_re_reg;
+  reg signed  [DATA_W-1:0] twiddle_data_im_reg;
+
+  always @(posedge clk) begin
+    case (quadrant_reg)
+      2'd0: begin
+        twiddle_re_reg <= cos_value;
+        twiddle_im_reg <= -sin_value;
+      end
+      2'd1: begin
+        twiddle_re_reg <= -sin_value;
+        twiddle_im_reg <= -cos_value;
+      end
+      2'd2: begin
+        twiddle_re_reg <= -cos_value;
+        twiddle_im_reg <= sin_value;
+      end
+      default: begin
+        twiddle_re_reg <= sin_value;
+        twiddle_im_reg <= cos_value;
+      end
+    endcase
+    twiddle_data_re_reg <= table_re_reg;
+    twiddle_data_im_reg <= table_im_reg;
+  end
+
+  // products
+  reg signed [PROD_W-1:0] prod_rr_reg;
+  reg signed [PROD_W-1:0] prod_ii_reg;
+  reg signed [PROD_W-1:0] prod_ri_reg;
+  reg signed [PROD_W-1:0] prod_ir_reg;
+
+  always @(posedge clk) begin
+    prod_rr_reg <= twiddle_data_re_reg * twiddle_re_reg;
+    prod_ii_reg <= twiddle_data_im_reg * twiddle_im_reg;
+    prod_ri_reg <= twiddle_data_re_reg * twiddle_im_reg;
+    prod_ir_reg <= twiddle_data_im_reg * twiddle_re_reg;
+  end
+
+  // sum and round
+  wire signed [ ACC_W-1:0] acc_re = prod_rr_reg - prod_ii_reg + ROUND;
+  wire signed [ ACC_W-1:0] acc_im = prod_ri_reg + prod_ir_reg + ROUND;
+  // the top bits are sign copies, checked by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ ACC_W-1:0] acc_re_scaled = acc_re >>> TW_FRAC;
+  wire signed [ ACC_W-1:0] acc_im_scaled = acc_im >>> TW_FRAC;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed  [DATA_W-1:0] out_re_reg;
+  reg signed  [DATA_W-1:0] out_im_reg;
+
+  always @(posedge clk) begin
+    out_re_reg <= acc_re_scaled[DATA_W-1:0];
+    out_im_reg <= acc_im_scaled[DATA_W-1:0];
+  end
+
+  assign out_valid = valid_reg[LATENCY-1];
+  assign {out_eos, out_pos, out_nsize} = side_reg[LATENCY-1];
+  assign out_re = out_re_reg;
+  assign out_im = out_im_reg;
+
+endmodule
