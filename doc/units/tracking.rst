@@ -1,0 +1,350 @@
+Tracking
+========
+
+The tracking unit (``mqr_tracking``) derotates the conditioned samples of
+every lane with one numerically controlled oscillator per carrier, places the
+FFT window of each symbol inside its cyclic prefix, and sends only the useful
+samples to the FFT on the ``td`` stream, each symbol with its tag. It asks the
+control unit for the context of every subframe, and sends the end-of-subframe
+token behind the last downlink symbol. During the first subframe after
+reception starts it measures the carrier frequency offset by correlating the
+cyclic prefix with the end of each symbol. From then on a second-order
+frequency loop and a second-order timing loop per carrier run once per CRS
+symbol from the statistics of the CRS estimator, and the timing loop moves the
+window by whole samples.
+
+The unit takes one ``fe`` beat per cycle. It relies on the front end's
+grouping: the beats of one sample of a carrier arrive as ``NUM_ANTENNAS``
+consecutive beats, antenna 0 first. Every decision of the carrier (timer,
+window, oscillator phase) is taken on the antenna 0 beat, called the group
+head, and applies to the whole group, so every antenna of a carrier is
+treated identically. ``NUM_ANTENNAS`` must be 2 or 4.
+
+Ports
+-----
+
+============================= ===== ================= ===================================================
+port                          dir   width             description
+============================= ===== ================= ===================================================
+``cfg_input_en``              in    NUM_CARRIERS      input enable
+``cfg_rx_en``                 in    NUM_CARRIERS      receive enable
+``cfg_epoch``                 in    NUM_CARRIERS      current epoch, copied into each symbol's tag
+``cfg_cp_ext``                in    NUM_CARRIERS      extended cyclic prefix
+``cfg_tdd``                   in    NUM_CARRIERS      unused by this unit
+``cfg_bw``                    in    3 per carrier     bandwidth code while reception is stopped
+``cfg_frame_offset``          in    19 per carrier    frame offset in Ts, 0 to 307199
+``cfg_freq_init``             in    24 per carrier    initial frequency word, signed
+``cfg_backoff``               in    10 per carrier    window backoff in samples
+``cfg_freq_gain_p/i``         in    4 per carrier     frequency loop gain shifts
+``cfg_time_gain_p/i``         in    4 per carrier     timing loop gain shifts
+``s_fe_*``                    in                      ``fe`` stream from the front end
+``fe_tick``                   in    NUM_CARRIERS      antenna-0 input handshake of the carrier
+``trk_rate``                  out   3 per carrier     active bandwidth code
+``m_td_*``                    out                     ``td`` stream to the FFT
+``trk_sf_req``                out   NUM_CARRIERS      one-cycle subframe request
+``trk_sf_num``                out   4 per carrier     subframe number of the request
+``ctx_grant_*``               in                      context grant
+``ctx_table``                 in                      context fields of every context
+``crs_stat_*``                in                      loop statistics from the CRS estimator
+``trk_count``                 out   29 per carrier    sample counter
+``trk_freq``                  out   24 per carrier    frequency word in use
+``trk_timing``                out   16 per carrier    timing loop state, signed, 1/256 sample
+``trk_slip``                  out   NUM_CARRIERS      one-cycle pulse per window slip
+``trk_busy``                  out   NUM_CARRIERS      the carrier is receiving or has beats in the unit
+============================= ===== ================= ===================================================
+
+Notation
+--------
+
+``F`` = 307,200 and ``S`` = 30,720 Ts are the frame and subframe lengths.
+``t`` is the time in frame of a group head (bits 18:0 of ``s_fe_time``).
+For positions ``a`` and ``b`` in the frame, ``dist(a, b)`` is ``a - b`` if that
+is not negative and ``a - b + F`` otherwise. ``step`` is the sample period of
+the carrier's active rate in Ts (16, 8, 4, 2, 1, 1 for the bandwidth codes 0
+to 5) and ``N = 2048 / step`` the FFT size, with ``nsize = log2(N) - 7``.
+``>>>`` is an arithmetic shift right (rounding toward minus infinity), and
+``satW`` saturates to the range of a ``W``-bit signed number.
+
+``trk_rate`` is ``cfg_bw`` while the carrier is not receiving. At the start of
+a subframe that has a context its bandwidth field is loaded into
+``trk_rate`` when the grant arrives, and a subframe without a context keeps
+the previous value. The front end stamps each group with the period in force
+when it issues the group, so groups that it issued before the grant keep the
+old period. The stamps across a change of bandwidth are therefore exact only
+when no group of the new rate is waiting in the front end at the boundary.
+
+Symbol timing
+-------------
+
+The frame timer of a carrier is ``dist(t, O)``, where the offset ``O`` is
+``cfg_frame_offset`` at the start of reception plus every window slip since,
+each slip adding ``+step`` or ``-step`` modulo ``F``. The unit keeps ``O``
+folded into the absolute positions below, so it needs no division.
+
+Within a subframe, symbol ``l`` starts at ``start[l]``, its cyclic prefix is
+``cp[l]`` Ts long, and its useful part 2048 Ts.
+
+===================== =====================================================
+cyclic prefix         symbols, ``start[l]`` and ``cp[l]`` in Ts
+===================== =====================================================
+normal (14 symbols)   ``start`` = 0, 2208, 4400, 6592, 8784, 10976, 13168,
+                      15360, 17568, 19760, 21952, 24144, 26336, 28528;
+                      ``cp`` = 160 for symbols 0 and 7, 144 otherwise
+extended (12 symbols) ``start[l]`` = 2560 × l; ``cp`` = 512
+===================== =====================================================
+
+The window of symbol ``l`` starts ``bo = cfg_backoff × step`` Ts before the
+end of its cyclic prefix, at ``start[l] + cp[l] - bo`` from the start of the
+subframe, and takes ``N`` consecutive samples. ``cfg_backoff`` must satisfy
+``bo ≤ 144`` with normal CP and ``bo ≤ 511`` with extended CP, which keeps
+every window inside its symbol and its first sample after the subframe
+boundary.
+
+Subframes and windows
+---------------------
+
+Each carrier runs the sequence below on its group heads, one at a time. All
+its positions are absolute positions in the frame of ``t``.
+
+1. Start. While the carrier is not receiving, the first group head seen with
+   both ``cfg_input_en`` and ``cfg_rx_en`` set starts reception. With
+   ``T = dist(t, cfg_frame_offset)``, ``k`` is the largest integer with
+   ``k × S ≤ T``, the next subframe is ``n = (k + 1) mod 10`` and its
+   boundary position ``B = (cfg_frame_offset + n × S) mod F``. The oscillator
+   phase, the loop states, the CFO correction, the slip count and the
+   correlator are cleared, the frequency word is loaded with
+   ``cfg_freq_init``, and the next subframe is marked as the acquisition
+   subframe. This group head takes no further part in the sequence.
+2. Subframe boundary. The first group head with ``dist(t, B) < 2048`` starts
+   subframe ``n`` at ``B``. If ``cfg_rx_en`` is low at that moment,
+   reception stops here and the carrier waits for step 1. Otherwise
+   ``trk_sf_req`` pulses with ``trk_sf_num = n``, and the unit accepts no
+   ``fe`` beat until ``ctx_grant_valid`` answers. On a hit the context number
+   is kept and the subframe's number of downlink symbols ``NSYM`` (at most the
+   number of symbols in the subframe, larger values count as that number),
+   bandwidth and (through the bandwidth) ``N`` are read from the context; on
+   a miss the subframe sends nothing. ``cfg_backoff`` and ``cfg_cp_ext`` are
+   read here and hold for the subframe. The slip count of the subframe is
+   cleared.
+3. Window open. For symbol ``l`` (from 0), the first group head with
+   ``dist(t, W) < 2048``, where ``W = (B + start[l] + cp[l] - bo) mod F``,
+   is sample 0 of the window. ``cfg_epoch`` is read for the tag.
+4. Window. The window takes the group heads in order as samples 0 to
+   ``N - 1``. The symbol is a downlink symbol if the subframe hit and
+   ``l < NSYM``. Only the samples of downlink symbols leave on ``td``, for
+   every lane, with ``first`` on sample 0 and ``last`` on sample ``N - 1``.
+5. Window close. The group head of sample ``N - 1`` closes the window.
+   Pending updates are applied (see below) and a slip, if any, moves ``B``
+   by ``+step`` or ``-step`` modulo ``F``. Then ``l`` advances, and after
+   the last symbol of the subframe (13 with normal CP, 11 with extended) the
+   next subframe is ``n = (n + 1) mod 10`` with ``B = (B + S) mod F``, and
+   the sequence returns to step 2.
+
+Note that the timer walks every symbol of every subframe while the carrier is
+receiving, whether or not the subframe has a context, so window closes (and
+the updates made at them) happen on a fixed grid. A group head that matches
+none of the steps leaves nothing on ``td``.
+
+A slip made at a window close takes effect from the next group head. Because
+every window lies inside its symbol, a slip shifts the next window by one
+sample, and no sample of a window is lost or repeated.
+
+Tag and token
+-------------
+
+Every ``td`` beat of a symbol carries this tag:
+
+============ =====================================================================
+field        value
+============ =====================================================================
+carrier      the carrier
+antenna      the beat's antenna
+ctx          the subframe's context
+epoch        ``cfg_epoch`` at the window open
+sf           ``n``
+sym          ``l``
+nsize        ``log2(N) - 7``
+cpext        ``cfg_cp_ext`` at the subframe boundary
+slip         the signed sum of the slips made since the subframe boundary
+adv          ``cfg_backoff - slip``, signed
+exp          0
+============ =====================================================================
+
+``adv`` is the number of samples by which the window starts ahead of the
+nominal position of the symbol's useful part, where the nominal position is
+that of the subframe's timing reference at its boundary, before any slip and
+without backoff. The RE buffer removes it as the phase ramp
+``e^(+j2πk·adv/N)``.
+
+After the last sample of the last downlink symbol (``l = NSYM - 1``) has left
+on every lane, the end-of-subframe token leaves: one beat with ``eos`` high,
+``first`` and ``last`` low, ``lane = carrier × NUM_ANTENNAS``, data 0 and the
+subframe's tag with ``sym = NSYM`` (antenna 0, slip and adv of that symbol).
+For a hit with ``NSYM = 0`` the token leaves after the close of symbol 0
+instead.
+
+Oscillator
+----------
+
+Each carrier has a 32-bit phase ``φ`` in units of 2^-32 turn and a signed
+24-bit frequency word ``f`` in units of 30.72 MHz / 2^32, so the range is
+±60 kHz and the units do not depend on the rate. Every group head of a
+receiving carrier is rotated by the current ``φ``, and then
+``φ = (φ + f × step) mod 2^32``. ``f`` changes only at a window close, and
+the group head that closes the window still advances ``φ`` with the old
+value, so the phase is continuous.
+
+The rotation uses ``p = φ[31:20]`` and the angle ``θ = 2π(p + 0.5)/4096``.
+With the quarter-wave table ``T[i] = round(32767 × cos(2π(i + 0.5)/4096))``,
+``i`` = 0 .. 1023 (round half up, generated by ``rtl/gen/mqr_trk_tables.py``),
+``q = p[11:10]`` and ``i = p[9:0]``:
+
+===== ================= =================
+``q`` ``cos θ``         ``sin θ``
+===== ================= =================
+0     ``T[i]``          ``T[1023 - i]``
+1     ``-T[1023 - i]``  ``T[i]``
+2     ``-T[i]``         ``-T[1023 - i]``
+3     ``T[1023 - i]``   ``-T[i]``
+===== ================= =================
+
+A sample ``x = xi + j·xq`` becomes ``x·e^(-jθ)``:
+
+* ``yi = sat16((xi × cos θ + xq × sin θ + 2^14) >>> 15)``
+* ``yq = sat16((xq × cos θ - xi × sin θ + 2^14) >>> 15)``
+
+Fill samples are rotated like any other and stay 0.
+
+Acquisition CFO
+---------------
+
+During the acquisition subframe each group head is compared with the start
+``b`` of the current symbol ``l`` and of the previous one, by
+``e = dist(t, b)``. A group head with ``cp[l] - 128 ≤ e < cp[l]`` stores the
+rotated sample of every lane at index ``j = (e - cp[l] + 128) >>> log2(step)``.
+A group head with ``cp[l] + 1920 ≤ e < cp[l] + 2048`` for a symbol ``l`` of
+at most 12 (normal CP) or 10 (extended) reads, for every lane, the sample
+``s`` stored at index ``j = (e - cp[l] - 1920) >>> log2(step)`` and adds
+``y × conj(s)`` of its rotated sample ``y`` into a complex sum of 48-bit parts
+(``yi·si + yq·sq`` and ``yq·si - yi·sq``, exact). The sample pairs
+are therefore 2048 Ts apart, the last 128 Ts of each cyclic prefix against
+the end of its symbol, over every antenna and every symbol but the last. The
+symbol start ``b`` of the next symbol is set at each window close, so a slip
+moves it with the windows.
+
+When the window of the last symbol of the acquisition subframe opens, the sum
+is frozen and its angle ``α`` is taken (see angles below). The CFO correction
+``cfo = α × 32`` (signed, ±7.5 kHz) is applied at the close of that window.
+
+Loop statistics
+---------------
+
+``crs_stat_valid[c]`` delivers, for one CRS symbol of port 0, the complex sum
+``crs_stat_freq`` of ``H_l[m]·conj(H_p[m])`` against the previous CRS symbol
+of port 0 in the subframe and the complex sum ``crs_stat_time`` of
+``H_l[m+1]·conj(H_l[m])``, both with I in bits 19:0 and Q in bits 39:20, and
+the symbol's tag. Statistics whose tag epoch differs from ``cfg_epoch`` are
+dropped. From the angle ``α`` of the first and ``β`` of the second:
+
+* The frequency error in word units is ``ef = (α × Kf + 2^11) >>> 12``, where
+  ``Kf = round(2^28 / Δ)`` and ``Δ`` is the distance in Ts between the useful
+  parts of the two symbols: symbols 4 and 11 with normal CP (``Δ`` = 8768,
+  ``Kf`` = 30615), symbol 7 with normal CP (``Δ`` = 6592, ``Kf`` = 40721),
+  symbols 3, 6 and 9 with extended CP (``Δ`` = 7680, ``Kf`` = 34953). For
+  symbol 0, which has no earlier CRS symbol, ``ef`` is 0.
+* The timing error in units of 1/256 sample is
+  ``et = sat16(((-β) × Kt + 2^11) >>> 12)`` with ``Kt`` = 341, 683, 1365,
+  2731 and 5461 for ``N`` = 128, 256, 512, 1024 and 2048 (``N`` from the
+  tag's nsize), which is ``-β·N/1536``: a signal that arrives one sample late
+  gives ``β = -6/N`` turn and ``et = 256``.
+* Because the RE buffer refers every symbol of a subframe to the subframe's
+  own timing reference, the error still holds the slips made in the
+  subframe before this symbol. The loop uses
+  ``e = sat16(et - 256 × slip)``, with ``slip`` from the statistics' tag.
+
+Loops
+-----
+
+Each gain field ``g`` gives the term ``x >>> g`` for ``g`` from 0 to 14; the
+value 15 switches the term off (it is 0). With the frequency loop state
+``rf`` and ``cf`` (24-bit signed) and the timing loop state ``rt`` and ``tm``
+(16-bit signed), all 0 at the start of reception, one update is, in this
+order:
+
+1. ``rf = sat24(rf + (ef >>> FREQ_I))``
+2. ``cf = sat24(cf + (ef >>> FREQ_P) + rf)``, with the new ``rf``
+3. ``rt = sat16(rt + (e >>> TIME_I))``
+4. ``u = sat16(tm + (e >>> TIME_P) + rt)``, with the new ``rt``
+5. If ``u ≥ 256`` the window slips by +1 sample (later) and ``tm = u - 256``;
+   if ``u ≤ -256`` it slips by -1 sample (earlier) and ``tm = u + 256``;
+   otherwise ``tm = u``.
+
+The frequency word is ``f = sat24(cfg_freq_init + cfo + cf)``, recomputed in
+the cycle after every window close from the values in effect after it.
+``trk_freq`` shows ``f`` and ``trk_timing`` shows ``tm``.
+
+The update from the statistics of CRS symbol ``l`` of subframe ``n`` is
+computed as soon as they arrive, and its new states, its slip and the new
+frequency word take effect together at the close of the window of symbol
+``l + 2`` of the same subframe. The estimator must deliver the statistics at
+least 64 cycles before that close, which it does by a wide margin, since
+two symbols last more than 40,000 cycles. Statistics that arrive later are
+applied at the first window close that comes at least two cycles after their
+update has been computed, and
+statistics that arrive while an earlier update is still waiting replace it.
+Both cases are errors of the system and are flagged by the unit's
+assertions. The acquisition correction and a loop update that fall on the
+same close are applied together.
+
+``trk_slip[c]`` pulses in the cycle after the close that slips.
+
+Angles
+------
+
+One vectoring CORDIC per carrier takes the angles, one request per cycle in
+the order acquisition sum, frequency statistic, timing statistic. Its input is
+a pair ``(X, Y)`` of 24-bit signed values: the statistics sign-extended from
+20 bits, and the acquisition sum shifted right (``>>>``) by the smallest
+``s`` from 0 to 24 that brings both parts into the 24-bit range. In 26-bit
+arithmetic:
+
+1. If ``X < 0``: ``x = -X``, ``y = -Y``, ``z = -32768``; else ``x = X``,
+   ``y = Y``, ``z = 0``.
+2. For ``i`` = 0 to 13: if ``y ≥ 0`` then ``x, y, z = x + (y >>> i),
+   y - (x >>> i), z + A[i]``, else ``x - (y >>> i), y + (x >>> i),
+   z - A[i]``, all from the values before the step.
+3. The angle is ``z`` in 16-bit two's complement, in units of 2^-16 turn.
+
+``A[i] = round(65536 × atan(2^-i) / 2π)`` is 8192, 4836, 2555, 1297, 651,
+326, 163, 81, 41, 20, 10, 5, 3, 1.
+
+Counter and status
+------------------
+
+``trk_count[c]`` is the carrier's sample counter: 0 while ``cfg_input_en`` is
+low, and advanced by ``step`` (the current ``trk_rate``) with the frame wrap
+of the front end in the cycle after each ``fe_tick``. It equals the time stamp
+that the front end will give to the next antenna-0 sample.
+
+``trk_busy[c]`` is high while the carrier is receiving, while a beat of it is
+in the unit, and while its token is waiting.
+
+Drain
+-----
+
+When ``cfg_input_en`` of a carrier is low, the carrier stops receiving at
+once, its state is cleared as at the start of reception, and its ``fe``
+beats are taken and dropped. An open window is abandoned without ``last``
+or token, and the FFT discards its beats by their epoch. Clearing
+``cfg_rx_en`` alone stops reception at the next subframe boundary, so the
+current subframe and its token complete.
+
+Latency
+-------
+
+A window sample reaches ``m_td_valid`` 7 cycles after it is accepted on
+``fe`` when the output FIFO of 16 beats is empty. The unit stops taking
+``fe`` beats for one cycle per token, for 2 cycles when reception starts,
+and from the cycle after a subframe request until 2 cycles after its grant.
+It also stops while its output FIFO could not take the beats already in the
+derotator, so backpressure on ``td`` reaches ``fe`` within a few cycles.

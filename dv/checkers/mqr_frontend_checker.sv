@@ -1,0 +1,109 @@
+`include "mqr_defs.vh"
+
+module mqr_frontend_checker #(
+    parameter int NUM_CARRIERS = 2,
+    parameter int NUM_ANTENNAS = 4
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] s_axis_rx_tvalid,
+    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] s_axis_rx_tready,
+    input logic [             NUM_CARRIERS-1:0] cfg_input_en,
+    input logic                                 m_fe_valid,
+    input logic                                 m_fe_ready,
+    input logic [              `MQR_LANE_W-1:0] m_fe_lane,
+    input logic [            `MQR_SAMPLE_W-1:0] m_fe_data,
+    input logic [             `MQR_COUNT_W-1:0] m_fe_time,
+    input logic                                 m_fe_fill,
+    input logic                                 m_srch_valid,
+    input logic [               `MQR_ANT_W-1:0] m_srch_ant,
+    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] fe_overflow,
+    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_in_ready,
+    input logic                                 dp_valid,
+    input logic                                 out_in_ready,
+    input logic [                          4:0] in_flight
+);
+
+  localparam int LANES = NUM_CARRIERS * NUM_ANTENNAS;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // input handshake
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_tready :
+    assert property (s_axis_rx_tready[lane] == cfg_input_en[lane/NUM_ANTENNAS]);
+    a_drop_full :
+    assert property (fe_overflow[lane] |-> $past(s_axis_rx_tvalid[lane] && !fifo_in_ready[lane]));
+  end
+
+  // fe stream
+  a_fe_stable :
+  assert property (m_fe_valid && !m_fe_ready |=> m_fe_valid && $stable(
+      {m_fe_lane, m_fe_data, m_fe_time, m_fe_fill}
+  ));
+  a_fill_zero :
+  assert property (m_fe_valid && m_fe_fill |-> m_fe_data == '0);
+  a_time_range :
+  assert property (m_fe_valid |-> m_fe_time[`MQR_TIME_W-1:0] < `MQR_FRAME_TS);
+  a_out_room :
+  assert property (dp_valid |-> out_in_ready);
+  a_flight_bound :
+  assert property (in_flight <= 5'd16);
+
+  // groups leave whole: antennas in order with one time stamp
+  logic                    expect_next_reg;
+  logic [ `MQR_LANE_W-1:0] next_lane_reg;
+  logic [`MQR_COUNT_W-1:0] group_time_reg;
+  wire                     fe_move = m_fe_valid && m_fe_ready;
+  wire                     group_tail = (m_fe_lane % NUM_ANTENNAS) == NUM_ANTENNAS - 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_next_reg <= 1'b0;
+    end else if (fe_move) begin
+      expect_next_reg <= !group_tail;
+      next_lane_reg   <= m_fe_lane + 1'b1;
+      group_time_reg  <= m_fe_time;
+    end
+  end
+
+  a_group_lane :
+  assert property (fe_move && expect_next_reg |-> m_fe_lane == next_lane_reg && m_fe_time == group_time_reg);
+  a_group_head :
+  assert property (fe_move && !expect_next_reg |-> (m_fe_lane % NUM_ANTENNAS) == 0);
+
+  // search antennas leave in consecutive cycles in ascending order
+  a_srch_order :
+  assert property (m_srch_valid && m_srch_ant != NUM_ANTENNAS - 1 |=> m_srch_valid && m_srch_ant == $past(
+      m_srch_ant
+  ) + 1'b1);
+  a_srch_head :
+  assert property (m_srch_valid && m_srch_ant != 0 |-> $past(m_srch_valid));
+
+endmodule
+
+bind mqr_frontend mqr_frontend_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NUM_ANTENNAS(NUM_ANTENNAS)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_axis_rx_tvalid(s_axis_rx_tvalid),
+    .s_axis_rx_tready(s_axis_rx_tready),
+    .cfg_input_en    (cfg_input_en),
+    .m_fe_valid      (m_fe_valid),
+    .m_fe_ready      (m_fe_ready),
+    .m_fe_lane       (m_fe_lane),
+    .m_fe_data       (m_fe_data),
+    .m_fe_time       (m_fe_time),
+    .m_fe_fill       (m_fe_fill),
+    .m_srch_valid    (m_srch_valid),
+    .m_srch_ant      (m_srch_ant),
+    .fe_overflow     (fe_overflow),
+    .fifo_in_ready   (fifo_in_ready),
+    .dp_valid        (dp_valid),
+    .out_in_ready    (out_in_ready),
+    .in_flight       (in_flight_reg)
+);

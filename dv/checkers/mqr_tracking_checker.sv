@@ -1,0 +1,190 @@
+`include "mqr_defs.vh"
+
+module mqr_tracking_checker #(
+    parameter int NUM_CARRIERS = 2,
+    parameter int NUM_ANTENNAS = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [ NUM_CARRIERS-1:0] cfg_input_en,
+    input logic [ NUM_CARRIERS-1:0] cfg_epoch,
+    input logic                     m_td_valid,
+    input logic                     m_td_ready,
+    input logic [  `MQR_LANE_W-1:0] m_td_lane,
+    input logic [`MQR_SAMPLE_W-1:0] m_td_data,
+    input logic                     m_td_first,
+    input logic                     m_td_last,
+    input logic                     m_td_eos,
+    input logic [   `MQR_TAG_W-1:0] m_td_tag,
+    input logic [ NUM_CARRIERS-1:0] trk_sf_req,
+    input logic [ NUM_CARRIERS-1:0] ctx_grant_valid,
+    input logic                     out_push,
+    input logic                     out_in_ready,
+    input logic                     token_pend,
+    input logic                     advance
+);
+
+  localparam int LANES = NUM_CARRIERS * NUM_ANTENNAS;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // td stream
+  a_td_stable :
+  assert property (m_td_valid && !m_td_ready |=> m_td_valid && $stable(
+      {m_td_lane, m_td_data, m_td_first, m_td_last, m_td_eos, m_td_tag}
+  ));
+  a_token_shape :
+  assert property (m_td_valid && m_td_eos |-> !m_td_first && !m_td_last && m_td_data == '0
+      && (m_td_lane % NUM_ANTENNAS) == 0 &&
+  `MQR_TAG_CARRIER(m_td_tag)
+  == m_td_lane / NUM_ANTENNAS);
+  a_tag_lane :
+  assert property (m_td_valid && !m_td_eos |->
+  `MQR_TAG_CARRIER(m_td_tag)
+  == m_td_lane / NUM_ANTENNAS &&
+  `MQR_TAG_ANT(m_td_tag)
+  == m_td_lane % NUM_ANTENNAS &&
+  `MQR_TAG_EXP(m_td_tag)
+  == '0);
+  a_out_room :
+  assert property (out_push |-> out_in_ready);
+  a_token_stall :
+  assert property (token_pend |-> !advance);
+
+  // the control unit answers a subframe request within 8 cycles
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    a_grant_time :
+    assert property (trk_sf_req[c] && cfg_input_en[c] |-> ##[1:8] ctx_grant_valid[c] || !cfg_input_en[c]);
+  end
+
+  // each window holds exactly N samples of a lane, first to last. Beats of an
+  // old epoch may still leave after a drain and are not counted.
+  logic [10:0] seen_reg                                                                   [LANES];
+  logic        open_reg                                                                   [LANES];
+  wire         td_current = `MQR_TAG_EPOCH(m_td_tag) == cfg_epoch[m_td_lane/NUM_ANTENNAS];
+  wire         td_move = m_td_valid && m_td_ready && !m_td_eos && td_current;
+  wire  [10:0] window_last = (11'd128 << `MQR_TAG_NSIZE(m_td_tag)) - 1'b1;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    always_ff @(posedge clk) begin
+      if (!rst_n || !cfg_input_en[lane/NUM_ANTENNAS]) begin
+        seen_reg[lane] <= '0;
+        open_reg[lane] <= 1'b0;
+      end else if (td_move && m_td_lane == lane) begin
+        seen_reg[lane] <= m_td_first ? 11'd1 : seen_reg[lane] + 1'b1;
+        open_reg[lane] <= !m_td_last;
+      end
+    end
+
+    a_first_fresh :
+    assert property (td_move && m_td_lane == lane && m_td_first |-> !open_reg[lane]);
+    a_no_orphan :
+    assert property (td_move && m_td_lane == lane && !m_td_first |-> open_reg[lane]);
+    a_length :
+    assert property (td_move && m_td_lane == lane && m_td_last |->
+        (m_td_first ? 11'd0 : seen_reg[lane]) == window_last);
+  end
+
+endmodule
+
+module mqr_trk_walker_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] state,
+    input logic        grant_valid,
+    input logic        closing,
+    input logic        apply_loop,
+    input logic        slip,
+    input logic [ 3:0] sf_num,
+    input logic [ 3:0] sym,
+    input logic [ 3:0] pend_sf,
+    input logic [ 3:0] pend_sym,
+    input logic [10:0] count,
+    input logic [10:0] window_last
+);
+
+  localparam logic [3:0] GRANT = 4'd5;
+  localparam logic [3:0] OPEN = 4'd10;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_grant_expected :
+  assert property (grant_valid |-> state == GRANT);
+  a_apply_at_close :
+  assert property (apply_loop |-> closing);
+  a_update_on_time :
+  assert property (apply_loop |-> sf_num == pend_sf && sym == pend_sym + 2'd2);
+  a_slip_after_close :
+  assert property (slip |-> $past(closing));
+  a_window_count :
+  assert property (state == OPEN |-> count <= window_last);
+
+endmodule
+
+module mqr_trk_loop_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic stat_fresh,
+    input logic pend_ready,
+    input logic stat_busy
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // new statistics never replace an update that is still waiting or in work
+  a_no_replace :
+  assert property (stat_fresh |-> !pend_ready && !stat_busy);
+
+endmodule
+
+bind mqr_tracking mqr_tracking_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NUM_ANTENNAS(NUM_ANTENNAS)
+) u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_input_en   (cfg_input_en),
+    .cfg_epoch      (cfg_epoch),
+    .m_td_valid     (m_td_valid),
+    .m_td_ready     (m_td_ready),
+    .m_td_lane      (m_td_lane),
+    .m_td_data      (m_td_data),
+    .m_td_first     (m_td_first),
+    .m_td_last      (m_td_last),
+    .m_td_eos       (m_td_eos),
+    .m_td_tag       (m_td_tag),
+    .trk_sf_req     (trk_sf_req),
+    .ctx_grant_valid(ctx_grant_valid),
+    .out_push       (out_push),
+    .out_in_ready   (out_in_ready),
+    .token_pend     (token_pend_reg),
+    .advance        (advance)
+);
+
+bind mqr_trk_walker mqr_trk_walker_checker u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n && cfg_input_en),
+    .state      (state_reg),
+    .grant_valid(grant_valid),
+    .closing    (closing),
+    .apply_loop (apply_loop),
+    .slip       (slip),
+    .sf_num     (sf_num_reg),
+    .sym        (sym_reg),
+    .pend_sf    (pend_sf),
+    .pend_sym   (pend_sym),
+    .count      (count_reg),
+    .window_last(window_last)
+);
+
+bind mqr_trk_loop mqr_trk_loop_checker u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n && cfg_input_en),
+    .stat_fresh(stat_fresh),
+    .pend_ready(pend_ready_reg),
+    .stat_busy (freq_req_reg || time_req_reg || have_freq_reg || (|step_valid_reg))
+);
