@@ -1,0 +1,224 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/run.sh [ID...]
+# runs the rows of dv/mutants/mutants.tsv, each on its own copy of the sources,
+# one line per row, then "N passed, M failed" (passed = killed)
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+out=${BUILD_DIR:-$root/build}/mutants
+sim=${SIM_RUN:-$root/tools/sim_run.sh}
+sim_tb=${SIM_TB:-$root/tools/sim_tb.sh}
+jobs=${JOBS:-4}
+only=" $* "
+
+# units whose own tests pass; rows of every other unit are listed, not run
+units_run="ctrl fft pss"
+
+# unit testbenches: name, file list, top, unit top for the build check,
+# wall-clock limit in seconds, then the rest of the simulator words
+unit_tests="
+tb_ctrl  dv/ctrl/ctrl.f   tb_ctrl  mqr_ctrl        300  -
+tb_fft   dv/fft/tb_fft.f  tb_fft   mqr_fft         900  dv/fft/fft_ref.c dv/model/mqr_model_fft.c -Idv/model +define+MQR_FFT_BITEXACT
+tb_pss   dv/pss/tb_pss.f  tb_pss   mqr_pss_search  900  dv/pss/tb_pss.c dv/model/mqr_model_pss.c -Idv/model
+"
+top_limit=3600
+
+mkdir -p "$out"
+
+test_line() {
+    echo "$unit_tests" | awk -v name="$1" '$1 == name'
+}
+
+# last "N passed, M failed" of a log is a clean pass
+clean_pass() {
+    tail -n 20 "$1" | awk '/^[0-9]+ passed, [0-9]+ failed$/ { p = $1; f = $3 } END { exit !(p > 0 && f == 0) }'
+}
+
+# apply one row to the copy; exit 3 when the old text is not in the file
+apply_fault() {
+    python3 - "$@" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+with open(path) as handle:
+    lines = handle.read().split("\n")
+at = line - 1
+if at >= len(lines) or lines[at].strip() != old:
+    hits = [i for i, text in enumerate(lines) if text.strip() == old]
+    if len(hits) != 1:
+        sys.exit(3)
+    at = hits[0]
+    print("moved to line %d" % (at + 1))
+text = lines[at]
+lines[at] = text[:len(text) - len(text.lstrip())] + new
+with open(path, "w") as handle:
+    handle.write("\n".join(lines))
+PY
+}
+
+# result of a test on a copy: pass, fail or timeout
+run_test() {
+    local copy=$1 test=$2 log=$3
+    local spec name filelist top unit_top limit rc
+    spec=$(test_line "$test")
+    if [ -n "$spec" ]; then
+        read -r name filelist top unit_top limit words <<<"$spec"
+        [ "$words" = "-" ] && words=""
+        # shellcheck disable=SC2086
+        (cd "$copy" && timeout "$limit" "$sim" "$log" "$filelist" "$top" 1 $words)
+        rc=$?
+        if [ "$rc" = 124 ]; then
+            echo timeout
+        elif [ "$rc" = 0 ] && clean_pass "$log"; then
+            echo pass
+        else
+            echo fail
+        fi
+    else
+        BUILD_DIR=$copy/build/tb TESTS=$test JOBS=1 SIM_TB=$sim_tb timeout "$top_limit" \
+            "$copy/dv/run_tests.sh" >"$log" 2>&1
+        rc=$?
+        if [ "$rc" = 124 ]; then
+            echo timeout
+        elif [ "$(cat "$copy/build/tb/$test.status" 2>/dev/null)" = 0 ]; then
+            echo pass
+        else
+            echo fail
+        fi
+    fi
+}
+
+# the build check elaborates the unit (or the build of a top-level test) alone
+build_ok() {
+    local copy=$1 test=$2 log=$3
+    local spec name filelist top unit_top limit kind
+    spec=$(test_line "$test")
+    if [ -n "$spec" ]; then
+        read -r name filelist top unit_top limit _ <<<"$spec"
+    else
+        kind=$(awk -v name="$test" '$1 == name && NF == 4 { print $2 }' "$copy/dv/run_tests.sh")
+        [ -n "$kind" ] || return 1
+        filelist=dv/tb/tb_$kind.f
+        unit_top=mqr_rx_$kind
+    fi
+    (cd "$copy" && timeout 300 "$sim" "$log" "$filelist" "$unit_top" 1)
+}
+
+fresh_copy() {
+    rm -rf "$1"
+    mkdir -p "$1"
+    cp -r "$root/rtl" "$root/dv" "$1/"
+}
+
+run_row() {
+    local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+    local copy=$out/$id note verdict filelist
+    fresh_copy "$copy"
+    if ! note=$(apply_fault "$copy/$file" "$line" "$old" "$new"); then
+        echo "line gone" >"$out/$id.result"
+        return
+    fi
+    filelist=$(test_line "$test" | awk '{ print $2 }')
+    if [ -n "$filelist" ] && ! grep -q "/$(basename "$file")\$" "$copy/$filelist"; then
+        echo "not in the file list of $test" >"$out/$id.result"
+        return
+    fi
+    if ! build_ok "$copy" "$test" "$out/$id.build.log"; then
+        echo "build error, log $out/$id.build.log" >"$out/$id.result"
+        return
+    fi
+    verdict=$(run_test "$copy" "$test" "$out/$id.log")
+    case $verdict in
+    fail) echo "killed${note:+ ($note)}" >"$out/$id.result" ;;
+    pass) echo "survived${note:+ ($note)}, log $out/$id.log" >"$out/$id.result" ;;
+    *) echo "timeout, no kill, log $out/$id.log" >"$out/$id.result" ;;
+    esac
+}
+
+rows=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF == 10')
+waived=$(echo "$rows" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
+
+# every test a selected row needs must pass on the unmodified sources first
+needed=$(echo "$rows" | awk -F'\t' -v units=" $units_run " -v only="$only" \
+    'index(units, " " $2 " ") && (only == "  " || index(only, " " $1 " ")) { print $9 }' | sort -u)
+for test in $needed; do
+    (
+        fresh_copy "$out/base_$test"
+        if build_ok "$out/base_$test" "$test" "$out/base_$test.build.log"; then
+            run_test "$out/base_$test" "$test" "$out/base_$test.log" >"$out/base_$test.result"
+        else
+            echo "build error" >"$out/base_$test.result"
+        fi
+    ) &
+done
+wait
+baseline_bad=0
+for test in $needed; do
+    if [ "$(cat "$out/base_$test.result")" != pass ]; then
+        echo "baseline $test: $(cat "$out/base_$test.result"), log $out/base_$test.log"
+        baseline_bad=1
+    fi
+done
+if [ "$baseline_bad" = 1 ]; then
+    echo "0 passed, 0 failed"
+    echo "no mutant was run, because a test fails on the unmodified sources"
+    exit 1
+fi
+
+running=0
+while IFS=$'\t' read -r id unit file line class operator old new test status; do
+    [ -z "$id" ] && continue
+    rm -f "$out/$id.result"
+    [ "$only" != "  " ] && [[ $only != *" $id "* ]] && continue
+    case " $units_run " in *" $unit "*) ;; *) continue ;; esac
+    run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+        wait -n
+        running=$((running - 1))
+    fi
+done <<<"$rows"
+wait
+
+killed=0
+failed=0
+broken=0
+not_run=0
+excused=0
+while IFS=$'\t' read -r id unit file line class operator old new test status; do
+    [ -z "$id" ] && continue
+    [ "$only" != "  " ] && [[ $only != *" $id "* ]] && continue
+    where="$id $unit $file:$line $operator ($test)"
+    if [ ! -f "$out/$id.result" ]; then
+        echo "$where: not run: $unit has no passing test yet"
+        not_run=$((not_run + 1))
+        continue
+    fi
+    result=$(cat "$out/$id.result")
+    case $result in
+    killed*)
+        killed=$((killed + 1))
+        ;;
+    survived* | timeout*)
+        if [[ $status == waived* || $status == equivalent* ]]; then
+            result="$result, $status"
+            excused=$((excused + 1))
+        else
+            failed=$((failed + 1))
+        fi
+        ;;
+    *)
+        broken=$((broken + 1))
+        ;;
+    esac
+    echo "$where: $result"
+done <<<"$rows"
+
+echo "build errors, missing lines and rows outside their file list: $broken"
+echo "waived or proved equivalent: $excused, not run: $not_run"
+if [ "$waived" -gt 2 ]; then
+    echo "$waived rows are waived, more than the two allowed"
+    broken=$((broken + 1))
+fi
+echo "$killed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$broken" -eq 0 ]
