@@ -1,0 +1,107 @@
+`include "mqr_defs.vh"
+
+module mqr_interp_checker #(
+    parameter int NUM_ANTENNAS = 4,
+    parameter int FIFO_DEPTH   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic s_re_valid,
+    input logic s_re_ready,
+    input logic in_ready,
+    input logic m_ch_valid,
+    input logic m_ch_ready,
+    input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*`MQR_RE_W-1:0] m_ch_h,
+    input logic [`MQR_SC_W-1:0] m_ch_sc,
+    input logic [`MQR_TAG_W-1:0] m_ch_tag,
+    input logic m_ch_last,
+    input logic m_ch_eos,
+    input logic s3_valid_reg,
+    input logic fifo_in_ready,
+    input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_level,
+    input logic [$clog2(FIFO_DEPTH+1)-1:0] inflight_reg,
+    input logic est_rd_en,
+    input logic [`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W-1:0] est_rd_addr,
+    input logic f_valid_reg,
+    input logic rd_valid_reg,
+    input logic rd_upper_reg,
+    input logic [`MQR_PORT_W-1:0] rd_port_reg,
+    input logic [NUM_ANTENNAS*`MQR_EXP_W-1:0] est_rd_exp,
+    input logic [`MQR_MAX_PORTS*NUM_ANTENNAS*`MQR_EXP_W-1:0] est_exp_reg,
+    input logic ip_busy
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // output stream holds under backpressure
+  ch_hold :
+  assert property (m_ch_valid && !m_ch_ready |=> m_ch_valid);
+  ch_stable :
+  assert property (m_ch_valid && !m_ch_ready |=> $stable(
+      {m_ch_h, m_ch_sc, m_ch_tag, m_ch_last, m_ch_eos}
+  ));
+
+  // credits keep the fifo from filling
+  fifo_no_overflow :
+  assert property (s3_valid_reg |-> fifo_in_ready);
+  credit_bound :
+  assert property (int'(fifo_level) + int'(inflight_reg) <= FIFO_DEPTH);
+
+  // nothing enters while the pipeline is flushed
+  flush_blocks_input :
+  assert property (flush |-> !in_ready);
+
+  // reads come only from the read stage and stay inside the symbol
+  read_from_stage :
+  assert property (est_rd_en |-> f_valid_reg);
+  read_index_range :
+  assert property (est_rd_en |-> est_rd_addr[`MQR_CRS_IDX_W-1:0] < 8'd200);
+
+  // the estimator gives one exponent per crs symbol and antenna
+  upper_exp_matches :
+  assert property (rd_valid_reg && rd_upper_reg |-> est_rd_exp ==
+      est_exp_reg[rd_port_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
+
+  // busy covers every held beat
+  busy_covers :
+  assert property ((inflight_reg != '0) || m_ch_valid |-> ip_busy);
+
+  input_handshake :
+  cover property (s_re_valid && s_re_ready);
+
+endmodule
+
+bind mqr_interp mqr_interp_checker #(
+    .NUM_ANTENNAS(NUM_ANTENNAS),
+    .FIFO_DEPTH  (FIFO_DEPTH)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .s_re_valid   (s_re_valid),
+    .s_re_ready   (s_re_ready),
+    .in_ready     (in_ready),
+    .m_ch_valid   (m_ch_valid),
+    .m_ch_ready   (m_ch_ready),
+    .m_ch_h       (m_ch_h),
+    .m_ch_sc      (m_ch_sc),
+    .m_ch_tag     (m_ch_tag),
+    .m_ch_last    (m_ch_last),
+    .m_ch_eos     (m_ch_eos),
+    .s3_valid_reg (s3_valid_reg),
+    .fifo_in_ready(fifo_in_ready),
+    .fifo_level   (fifo_level),
+    .inflight_reg (inflight_reg),
+    .est_rd_en    (est_rd_en),
+    .est_rd_addr  (est_rd_addr),
+    .f_valid_reg  (f_valid_reg),
+    .rd_valid_reg (u_fetch.rd_valid_reg),
+    .rd_upper_reg (u_fetch.rd_upper_reg),
+    .rd_port_reg  (u_fetch.rd_port_reg),
+    .est_rd_exp   (est_rd_exp),
+    .est_exp_reg  (u_fetch.est_exp_reg),
+    .ip_busy      (ip_busy)
+);

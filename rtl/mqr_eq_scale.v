@@ -1,0 +1,292 @@
+`include "mqr_defs.vh"
+
+module mqr_eq_scale #(
+    parameter integer NUM_W  = 42,
+    parameter integer SIDE_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    input wire item_valid,
+    input wire item_zero,
+    input wire [2*NUM_W-1:0] item_n,
+    input wire signed [7:0] item_xn,
+    input wire [NUM_W-2:0] item_d,
+    input wire signed [7:0] item_ed,
+    input wire [`MQR_NOISE_W-1:0] item_noise,
+    input wire [SIDE_W-1:0] item_side,
+
+    output wire out_valid,
+    output wire [2*`MQR_EQ_W-1:0] out_sym,
+    output wire [`MQR_SINR_W-1:0] out_sinr,
+    output wire [SIDE_W-1:0] out_side
+);
+
+  localparam integer D_W = NUM_W - 1;
+  localparam integer NPRIME_W = 22;
+  localparam integer LATENCY = 10;
+  localparam integer EQ_W = `MQR_EQ_W;
+  localparam integer SINR_W = `MQR_SINR_W;
+  localparam integer RECIP_DELAY = 5;
+
+  function automatic [5:0] leading_one;
+    input [D_W-1:0] value;
+    integer i;
+    begin
+      leading_one = 6'd0;
+      for (i = 0; i < D_W; i = i + 1) begin
+        if (value[i]) begin
+          leading_one = i[5:0];
+        end
+      end
+    end
+  endfunction
+
+  // valid and sideband delay
+  reg [LATENCY-1:0] valid_pipe_reg;
+  reg [SIDE_W-1:0] side_pipe_reg[0:LATENCY-1];
+  integer k;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid_pipe_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[LATENCY-2:0], item_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    side_pipe_reg[0] <= item_side;
+    for (k = 1; k < LATENCY; k = k + 1) begin
+      side_pipe_reg[k] <= side_pipe_reg[k-1];
+    end
+  end
+
+  // t1: leading ones
+  wire [9:0] noise_mant = item_noise[9:0];
+  reg [2*NUM_W-1:0] t1_n_reg;
+  reg [D_W-1:0] t1_d_reg;
+  reg [5:0] t1_kd_reg;
+  reg [3:0] t1_kn_reg;
+  reg [9:0] t1_nm_reg;
+  reg signed [5:0] t1_ne_reg;
+  reg signed [7:0] t1_xn_reg;
+  reg signed [7:0] t1_ed_reg;
+  reg t1_zero_reg;
+  reg t1_noise_zero_reg;
+
+  wire [5:0] kn_wide = leading_one({{(D_W - 10) {1'b0}}, noise_mant});
+
+  always @(posedge clk) begin
+    t1_n_reg <= item_n;
+    t1_d_reg <= item_d;
+    t1_kd_reg <= leading_one(item_d);
+    t1_kn_reg <= kn_wide[3:0];
+    t1_nm_reg <= noise_mant;
+    t1_ne_reg <= item_noise[15:10];
+    t1_xn_reg <= item_xn;
+    t1_ed_reg <= item_ed;
+    t1_zero_reg <= item_zero || (item_d == {D_W{1'b0}});
+    t1_noise_zero_reg <= (noise_mant == 10'd0);
+  end
+
+  // t2: normalized divisors and scale exponents
+  reg [15:0] t2_dn_reg;
+  reg [15:0] t2_nn_reg;
+  reg [2*NUM_W-1:0] t2_n_reg;
+  reg signed [9:0] t2_s_reg;
+  reg signed [9:0] t2_u_reg;
+  reg t2_zero_reg;
+  reg t2_noise_zero_reg;
+
+  localparam integer D_TOP_INT = D_W - 1;
+  localparam [5:0] D_TOP = D_TOP_INT[5:0];
+  wire [D_W+15:0] d_up = {t1_d_reg, 16'd0} << (D_TOP - t1_kd_reg);
+
+  always @(posedge clk) begin
+    t2_dn_reg <= d_up[D_W+:16];
+    t2_nn_reg <= {6'd0, t1_nm_reg} << (4'd15 - t1_kn_reg);
+    t2_n_reg <= t1_n_reg;
+    t2_s_reg <= $signed(
+        {4'd0, t1_kd_reg}
+    ) + 10'sd5 + {{2{t1_ed_reg[7]}}, t1_ed_reg} - {{2{t1_xn_reg[7]}}, t1_xn_reg};
+    t2_u_reg <= 10'sd26 + $signed(
+        {6'd0, t1_kn_reg}
+    ) + {{4{t1_ne_reg[5]}}, t1_ne_reg} - $signed(
+        {4'd0, t1_kd_reg}
+    ) - {{2{t1_ed_reg[7]}}, t1_ed_reg};
+    t2_zero_reg <= t1_zero_reg;
+    t2_noise_zero_reg <= t1_noise_zero_reg;
+  end
+
+  // reciprocals
+  wire [17:0] recip_d;
+  wire [17:0] recip_noise;
+
+  mqr_eq_recip u_recip_d (
+      .clk(clk),
+      .x  (t2_dn_reg),
+      .r  (recip_d)
+  );
+
+  mqr_eq_recip u_recip_noise (
+      .clk(clk),
+      .x  (t2_nn_reg),
+      .r  (recip_noise)
+  );
+
+  // t3: numerator scaled to 22 bits
+  function automatic [NPRIME_W-1:0] scale_numerator;
+    input signed [NUM_W-1:0] n;
+    input signed [9:0] s;
+    reg signed [63:0] wide;
+    reg signed [63:0] moved;
+    reg signed [ 9:0] amount;
+    begin
+      wide = {{(64 - NUM_W) {n[NUM_W-1]}}, n};
+      if (s >= 10'sd21) begin
+        amount = s - 10'sd21;
+        moved  = (amount > 10'sd63) ? (wide >>> 63) : (wide >>> amount[5:0]);
+      end else begin
+        amount = 10'sd21 - s;
+        if (amount > 10'sd22) begin
+          moved = (n == {NUM_W{1'b0}}) ? 64'sd0 : (n[NUM_W-1] ? -64'sd4194304 : 64'sd4194304);
+        end else begin
+          moved = wide <<< amount[4:0];
+        end
+      end
+      if (moved > 64'sd2097151) begin
+        scale_numerator = 22'h1f_ffff;
+      end else if (moved < -64'sd2097152) begin
+        scale_numerator = 22'h20_0000;
+      end else begin
+        scale_numerator = moved[NPRIME_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [2*NPRIME_W-1:0] nprime_pipe_reg[0:RECIP_DELAY-1];
+  reg [15:0] dn_pipe_reg[0:RECIP_DELAY-1];
+  reg signed [9:0] u_pipe_reg[0:RECIP_DELAY-1];
+  reg [RECIP_DELAY-1:0] zero_pipe_reg;
+  reg [RECIP_DELAY-1:0] noise_zero_pipe_reg;
+
+  always @(posedge clk) begin
+    nprime_pipe_reg[0] <= {
+      scale_numerator(t2_n_reg[NUM_W+:NUM_W], t2_s_reg),
+      scale_numerator(t2_n_reg[0+:NUM_W], t2_s_reg)
+    };
+    dn_pipe_reg[0] <= t2_dn_reg;
+    u_pipe_reg[0] <= t2_u_reg;
+    for (k = 1; k < RECIP_DELAY; k = k + 1) begin
+      nprime_pipe_reg[k] <= nprime_pipe_reg[k-1];
+      dn_pipe_reg[k] <= dn_pipe_reg[k-1];
+      u_pipe_reg[k] <= u_pipe_reg[k-1];
+    end
+    zero_pipe_reg <= {zero_pipe_reg[RECIP_DELAY-2:0], t2_zero_reg};
+    noise_zero_pipe_reg <= {noise_zero_pipe_reg[RECIP_DELAY-2:0], t2_noise_zero_reg};
+  end
+
+  // shift by u - 1 now, the rounding bit is added in the next stage
+  function automatic [34:0] sinr_shift;
+    input [33:0] value;
+    input signed [9:0] u;
+    begin
+      if (u >= 10'sd40) begin
+        sinr_shift = 35'd0;
+      end else begin
+        sinr_shift = {1'b0, value} >> (u[5:0] - 1'b1);
+      end
+    end
+  endfunction
+
+  // t8: partial products, the reciprocal split in two halves
+  wire [2*NPRIME_W-1:0] nprime = nprime_pipe_reg[RECIP_DELAY-1];
+  wire signed [NPRIME_W-1:0] nprime_i = nprime[0+:NPRIME_W];
+  wire signed [NPRIME_W-1:0] nprime_q = nprime[NPRIME_W+:NPRIME_W];
+  wire signed [9:0] recip_high = $signed({1'b0, recip_d[17:9]});
+  wire signed [9:0] recip_low = $signed({1'b0, recip_d[8:0]});
+  reg signed [NPRIME_W+9:0] sym_i_high_reg;
+  reg signed [NPRIME_W+9:0] sym_i_low_reg;
+  reg signed [NPRIME_W+9:0] sym_q_high_reg;
+  reg signed [NPRIME_W+9:0] sym_q_low_reg;
+  reg [33:0] sinr_prod_reg;
+  reg signed [9:0] t8_u_reg;
+  reg t8_zero_reg;
+  reg t8_noise_zero_reg;
+
+  always @(posedge clk) begin
+    sym_i_high_reg <= nprime_i * recip_high;
+    sym_i_low_reg <= nprime_i * recip_low;
+    sym_q_high_reg <= nprime_q * recip_high;
+    sym_q_low_reg <= nprime_q * recip_low;
+    sinr_prod_reg <= dn_pipe_reg[RECIP_DELAY-1] * recip_noise;
+    t8_u_reg <= u_pipe_reg[RECIP_DELAY-1];
+    t8_zero_reg <= zero_pipe_reg[RECIP_DELAY-1];
+    t8_noise_zero_reg <= noise_zero_pipe_reg[RECIP_DELAY-1];
+  end
+
+  // t9: full products
+  reg signed [NPRIME_W+18:0] sym_i_reg;
+  reg signed [NPRIME_W+18:0] sym_q_reg;
+  reg [34:0] t9_sinr_half_reg;
+  reg t9_sinr_max_reg;
+  reg t9_zero_reg;
+
+  always @(posedge clk) begin
+    sym_i_reg <= {sym_i_high_reg, 9'd0} + {{9{sym_i_low_reg[NPRIME_W+9]}}, sym_i_low_reg};
+    sym_q_reg <= {sym_q_high_reg, 9'd0} + {{9{sym_q_low_reg[NPRIME_W+9]}}, sym_q_low_reg};
+    t9_sinr_half_reg <= sinr_shift(sinr_prod_reg, t8_u_reg);
+    t9_sinr_max_reg <= t8_noise_zero_reg || (t8_u_reg <= 10'sd0);
+    t9_zero_reg <= t8_zero_reg;
+  end
+
+  // t10: round and saturate
+  function automatic [EQ_W-1:0] round_symbol;
+    input signed [NPRIME_W+18:0] value;
+    reg signed [NPRIME_W+18:0] rounded;
+    reg signed [ NPRIME_W-3:0] scaled;
+    begin
+      rounded = value + 41'sd1048576;
+      scaled  = rounded[NPRIME_W+18:21];
+      if (scaled > 20'sd32767) begin
+        round_symbol = 16'h7fff;
+      end else if (scaled < -20'sd32768) begin
+        round_symbol = 16'h8000;
+      end else begin
+        round_symbol = scaled[EQ_W-1:0];
+      end
+    end
+  endfunction
+
+
+
+  function automatic [SINR_W-1:0] sinr_round;
+    input [34:0] half;
+    reg [35:0] rounded;
+    begin
+      rounded = ({1'b0, half} + 36'd1) >> 1;
+      sinr_round = (rounded > 36'd65535) ? 16'hffff : rounded[SINR_W-1:0];
+    end
+  endfunction
+
+  reg [2*EQ_W-1:0] sym_reg;
+  reg [SINR_W-1:0] sinr_reg;
+
+  always @(posedge clk) begin
+    if (t9_zero_reg) begin
+      sym_reg  <= {2 * EQ_W{1'b0}};
+      sinr_reg <= {SINR_W{1'b0}};
+    end else begin
+      sym_reg  <= {round_symbol(sym_q_reg), round_symbol(sym_i_reg)};
+      sinr_reg <= t9_sinr_max_reg ? 16'hffff : sinr_round(t9_sinr_half_reg);
+    end
+  end
+
+  assign out_valid = valid_pipe_reg[LATENCY-1];
+  assign out_sym   = sym_reg;
+  assign out_sinr  = sinr_reg;
+  assign out_side  = side_pipe_reg[LATENCY-1];
+
+endmodule
