@@ -40,9 +40,12 @@ module mqr_ip_align (
     end
   end
 
+  reg [NP-1:0] active_reg;
+
   always @(posedge clk) begin
-    shift_reg <= shift_next;
-    exp_reg   <= exp_max + 6'sd2;
+    shift_reg  <= shift_next;
+    exp_reg    <= exp_max + 6'sd2;
+    active_reg <= active;
   end
 
   function automatic [BIN_W-1:0] round_shift;
@@ -65,8 +68,11 @@ module mqr_ip_align (
   generate
     for (gp = 0; gp < NP; gp = gp + 1) begin : g_port
       wire [SHIFT_W-1:0] s = shift_reg[gp*SHIFT_W+:SHIFT_W];
-      assign h_out[gp*`MQR_RE_W+:BIN_W] = round_shift(h_in[gp*`MQR_RE_W+:BIN_W], s);
-      assign h_out[gp*`MQR_RE_W+BIN_W+:BIN_W] = round_shift(h_in[gp*`MQR_RE_W+BIN_W+:BIN_W], s);
+      // inactive ports read stale estimates, so they are forced to zero here
+      assign h_out[gp*`MQR_RE_W+:BIN_W] =
+          active_reg[gp] ? round_shift(h_in[gp*`MQR_RE_W+:BIN_W], s) : {BIN_W{1'b0}};
+      assign h_out[gp*`MQR_RE_W+BIN_W+:BIN_W] =
+          active_reg[gp] ? round_shift(h_in[gp*`MQR_RE_W+BIN_W+:BIN_W], s) : {BIN_W{1'b0}};
     end
   endgenerate
 
