@@ -129,8 +129,13 @@ module mqr_tracking #(
   reg  [  `MQR_LANE_W-1:0] s1_lane_reg;
   reg  [`MQR_SAMPLE_W-1:0] s1_data_reg;
   reg  [       TIME_W-1:0] s1_time_reg;
+  reg                      s1_rx_en_reg;
 
   assign s_fe_ready = advance && rst_n;
+
+  // sample the enables with the beat on fe. A head waits in the pipeline for a
+  // varying number of cycles, so a start decided later would move with the stalls.
+  wire [`MQR_CARRIER_W-1:0] fe_carrier = s_fe_lane[ANT_BITS+:`MQR_CARRIER_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,9 +147,10 @@ module mqr_tracking #(
 
   always @(posedge clk) begin
     if (advance) begin
-      s1_lane_reg <= s_fe_lane;
-      s1_data_reg <= s_fe_data;
-      s1_time_reg <= s_fe_time[0+:TIME_W];
+      s1_lane_reg  <= s_fe_lane;
+      s1_data_reg  <= s_fe_data;
+      s1_time_reg  <= s_fe_time[0+:TIME_W];
+      s1_rx_en_reg <= cfg_input_en[fe_carrier] && cfg_rx_en[fe_carrier];
     end
   end
 
@@ -171,6 +177,7 @@ module mqr_tracking #(
   reg s2_tail_ok_cur_reg;
   reg s2_tail_ok_prev_reg;
   reg [2:0] s2_shift_reg;
+  reg s2_rx_en_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -194,6 +201,7 @@ module mqr_tracking #(
       s2_tail_ok_cur_reg  <= walk_tail_ok_cur[s1_carrier];
       s2_tail_ok_prev_reg <= walk_tail_ok_prev[s1_carrier];
       s2_shift_reg        <= walk_shift[s1_carrier*3+:3];
+      s2_rx_en_reg        <= s1_rx_en_reg;
     end
   end
 
@@ -432,7 +440,6 @@ module mqr_tracking #(
           .clk(clk),
           .rst_n(rst_n),
           .cfg_input_en(cfg_input_en[c]),
-          .cfg_rx_en(cfg_rx_en[c]),
           .cfg_epoch(cfg_epoch[c]),
           .cfg_cp_ext(cfg_cp_ext[c]),
           .cfg_bw(cfg_bw[c*`MQR_BW_W+:`MQR_BW_W]),
@@ -441,6 +448,7 @@ module mqr_tracking #(
           .head_valid(head_here),
           .head_time(s2_time_reg),
           .head_near(s2_near_reg),
+          .head_rx_en(s2_rx_en_reg),
           .sf_req(trk_sf_req[c]),
           .sf_num(trk_sf_num[c*`MQR_SF_W+:`MQR_SF_W]),
           .grant_valid(ctx_grant_valid[c]),

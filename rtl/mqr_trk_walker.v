@@ -5,7 +5,6 @@ module mqr_trk_walker (
     input wire rst_n,
 
     input wire                      cfg_input_en,
-    input wire                      cfg_rx_en,
     input wire                      cfg_epoch,
     input wire                      cfg_cp_ext,
     input wire [     `MQR_BW_W-1:0] cfg_bw,
@@ -15,6 +14,7 @@ module mqr_trk_walker (
     input wire                   head_valid,
     input wire [`MQR_TIME_W-1:0] head_time,
     input wire                   head_near,
+    input wire                   head_rx_en,
 
     output wire                                     sf_req,
     output wire [                    `MQR_SF_W-1:0] sf_num,
@@ -288,7 +288,7 @@ module mqr_trk_walker (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // events on this head
-  wire starting = (state_reg == IDLE) && head_valid && cfg_rx_en;
+  wire starting = (state_reg == IDLE) && head_valid && head_rx_en;
   wire boundary = (state_reg == WAIT_SF) && head_valid && head_near;
   wire opening = (state_reg == WAIT_OPEN) && head_valid && head_near;
   wire closing = (state_reg == OPEN) && head_valid && (count_reg == window_last);
@@ -380,7 +380,7 @@ module mqr_trk_walker (
         end
         WAIT_SF: begin
           if (boundary) begin
-            if (!cfg_rx_en) begin
+            if (!head_rx_en) begin
               state_reg <= IDLE;
             end else begin
               state_reg       <= GRANT;

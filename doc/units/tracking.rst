@@ -106,8 +106,11 @@ Subframes and windows
 Each carrier runs the sequence below on its group heads, one at a time. All
 its positions are absolute positions in the frame of ``t``.
 
-1. Start. While the carrier is not receiving, the first group head seen with
-   both ``cfg_input_en`` and ``cfg_rx_en`` set starts reception. With
+1. Start. While the carrier is not receiving, the first group head accepted
+   on ``fe`` while both ``cfg_input_en`` and ``cfg_rx_en`` are set starts
+   reception. Both enables are taken in the cycle of that handshake, not when
+   the unit later acts on the head, so a write of the enables starts reception
+   at the same sample however long the head waits in the unit. With
    ``T = dist(t, cfg_frame_offset)``, ``k`` is the largest integer with
    ``k × S ≤ T``, the next subframe is ``n = (k + 1) mod 10`` and its
    boundary position ``B = (cfg_frame_offset + n × S) mod F``. The oscillator
@@ -116,16 +119,16 @@ its positions are absolute positions in the frame of ``t``.
    ``cfg_freq_init``, and the next subframe is marked as the acquisition
    subframe. This group head takes no further part in the sequence.
 2. Subframe boundary. The first group head with ``dist(t, B) < 2048`` starts
-   subframe ``n`` at ``B``. If ``cfg_rx_en`` is low at that moment,
-   reception stops here and the carrier waits for step 1. Otherwise
-   ``trk_sf_req`` pulses with ``trk_sf_num = n``, and the unit accepts no
-   ``fe`` beat until ``ctx_grant_valid`` answers. On a hit the context number
-   is kept and the subframe's number of downlink symbols ``NSYM`` (at most the
-   number of symbols in the subframe, larger values count as that number),
-   bandwidth and (through the bandwidth) ``N`` are read from the context; on
-   a miss the subframe sends nothing. ``cfg_backoff`` and ``cfg_cp_ext`` are
-   read here and hold for the subframe. The slip count of the subframe is
-   cleared.
+   subframe ``n`` at ``B``. If ``cfg_rx_en`` was low when this group head
+   was accepted on ``fe``, reception stops here and the carrier waits for
+   step 1. Otherwise ``trk_sf_req`` pulses with ``trk_sf_num = n``, and the
+   unit accepts no ``fe`` beat until ``ctx_grant_valid`` answers. On a hit
+   the context number is kept and the subframe's number of downlink symbols
+   ``NSYM`` (at most the number of symbols in the subframe, larger values
+   count as that number), bandwidth and (through the bandwidth) ``N`` are
+   read from the context; on a miss the subframe sends nothing.
+   ``cfg_backoff`` and ``cfg_cp_ext`` are read here and hold for the
+   subframe. The slip count of the subframe is cleared.
 3. Window open. For symbol ``l`` (from 0), the first group head with
    ``dist(t, W) < 2048``, where ``W = (B + start[l] + cp[l] - bo) mod F``,
    is sample 0 of the window. ``cfg_epoch`` is read for the tag.
