@@ -1,0 +1,85 @@
+`include "mqr_defs.vh"
+
+module mqr_crs_ls #(
+    parameter integer SIDE_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire s_valid,
+    input wire [`MQR_RE_W-1:0] s_data,
+    input wire s_seq_even,
+    input wire s_seq_odd,
+    input wire [SIDE_W-1:0] s_side,
+
+    output reg m_valid_reg,
+    output reg [`MQR_RE_W-1:0] m_data_reg,
+    output reg [SIDE_W-1:0] m_side_reg
+);
+
+  localparam integer W = `MQR_BIN_W;
+  localparam integer T_W = W + 1;
+  localparam integer PROD_W = T_W + W + 1;
+  localparam integer ROUND_W = PROD_W - 17;
+  localparam signed [W:0] INV_SQRT2 = 19'sd92682;
+  localparam signed [PROD_W-1:0] ROUND_HALF = 1 <<< 16;
+  localparam signed [ROUND_W-1:0] SAT_MAX = (1 <<< (W - 1)) - 1;
+  localparam signed [ROUND_W-1:0] SAT_MIN = -(1 <<< (W - 1));
+
+  // y times conj(r) times root two
+  wire signed [T_W-1:0] x = {s_data[W-1], s_data[0+:W]};
+  wire signed [T_W-1:0] y = {s_data[2*W-1], s_data[W+:W]};
+  wire signed [T_W-1:0] x_a = s_seq_even ? -x : x;
+  wire signed [T_W-1:0] y_a = s_seq_even ? -y : y;
+  wire signed [T_W-1:0] x_b = s_seq_odd ? -x : x;
+  wire signed [T_W-1:0] y_b = s_seq_odd ? -y : y;
+
+  reg t_valid_reg;
+  reg signed [T_W-1:0] t_i_reg;
+  reg signed [T_W-1:0] t_q_reg;
+  reg [SIDE_W-1:0] t_side_reg;
+
+  always @(posedge clk) begin
+    t_i_reg    <= x_a + y_b;
+    t_q_reg    <= y_a - x_b;
+    t_side_reg <= s_side;
+  end
+
+  // scale by one over root two
+  reg p_valid_reg;
+  reg signed [PROD_W-1:0] p_i_reg;
+  reg signed [PROD_W-1:0] p_q_reg;
+  reg [SIDE_W-1:0] p_side_reg;
+
+  always @(posedge clk) begin
+    p_i_reg    <= t_i_reg * INV_SQRT2;
+    p_q_reg    <= t_q_reg * INV_SQRT2;
+    p_side_reg <= t_side_reg;
+  end
+
+  // round and saturate
+  wire signed [ PROD_W-1:0] r_i_sum = p_i_reg + ROUND_HALF;
+  wire signed [ PROD_W-1:0] r_q_sum = p_q_reg + ROUND_HALF;
+  wire signed [ROUND_W-1:0] r_i = r_i_sum[PROD_W-1:17];
+  wire signed [ROUND_W-1:0] r_q = r_q_sum[PROD_W-1:17];
+  wire signed [ROUND_W-1:0] c_i = (r_i > SAT_MAX) ? SAT_MAX : (r_i < SAT_MIN) ? SAT_MIN : r_i;
+  wire signed [ROUND_W-1:0] c_q = (r_q > SAT_MAX) ? SAT_MAX : (r_q < SAT_MIN) ? SAT_MIN : r_q;
+
+  always @(posedge clk) begin
+    m_data_reg <= {c_q[W-1:0], c_i[W-1:0]};
+    m_side_reg <= p_side_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_valid_reg <= 1'b0;
+      p_valid_reg <= 1'b0;
+      m_valid_reg <= 1'b0;
+    end else begin
+      t_valid_reg <= s_valid;
+      p_valid_reg <= t_valid_reg;
+      m_valid_reg <= p_valid_reg;
+    end
+  end
+
+endmodule
