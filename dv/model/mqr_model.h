@@ -1,0 +1,180 @@
+#ifndef MQR_MODEL_H
+#define MQR_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#ifndef M_PI
+#define M_PI 3.14159265358979323846
+#endif
+
+#define MQR_FFT_MAX 2048
+#define MQR_MODEL_ANTENNAS 4
+#define MQR_MODEL_PORTS 4
+#define MQR_MODEL_CRS_MAX 200
+
+#define MQR_SCHEME_SINGLE 0
+#define MQR_SCHEME_TXDIV 1
+#define MQR_SCHEME_CLSM 2
+#define MQR_SCHEME_OLSM 3
+
+#define MQR_EQ_MRC 0
+#define MQR_EQ_SFBC 1
+#define MQR_EQ_FSTD 2
+#define MQR_EQ_ZERO 3
+
+/* subframe context fields */
+typedef struct {
+    int sf, nsym, bw, ports, cfi, scheme, layers, mod0, mod1, pmi, pa, pb;
+    uint32_t rb[4];
+} mqr_ctx_t;
+
+uint64_t mqr_model_bits(const uint32_t *words, int lsb, int width);
+void mqr_model_ctx_unpack(const uint32_t *words, mqr_ctx_t *ctx);
+int mqr_model_nrb(int bw);
+int mqr_model_ports(int ports_code);
+
+/* front end */
+int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc);
+int mqr_model_fe_halfband_stages(int rate);
+int mqr_model_fe_halfband_delay(int rate);
+int mqr_model_fe_halfband(const int *w);
+uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta);
+
+/* tracking */
+void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq);
+
+/* fft */
+int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_im);
+int mqr_model_fft_shift(int n, const uint32_t *in);
+void mqr_model_fft_twiddle(int m, int32_t *wr, int32_t *wi);
+extern long mqr_model_fft_overflows;
+
+/* re buffer */
+int mqr_model_rb_sc(int nsize, int nrb, int k);
+void mqr_model_rb_ramp(int nsize, int adv, int k, int32_t *re, int32_t *im);
+int mqr_model_crs_group(int ports_code, int cpext, int sym);
+int mqr_model_crs_shift(int port, int cpext, int sf, int sym);
+int mqr_model_crs_port(int cell_id, int ports_code, int cpext, int sf, int sym, int sc);
+int mqr_model_rb_sync_symbol(int tdd, int cpext, int sf, int sym);
+int mqr_model_rb_data_symbol(int cfi, int sym);
+int mqr_model_rb_is_data(const mqr_ctx_t *ctx, int cell_id, int cpext, int tdd, int sym, int sc);
+int mqr_model_est_slot(int port, int ctx_number, int cpext, int sym);
+
+/* crs estimator */
+typedef struct {
+    int nrb;
+    int ports_code;
+    int group;
+    int exp[MQR_MODEL_ANTENNAS];
+    int32_t h_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][MQR_MODEL_CRS_MAX];
+    int32_t h_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][MQR_MODEL_CRS_MAX];
+} mqr_crs_symbol_t;
+
+uint32_t mqr_model_crs_cinit(int cell_id, int cpext, int sf, int sym);
+int mqr_model_crs_gold(uint32_t cinit, int n);
+void mqr_model_crs_ls(int cell_id, int cpext, int sf, int sym, int nrb, int m, int32_t y_re,
+                      int32_t y_im, int32_t *h_re, int32_t *h_im);
+uint32_t mqr_model_crs_noise_word(const mqr_crs_symbol_t *symbol, int num_antennas);
+void mqr_model_crs_power(const mqr_crs_symbol_t *symbol, int num_antennas, uint32_t *rsrp,
+                         uint32_t *rssi);
+/* previous is NULL when the symbol has no earlier group 0 symbol in its subframe */
+void mqr_model_crs_stats(const mqr_crs_symbol_t *symbol, const mqr_crs_symbol_t *previous,
+                         int num_antennas, int32_t *freq_re, int32_t *freq_im, int32_t *time_re,
+                         int32_t *time_im);
+
+/* interpolator */
+typedef struct {
+    int sc, sym, cpext, cell_id, bw, ports_code, scheme, pa, pb;
+    int exp[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
+    int32_t h0_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h0_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
+    int32_t h1_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h1_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
+} mqr_interp_in_t;
+
+typedef struct {
+    int m[MQR_MODEL_PORTS];
+    int w1[MQR_MODEL_PORTS];
+    int32_t a0[MQR_MODEL_PORTS], a1[MQR_MODEL_PORTS];
+    int h_exp[MQR_MODEL_ANTENNAS];
+    int32_t h_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
+} mqr_interp_out_t;
+
+int mqr_model_interp_crs_symbol(int port, int cpext, int sym);
+int mqr_model_interp_k0(int port, int cell_id, int cpext, int sym);
+void mqr_model_interp_bracket(int nrb, int k0, int sc, int *m_out, int *t_out, int *d_out);
+int mqr_model_interp_weight(int t, int d);
+int mqr_model_interp_amplitude(int pa, int pb, int ports_code, int scheme, int crs_symbol);
+int mqr_model_interp_is_crs_symbol(int ports_code, int cpext, int sym);
+/* h0 and h1 are the estimates of crs m and m + 1, with m from mqr_model_interp_bracket */
+void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_out_t *out);
+
+/* equalizer */
+typedef struct {
+    int32_t y_re[MQR_MODEL_ANTENNAS], y_im[MQR_MODEL_ANTENNAS];
+    int y_exp[MQR_MODEL_ANTENNAS];
+    int32_t h_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
+    int h_exp[MQR_MODEL_ANTENNAS];
+    uint32_t noise;
+} mqr_eq_beat_t;
+
+typedef struct {
+    int64_t c1[2], c2[2], g;
+    int xe, ge;
+} mqr_eq_sums_t;
+
+int mqr_model_eq_mode(int scheme, int ports_code);
+int mqr_model_eq_recip_table(int i);
+int64_t mqr_model_eq_recip(int x);
+void mqr_model_eq_sums(const mqr_eq_beat_t *beat, int num_antennas, int port_a, int port_b,
+                       mqr_eq_sums_t *sums);
+void mqr_model_eq_scale(const int64_t *n, int xn, int64_t d, int ed, uint32_t noise, int32_t *x,
+                        uint32_t *sinr);
+void mqr_model_eq_mrc(const mqr_eq_beat_t *beat, int num_antennas, int32_t *x, uint32_t *sinr);
+void mqr_model_eq_pair(const mqr_eq_beat_t *beat0, const mqr_eq_beat_t *beat1, int num_antennas,
+                       int port_a, int port_b, int32_t *x0, int32_t *x1, uint32_t *sinr);
+
+/* soft demapper */
+int mqr_model_mod_bits(int mod);
+int mqr_model_num_layers(int scheme, int layers_field);
+int mqr_model_layer_mod(int num_layers, int mod0, int mod1, int layer);
+int mqr_model_level(int q, const int *c);
+int mqr_model_demap_layer(int mod, int x_i, int x_q, int sinr, int llr_scale, int8_t *llr);
+
+/* pss searcher */
+typedef struct {
+    int root;
+    unsigned int time;
+    int fhyp;
+    unsigned int metric;
+} mqr_pss_cand_t;
+
+void mqr_model_pss_replica(int root, int fhyp, int *taps_i, int *taps_q);
+void mqr_pss_corr(const unsigned int window[128], int root, int fhyp, int *corr_i, int *corr_q);
+/* returns -1 when the samples end before the search does */
+int mqr_pss_search(int num_antennas, int num_instants, const unsigned int *samples,
+                   const unsigned int *times, int start_instant, int halfframes, int thresh,
+                   mqr_pss_cand_t cand[8]);
+
+/* sss detector */
+typedef struct {
+    int found;
+    int cell_id;
+    unsigned int frame_time;
+    int cp_ext;
+    unsigned int metric;
+} mqr_sss_result_t;
+
+void mqr_model_sss_sequence(int group, int nid2, int subframe5, int *d);
+/* found is -1 when the samples end before the last capture */
+void mqr_sss_detect(int num_antennas, int tdd, int num_instants, const unsigned int *samples,
+                    const unsigned int *times, int start_instant, int num_cands,
+                    const mqr_pss_cand_t *cands, mqr_sss_result_t *result);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,288 @@
+#include <string.h>
+
+#include "mqr_model.h"
+
+/* the simulators may build this file as c++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define CARRIERS 2
+
+typedef struct {
+    mqr_crs_symbol_t current;
+    mqr_crs_symbol_t previous;
+    int previous_valid;
+    int previous_sf;
+    int previous_ctx;
+} crs_state_t;
+
+static crs_state_t crs_state[CARRIERS];
+
+int mqr_dpi_fe_condition(int x, int fill, int shift, int gain, int *acc)
+{
+    int32_t a = *acc;
+    int out = mqr_model_fe_condition(x, fill, shift, gain, &a);
+
+    *acc = a;
+    return out;
+}
+
+int mqr_dpi_fe_halfband(const int *w)
+{
+    return mqr_model_fe_halfband(w);
+}
+
+int mqr_dpi_fe_halfband_stages(int rate)
+{
+    return mqr_model_fe_halfband_stages(rate);
+}
+
+int mqr_dpi_fe_halfband_delay(int rate)
+{
+    return mqr_model_fe_halfband_delay(rate);
+}
+
+int mqr_dpi_fe_time_add(int stamp, int delta)
+{
+    return (int)mqr_model_fe_time_add((uint32_t)stamp, delta);
+}
+
+int mqr_dpi_trk_rotate(int phase, int word)
+{
+    int yi, yq;
+
+    mqr_model_trk_rotate((uint32_t)phase, (int16_t)(word & 0xffff), (int16_t)((unsigned)word >> 16),
+                         &yi, &yq);
+    return (int)(((unsigned)yq & 0xffff) << 16 | ((unsigned)yi & 0xffff));
+}
+
+int mqr_dpi_fft(int nsize, const int *in, int *out_re, int *out_im)
+{
+    return mqr_model_fft(nsize, (const uint32_t *)in, (int32_t *)out_re, (int32_t *)out_im);
+}
+
+int mqr_dpi_rb_sc(int nsize, int nrb, int k)
+{
+    return mqr_model_rb_sc(nsize, nrb, k);
+}
+
+void mqr_dpi_rb_ramp(int nsize, int adv, int k, int *re, int *im)
+{
+    int32_t x = *re, y = *im;
+
+    mqr_model_rb_ramp(nsize, adv, k, &x, &y);
+    *re = x;
+    *im = y;
+}
+
+int mqr_dpi_crs_port(int cell_id, int ports_code, int cpext, int sf, int sym, int sc)
+{
+    return mqr_model_crs_port(cell_id, ports_code, cpext, sf, sym, sc);
+}
+
+int mqr_dpi_rb_is_data(const int *ctx_words, int cell_id, int cpext, int tdd, int sym, int sc)
+{
+    mqr_ctx_t ctx;
+
+    mqr_model_ctx_unpack((const uint32_t *)ctx_words, &ctx);
+    return mqr_model_rb_is_data(&ctx, cell_id, cpext, tdd, sym, sc);
+}
+
+int mqr_dpi_est_slot(int port, int ctx_number, int cpext, int sym)
+{
+    return mqr_model_est_slot(port, ctx_number, cpext, sym);
+}
+
+int mqr_dpi_crs_group(int ports_code, int cpext, int sym)
+{
+    return mqr_model_crs_group(ports_code, cpext, sym);
+}
+
+void mqr_dpi_crs_ls(int cell_id, int cpext, int sf, int sym, int nrb, int m, int y_re, int y_im,
+                    int *h_re, int *h_im)
+{
+    int32_t hr, hi;
+
+    mqr_model_crs_ls(cell_id, cpext, sf, sym, nrb, m, y_re, y_im, &hr, &hi);
+    *h_re = hr;
+    *h_im = hi;
+}
+
+void mqr_dpi_crs_clear(int carrier)
+{
+    memset(&crs_state[carrier & 1], 0, sizeof crs_state[0]);
+}
+
+void mqr_dpi_crs_put(int carrier, int antenna, int port, int m, int h_re, int h_im, int exp)
+{
+    mqr_crs_symbol_t *symbol = &crs_state[carrier & 1].current;
+
+    if (antenna < 0 || antenna >= MQR_MODEL_ANTENNAS || port < 0 || port >= MQR_MODEL_PORTS ||
+        m < 0 || m >= MQR_MODEL_CRS_MAX)
+        return;
+    symbol->h_re[antenna][port][m] = h_re;
+    symbol->h_im[antenna][port][m] = h_im;
+    symbol->exp[antenna] = exp;
+}
+
+void mqr_dpi_crs_done(int carrier, int num_antennas, int nrb, int ports_code, int group, int sf,
+                      int ctx, int *noise, int *freq_re, int *freq_im, int *time_re, int *time_im,
+                      int *rsrp, int *rssi)
+{
+    crs_state_t *state = &crs_state[carrier & 1];
+    mqr_crs_symbol_t *symbol = &state->current;
+    int32_t fr = 0, fi = 0, tr = 0, ti = 0;
+    uint32_t power_r = 0, power_i = 0;
+    int has_previous = state->previous_valid && state->previous_sf == sf && state->previous_ctx == ctx;
+
+    symbol->nrb = nrb;
+    symbol->ports_code = ports_code;
+    symbol->group = group;
+    *noise = (int)mqr_model_crs_noise_word(symbol, num_antennas);
+    if (group == 0) {
+        mqr_model_crs_stats(symbol, has_previous ? &state->previous : NULL, num_antennas, &fr, &fi,
+                            &tr, &ti);
+        mqr_model_crs_power(symbol, num_antennas, &power_r, &power_i);
+        state->previous = *symbol;
+        state->previous_valid = 1;
+        state->previous_sf = sf;
+        state->previous_ctx = ctx;
+    }
+    *freq_re = fr;
+    *freq_im = fi;
+    *time_re = tr;
+    *time_im = ti;
+    *rsrp = (int)power_r;
+    *rssi = (int)power_i;
+    memset(symbol, 0, sizeof *symbol);
+}
+
+int mqr_dpi_interp_m(int port, int cell_id, int cpext, int sym, int bw, int sc)
+{
+    int m, t, d;
+
+    mqr_model_interp_bracket(mqr_model_nrb(bw), mqr_model_interp_k0(port, cell_id, cpext, sym), sc,
+                             &m, &t, &d);
+    return m;
+}
+
+/* per (antenna, port) arrays are indexed antenna * 4 + port */
+void mqr_dpi_interp(int num_antennas, int sc, int sym, int cpext, int cell_id, int bw,
+                    int ports_code, int scheme, int pa, int pb, const int *exp, const int *h0_re,
+                    const int *h0_im, const int *h1_re, const int *h1_im, int *out_re, int *out_im,
+                    int *out_exp)
+{
+    mqr_interp_in_t in;
+    mqr_interp_out_t out;
+    int a, p;
+
+    memset(&in, 0, sizeof in);
+    in.sc = sc;
+    in.sym = sym;
+    in.cpext = cpext;
+    in.cell_id = cell_id;
+    in.bw = bw;
+    in.ports_code = ports_code;
+    in.scheme = scheme;
+    in.pa = pa;
+    in.pb = pb;
+    for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            in.exp[a][p] = exp[a * 4 + p];
+            in.h0_re[a][p] = h0_re[a * 4 + p];
+            in.h0_im[a][p] = h0_im[a * 4 + p];
+            in.h1_re[a][p] = h1_re[a * 4 + p];
+            in.h1_im[a][p] = h1_im[a * 4 + p];
+        }
+    }
+    mqr_model_interp(&in, num_antennas, &out);
+    for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
+        out_exp[a] = a < num_antennas ? out.h_exp[a] : 0;
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            out_re[a * 4 + p] = a < num_antennas ? out.h_re[a][p] : 0;
+            out_im[a * 4 + p] = a < num_antennas ? out.h_im[a][p] : 0;
+        }
+    }
+}
+
+int mqr_dpi_eq_mode(int scheme, int ports_code)
+{
+    return mqr_model_eq_mode(scheme, ports_code);
+}
+
+/* beat words: y_re[4], y_im[4], y_exp[4], h_re[16], h_im[16], h_exp[4], noise */
+static void unpack_beat(const int *words, mqr_eq_beat_t *beat)
+{
+    int a, p;
+
+    for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
+        beat->y_re[a] = words[a];
+        beat->y_im[a] = words[4 + a];
+        beat->y_exp[a] = words[8 + a];
+        beat->h_exp[a] = words[44 + a];
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            beat->h_re[a][p] = words[12 + a * 4 + p];
+            beat->h_im[a][p] = words[28 + a * 4 + p];
+        }
+    }
+    beat->noise = (uint32_t)words[48] & 0xffff;
+}
+
+void mqr_dpi_eq_mrc(int num_antennas, const int *beat_words, int *x_re, int *x_im, int *sinr)
+{
+    mqr_eq_beat_t beat;
+    int32_t x[2];
+    uint32_t s;
+
+    unpack_beat(beat_words, &beat);
+    mqr_model_eq_mrc(&beat, num_antennas, x, &s);
+    *x_re = x[0];
+    *x_im = x[1];
+    *sinr = (int)s;
+}
+
+void mqr_dpi_eq_pair(int num_antennas, int port_a, int port_b, const int *beat0_words,
+                     const int *beat1_words, int *x0_re, int *x0_im, int *x1_re, int *x1_im,
+                     int *sinr)
+{
+    mqr_eq_beat_t beat0, beat1;
+    int32_t x0[2], x1[2];
+    uint32_t s;
+
+    unpack_beat(beat0_words, &beat0);
+    unpack_beat(beat1_words, &beat1);
+    mqr_model_eq_pair(&beat0, &beat1, num_antennas, port_a, port_b, x0, x1, &s);
+    *x0_re = x0[0];
+    *x0_im = x0[1];
+    *x1_re = x1[0];
+    *x1_im = x1[1];
+    *sinr = (int)s;
+}
+
+int mqr_dpi_num_layers(int scheme, int layers_field)
+{
+    return mqr_model_num_layers(scheme, layers_field);
+}
+
+int mqr_dpi_layer_mod(int num_layers, int mod0, int mod1, int layer)
+{
+    return mqr_model_layer_mod(num_layers, mod0, mod1, layer);
+}
+
+int mqr_dpi_demap(int mod, int x_i, int x_q, int sinr, int llr_scale, long long *word)
+{
+    int8_t llr[8];
+    int qm = mqr_model_demap_layer(mod, x_i, x_q, sinr, llr_scale, llr);
+    uint64_t w = 0;
+    int i;
+
+    for (i = 0; i < 8; i++)
+        w |= (uint64_t)(uint8_t)llr[i] << (8 * i);
+    *word = (long long)w;
+    return qm;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,195 @@
+#include "mqr_model.h"
+
+static int64_t asr(int64_t v, int s)
+{
+    if (s >= 63)
+        return v < 0 ? -1 : 0;
+    return v >> s;
+}
+
+static int64_t hold40(int64_t v)
+{
+    int64_t span = (int64_t)1 << 40;
+    int64_t w = v & (span - 1);
+
+    return w >= span / 2 ? w - span : w;
+}
+
+static int64_t saturate(int64_t v, int bits)
+{
+    int64_t hi = ((int64_t)1 << (bits - 1)) - 1;
+
+    if (v > hi)
+        return hi;
+    if (v < -hi - 1)
+        return -hi - 1;
+    return v;
+}
+
+static int leading_one(uint64_t v)
+{
+    int k = -1;
+
+    while (v) {
+        v >>= 1;
+        k++;
+    }
+    return k;
+}
+
+int mqr_model_eq_recip_table(int i)
+{
+    /* round(2^26 / (513 + 2i)), never a tie */
+    return (int)(((int64_t)2 * 67108864 / (513 + 2 * i) + 1) / 2);
+}
+
+int64_t mqr_model_eq_recip(int x)
+{
+    int64_t r0 = mqr_model_eq_recip_table((x >> 7) & 0xff);
+    int64_t p = (int64_t)x * r0;
+    int64_t delta = asr(((int64_t)1 << 32) - p, 12);
+
+    return r0 + asr(r0 * delta + ((int64_t)1 << 19), 20);
+}
+
+int mqr_model_eq_mode(int scheme, int ports_code)
+{
+    int ports = mqr_model_ports(ports_code);
+
+    if (scheme == MQR_SCHEME_SINGLE)
+        return MQR_EQ_MRC;
+    if (scheme == MQR_SCHEME_TXDIV)
+        return ports == 1 ? MQR_EQ_MRC : ports == 2 ? MQR_EQ_SFBC : MQR_EQ_FSTD;
+    return MQR_EQ_ZERO;
+}
+
+void mqr_model_eq_sums(const mqr_eq_beat_t *beat, int num_antennas, int port_a, int port_b,
+                       mqr_eq_sums_t *sums)
+{
+    int64_t c1[MQR_MODEL_ANTENNAS][2], c2[MQR_MODEL_ANTENNAS][2], g[MQR_MODEL_ANTENNAS];
+    int a;
+
+    sums->xe = -1000;
+    sums->ge = -1000;
+    for (a = 0; a < num_antennas; a++) {
+        int64_t ai = beat->h_re[a][port_a], aq = beat->h_im[a][port_a];
+        int64_t bi = port_b >= 0 ? beat->h_re[a][port_b] : 0;
+        int64_t bq = port_b >= 0 ? beat->h_im[a][port_b] : 0;
+        int64_t yi = beat->y_re[a], yq = beat->y_im[a];
+
+        c1[a][0] = ai * yi + aq * yq;
+        c1[a][1] = ai * yq - aq * yi;
+        c2[a][0] = bi * yi + bq * yq;
+        c2[a][1] = bq * yi - bi * yq;
+        g[a] = ai * ai + aq * aq + bi * bi + bq * bq;
+        if (beat->h_exp[a] + beat->y_exp[a] > sums->xe)
+            sums->xe = beat->h_exp[a] + beat->y_exp[a];
+        if (2 * beat->h_exp[a] > sums->ge)
+            sums->ge = 2 * beat->h_exp[a];
+    }
+    sums->c1[0] = sums->c1[1] = sums->c2[0] = sums->c2[1] = sums->g = 0;
+    for (a = 0; a < num_antennas; a++) {
+        int sx = sums->xe - beat->h_exp[a] - beat->y_exp[a];
+        int sg = sums->ge - 2 * beat->h_exp[a];
+
+        sums->c1[0] = hold40(sums->c1[0] + asr(c1[a][0], sx));
+        sums->c1[1] = hold40(sums->c1[1] + asr(c1[a][1], sx));
+        sums->c2[0] = hold40(sums->c2[0] + asr(c2[a][0], sx));
+        sums->c2[1] = hold40(sums->c2[1] + asr(c2[a][1], sx));
+        sums->g = hold40(sums->g + asr(g[a], sg));
+    }
+}
+
+/* symbol and sinr from numerator n (exponent xn) and energy d (exponent ed) */
+void mqr_model_eq_scale(const int64_t *n, int xn, int64_t d, int ed, uint32_t noise, int32_t *x,
+                        uint32_t *sinr)
+{
+    int kd, s, i;
+    int64_t dn, r;
+    int nm = noise & 0x3ff;
+    int ne = (int)((noise >> 10) & 0x3f);
+
+    if (ne >= 32)
+        ne -= 64;
+    if (d <= 0) {
+        x[0] = x[1] = 0;
+        *sinr = 0;
+        return;
+    }
+    kd = leading_one((uint64_t)d);
+    dn = kd > 15 ? d >> (kd - 15) : d << (15 - kd);
+    r = mqr_model_eq_recip((int)dn);
+    s = kd + 5 + ed - xn;
+    for (i = 0; i < 2; i++) {
+        int64_t np;
+
+        if (s >= 21)
+            np = saturate(asr(n[i], s - 21), 22);
+        else if (21 - s >= 22)
+            np = n[i] == 0 ? 0 : saturate(n[i] > 0 ? INT64_MAX : INT64_MIN, 22);
+        else
+            np = saturate(n[i] * ((int64_t)1 << (21 - s)), 22);
+        x[i] = (int32_t)saturate(asr(np * r + ((int64_t)1 << 20), 21), 16);
+    }
+
+    if (nm == 0) {
+        *sinr = 65535;
+    } else {
+        int kn = leading_one((uint64_t)nm);
+        int64_t rn = mqr_model_eq_recip(nm << (15 - kn));
+        int u = 26 + kn + ne - kd - ed;
+        int64_t value;
+
+        if (u <= 0) {
+            *sinr = 65535;
+            return;
+        }
+        if (u >= 62)
+            value = 0;
+        else
+            value = (dn * rn + ((int64_t)1 << (u - 1))) >> u;
+        *sinr = value > 65535 ? 65535 : (uint32_t)value;
+    }
+}
+
+static void align(mqr_eq_sums_t *sums, int xp, int gp)
+{
+    int sx = xp - sums->xe, sg = gp - sums->ge;
+
+    sums->c1[0] = asr(sums->c1[0], sx);
+    sums->c1[1] = asr(sums->c1[1], sx);
+    sums->c2[0] = asr(sums->c2[0], sx);
+    sums->c2[1] = asr(sums->c2[1], sx);
+    sums->g = asr(sums->g, sg);
+}
+
+void mqr_model_eq_mrc(const mqr_eq_beat_t *beat, int num_antennas, int32_t *x, uint32_t *sinr)
+{
+    mqr_eq_sums_t sums;
+
+    mqr_model_eq_sums(beat, num_antennas, 0, -1, &sums);
+    mqr_model_eq_scale(sums.c1, sums.xe, sums.g, sums.ge, beat->noise, x, sinr);
+}
+
+void mqr_model_eq_pair(const mqr_eq_beat_t *beat0, const mqr_eq_beat_t *beat1, int num_antennas,
+                       int port_a, int port_b, int32_t *x0, int32_t *x1, uint32_t *sinr)
+{
+    mqr_eq_sums_t s0, s1;
+    int64_t n0[2], n1[2], d;
+    int xp, gp;
+    uint32_t sinr1;
+
+    mqr_model_eq_sums(beat0, num_antennas, port_a, port_b, &s0);
+    mqr_model_eq_sums(beat1, num_antennas, port_a, port_b, &s1);
+    xp = s0.xe > s1.xe ? s0.xe : s1.xe;
+    gp = s0.ge > s1.ge ? s0.ge : s1.ge;
+    align(&s0, xp, gp);
+    align(&s1, xp, gp);
+    n0[0] = hold40(s0.c1[0] + s1.c2[0]);
+    n0[1] = hold40(s0.c1[1] + s1.c2[1]);
+    n1[0] = hold40(s1.c1[0] - s0.c2[0]);
+    n1[1] = hold40(s1.c1[1] - s0.c2[1]);
+    d = hold40(s0.g + s1.g);
+    mqr_model_eq_scale(n0, xp, d, gp - 1, beat0->noise, x0, sinr);
+    mqr_model_eq_scale(n1, xp, d, gp - 1, beat0->noise, x1, &sinr1);
+}

@@ -1,0 +1,103 @@
+#include <math.h>
+
+#include "mqr_model.h"
+
+static const int halfband_stages[8] = {0, 1, 2, 3, 4, 4, 4, 4};
+static const int halfband_delay[8] = {0, 40, 60, 70, 75, 75, 75, 75};
+
+static int sat16(int64_t v)
+{
+    if (v > 32767)
+        return 32767;
+    if (v < -32768)
+        return -32768;
+    return (int)v;
+}
+
+int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc)
+{
+    int64_t dc, y, p;
+
+    if (shift == 0) {
+        *acc = 0;
+        dc = 0;
+    } else {
+        dc = ((int64_t)*acc + (1 << 15)) >> 16;
+    }
+    if (fill)
+        return 0;
+    y = (int64_t)x - dc;
+    if (shift != 0)
+        *acc = (int32_t)((int64_t)*acc + ((((int64_t)x << 16) - *acc) >> shift));
+    p = y * (gain & 0xffff);
+    return sat16((p + (1 << 11)) >> 12);
+}
+
+int mqr_model_fe_halfband_stages(int rate)
+{
+    return halfband_stages[rate & 7];
+}
+
+int mqr_model_fe_halfband_delay(int rate)
+{
+    return halfband_delay[rate & 7];
+}
+
+int mqr_model_fe_halfband(const int *w)
+{
+    int64_t sum = 855 * ((int64_t)w[0] + w[10]) - 4345 * ((int64_t)w[2] + w[8]) +
+                  19874 * ((int64_t)w[4] + w[6]) + 32768 * (int64_t)w[5];
+
+    return sat16((sum + (1 << 15)) >> 16);
+}
+
+/* counter value moved by delta Ts inside {frame count, time in frame} */
+uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta)
+{
+    int64_t frame = (stamp >> 19) & 0x3ff;
+    int64_t tf = stamp & 0x7ffff;
+    int64_t total = frame * 307200 + tf + delta;
+    int64_t span = (int64_t)1024 * 307200;
+
+    total = ((total % span) + span) % span;
+    return (uint32_t)(((total / 307200) << 19) | (total % 307200));
+}
+
+static int trk_table[1024];
+static int trk_table_ready;
+
+void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq)
+{
+    int p = (int)(phase >> 20);
+    int q = (p >> 10) & 3;
+    int i = p & 1023;
+    int64_t c, s;
+
+    if (!trk_table_ready) {
+        int k;
+
+        for (k = 0; k < 1024; k++)
+            trk_table[k] = (int)floor(32767.0 * cos(2.0 * M_PI * (k + 0.5) / 4096.0) + 0.5);
+        trk_table_ready = 1;
+    }
+    switch (q) {
+    case 0:
+        c = trk_table[i];
+        s = trk_table[1023 - i];
+        break;
+    case 1:
+        c = -trk_table[1023 - i];
+        s = trk_table[i];
+        break;
+    case 2:
+        c = -trk_table[i];
+        s = -trk_table[1023 - i];
+        break;
+    default:
+        c = trk_table[1023 - i];
+        s = -trk_table[i];
+        break;
+    }
+    *yi = sat16(((int64_t)xi * c + (int64_t)xq * s + (1 << 14)) >> 15);
+    *yq = sat16(((int64_t)xq * c - (int64_t)xi * s + (1 << 14)) >> 15);
+}

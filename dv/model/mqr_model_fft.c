@@ -1,0 +1,177 @@
+#include <math.h>
+
+#include "mqr_model.h"
+
+#define FFT_WORD_BITS 20
+#define FFT_OUT_BITS 18
+
+static int32_t table_cos[512];
+static int32_t table_sin[512];
+static int table_ready;
+
+long mqr_model_fft_overflows;
+
+static void build_table(void)
+{
+    int r;
+
+    for (r = 0; r < 512; r++) {
+        double angle = 2.0 * M_PI * r / 2048.0;
+
+        table_cos[r] = (int32_t)floor(65536.0 * cos(angle) + 0.5);
+        table_sin[r] = (int32_t)floor(65536.0 * sin(angle) + 0.5);
+    }
+    table_ready = 1;
+}
+
+void mqr_model_fft_twiddle(int m, int32_t *wr, int32_t *wi)
+{
+    int q = m >> 9;
+    int r = m & 511;
+
+    if (!table_ready)
+        build_table();
+    switch (q) {
+    case 0:
+        *wr = table_cos[r];
+        *wi = -table_sin[r];
+        break;
+    case 1:
+        *wr = -table_sin[r];
+        *wi = -table_cos[r];
+        break;
+    case 2:
+        *wr = -table_cos[r];
+        *wi = table_sin[r];
+        break;
+    default:
+        *wr = table_sin[r];
+        *wi = table_cos[r];
+        break;
+    }
+}
+
+/* the rtl holds these widths, so a value outside them wraps and is counted */
+static int64_t hold(int64_t v, int bits)
+{
+    int64_t span = (int64_t)1 << bits;
+    int64_t wrapped = v & (span - 1);
+
+    if (wrapped >= span / 2)
+        wrapped -= span;
+    if (wrapped != v)
+        mqr_model_fft_overflows++;
+    return wrapped;
+}
+
+static int component_magnitude(int v)
+{
+    return v >= 0 ? v : -v - 1;
+}
+
+int mqr_model_fft_shift(int n, const uint32_t *in)
+{
+    int m = 0;
+    int bits = 0;
+    int p;
+
+    for (p = 0; p < n; p++) {
+        int i_part = (int16_t)(in[p] & 0xffff);
+        int q_part = (int16_t)(in[p] >> 16);
+
+        m |= component_magnitude(i_part) | component_magnitude(q_part);
+    }
+    while (m >> bits)
+        bits++;
+    return 15 - bits;
+}
+
+static unsigned reverse_bits(unsigned k, int n)
+{
+    unsigned r = 0;
+    int i;
+
+    for (i = 0; i < n; i++)
+        r |= ((k >> i) & 1u) << (n - 1 - i);
+    return r;
+}
+
+int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_im)
+{
+    int n = nsize + 7;
+    int size = 1 << n;
+    int64_t re[MQR_FFT_MAX], im[MQR_FFT_MAX];
+    int shift = mqr_model_fft_shift(size, in);
+    int d, p, k;
+
+    /* input */
+    for (p = 0; p < size; p++) {
+        re[p] = hold((int64_t)(int16_t)(in[p] & 0xffff) << (shift + 3), FFT_WORD_BITS);
+        im[p] = hold((int64_t)(int16_t)(in[p] >> 16) << (shift + 3), FFT_WORD_BITS);
+    }
+
+    for (d = n - 1; d >= 0; d--) {
+        int span = 1 << d;
+        int second = d & 1;
+
+        /* trivial rotation */
+        if (second) {
+            for (p = 0; p < size; p++) {
+                if (((p >> d) & 3) == 3) {
+                    int64_t t = re[p];
+
+                    re[p] = im[p];
+                    im[p] = -t;
+                }
+            }
+        }
+
+        /* butterfly */
+        for (p = 0; p < size; p++) {
+            int64_t ar, ai, cr, ci;
+
+            if ((p >> d) & 1)
+                continue;
+            ar = re[p];
+            ai = im[p];
+            cr = re[p + span];
+            ci = im[p + span];
+            if (d == 0) {
+                re[p] = hold((ar + cr + 4) >> 3, FFT_WORD_BITS);
+                im[p] = hold((ai + ci + 4) >> 3, FFT_WORD_BITS);
+                re[p + 1] = hold((ar - cr + 4) >> 3, FFT_WORD_BITS);
+                im[p + 1] = hold((ai - ci + 4) >> 3, FFT_WORD_BITS);
+            } else {
+                re[p] = hold((ar + cr + 1) >> 1, FFT_WORD_BITS);
+                im[p] = hold((ai + ci + 1) >> 1, FFT_WORD_BITS);
+                re[p + span] = hold((ar - cr + 1) >> 1, FFT_WORD_BITS);
+                im[p + span] = hold((ai - ci + 1) >> 1, FFT_WORD_BITS);
+            }
+        }
+
+        /* twiddle */
+        if (second) {
+            for (p = 0; p < size; p++) {
+                int k1 = (p >> (d + 1)) & 1;
+                int k2 = (p >> d) & 1;
+                int n3 = p & (span - 1);
+                int m = n3 * (k1 + 2 * k2) * (512 / span);
+                int32_t wr, wi;
+                int64_t r0 = re[p], i0 = im[p];
+
+                mqr_model_fft_twiddle(m, &wr, &wi);
+                re[p] = hold((r0 * wr - i0 * wi + (1 << 15)) >> 16, FFT_WORD_BITS);
+                im[p] = hold((r0 * wi + i0 * wr + (1 << 15)) >> 16, FFT_WORD_BITS);
+            }
+        }
+    }
+
+    /* output */
+    for (k = 0; k < size; k++) {
+        unsigned src = reverse_bits((unsigned)k, n);
+
+        out_re[k] = (int32_t)hold(re[src], FFT_OUT_BITS);
+        out_im[k] = (int32_t)hold(im[src], FFT_OUT_BITS);
+    }
+    return nsize + 6 - shift;
+}

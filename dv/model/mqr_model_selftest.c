@@ -1,0 +1,320 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+
+#include "mqr_model.h"
+
+static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
+
+static uint32_t rng(void)
+{
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return (uint32_t)(rng_state >> 16);
+}
+
+/* sqnr of the model against a double-precision dft, in db */
+static double fft_sqnr(int nsize, const uint32_t *in)
+{
+    int n = 1 << (nsize + 7);
+    static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
+    double signal = 0.0, noise = 0.0;
+    int e = mqr_model_fft(nsize, in, out_re, out_im);
+    int k, p;
+
+    for (k = 0; k < n; k++) {
+        double xr = 0.0, xi = 0.0;
+
+        for (p = 0; p < n; p++) {
+            double angle = -2.0 * M_PI * (double)((long)p * k % n) / n;
+            double ir = (int16_t)(in[p] & 0xffff);
+            double iq = (int16_t)(in[p] >> 16);
+
+            xr += ir * cos(angle) - iq * sin(angle);
+            xi += ir * sin(angle) + iq * cos(angle);
+        }
+        signal += xr * xr + xi * xi;
+        xr -= ldexp(out_re[k], e);
+        xi -= ldexp(out_im[k], e);
+        noise += xr * xr + xi * xi;
+    }
+    return 10.0 * log10(signal / (noise > 0.0 ? noise : 1e-300));
+}
+
+static int check_fft(void)
+{
+    static uint32_t in[MQR_FFT_MAX];
+    int failures = 0;
+    int nsize, trial, p;
+
+    for (nsize = 0; nsize <= 4; nsize++) {
+        int n = 1 << (nsize + 7);
+        double worst = 1e9;
+
+        /* full-scale random */
+        for (trial = 0; trial < 3; trial++) {
+            double sqnr;
+
+            for (p = 0; p < n; p++)
+                in[p] = rng();
+            sqnr = fft_sqnr(nsize, in);
+            if (sqnr < worst)
+                worst = sqnr;
+        }
+        printf("fft n=%-4d random full scale: worst sqnr %.2f dB\n", n, worst);
+        if (worst < 60.0)
+            failures++;
+
+        /* full-scale tone and small input */
+        for (p = 0; p < n; p++) {
+            double angle = 2.0 * M_PI * 37.0 * p / n;
+            int i_part = (int)lrint(32767.0 * cos(angle));
+            int q_part = (int)lrint(32767.0 * sin(angle));
+
+            in[p] = (uint32_t)(i_part & 0xffff) | ((uint32_t)(q_part & 0xffff) << 16);
+        }
+        printf("fft n=%-4d full-scale tone: sqnr %.2f dB\n", n, fft_sqnr(nsize, in));
+        for (p = 0; p < n; p++)
+            in[p] = (rng() & 0x001f001f) ^ 0xfff0fff0;
+        printf("fft n=%-4d 5-bit random: sqnr %.2f dB\n", n, fft_sqnr(nsize, in));
+        for (p = 0; p < n; p++)
+            in[p] = 0x80008000u;
+        printf("fft n=%-4d dc at -32768: sqnr %.2f dB\n", n, fft_sqnr(nsize, in));
+    }
+    printf("fft overflows: %ld\n", mqr_model_fft_overflows);
+    if (mqr_model_fft_overflows)
+        failures++;
+    return failures;
+}
+
+static int check_levels(void)
+{
+    static const int expect_64[8] = {3, 1, 5, 7, -3, -1, -5, -7};
+    int failures = 0;
+    int code;
+
+    for (code = 0; code < 8; code++) {
+        int c[3];
+
+        c[0] = (code >> 2) & 1;
+        c[1] = (code >> 1) & 1;
+        c[2] = code & 1;
+        if (mqr_model_level(3, c) != expect_64[code]) {
+            printf("64qam level of code %d: %d, expected %d\n", code, mqr_model_level(3, c),
+                   expect_64[code]);
+            failures++;
+        }
+    }
+    return failures;
+}
+
+/* a clean pss of root 1 every half-frame, two antennas */
+static int check_pss(void)
+{
+    enum { instants = 9600 * 4 + 3000, antennas = 2, origin = 4321 };
+    static unsigned int samples[instants * antennas];
+    static unsigned int times[instants];
+    int taps_i[128], taps_q[128];
+    mqr_pss_cand_t cand[8];
+    unsigned expect_time = (unsigned)((origin + 16 * 1000) % 153600);
+    int found, i, a;
+
+    mqr_model_pss_replica(1, 1, taps_i, taps_q);
+    for (i = 0; i < instants; i++) {
+        int pos = (i - 1000) % 9600;
+
+        times[i] = (unsigned)((((origin + 16 * i) / 307200) << 19) | ((origin + 16 * i) % 307200));
+        for (a = 0; a < antennas; a++) {
+            int xi = (int)(rng() % 2001) - 1000;
+            int xq = (int)(rng() % 2001) - 1000;
+
+            /* the conjugate of the replica is the pss itself */
+            if (i >= 1000 && pos < 128) {
+                xi += 60 * taps_i[pos];
+                xq -= 60 * taps_q[pos];
+            }
+            samples[i * antennas + a] = (unsigned)(xi & 0xffff) | ((unsigned)(xq & 0xffff) << 16);
+        }
+    }
+    found = mqr_pss_search(antennas, instants, samples, times, 200, 2, 32, cand);
+    printf("pss search: %d candidates\n", found);
+    for (i = 0; i < found; i++)
+        printf("pss cand %d: root %d time %u fhyp %d metric %u\n", i, cand[i].root, cand[i].time,
+               cand[i].fhyp, cand[i].metric);
+    if (found < 1 || cand[0].root != 1 || cand[0].fhyp != 1 || cand[0].time != expect_time) {
+        printf("pss search failed, expected root 1 time %u\n", expect_time);
+        return 1;
+    }
+    return 0;
+}
+
+/* interpolator and equalizer constants against their tabulated values */
+static int check_tables(void)
+{
+    static const int w1_six[17] = {-54613, -43691, -32768, -21845, -10923, 0,      10923,  21845, 32768,
+                                   43691,  54613,  65536,  76459,  87381,  98304, 109227, 120149};
+    static const int w1_seven[7] = {0, 9362, 18725, 28087, 37449, 46811, 56174};
+    static const int alpha[16][8] = {
+        {8211, 7345, 6361, 5193, 9181, 8211, 7111, 5806},
+        {9461, 8462, 7328, 5983, 10577, 9461, 8193, 6690},
+        {11599, 10374, 8985, 7336, 12968, 11599, 10045, 8202},
+        {13363, 11953, 10351, 8452, 14941, 13363, 11573, 9449},
+        {16384, 14654, 12691, 10362, 18318, 16384, 14189, 11585},
+        {18383, 16442, 14240, 11627, 20553, 18383, 15920, 12999},
+        {20626, 18449, 15977, 13045, 23061, 20626, 17863, 14585},
+        {23143, 20700, 17927, 14637, 25875, 23143, 20042, 16365},
+        {11613, 10387, 8995, 7345, 12983, 11613, 10057, 8211},
+        {13379, 11967, 10364, 8462, 14959, 13379, 11587, 9461},
+        {16403, 14672, 12706, 10374, 18340, 16403, 14206, 11599},
+        {18899, 16904, 14639, 11953, 21130, 18899, 16367, 13363},
+        {23170, 20724, 17948, 14654, 25905, 23170, 20066, 16384},
+        {25998, 23253, 20138, 16442, 29066, 25998, 22515, 18383},
+        {29170, 26090, 22595, 18449, 32613, 29170, 25262, 20626},
+        {32729, 29274, 25352, 20700, 36592, 32729, 28344, 23143}};
+    static const double pa_db[8] = {-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0};
+    static const double one_port[4] = {1.0, 0.8, 0.6, 0.4};
+    int failures = 0;
+    int t, row, col, x;
+    double worst = 0.0;
+
+    for (t = -5; t <= 11; t++)
+        if (mqr_model_interp_weight(t, 6) != w1_six[t + 5]) {
+            printf("w1(t=%d, d=6) = %d, table %d\n", t, mqr_model_interp_weight(t, 6), w1_six[t + 5]);
+            failures++;
+        }
+    for (t = 0; t <= 6; t++)
+        if (mqr_model_interp_weight(t, 7) != w1_seven[t]) {
+            printf("w1(t=%d, d=7) = %d, table %d\n", t, mqr_model_interp_weight(t, 7), w1_seven[t]);
+            failures++;
+        }
+
+    /* columns: ratio 1, one port pb 1..3, two or four ports pb 0..3 */
+    for (row = 0; row < 16; row++) {
+        int pa = row & 7;
+        int four_port_txdiv = row >= 8;
+
+        for (col = 0; col < 8; col++) {
+            int ports_code = col == 0 ? 0 : col < 4 ? 0 : 1;
+            int pb = col == 0 ? 0 : col < 4 ? col : col - 4;
+            int crs_symbol = col != 0;
+            int value;
+
+            if (four_port_txdiv)
+                ports_code = col < 4 && col != 0 ? -1 : 2;
+            if (ports_code < 0)
+                value = (int)floor(16384.0 * sqrt(pow(10.0, pa_db[pa] / 10.0) * 2.0 * one_port[pb]) + 0.5);
+            else
+                value = mqr_model_interp_amplitude(pa, pb, ports_code,
+                                                   four_port_txdiv ? MQR_SCHEME_TXDIV : MQR_SCHEME_SINGLE,
+                                                   crs_symbol);
+            if (value != alpha[row][col]) {
+                printf("alpha(pa=%d, g=%d, column %d) = %d, table %d\n", pa, four_port_txdiv + 1, col,
+                       value, alpha[row][col]);
+                failures++;
+            }
+        }
+    }
+
+    if (mqr_model_eq_recip_table(0) != 130816 || mqr_model_eq_recip_table(255) != 65600) {
+        printf("reciprocal table ends %d %d\n", mqr_model_eq_recip_table(0), mqr_model_eq_recip_table(255));
+        failures++;
+    }
+    for (x = 32768; x < 65536; x++) {
+        double err = fabs((double)mqr_model_eq_recip(x) - 4294967296.0 / x);
+
+        if (err > worst)
+            worst = err;
+    }
+    printf("reciprocal worst error %.3f\n", worst);
+    if (worst > 1.07)
+        failures++;
+    return failures;
+}
+
+/* a clean fdd cell, normal cp, two antennas with different gains */
+static int check_sss(void)
+{
+    enum { frame = 19200, instants = 3 * frame, antennas = 2, origin = 77777 };
+    static unsigned int samples[instants * antennas];
+    static unsigned int times[instants];
+    static double pss_re[128], pss_im[128], sss_re[2][128], sss_im[2][128];
+    static const int zc_roots[3] = {25, 29, 34};
+    const int cell_id = 3 * 117 + 2;
+    const int nid2 = cell_id % 3;
+    int d[2][62];
+    mqr_pss_cand_t cand;
+    mqr_sss_result_t result;
+    unsigned expect_time = origin % 307200;
+    int i, a, n, m, h;
+
+    for (h = 0; h < 2; h++)
+        mqr_model_sss_sequence(cell_id / 3, nid2, h, d[h]);
+    for (m = 0; m < 128; m++) {
+        pss_re[m] = pss_im[m] = 0.0;
+        for (h = 0; h < 2; h++)
+            sss_re[h][m] = sss_im[h][m] = 0.0;
+        for (n = 0; n < 62; n++) {
+            int k = n <= 30 ? n - 31 : n - 30;
+            int u = zc_roots[nid2];
+            double zc = n <= 30 ? -M_PI * u * n * (n + 1) / 63.0 : -M_PI * u * (n + 1) * (n + 2) / 63.0;
+            double phase = 2.0 * M_PI * k * m / 128.0;
+
+            pss_re[m] += cos(zc + phase);
+            pss_im[m] += sin(zc + phase);
+            for (h = 0; h < 2; h++) {
+                sss_re[h][m] += d[h][n] * cos(phase);
+                sss_im[h][m] += d[h][n] * sin(phase);
+            }
+        }
+    }
+
+    for (i = 0; i < instants; i++) {
+        int pos = i % frame;
+        int half = pos >= frame / 2;
+        int in_half = pos % (frame / 2);
+        long t = origin + 16L * i;
+
+        times[i] = (unsigned)(((t / 307200) << 19) | (t % 307200));
+        for (a = 0; a < antennas; a++) {
+            double gain = a ? 150.0 : 90.0;
+            double xr = (double)((int)(rng() % 401) - 200);
+            double xi = (double)((int)(rng() % 401) - 200);
+            int vr, vi;
+
+            if (in_half >= 832 && in_half < 960) {
+                xr += gain * pss_re[in_half - 832];
+                xi += gain * pss_im[in_half - 832];
+            }
+            if (in_half >= 695 && in_half < 823) {
+                xr += gain * sss_re[half][in_half - 695];
+                xi += gain * sss_im[half][in_half - 695];
+            }
+            vr = (int)lrint(xr);
+            vi = (int)lrint(xi);
+            samples[i * antennas + a] = (unsigned)(vr & 0xffff) | ((unsigned)(vi & 0xffff) << 16);
+        }
+    }
+
+    cand.root = nid2;
+    cand.fhyp = 1;
+    cand.metric = 1;
+    cand.time = (unsigned)((origin + 16L * 832) % 153600);
+    mqr_sss_detect(antennas, 0, instants, samples, times, 100, 1, &cand, &result);
+    printf("sss: found %d cell %d frame time %u cp %d metric %u\n", result.found, result.cell_id,
+           result.frame_time, result.cp_ext, result.metric);
+    if (result.found != 1 || result.cell_id != cell_id || result.frame_time != expect_time ||
+        result.cp_ext != 0) {
+        printf("sss detection failed, expected cell %d frame time %u\n", cell_id, expect_time);
+        return 1;
+    }
+    return 0;
+}
+
+int main(void)
+{
+    int failures = check_fft() + check_levels() + check_pss() + check_tables() + check_sss();
+
+    printf("model self-test: %d failures\n", failures);
+    return failures ? 1 : 0;
+}
