@@ -1,0 +1,753 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mqr_tx.h"
+
+#define MAX_TAPS 8
+#define SINUSOIDS 12
+#define FADE_UPDATE 32
+#define HISTORY 256
+#define RESAMPLE_TAPS 16
+#define RESAMPLE_PHASES 256
+#define FULL_SCALE 32767.0
+
+/* four-port transmit diversity sends twice the power of two ports on each RE */
+#define NOMINAL_RE_POWER 4.0
+
+typedef struct {
+    double re, im;
+} cplx;
+
+typedef struct {
+    int seq;
+    int sf;
+    mqr_tx_subframe config;
+    cplx *grid;                 /* [port][sym][sc] */
+    mqr_tx_group *groups;
+    int num_groups;
+    int symbol_groups[MQR_TX_MAX_SYM];
+    int generated;
+    int released;
+} subframe_record;
+
+typedef struct {
+    double doppler_cos[SINUSOIDS];
+    double phase[SINUSOIDS];
+    double amplitude;
+    int delay;
+} fading_tap;
+
+struct mqr_tx {
+    uint64_t rng_bits;
+    uint64_t rng_channel;
+    uint64_t rng_noise;
+    int bw, cp_ext, cell_id, num_rx, first_sf;
+    int nrb, nsc, fft_size, nsym, samples_per_subframe;
+    mqr_tx_channel channel;
+    int num_taps;
+    fading_tap taps[MQR_TX_MAX_RX][MQR_TX_MAX_PORTS][MAX_TAPS];
+    cplx gain[MQR_TX_MAX_RX][MQR_TX_MAX_PORTS][MAX_TAPS];
+    double scale;
+    int last_ports;
+
+    subframe_record *records;
+    int num_records, cap_records;
+
+    /* transmit time signal of the subframe being sent */
+    cplx *tx_time[MQR_TX_MAX_PORTS];
+    int tx_seq;
+    int64_t tx_base;
+
+    /* history of transmit samples per port for the multipath taps */
+    cplx tx_hist[MQR_TX_MAX_PORTS][HISTORY];
+    int64_t tx_next;
+
+    /* channel output before resampling */
+    cplx ch_hist[MQR_TX_MAX_RX][HISTORY];
+    int64_t ch_next;
+
+    double resample_table[RESAMPLE_PHASES][RESAMPLE_TAPS];
+    int64_t out_next;
+    char error[160];
+};
+
+static uint64_t next_random(uint64_t *state)
+{
+    uint64_t z = (*state += 0x9E3779B97F4A7C15ull);
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+    return z ^ (z >> 31);
+}
+
+static double uniform(uint64_t *state)
+{
+    return (double)(next_random(state) >> 11) * (1.0 / 9007199254740992.0);
+}
+
+static double gaussian(uint64_t *state)
+{
+    double u1 = uniform(state);
+    double u2 = uniform(state);
+    if (u1 < 1e-300)
+        u1 = 1e-300;
+    return sqrt(-2.0 * log(u1)) * cos(2.0 * M_PI * u2);
+}
+
+const char *mqr_tx_error(const mqr_tx *tx)
+{
+    return tx->error;
+}
+
+/* channel profile, delays in Ts and powers in dB, inside the normal CP */
+static const int profile_delay[7] = {0, 2, 6, 12, 24, 48, 80};
+static const double profile_power_db[7] = {0.0, -1.0, -2.0, -3.0, -8.0, -17.2, -20.8};
+
+static void build_channel(mqr_tx *tx)
+{
+    int r, p, t, m;
+    double total = 0.0;
+
+    tx->num_taps = tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH ? 7 : 1;
+    for (t = 0; t < tx->num_taps; t++)
+        total += pow(10.0, profile_power_db[t] / 10.0);
+
+    for (r = 0; r < MQR_TX_MAX_RX; r++)
+        for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+            for (t = 0; t < tx->num_taps; t++) {
+                fading_tap *tap = &tx->taps[r][p][t];
+                if (tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH) {
+                    tap->delay = profile_delay[t];
+                    tap->amplitude = sqrt(pow(10.0, profile_power_db[t] / 10.0) / total / SINUSOIDS);
+                    for (m = 0; m < SINUSOIDS; m++) {
+                        double alpha = 2.0 * M_PI * uniform(&tx->rng_channel);
+                        tap->doppler_cos[m] = cos(alpha);
+                        tap->phase[m] = 2.0 * M_PI * uniform(&tx->rng_channel);
+                    }
+                } else {
+                    /* fixed unit-magnitude gain per antenna pair */
+                    tap->delay = 0;
+                    tap->amplitude = 1.0;
+                    tap->phase[0] = 2.0 * M_PI * (0.13 * r + 0.37 * p + 0.05);
+                    tap->doppler_cos[0] = 0.0;
+                }
+            }
+}
+
+static void update_gains(mqr_tx *tx, int64_t n)
+{
+    double time = (double)n / 30.72e6 * (2048.0 / tx->fft_size);
+    int r, p, t, m;
+
+    for (r = 0; r < tx->num_rx; r++)
+        for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+            for (t = 0; t < tx->num_taps; t++) {
+                fading_tap *tap = &tx->taps[r][p][t];
+                cplx g = {0.0, 0.0};
+                if (tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH) {
+                    for (m = 0; m < SINUSOIDS; m++) {
+                        double phase = 2.0 * M_PI * tx->channel.doppler_hz * tap->doppler_cos[m] * time + tap->phase[m];
+                        g.re += tap->amplitude * cos(phase);
+                        g.im += tap->amplitude * sin(phase);
+                    }
+                } else {
+                    g.re = cos(tap->phase[0]);
+                    g.im = sin(tap->phase[0]);
+                }
+                tx->gain[r][p][t] = g;
+            }
+}
+
+static void build_resampler(mqr_tx *tx)
+{
+    int phase, k;
+
+    for (phase = 0; phase < RESAMPLE_PHASES; phase++) {
+        double frac = (double)phase / RESAMPLE_PHASES;
+        double sum = 0.0;
+        for (k = 0; k < RESAMPLE_TAPS; k++) {
+            double x = (double)(k - RESAMPLE_TAPS / 2 + 1) - frac;
+            double sinc = fabs(x) < 1e-12 ? 1.0 : sin(M_PI * x) / (M_PI * x);
+            double window = 0.5 + 0.5 * cos(M_PI * x / (RESAMPLE_TAPS / 2));
+            tx->resample_table[phase][k] = sinc * window;
+            sum += sinc * window;
+        }
+        for (k = 0; k < RESAMPLE_TAPS; k++)
+            tx->resample_table[phase][k] /= sum;
+    }
+}
+
+mqr_tx *mqr_tx_new(uint64_t seed, int bw, int cp_ext, int cell_id, int num_rx, int first_sf)
+{
+    mqr_tx *tx;
+    int p;
+
+    if (bw < 0 || bw > 5 || cell_id < 0 || cell_id > 503 || num_rx < 1 || num_rx > MQR_TX_MAX_RX)
+        return NULL;
+    tx = (mqr_tx *)calloc(1, sizeof(*tx));
+    tx->rng_bits = seed * 0x100000001B3ull + 1;
+    tx->rng_channel = seed * 0x100000001B3ull + 2;
+    tx->rng_noise = seed * 0x100000001B3ull + 3;
+    tx->bw = bw;
+    tx->cp_ext = cp_ext;
+    tx->cell_id = cell_id;
+    tx->num_rx = num_rx;
+    tx->first_sf = first_sf % 10;
+    tx->nrb = mqr_tx_nrb(bw);
+    tx->nsc = 12 * tx->nrb;
+    tx->fft_size = mqr_tx_fft_size(bw);
+    tx->nsym = 2 * mqr_tx_symbols_per_slot(cp_ext);
+    tx->samples_per_subframe = 15 * tx->fft_size;
+    tx->last_ports = 1;
+    tx->tx_seq = -1;
+    for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+        tx->tx_time[p] = (cplx *)calloc((size_t)tx->samples_per_subframe, sizeof(cplx));
+    tx->channel.profile = MQR_TX_CHANNEL_FLAT;
+    tx->channel.snr_db = MQR_TX_NO_NOISE;
+    tx->channel.backoff_db = 12.0;
+    build_channel(tx);
+    update_gains(tx, 0);
+    build_resampler(tx);
+    tx->scale = FULL_SCALE * pow(10.0, -tx->channel.backoff_db / 20.0) / sqrt(NOMINAL_RE_POWER * tx->nsc / tx->fft_size);
+    return tx;
+}
+
+void mqr_tx_free(mqr_tx *tx)
+{
+    int i, p;
+
+    if (!tx)
+        return;
+    for (i = 0; i < tx->num_records; i++) {
+        free(tx->records[i].grid);
+        free(tx->records[i].groups);
+    }
+    free(tx->records);
+    for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+        free(tx->tx_time[p]);
+    free(tx);
+}
+
+void mqr_tx_set_channel(mqr_tx *tx, const mqr_tx_channel *channel)
+{
+    tx->channel = *channel;
+    build_channel(tx);
+    update_gains(tx, tx->ch_next);
+    tx->scale = FULL_SCALE * pow(10.0, -tx->channel.backoff_db / 20.0) / sqrt(NOMINAL_RE_POWER * tx->nsc / tx->fft_size);
+}
+
+int mqr_tx_samples_per_subframe(const mqr_tx *tx)
+{
+    return tx->samples_per_subframe;
+}
+
+int64_t mqr_tx_position(const mqr_tx *tx)
+{
+    return tx->out_next;
+}
+
+/* resource grid */
+
+static cplx *grid_at(const mqr_tx *tx, cplx *grid, int port, int sym, int sc)
+{
+    return &grid[((size_t)port * tx->nsym + sym) * tx->nsc + sc];
+}
+
+static int in_centre(const mqr_tx *tx, int sc)
+{
+    return sc >= 6 * tx->nrb - 36 && sc < 6 * tx->nrb + 36;
+}
+
+/* 1 for a PSS or SSS symbol of this subframe, 2 for a PBCH symbol */
+static int broadcast_symbol(const mqr_tx *tx, int sf, int sym)
+{
+    int nslot = mqr_tx_symbols_per_slot(tx->cp_ext);
+
+    if ((sf == 0 || sf == 5) && (sym == nslot - 1 || sym == nslot - 2))
+        return 1;
+    if (sf == 0 && sym >= nslot && sym < nslot + 4)
+        return 2;
+    return 0;
+}
+
+static int pdsch_re(const mqr_tx *tx, const mqr_tx_subframe *config, int sym, int sc)
+{
+    int rb = sc / 12;
+
+    if (sym < config->cfi)
+        return 0;
+    if (!((config->rb[rb / 32] >> (rb % 32)) & 1u))
+        return 0;
+    if (mqr_tx_crs_port(tx->cell_id, config->ports, tx->cp_ext, sym, sc) >= 0)
+        return 0;
+    if (broadcast_symbol(tx, config->sf, sym) && in_centre(tx, sc))
+        return 0;
+    return 1;
+}
+
+static void random_qpsk(mqr_tx *tx, cplx *value)
+{
+    unsigned bits = (unsigned)(next_random(&tx->rng_bits) & 3u);
+    mqr_tx_modulate(0, bits, &value->re, &value->im);
+}
+
+/* PDSCH-to-CRS amplitude, 3GPP TS 36.213, section 5.2 */
+static double pdsch_amplitude(const mqr_tx *tx, const mqr_tx_subframe *config, int sym)
+{
+    static const double pa_db[8] = {-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0};
+    static const double ratio_one[4] = {1.0, 4.0 / 5.0, 3.0 / 5.0, 2.0 / 5.0};
+    static const double ratio_multi[4] = {5.0 / 4.0, 1.0, 3.0 / 4.0, 1.0 / 2.0};
+    int nslot = mqr_tx_symbols_per_slot(tx->cp_ext);
+    int l = sym % nslot;
+    double rho_a_db = pa_db[config->pa & 7];
+    double rho;
+    int crs_symbol;
+
+    if (config->ports == 4 && config->scheme == MQR_TX_SCHEME_TXDIV)
+        rho_a_db += 10.0 * log10(2.0);
+    rho = pow(10.0, rho_a_db / 10.0);
+    crs_symbol = (l == 0 || l == nslot - 3 || (config->ports == 4 && l == 1));
+    if (crs_symbol)
+        rho *= (config->ports == 1 ? ratio_one : ratio_multi)[config->pb & 3];
+    return sqrt(rho);
+}
+
+static void precode(const mqr_tx_subframe *config, int index, const cplx *x, cplx *y)
+{
+    const double h = 1.0 / sqrt(2.0);
+    int p;
+
+    for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+        y[p].re = y[p].im = 0.0;
+
+    if (config->layers == 1) {
+        /* 1/sqrt(2) [1; 1], [1; -1], [1; j], [1; -j] */
+        static const double w_re[4] = {1, -1, 0, 0};
+        static const double w_im[4] = {0, 0, 1, -1};
+        int i = index & 3;
+        y[0].re = h * x[0].re;
+        y[0].im = h * x[0].im;
+        y[1].re = h * (w_re[i] * x[0].re - w_im[i] * x[0].im);
+        y[1].im = h * (w_re[i] * x[0].im + w_im[i] * x[0].re);
+    } else if (index == 0) {
+        y[0].re = h * x[0].re;
+        y[0].im = h * x[0].im;
+        y[1].re = h * x[1].re;
+        y[1].im = h * x[1].im;
+    } else if (index == 1) {
+        y[0].re = 0.5 * (x[0].re + x[1].re);
+        y[0].im = 0.5 * (x[0].im + x[1].im);
+        y[1].re = 0.5 * (x[0].re - x[1].re);
+        y[1].im = 0.5 * (x[0].im - x[1].im);
+    } else {
+        /* 1/2 [1 1; j -j] */
+        y[0].re = 0.5 * (x[0].re + x[1].re);
+        y[0].im = 0.5 * (x[0].im + x[1].im);
+        y[1].re = -0.5 * (x[0].im - x[1].im);
+        y[1].im = 0.5 * (x[0].re - x[1].re);
+    }
+}
+
+static int check_config(mqr_tx *tx, const mqr_tx_subframe *c)
+{
+    if (c->ports != 1 && c->ports != 2 && c->ports != 4)
+        return snprintf(tx->error, sizeof(tx->error), "ports %d", c->ports), -1;
+    if (c->cfi < 1 || c->cfi > 4)
+        return snprintf(tx->error, sizeof(tx->error), "cfi %d", c->cfi), -1;
+    if (c->layers < 1 || c->layers > 2)
+        return snprintf(tx->error, sizeof(tx->error), "layers %d not built in the transmitter", c->layers), -1;
+    switch (c->scheme) {
+    case MQR_TX_SCHEME_SINGLE:
+        if (c->ports != 1 || c->layers != 1)
+            return snprintf(tx->error, sizeof(tx->error), "single port with %d ports", c->ports), -1;
+        break;
+    case MQR_TX_SCHEME_TXDIV:
+        if (c->ports == 1 || c->layers != 1)
+            return snprintf(tx->error, sizeof(tx->error), "transmit diversity with %d ports", c->ports), -1;
+        break;
+    case MQR_TX_SCHEME_CLSM:
+        if (c->ports != 2)
+            return snprintf(tx->error, sizeof(tx->error), "closed loop with %d ports not built in the transmitter",
+                            c->ports), -1;
+        break;
+    default:
+        return snprintf(tx->error, sizeof(tx->error), "open loop not built in the transmitter"), -1;
+    }
+    return 0;
+}
+
+int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
+{
+    subframe_record *rec;
+    cplx *grid;
+    uint8_t *crs_bits;
+    int nslot = mqr_tx_symbols_per_slot(tx->cp_ext);
+    int sym, sc, p, k, n;
+    double pss_re[62], pss_im[62], sss[62];
+
+    if (check_config(tx, config))
+        return -1;
+    for (k = 0; k < 4; k++)
+        for (n = 0; n < 32; n++)
+            if (((config->rb[k] >> n) & 1u) && 32 * k + n >= tx->nrb)
+                return snprintf(tx->error, sizeof(tx->error), "RB %d beyond the band", 32 * k + n), -1;
+
+    if (tx->num_records == tx->cap_records) {
+        tx->cap_records = tx->cap_records ? 2 * tx->cap_records : 16;
+        tx->records = (subframe_record *)realloc(tx->records, (size_t)tx->cap_records * sizeof(*tx->records));
+    }
+    rec = &tx->records[tx->num_records];
+    memset(rec, 0, sizeof(*rec));
+    rec->seq = tx->num_records;
+    rec->sf = (tx->first_sf + rec->seq) % 10;
+    rec->config = *config;
+    rec->config.sf = rec->sf;
+    config = &rec->config;
+    grid = (cplx *)calloc((size_t)MQR_TX_MAX_PORTS * tx->nsym * tx->nsc, sizeof(cplx));
+    rec->grid = grid;
+    rec->groups = (mqr_tx_group *)calloc((size_t)tx->nsym * tx->nsc, sizeof(mqr_tx_group));
+    tx->num_records++;
+
+    /* cell-specific reference signals */
+    crs_bits = (uint8_t *)malloc(4 * MQR_TX_NRB_MAX);
+    for (sym = 0; sym < tx->nsym; sym++) {
+        int ns = 2 * rec->sf + sym / nslot;
+        int l = sym % nslot;
+        uint32_t c_init = (uint32_t)((1u << 10) * (7u * (ns + 1) + l + 1) * (2u * tx->cell_id + 1) +
+                                     2u * tx->cell_id + (tx->cp_ext ? 0u : 1u));
+        int have = 0;
+        for (sc = 0; sc < tx->nsc; sc++)
+            if (mqr_tx_crs_port(tx->cell_id, config->ports, tx->cp_ext, sym, sc) >= 0)
+                have = 1;
+        if (!have)
+            continue;
+        mqr_tx_gold(c_init, 4 * MQR_TX_NRB_MAX, crs_bits);
+        for (sc = 0; sc < tx->nsc; sc++) {
+            int port = mqr_tx_crs_port(tx->cell_id, config->ports, tx->cp_ext, sym, sc);
+            int m = sc / 6 + MQR_TX_NRB_MAX - tx->nrb;
+            cplx *value;
+            if (port < 0)
+                continue;
+            value = grid_at(tx, grid, port, sym, sc);
+            value->re = (1 - 2 * crs_bits[2 * m]) / sqrt(2.0);
+            value->im = (1 - 2 * crs_bits[2 * m + 1]) / sqrt(2.0);
+        }
+    }
+    free(crs_bits);
+
+    /* synchronization signals and PBCH on port 0 */
+    if (rec->sf == 0 || rec->sf == 5) {
+        int base = 6 * tx->nrb - 31;
+        mqr_tx_pss(tx->cell_id % 3, pss_re, pss_im);
+        mqr_tx_sss(tx->cell_id / 3, tx->cell_id % 3, rec->sf == 5, sss);
+        for (n = 0; n < 62; n++) {
+            cplx *pss = grid_at(tx, grid, 0, nslot - 1, base + n);
+            cplx *sss_value = grid_at(tx, grid, 0, nslot - 2, base + n);
+            pss->re = pss_re[n];
+            pss->im = pss_im[n];
+            sss_value->re = sss[n];
+            sss_value->im = 0.0;
+        }
+    }
+    if (rec->sf == 0)
+        for (sym = nslot; sym < nslot + 4; sym++)
+            for (sc = 6 * tx->nrb - 36; sc < 6 * tx->nrb + 36; sc++)
+                if (mqr_tx_crs_port(tx->cell_id, 4, tx->cp_ext, sym, sc) < 0)
+                    random_qpsk(tx, grid_at(tx, grid, 0, sym, sc));
+
+    /* control region */
+    for (sym = 0; sym < config->cfi; sym++)
+        for (sc = 0; sc < tx->nsc; sc++)
+            if (mqr_tx_crs_port(tx->cell_id, config->ports, tx->cp_ext, sym, sc) < 0)
+                random_qpsk(tx, grid_at(tx, grid, 0, sym, sc));
+
+    /* PDSCH */
+    for (sym = config->cfi; sym < tx->nsym; sym++) {
+        int list[MQR_TX_NRB_MAX * 12];
+        int count = 0;
+        int block = config->scheme == MQR_TX_SCHEME_TXDIV ? config->ports : 1;
+        double amplitude = pdsch_amplitude(tx, config, sym);
+
+        for (sc = 0; sc < tx->nsc; sc++)
+            if (pdsch_re(tx, config, sym, sc))
+                list[count++] = sc;
+        if (count % block) {
+            snprintf(tx->error, sizeof(tx->error), "symbol %d holds %d REs, not a multiple of %d", sym, count, block);
+            tx->num_records--;
+            free(rec->grid);
+            free(rec->groups);
+            return -1;
+        }
+
+        for (n = 0; n < count; n += block) {
+            cplx d[MQR_TX_MAX_PORTS];
+            cplx x[MQR_TX_MAX_LAYERS];
+            int j;
+
+            for (j = 0; j < block; j++) {
+                mqr_tx_group *group = &rec->groups[rec->num_groups + j];
+                int layer;
+                group->sym = (uint8_t)sym;
+                group->sc = (uint16_t)list[n + j];
+                group->layers = (uint8_t)config->layers;
+                for (layer = 0; layer < config->layers; layer++) {
+                    int mod = config->mod[layer > 0 ? 1 : 0];
+                    int nbits = mqr_tx_bits_per_symbol(mod);
+                    unsigned bits = (unsigned)(next_random(&tx->rng_bits) & ((1u << nbits) - 1u));
+                    group->nbits[layer] = (uint8_t)nbits;
+                    group->bits[layer] = (uint8_t)bits;
+                    if (block > 1)
+                        mqr_tx_modulate(mod, bits, &d[j].re, &d[j].im);
+                    else
+                        mqr_tx_modulate(mod, bits, &x[layer].re, &x[layer].im);
+                }
+            }
+
+            if (config->scheme == MQR_TX_SCHEME_SINGLE) {
+                cplx *value = grid_at(tx, grid, 0, sym, list[n]);
+                value->re = amplitude * x[0].re;
+                value->im = amplitude * x[0].im;
+            } else if (config->scheme == MQR_TX_SCHEME_CLSM) {
+                cplx y[MQR_TX_MAX_PORTS];
+                precode(config, config->pmi, x, y);
+                for (p = 0; p < 2; p++) {
+                    cplx *value = grid_at(tx, grid, p, sym, list[n]);
+                    value->re = amplitude * y[p].re;
+                    value->im = amplitude * y[p].im;
+                }
+            } else {
+                /*
+                 * 3GPP TS 36.211, section 6.3.4.3. The scaling of section 6.3.5
+                 * sets each port's PDSCH EPRE to rho times the CRS EPRE, so the
+                 * 1/sqrt(2) of the precoder is taken back here.
+                 */
+                const double h = amplitude;
+                int pair, first_port, second_port;
+                for (pair = 0; pair < block / 2; pair++) {
+                    cplx a = d[2 * pair];
+                    cplx b = d[2 * pair + 1];
+                    int re0 = list[n + 2 * pair];
+                    int re1 = list[n + 2 * pair + 1];
+                    cplx *value;
+                    first_port = block == 2 ? 0 : pair;
+                    second_port = block == 2 ? 1 : pair + 2;
+                    value = grid_at(tx, grid, first_port, sym, re0);
+                    value->re = h * a.re;
+                    value->im = h * a.im;
+                    value = grid_at(tx, grid, second_port, sym, re0);
+                    value->re = -h * b.re;
+                    value->im = h * b.im;
+                    value = grid_at(tx, grid, first_port, sym, re1);
+                    value->re = h * b.re;
+                    value->im = h * b.im;
+                    value = grid_at(tx, grid, second_port, sym, re1);
+                    value->re = h * a.re;
+                    value->im = -h * a.im;
+                }
+            }
+            rec->num_groups += block;
+            rec->symbol_groups[sym] += block;
+        }
+    }
+    return rec->seq;
+}
+
+int mqr_tx_record_groups(const mqr_tx *tx, int seq)
+{
+    if (seq < 0 || seq >= tx->num_records)
+        return -1;
+    return tx->records[seq].num_groups;
+}
+
+const mqr_tx_group *mqr_tx_record_group(const mqr_tx *tx, int seq, int index)
+{
+    if (seq < 0 || seq >= tx->num_records || tx->records[seq].released)
+        return NULL;
+    if (index < 0 || index >= tx->records[seq].num_groups)
+        return NULL;
+    return &tx->records[seq].groups[index];
+}
+
+int mqr_tx_record_symbol_groups(const mqr_tx *tx, int seq, int sym)
+{
+    if (seq < 0 || seq >= tx->num_records || sym < 0 || sym >= MQR_TX_MAX_SYM)
+        return -1;
+    return tx->records[seq].symbol_groups[sym];
+}
+
+int mqr_tx_record_sf(const mqr_tx *tx, int seq)
+{
+    if (seq < 0 || seq >= tx->num_records)
+        return -1;
+    return tx->records[seq].sf;
+}
+
+void mqr_tx_record_release(mqr_tx *tx, int seq)
+{
+    if (seq < 0 || seq >= tx->num_records)
+        return;
+    free(tx->records[seq].groups);
+    tx->records[seq].groups = NULL;
+    tx->records[seq].released = 1;
+}
+
+/* time signal */
+
+static void idle_subframe(mqr_tx *tx)
+{
+    mqr_tx_subframe config;
+
+    memset(&config, 0, sizeof(config));
+    config.ports = tx->last_ports;
+    config.cfi = 2;
+    config.layers = 1;
+    config.scheme = config.ports == 1 ? MQR_TX_SCHEME_SINGLE : MQR_TX_SCHEME_TXDIV;
+    config.pa = 4;
+    mqr_tx_push(tx, &config);
+}
+
+static void modulate_subframe(mqr_tx *tx, int seq)
+{
+    subframe_record *rec = &tx->records[seq];
+    int nslot = mqr_tx_symbols_per_slot(tx->cp_ext);
+    int n_fft = tx->fft_size;
+    double *re = (double *)malloc((size_t)n_fft * sizeof(double));
+    double *im = (double *)malloc((size_t)n_fft * sizeof(double));
+    int p, sym, sc, i;
+
+    for (p = 0; p < MQR_TX_MAX_PORTS; p++) {
+        int offset = 0;
+        for (sym = 0; sym < tx->nsym; sym++) {
+            int cp = mqr_tx_cp_length(n_fft, tx->cp_ext, sym % nslot);
+            memset(re, 0, (size_t)n_fft * sizeof(double));
+            memset(im, 0, (size_t)n_fft * sizeof(double));
+            for (sc = 0; sc < tx->nsc; sc++) {
+                cplx *value = grid_at(tx, rec->grid, p, sym, sc);
+                int bin = sc < 6 * tx->nrb ? n_fft - 6 * tx->nrb + sc : sc - 6 * tx->nrb + 1;
+                re[bin] = value->re;
+                im[bin] = value->im;
+            }
+            mqr_tx_fft(re, im, n_fft, 1);
+            for (i = 0; i < cp; i++) {
+                tx->tx_time[p][offset + i].re = re[n_fft - cp + i];
+                tx->tx_time[p][offset + i].im = im[n_fft - cp + i];
+            }
+            for (i = 0; i < n_fft; i++) {
+                tx->tx_time[p][offset + cp + i].re = re[i];
+                tx->tx_time[p][offset + cp + i].im = im[i];
+            }
+            offset += cp + n_fft;
+        }
+    }
+    free(re);
+    free(im);
+    free(rec->grid);
+    rec->grid = NULL;
+    rec->generated = 1;
+    tx->last_ports = rec->config.ports;
+}
+
+static void transmit_sample(mqr_tx *tx, cplx *out)
+{
+    int64_t n = tx->tx_next;
+    int64_t seq = n / tx->samples_per_subframe;
+    int offset = (int)(n % tx->samples_per_subframe);
+    int p;
+
+    if (seq != tx->tx_seq) {
+        while (tx->num_records <= seq)
+            idle_subframe(tx);
+        modulate_subframe(tx, (int)seq);
+        tx->tx_seq = (int)seq;
+    }
+    for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+        out[p] = tx->tx_time[p][offset];
+    tx->tx_next++;
+}
+
+static void channel_sample(mqr_tx *tx)
+{
+    cplx x[MQR_TX_MAX_PORTS];
+    int64_t n = tx->ch_next;
+    int r, p, t;
+
+    transmit_sample(tx, x);
+    for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+        tx->tx_hist[p][n % HISTORY] = x[p];
+    if (n % FADE_UPDATE == 0 && tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH)
+        update_gains(tx, n);
+
+    for (r = 0; r < tx->num_rx; r++) {
+        cplx y = {0.0, 0.0};
+        for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+            for (t = 0; t < tx->num_taps; t++) {
+                int64_t d = n - tx->taps[r][p][t].delay;
+                cplx g = tx->gain[r][p][t];
+                cplx v;
+                if (d < 0)
+                    continue;
+                v = tx->tx_hist[p][d % HISTORY];
+                y.re += g.re * v.re - g.im * v.im;
+                y.im += g.re * v.im + g.im * v.re;
+            }
+        tx->ch_hist[r][n % HISTORY] = y;
+    }
+    tx->ch_next++;
+}
+
+static int16_t quantize(double value)
+{
+    double r = floor(value + 0.5);
+    if (r > 32767.0)
+        r = 32767.0;
+    if (r < -32768.0)
+        r = -32768.0;
+    return (int16_t)r;
+}
+
+int mqr_tx_step(mqr_tx *tx, uint32_t *samples)
+{
+    int64_t m = tx->out_next;
+    double position = (double)m * (1.0 + tx->channel.drift_ppm * 1e-6);
+    int64_t whole = (int64_t)floor(position);
+    int phase = (int)floor((position - (double)whole) * RESAMPLE_PHASES);
+    double cfo_phase = 2.0 * M_PI * tx->channel.cfo_hz * (double)m / (30.72e6 * tx->fft_size / 2048.0);
+    double noise_sigma = 0.0;
+    int r, k;
+
+    if (phase >= RESAMPLE_PHASES)
+        phase = RESAMPLE_PHASES - 1;
+    while (tx->ch_next <= whole + RESAMPLE_TAPS / 2)
+        channel_sample(tx);
+    if (tx->channel.snr_db < MQR_TX_NO_NOISE)
+        noise_sigma = sqrt(pow(10.0, -tx->channel.snr_db / 10.0) / 2.0);
+
+    for (r = 0; r < tx->num_rx; r++) {
+        cplx y = {0.0, 0.0};
+        double c = cos(cfo_phase), s = sin(cfo_phase);
+        double out_re, out_im;
+        if (phase == 0 && tx->channel.drift_ppm == 0.0) {
+            y = tx->ch_hist[r][whole % HISTORY];
+        } else {
+            for (k = 0; k < RESAMPLE_TAPS; k++) {
+                int64_t index = whole + k - RESAMPLE_TAPS / 2 + 1;
+                double w = tx->resample_table[phase][k];
+                if (index < 0)
+                    continue;
+                y.re += w * tx->ch_hist[r][index % HISTORY].re;
+                y.im += w * tx->ch_hist[r][index % HISTORY].im;
+            }
+        }
+        out_re = y.re * c - y.im * s;
+        out_im = y.re * s + y.im * c;
+        if (noise_sigma > 0.0) {
+            out_re += noise_sigma * gaussian(&tx->rng_noise);
+            out_im += noise_sigma * gaussian(&tx->rng_noise);
+        }
+        samples[r] = (uint32_t)(uint16_t)quantize(out_re * tx->scale) |
+                     ((uint32_t)(uint16_t)quantize(out_im * tx->scale) << 16);
+    }
+    tx->out_next++;
+    return 0;
+}
