@@ -20,7 +20,7 @@ module mqr_llr_arbiter_checker #(
   endclocking
 
   // nothing leaves in reset or in the cycle after it
-  a_reset_quiet: assert property ($past(!rst_n) |-> !m_axis_llr_tvalid);
+  a_reset_quiet: assert property (!rst_n |=> !m_axis_llr_tvalid);
 
   // axi4-stream hold rule
   a_hold: assert property (disable iff (!rst_n)

@@ -1,0 +1,112 @@
+module mqr_tb_rx_driver #(
+    parameter int CARRIER = 0,
+    parameter int LANES = 2
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    output logic [LANES*32-1:0]   tdata,
+    output logic [   LANES-1:0]   tvalid,
+    input  logic [   LANES-1:0]   tready
+);
+  import mqr_tb_pkg::*;
+
+  chandle tx;
+  bit active;
+  int period = 10;
+  int samples_per_subframe = 30720;
+
+  // stream state
+  longint position = -1;
+  int timer;
+  longint accepted;
+  longint resync_index = -1;
+  int resyncs;
+  bit in_gap = 1;
+  int burst_left;
+
+  // tready low is expected while the input is disabled or in reset
+  bit allow_stall = 1;
+  int stalls_unexpected;
+  int stalls_allowed;
+  int errors;
+
+  longint cycle;
+  longint last_sample_cycle[int];
+
+  initial begin
+    tdata = '0;
+    tvalid = '0;
+  end
+
+  function automatic void start(chandle handle);
+    tx = handle;
+    samples_per_subframe = mqr_tx_dpi_samples_per_subframe(tx);
+    period = 10 * (30720 / samples_per_subframe);
+    timer = 0;
+    active = 1;
+  endfunction
+
+  function automatic longint subframe_of(longint index);
+    return index / samples_per_subframe;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [LANES-1:0] taken;
+    int lane_value[4];
+    cycle <= cycle + 1;
+    taken = tvalid & tready;
+
+    if (taken[0]) begin
+      accepted = accepted + 1;
+      if (in_gap) begin
+        resync_index = position;
+        resyncs = resyncs + 1;
+        in_gap = 0;
+      end
+      if (position % samples_per_subframe == samples_per_subframe - 1)
+        last_sample_cycle[int'(subframe_of(position))] = cycle;
+    end
+    if (taken != '0 && taken != tvalid) begin
+      $error("driver %0d: lanes of one carrier accepted in different cycles (%b of %b) at cycle %0d", CARRIER,
+             taken, tvalid, cycle);
+      errors++;
+    end
+    tvalid <= tvalid & ~taken;
+
+    if (active) begin
+      if (timer <= 0) begin
+        if ((tvalid & ~taken) != '0) begin
+          if (allow_stall) begin
+            stalls_allowed++;
+            in_gap = 1;
+          end else begin
+            stalls_unexpected++;
+            if (stalls_unexpected <= 5)
+              $error("driver %0d: sample %0d not accepted before the next was due, cycle %0d", CARRIER, position,
+                     cycle);
+            errors++;
+          end
+        end
+        if (mqr_tx_dpi_step(tx, lane_value[0], lane_value[1], lane_value[2], lane_value[3]) != 0) begin
+          $error("driver %0d: transmitter failed: %s", CARRIER, mqr_tx_dpi_error(tx));
+          errors++;
+        end
+        position = position + 1;
+        for (int lane = 0; lane < LANES; lane++) tdata[32*lane+:32] <= lane_value[lane];
+        tvalid <= '1;
+        if (burst_left > 0) begin
+          burst_left--;
+          timer = 0;
+        end else begin
+          timer = period - 1;
+        end
+      end else begin
+        timer = timer - 1;
+      end
+    end
+  end
+
+  // a reset drops the sample in flight
+  always @(negedge rst_n) in_gap = 1;
+
+endmodule

@@ -1,0 +1,11 @@
++define+MQR_BUILD_LARGE
++define+MQR_MONITORS
+-F ../../rtl/mqr_rx_large.f
+-F ../macros/macros.f
+-F ../checkers/checkers.f
+mqr_tb_pkg.sv
+mqr_tb_rx_driver.sv
+mqr_tb_axil.sv
+mqr_tb_llr_sink.sv
+mqr_monitors.sv
+tb_top.sv
