@@ -1,0 +1,31 @@
+BUILDS := small large
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+
+include tools/flow.mk
+
+.PHONY: all check lint elab test mutants $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+
+all: check
+
+check: lint elab test mutants
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall rtl/lint.vlt -F rtl/mqr_rx_$*.f -F dv/macros/macros.f --top-module mqr_rx_$*
+	slang --quiet -F rtl/mqr_rx_$*.f -F dv/macros/macros.f --top mqr_rx_$*
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(ELAB) --top mqr_rx_$* -F rtl/mqr_rx_$*.f
+
+test:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" dv/run_tests.sh
+
+mutants:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=4 SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD_DIR)
