@@ -194,9 +194,13 @@ module mqr_re_buffer #(
   reg [`MQR_PORT_W-1:0] crs_port_reg;
   reg [TAG_W-1:0] crs_tag_reg;
 
-  wire new_crs = w_used && w_crs;
+  // a cleared carrier holds no crs re, because the rest of its symbol never comes to flush it
+  wire [NC-1:0] w_carrier_clear;
+  wire [NC-1:0] hold_carrier_clear;
+  wire new_crs = w_used && w_crs && !(|w_carrier_clear);
   wire symbol_end = w_valid && w_last && !w_eos;
-  wire hold_emit = hold_valid_reg && (new_crs || hold_flush_reg);
+  wire hold_drop = hold_valid_reg && (|hold_carrier_clear);
+  wire hold_emit = hold_valid_reg && !hold_drop && (new_crs || hold_flush_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -208,7 +212,7 @@ module mqr_re_buffer #(
       if (new_crs) begin
         hold_valid_reg <= 1'b1;
         hold_flush_reg <= symbol_end;
-      end else if (hold_emit) begin
+      end else if (hold_emit || hold_drop) begin
         hold_valid_reg <= 1'b0;
         hold_flush_reg <= 1'b0;
       end else if (symbol_end && hold_valid_reg) begin
@@ -250,6 +254,9 @@ module mqr_re_buffer #(
       wire [ADDR_W-1:0] rd_addr;
       wire [NA*`MQR_RE_W-1:0] rd_data;
       wire carrier_hit = (w_carrier == c);
+
+      assign w_carrier_clear[c] = carrier_hit && clear[c];
+      assign hold_carrier_clear[c] = (`MQR_TAG_CARRIER(hold_tag_reg) == c) && clear[c];
 
       mqr_rb_lane_reader #(
           .NUM_ANTENNAS(NA),

@@ -155,3 +155,42 @@ bind mqr_rb_lane_reader mqr_re_buffer_checker #(
     .wr_bank      (wr_bank),
     .rd_bank      (rd_bank)
 );
+
+module mqr_re_buffer_drain_checker #(
+    parameter int NUM_CARRIERS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_CARRIERS-1:0] cfg_input_en,
+    input logic [NUM_CARRIERS-1:0] m_re_valid,
+    input logic [NUM_CARRIERS-1:0] rb_busy
+);
+
+  // the clear reaches every register in one cycle, and the bins already accepted
+  // leave the write pipeline within seven
+  localparam int DRAIN_CYCLES = 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // with the input enable low, only the output queue keeps a carrier busy
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    drain_busy :
+    assert property ($fell(
+        cfg_input_en[c]
+    ) ##0 !cfg_input_en[c] [* DRAIN_CYCLES] |-> (!rb_busy[c] || m_re_valid[c]) until
+        cfg_input_en[c]);
+  end
+
+endmodule
+
+bind mqr_re_buffer mqr_re_buffer_drain_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_drain_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_input_en(cfg_input_en),
+    .m_re_valid  (m_re_valid),
+    .rb_busy     (rb_busy)
+);
