@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test mutants $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test mutants synth $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -26,6 +26,9 @@ test:
 
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=4 SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
+
+synth:
+	$(SYNTH) mqr_rx_large $(BUILD_DIR)/synth/mqr_rx_large $(JOBS) rtl/mqr_rx_large.f
 
 clean:
 	rm -rf $(BUILD_DIR)
