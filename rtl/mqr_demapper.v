@@ -38,7 +38,7 @@ module mqr_demapper #(
   localparam integer FIFO_DEPTH = 16;
   localparam integer COUNT_W = 5;
   localparam integer DELTA_W = 25;
-  localparam integer PIPE_STAGES = 10;
+  localparam integer PIPE_STAGES = 12;
   localparam integer META_W = 1 + 1 + 1 + `MQR_MOD_W + `MQR_LLR_USER_W + `MQR_CTX_W + `MQR_RE_LEFT_W;
   localparam integer BEAT_W = 64 + 8 + META_W - `MQR_MOD_W;
 
@@ -151,7 +151,7 @@ module mqr_demapper #(
   reg [PIPE_STAGES:1] valid_pipe_reg;
   reg [`MQR_SINR_W+`MQR_LLR_SCALE_W-1:0] weight1_reg;
   reg [39:0] weight2_reg;
-  reg [15:0] weight_reg[4:8];
+  reg [15:0] weight_reg[4:9];
   reg [15:0] constant;
   integer stage;
 
@@ -181,7 +181,7 @@ module mqr_demapper #(
     weight1_reg <= issue_sinr * cfg_llr_scale;
     weight2_reg <= weight1_reg * constant + 40'd131072;
     weight_reg[4] <= (weight2_reg[39:18] > 22'd65535) ? 16'hffff : weight2_reg[33:18];
-    for (stage = 5; stage <= 8; stage = stage + 1) begin
+    for (stage = 5; stage <= 9; stage = stage + 1) begin
       weight_reg[stage] <= weight_reg[stage-1];
     end
   end
@@ -203,25 +203,43 @@ module mqr_demapper #(
       .delta(delta_q)
   );
 
-  // llr products, bit i from dimension i mod 2, level bit i/2
-  reg signed [40:0] llr_product_reg[0:7];
-  reg        [ 7:0] llr_reg        [0:7];
-  reg signed [40:0] rounded[0:7];
+  // llr products, bit i from dimension i mod 2, level bit i/2; the weight is
+  // split into bytes so that each stage holds one narrow multiply or one add
+  reg signed [33:0] partial_low_reg [0:7];
+  reg signed [33:0] partial_high_reg[0:7];
+  reg signed [40:0] llr_product_reg [0:7];
+  reg        [ 7:0] llr_reg         [0:7];
+  reg signed [40:0] rounded         [0:7];
+  reg signed [DELTA_W-1:0] delta_bit[0:7];
   integer llr;
 
   always @(*) begin
     for (llr = 0; llr < 8; llr = llr + 1) begin
-      rounded[llr] = (llr_product_reg[llr] + 41'sd32768) >>> 16;
+      if (llr % 2 == 0) begin
+        delta_bit[llr] = delta_i[(llr/2)*DELTA_W+:DELTA_W];
+      end else begin
+        delta_bit[llr] = delta_q[(llr/2)*DELTA_W+:DELTA_W];
+      end
     end
   end
 
   always @(posedge clk) begin
     for (llr = 0; llr < 8; llr = llr + 1) begin
-      if (llr % 2 == 0) begin
-        llr_product_reg[llr] <= $signed(delta_i[(llr/2)*DELTA_W+:DELTA_W]) * $signed({1'b0, weight_reg[8]});
-      end else begin
-        llr_product_reg[llr] <= $signed(delta_q[(llr/2)*DELTA_W+:DELTA_W]) * $signed({1'b0, weight_reg[8]});
-      end
+      partial_low_reg[llr]  <= delta_bit[llr] * $signed({1'b0, weight_reg[9][7:0]});
+      partial_high_reg[llr] <= delta_bit[llr] * $signed({1'b0, weight_reg[9][15:8]});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (llr = 0; llr < 8; llr = llr + 1) begin
+      llr_product_reg[llr] <= ({{7{partial_high_reg[llr][33]}}, partial_high_reg[llr]} <<< 8) +
+          {{7{partial_low_reg[llr][33]}}, partial_low_reg[llr]};
+    end
+  end
+
+  always @(*) begin
+    for (llr = 0; llr < 8; llr = llr + 1) begin
+      rounded[llr] = (llr_product_reg[llr] + 41'sd32768) >>> 16;
     end
   end
 

@@ -62,13 +62,22 @@ module mqr_dm_dim (
 
   localparam [95:0] GRAY_TABLE = gray_table(0);
 
+  // stage 0: input register
+  reg signed [ `MQR_EQ_W-1:0] x_reg;
+  reg        [`MQR_MOD_W-1:0] mod_s0_reg;
+
+  always @(posedge clk) begin
+    x_reg      <= x;
+    mod_s0_reg <= mod;
+  end
+
   // stage 1: grid gain
   reg signed [          31:0] product_reg;
   reg        [`MQR_MOD_W-1:0] mod_s1_reg;
   reg signed [          16:0] gain;
 
   always @(*) begin
-    case (mod)
+    case (mod_s0_reg)
       `MQR_MOD_QPSK:  gain = 17'sd5793;
       `MQR_MOD_16QAM: gain = 17'sd12953;
       `MQR_MOD_64QAM: gain = 17'sd26546;
@@ -77,11 +86,11 @@ module mqr_dm_dim (
   end
 
   // product fits 32 bits: |x| <= 2^15 and gain < 2^16
-  wire signed [32:0] product = x * gain;
+  wire signed [32:0] product = x_reg * gain;
 
   always @(posedge clk) begin
     product_reg <= product[31:0];
-    mod_s1_reg  <= mod;
+    mod_s1_reg  <= mod_s0_reg;
   end
 
   // stage 2: round to 8 fraction bits

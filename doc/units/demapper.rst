@@ -84,7 +84,7 @@ the beats of every RE it holds and of the new one fit, so its pipeline never
 stalls. An RE whose tag epoch is stale is dropped at the input, and every RE
 accepted is sent whole.
 
-The latency from an ``eq`` beat to its first ``dm`` beat is 12 cycles when the
+The latency from an ``eq`` beat to its first ``dm`` beat is 14 cycles when the
 output is free.
 
 Output arbiter
