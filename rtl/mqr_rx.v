@@ -390,6 +390,7 @@ module mqr_rx #(
       .cfg_search_start (cfg_search_start),
       .cfg_search_abort (cfg_search_abort),
       .cfg_tdd          (cfg_tdd[cfg_search_carrier]),
+      .cfg_search_halfframes(cfg_search_halfframes),
       .s_srch_valid     (srch_valid),
       .s_srch_ant       (srch_ant),
       .s_srch_data      (srch_data),

@@ -9,6 +9,7 @@ module mqr_sss_detect #(
     input wire cfg_search_start,
     input wire cfg_search_abort,
     input wire cfg_tdd,
+    input wire [`MQR_HALFFRAMES_W-1:0] cfg_search_halfframes,
 
     input wire s_srch_valid,
     input wire [`MQR_ANT_W-1:0] s_srch_ant,
@@ -37,6 +38,9 @@ module mqr_sss_detect #(
   localparam integer INDEX_W = 10;
   localparam integer SUM_W = 36;
   localparam [2:0] DRAIN_START = 3'd3;
+  localparam integer CAPTURE_W = `MQR_HALFFRAMES_W;
+  localparam [CAPTURE_W-1:0] MIN_CAPTURES = 2;
+  localparam [CAPTURE_W-1:0] MAX_CAPTURES = 8;
   localparam [`MQR_TIME_W-1:0] HALF_FRAME_TS = 19'd153600;
   localparam [`MQR_TIME_W-1:0] FRAME_TS = 19'd307200;
   localparam [`MQR_TIME_W-1:0] PSS_OFFSET_FDD = 19'd13312;
@@ -89,7 +93,8 @@ module mqr_sss_detect #(
   // sequence state
   reg  [                3:0] state_reg;
   reg  [  `MQR_CAND_IDX_W:0] cand_reg;
-  reg                        pass_reg;
+  reg  [      CAPTURE_W-1:0] captures_reg;
+  reg  [      CAPTURE_W-1:0] capture_reg;
   reg                        flip_reg;
   reg                        tdd_reg;
   reg  [    `MQR_TIME_W-1:0] first_time_reg;
@@ -103,30 +108,40 @@ module mqr_sss_detect #(
   wire                       transform_done;
   wire                       test_done;
   wire                       last_cand = (cand_reg + 1'b1 == cand_count_reg);
+  wire                       first_capture = (capture_reg == {CAPTURE_W{1'b0}});
+  wire                       last_capture = (capture_reg + 1'b1 == captures_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tdd_reg <= 1'b0;
+      captures_reg <= MIN_CAPTURES;
     end else if (cfg_search_start) begin
       tdd_reg <= cfg_tdd;
+      if (cfg_search_halfframes < MIN_CAPTURES) begin
+        captures_reg <= MIN_CAPTURES;
+      end else if (cfg_search_halfframes > MAX_CAPTURES) begin
+        captures_reg <= MAX_CAPTURES;
+      end else begin
+        captures_reg <= cfg_search_halfframes;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       state_reg <= ST_IDLE;
-      cand_reg  <= {(`MQR_CAND_IDX_W + 1) {1'b0}};
-      pass_reg  <= 1'b0;
-      flip_reg  <= 1'b0;
+      cand_reg <= {(`MQR_CAND_IDX_W + 1) {1'b0}};
+      capture_reg <= {CAPTURE_W{1'b0}};
+      flip_reg <= 1'b0;
       drain_reg <= 3'd0;
-      done_reg  <= 1'b0;
+      done_reg <= 1'b0;
     end else begin
       done_reg <= 1'b0;
       case (state_reg)
         ST_IDLE: begin
           if (pss_done) begin
-            cand_reg  <= {(`MQR_CAND_IDX_W + 1) {1'b0}};
-            pass_reg  <= 1'b0;
+            cand_reg <= {(`MQR_CAND_IDX_W + 1) {1'b0}};
+            capture_reg <= {CAPTURE_W{1'b0}};
             state_reg <= (cand_count_reg == {(`MQR_CAND_IDX_W + 1) {1'b0}}) ? ST_EMPTY : ST_ARM;
           end
         end
@@ -140,7 +155,7 @@ module mqr_sss_detect #(
         ST_CAPTURE: begin
           if (capture_done) begin
             state_reg <= ST_TRANSFORM;
-            if (!pass_reg) begin
+            if (first_capture) begin
               first_time_reg <= capture_time;
               flip_reg <= 1'b0;
             end else begin
@@ -162,16 +177,16 @@ module mqr_sss_detect #(
         ST_DRAIN: begin
           drain_reg <= drain_reg - 3'd1;
           if (drain_reg == 3'd0) begin
-            if (!pass_reg) begin
-              pass_reg  <= 1'b1;
-              state_reg <= ST_ARM;
+            if (!last_capture) begin
+              capture_reg <= capture_reg + 1'b1;
+              state_reg   <= ST_ARM;
             end else begin
               state_reg <= ST_EVAL;
             end
           end
         end
         ST_EVAL: begin
-          pass_reg <= 1'b0;
+          capture_reg <= {CAPTURE_W{1'b0}};
           if (last_cand) begin
             state_reg <= ST_OFFSET;
           end else begin
@@ -266,27 +281,32 @@ module mqr_sss_detect #(
       .q_metric (q_metric)
   );
 
-  // combine the two captures
+  // combine the captures
   wire [      INDEX_W-1:0] target = {q_index[INDEX_W-1:2], q_index[1] ^ flip_reg, q_index[0]};
   wire [`MQR_METRIC_W-1:0] stored;
-  wire                     store_en = q_valid && !pass_reg;
-  wire                     load_en = q_valid && pass_reg;
+  wire                     store_en = q_valid && first_capture;
+  wire                     load_en = q_valid && !first_capture;
+
+  reg                      c1_valid_reg;
+  reg  [      INDEX_W-1:0] c1_index_reg;
+  reg  [`MQR_METRIC_W-1:0] c1_metric_reg;
+  wire [`MQR_METRIC_W-1:0] combined;
+
+  // the running sum goes back in the cycle after its read, which is free because
+  // the hypothesis metrics arrive at most one in four cycles
+  wire                     write_back = c1_valid_reg && !last_capture;
 
   mqr_ram_sp #(
       .DEPTH(2048),
       .WIDTH(`MQR_METRIC_W)
   ) u_metric_ram (
       .clk  (clk),
-      .en   (q_valid),
-      .we   (store_en),
-      .addr ({1'b0, target}),
-      .wdata(q_metric),
+      .en   (q_valid || write_back),
+      .we   (store_en || write_back),
+      .addr (write_back ? {1'b0, c1_index_reg} : {1'b0, target}),
+      .wdata(write_back ? combined : q_metric),
       .rdata(stored)
   );
-
-  reg                     c1_valid_reg;
-  reg [      INDEX_W-1:0] c1_index_reg;
-  reg [`MQR_METRIC_W-1:0] c1_metric_reg;
 
   always @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -299,8 +319,7 @@ module mqr_sss_detect #(
   end
 
   wire [`MQR_METRIC_W:0] combined_full = {1'b0, stored} + {1'b0, c1_metric_reg};
-  wire [`MQR_METRIC_W-1:0] combined = combined_full[`MQR_METRIC_W] ? METRIC_MAX :
-      combined_full[`MQR_METRIC_W-1:0];
+  assign combined = combined_full[`MQR_METRIC_W] ? METRIC_MAX : combined_full[`MQR_METRIC_W-1:0];
 
   reg f_valid_reg;
   reg [INDEX_W-1:0] f_index_reg;
@@ -310,7 +329,7 @@ module mqr_sss_detect #(
     if (!rst_n || restart) begin
       f_valid_reg <= 1'b0;
     end else begin
-      f_valid_reg <= c1_valid_reg;
+      f_valid_reg <= c1_valid_reg && last_capture;
     end
     f_index_reg  <= c1_index_reg;
     f_metric_reg <= combined;

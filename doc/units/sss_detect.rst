@@ -10,11 +10,12 @@ SSS bins, weighted by that estimate and summed over antennas, are tested
 against all 168 cell-ID groups, both half-frame positions and both CP
 lengths. The metric is the squared magnitude of each test sum, so it does not
 depend on the common phase between the PSS and SSS symbols. Each candidate is
-measured in two captures, one half-frame apart, and the metrics are added.
-The best candidate that passes the detection test gives the result.
+measured in C captures, one half-frame apart, and the metrics are added. C
+follows the number of half-frames that the search combines. The best
+candidate that passes the detection test gives the result.
 
-Candidates are processed one at a time in rank order. A candidate needs two
-or three half-frames, most of it waiting for its windows.
+Candidates are processed one at a time in rank order. A candidate needs C or
+C + 1 half-frames, most of it waiting for its windows.
 
 ====================== ================================================
 module                 function
@@ -37,23 +38,24 @@ rounded half away from zero, in 16-bit I and Q.
 Ports
 -----
 
-==================== === ===================================================
-port                 dir meaning
-==================== === ===================================================
-``cfg_search_start`` in  clears the detector and samples ``cfg_tdd``
-``cfg_search_abort`` in  stops the detector with no result
-``cfg_tdd``          in  duplex mode of the search carrier, 1 for TDD
-``s_srch_*``         in  search stream (see Internal streams)
-``s_cand_*``         in  candidates of the PSS searcher
-``pss_done``         in  end of the candidate list
-``sss_done``         out one-cycle pulse when the search result is ready
-``sss_found``        out a cell was detected
-``sss_cell_id``      out 3 * N_ID1 + N_ID2
-``sss_frame_time``   out time in frame of the first sample of subframe 0, Ts
-``sss_cp_ext``       out the cell uses the extended CP
-``sss_metric``       out combined metric of the result, 24 bits unsigned
-``sss_busy``         out the detector holds candidates
-==================== === ===================================================
+========================= === ===================================================
+port                      dir meaning
+========================= === ===================================================
+``cfg_search_start``      in  clears the detector and samples ``cfg_tdd`` and H
+``cfg_search_abort``      in  stops the detector with no result
+``cfg_tdd``               in  duplex mode of the search carrier, 1 for TDD
+``cfg_search_halfframes`` in  number of half-frames H of the search
+``s_srch_*``              in  search stream (see Internal streams)
+``s_cand_*``              in  candidates of the PSS searcher
+``pss_done``              in  end of the candidate list
+``sss_done``              out one-cycle pulse when the search result is ready
+``sss_found``             out a cell was detected
+``sss_cell_id``           out 3 * N_ID1 + N_ID2
+``sss_frame_time``        out time in frame of the first sample of subframe 0, Ts
+``sss_cp_ext``            out the cell uses the extended CP
+``sss_metric``            out combined metric of the result, 24 bits unsigned
+``sss_busy``              out the detector holds candidates
+========================= === ===================================================
 
 Candidates are stored at their ``s_cand_idx``, and the count of candidates is
 the number of beats received since the last start or abort. ``pss_done``
@@ -171,10 +173,14 @@ capture is
 Combining and selection
 -----------------------
 
-Hypotheses are indexed ``(g, h, c)`` relative to the first capture. The second
-capture adds its metric of ``(g, h XOR f, c)`` to hypothesis ``(g, h, c)``,
-where f is 1 when its capture time lies in the other half of the frame from
-the first (``Tc >= 153600`` differs), else 0. Sums clamp at 2^24 - 1.
+A candidate is measured in ``C = min(max(H, 2), 8)`` captures, where H is
+the value of ``cfg_search_halfframes`` sampled at the last
+``cfg_search_start``. Hypotheses are indexed ``(g, h, c)`` relative to the
+first capture. Every later capture adds its metric of ``(g, h XOR f, c)`` to
+hypothesis ``(g, h, c)``, where f is 1 when its capture time lies in the other
+half of the frame from the first (``Tc >= 153600`` differs), else 0. Each sum
+clamps at 2^24 - 1. Every metric is zero or positive, so this equals clamping
+the total.
 
 For each candidate the detector keeps the combined metric ``M`` of every
 hypothesis, its best ``Mb`` (the first maximum in the order g, then h, then c,
@@ -232,7 +238,8 @@ Model interface
    /* samples[i * num_antennas + a] and times[i] as for mqr_pss_search,
       one instant every 160 cycles; start_instant is the first instant
       completed after pss_done */
-   void mqr_sss_detect(int num_antennas, int tdd, int num_instants,
+   /* halfframes is H as sampled at the search start */
+   void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
                        const unsigned int *samples, const unsigned int *times,
                        int start_instant, int num_cands,
                        const mqr_pss_cand_t *cands, mqr_sss_result_t *result);
