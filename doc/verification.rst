@@ -1,0 +1,452 @@
+Top-level verification
+======================
+
+The top-level testbench (``dv/tb/tb_top.sv``) drives the shipped wrapper of
+one build, ``mqr_rx_small`` with ``MQR_BUILD_SMALL`` or ``mqr_rx_large`` with
+``MQR_BUILD_LARGE``, from four models: a transceiver per carrier, the
+software on AXI4-Lite, an LLR sink standing for the turbo decoder, and a C
+transmitter reached over DPI. Expected values come only from the
+transmitter's records and from this specification, never from the design.
+The same sources run on the simulator and under Verilator.
+
+Transmitter
+-----------
+
+The transmitter (``dv/tx``) builds downlink subframes of 3GPP TS 36.211 for
+any bandwidth and either cyclic prefix: PSS and SSS (section 6.11) in
+subframes 0 and 5, CRS of one, two or four ports (section 6.10.1), random QPSK
+on the PBCH REs of subframe 0 and on the control region, and PDSCH of random
+bits on the allocated RBs with the mappings of section 7.1. PDSCH is sent on
+one port, by SFBC on two ports or by SFBC-FSTD on four (section 6.3.4.3), or
+by closed-loop precoding on two ports. Open-loop spatial multiplexing and
+four-port codebooks are not built in the transmitter, and it refuses them.
+
+The PDSCH of each port is scaled so that its EPRE is ρ_A or ρ_B times the
+CRS EPRE of that port (3GPP TS 36.213, section 5.2, and the amplitude scaling
+of 3GPP TS 36.211, section 6.3.5). The 1/√2 of the transmit-diversity
+precoder is therefore taken back, so a two-port SFBC RE carries each symbol
+at the CRS amplitude when P_A is 0 dB, as the interpolator specification
+assumes.
+
+For every subframe the transmitter records each PDSCH RE in output order
+(symbols in time order, REs by ascending subcarrier, layers in order) with
+its bits, and the number of RE groups of each symbol. A self test
+(``dv/tx/mqr_tx_selftest.c``) demodulates the transmitter's own noiseless
+output with an independent floating-point receiver and checks the records,
+the CRS positions, the PSS root and spot values of the modulation tables.
+
+Channel
+-------
+
+Each receive antenna sees every transmit port through its own tapped delay
+line. Tap delays are whole samples at 30.72 Msps, so the profile lies inside
+the normal cyclic prefix of 144 samples.
+
+===== ============ ==========
+tap   delay (Ts)   power (dB)
+===== ============ ==========
+0     0            0.0
+1     2            -1.0
+2     6            -2.0
+3     12           -3.0
+4     24           -8.0
+5     48           -17.2
+6     80           -20.8
+===== ============ ==========
+
+The tap powers are normalized to a total of one for each antenna pair. Each
+tap fades as a sum of 12 sinusoids with random arrival angles and phases at
+the given Doppler frequency (300 Hz for the accuracy condition), and the
+gains are updated every 32 samples. The flat profile has one fixed
+unit-magnitude gain per antenna pair with a distinct phase.
+
+After the channel come the carrier frequency offset, the sample-clock drift
+(a 16-tap windowed-sinc interpolator with 256 phases) and complex white
+noise. The SNR is the ratio of the CRS EPRE to the noise energy per RE at
+each receive antenna. The samples are then scaled so that a signal of four
+unit-power REs per subcarrier would have an RMS 12 dB below full scale,
+rounded and saturated to 16 bits.
+
+Testbench
+---------
+
+The transceiver presents one sample per sample period (10 cycles at 20 MHz)
+on every lane of a carrier in the same cycle. A sample not accepted before
+the next one is due is an input overflow, and fails the test unless the test
+has disabled the input or reset the block. The frame offset is taken from
+the index of the first sample accepted after the input enable, since the
+sample counter is 0 until then.
+
+The software model configures each carrier, loads the timing directly or
+from a cell search, pushes every descriptor half a subframe before its
+subframe starts, and sets the receive enable half a subframe before the first
+received subframe. An interrupt service process reads ``IRQ_PENDING``,
+counts each source and clears it by a W1C write, with a latency of 200 to 500
+cycles. The AXI4-Lite model checks that a response holds until accepted.
+
+The LLR sink drops ``tready`` on a random 10% of cycles and checks, for every
+beat:
+
+* that ``tvalid`` and the beat hold while ``tready`` is low,
+* carrier, subframe, symbol and layer in ``tuser`` against the next expected
+  beat of that carrier, so every recorded RE yields exactly one group, in
+  order,
+* ``tkeep`` and the zero bytes beyond the modulation order, ``tlast`` on the
+  last beat of each carrier symbol, and that no LLR is -128,
+* that carriers interleave only at group boundaries,
+* the LLR signs against the transmitted bits, a positive LLR meaning bit 0.
+
+Sign errors are counted per modulation. A noiseless test allows none. A test
+on the multipath profile at 40 dB SNR and 5 Hz Doppler allows none for QPSK,
+a rate of 10^-4 for 16QAM, 10^-3 for 64QAM and 3·10^-2 for 256QAM, because
+the release interpolates in frequency only and a faded subcarrier between two
+CRS can still be misjudged. LLR values are not compared with the
+C model at the top level, because it offers no end-to-end function.
+
+For every subframe the testbench records the cycle of its last input sample
+and of its last LLR, fails the test if the difference exceeds 30,720 cycles
+(the specification's latency limit), and reports the largest difference.
+Every test ends at its cycle budget, and a test that reaches it fails. Every
+test starts the receiver from a random state and checks that each ready and
+valid output is low in every cycle that follows a clock edge in reset.
+
+Tests
+-----
+
+``make test`` runs ``dv/run_tests.sh``, which runs every test on its fixed
+seed in parallel and prints one line per test and a final count. Tests that
+are expected to fail are listed with a reason in the runner, are reported as
+known issues and do not fail the run.
+
+================= ======= ======================================================================
+test              build   content
+================= ======= ======================================================================
+tx_selftest       (C)     the transmitter against an independent float receiver
+basic_single      small   timing loaded directly, single port, QPSK to 256QAM, one partial
+                          allocation
+basic_sfbc        small   the same with two-port SFBC
+flat_noiseless    small   flat noiseless channel, SFBC, every modulation, no sign error allowed
+unscheduled       small   five empty-allocation subframes between scheduled ones, more than the
+                          four contexts
+late_descriptor   small   one descriptor pushed after its subframe started, then on-time ones;
+                          one underrun and one late drop exactly
+port_change       small   one, two, four, two and one CRS ports in consecutive subframes
+crs_edge_low      small   cell 0, CRS on the lowest subcarrier
+crs_edge_high     small   cell 503, CRS on the highest subcarrier
+reset_traffic     small   reset with LLRs in flight, a read in the first cycle after reset, reset
+                          values, then reception again
+drain             small   input enable cleared with LLRs in flight, epoch and queue, idle and its
+                          interrupt, then reception again
+overflow          small   a burst of one sample per cycle, the overflow count, its interrupt and
+                          clearing write, and correct subframes after it
+search_lock       small   cell search at 20 dB SNR and 2 kHz offset over one half-frame, result
+                          loaded after 3,000 cycles, three subframes received
+timing_slip       small   sample clock 10 ppm off with both loops on, at least one window slip
+cfo_half_spacing  small   7 kHz offset with an initial frequency word of 0
+large_basic       large   two carriers of two-port SFBC on different cells, aligned
+large_drain       large   drain of carrier 1 while carrier 0 is received and checked throughout
+================= ======= ======================================================================
+
+The first subframe after reception starts is received on the initial
+frequency word alone, because the CP correlation measures the offset during
+it. Where that word is off by more than a few hundred hertz (search_lock,
+cfo_half_spacing), the signs of that subframe are not checked, and its order
+and count are.
+
+The software model writes ``GAIN`` = 4096 (unity), ``LLR_SCALE`` = 16 (1.0),
+``BACKOFF`` = 16 samples and ``DC_SHIFT`` = 0. Both tracking loops are
+switched off (``LOOP_GAIN`` = 0xFFFF) except in timing_slip, which uses
+0x8262. The search test sets one half-frame and a threshold of 128 (eight times the
+noise floor), because the SSS detector spends two or three half-frames on
+every candidate. At 20 dB SNR a threshold of 255 lost the cell on one seed of
+four, and 64 filled all eight candidates.
+
+Reference model
+---------------
+
+The bit-exact model lives in ``dv/model`` as plain C99, one file per unit,
+with the declarations in ``mqr_model.h``. It is written from the unit
+sections of this specification alone. Every function is a pure computation
+on the values that one transaction carries, except the CRS phase statistics,
+which keep the previous port-0 CRS symbol of each carrier. Tables that the
+RTL takes from generated files (twiddles, the ramp table, replicas, SSS
+tables, reciprocal seeds, weights and amplitudes) are computed inside the
+model from their defining formulas and never read from the generated files.
+
+=========================== ==================================================
+file                        contents
+=========================== ==================================================
+``mqr_model_fe.c``          DC removal and gain, half-band stage, time stamps
+``mqr_model_fft.c``         normalization scan, radix-2² stages, twiddle
+                            table, bins and exponent of one symbol
+``mqr_model_rb.c``          bin-to-subcarrier map, window ramp removal, CRS
+                            positions, data RE selection, estimate slots,
+                            context fields
+``mqr_model_crs.c``         Gold sequence, LS estimate, noise word, phase
+                            statistics, CRS power words
+``mqr_model_interp.c``      CRS bracket and distance, frequency weights,
+                            amplitude ratio, channel of one RE
+``mqr_model_eq.c``          per-beat sums, SFBC pair step, reciprocal, symbol
+                            scaling and SINR
+``mqr_model_demap.c``       layer-to-codeword map, Gray levels, max-log LLRs
+``mqr_model_pss.c``         replica generation, correlator, whole PSS search
+``mqr_model_sss.c``         SSS sequences, captures, derotation, 62-bin
+                            transform, hypothesis metrics, selection
+``mqr_model_dpi.c``         wrappers with scalar and fixed-size array
+                            arguments, used by the monitors
+``mqr_model_selftest.c``    stand-alone checks of the model itself
+=========================== ==================================================
+
+``mqr_model_fft`` takes N words with I in bits 15:0 and Q in bits 31:16 and
+returns the bins in natural order and the symbol exponent, as the FFT
+testbench calls it. ``mqr_pss_corr``, ``mqr_pss_search`` and
+``mqr_sss_detect`` follow the model interfaces of the PSS searcher and SSS
+detector sections. ``mqr_sss_detect`` converts the arming delay of a capture
+from cycles to instants at 160 cycles an instant.
+
+The self-test is built with any C99 compiler and ``-lm`` and exits non-zero
+on a failure. It checks the FFT against a double-precision DFT at every size
+(full-scale random input, a full-scale tone, a 5-bit input and a constant at
+the negative limit), requiring at least 60 dB SQNR and no value outside the
+stated widths. It compares the weight and amplitude tables with the values
+printed in the Interpolator section and the reciprocal with its error bound
+of 1.07, and it runs a whole PSS search and a whole SSS detection on
+synthetic signals.
+
+Monitors
+--------
+
+``dv/tb/mqr_monitors.sv`` holds the module ``mqr_monitors`` and the package
+of its transaction classes. Its ports carry the names of the ``mqr_rx``
+internal wires, so the testbench binds it with implicit connections:
+
+.. code-block:: systemverilog
+
+   bind mqr_rx mqr_monitors #(
+       .NUM_CARRIERS(NUM_CARRIERS),
+       .NUM_ANTENNAS(NUM_ANTENNAS)
+   ) u_monitors (.*);
+
+``MAX_LAYERS`` defaults to ``NUM_ANTENNAS``, which matches both builds. A
+monitor takes the input transaction of a unit as the design produced it,
+feeds it to the model and compares the unit's output transaction with the
+result, so a failure points at the unit that made it even when an earlier
+unit is also wrong. Every transaction is taken at its handshake, so
+backpressure and the time-multiplexed lanes need no special handling. A beat
+whose tag epoch is stale at its handshake is not checked, because its
+receiver drops it, and expected transactions of an old epoch are discarded
+when they reach the head of their queue.
+
+====================== ========================= =============================================
+monitor                input transaction         output transaction and what is compared
+====================== ========================= =============================================
+``frontend``           every sample accepted on  per lane in order on ``fe``: the conditioned
+                       ``s_axis_rx``, a drop     value, ``fill`` for each dropped sample and
+                       marked by ``fe_overflow`` the time stamp; the antennas of a group
+                                                 consecutive; per antenna on ``srch``: the
+                                                 half-band chain output and its stamp
+``tracking``           every ``fe`` beat of a    each ``td`` sample of a window: equal to the
+                       receiving carrier,        derotated ``fe`` sample, the samples of a
+                       derotated by the model's  window consecutive; the distance between the
+                       oscillator                first samples of successive windows of a
+                                                 subframe, slips included
+``fft``                one symbol of one lane on the bins of that symbol on ``bin``: every
+                       ``td``, first to last     index in bit-reversed order, every value,
+                                                 the tag with the exponent, ``first`` and
+                                                 ``last``; the symbol length; tokens in
+                                                 order and never ahead of a symbol of their
+                                                 carrier that completed before them
+``re_buffer``          every bin of ``bin``      ``crs``: value after ramp removal, port, m,
+                                                 tag and ``last``, in bin order; ``re``: the
+                                                 data REs of each symbol in order with ``sc``,
+                                                 every antenna's value and exponent, tag,
+                                                 ``left``, ``last`` and ``est_slot``; tokens
+                                                 after the symbols that antenna 0 wrote before
+                                                 them; no read before every antenna is written
+``crs_est``            the CRS REs of a symbol   at ``est_done``: symbol, context and slot,
+                       on ``crs``                ``crs_stat_*`` and ``crs_meas_*``; on every
+                                                 ``est_rd`` of a completed slot: every
+                                                 antenna's estimate, the exponents and the
+                                                 noise word
+``interp``             an ``re`` beat and the    the channel of every antenna and port, the
+                       estimates read for it     antenna exponents, the noise word, and the
+                                                 RE fields passed through
+``equalizer``          ``ch`` beats, paired as   the layer symbols and SINR (layers above 0
+                       the mode requires         zero), sideband fields and tokens;
+                                                 ``eq_meas_sinr`` against the sum of the
+                                                 checked SINRs of the subframe
+``demapper``           one ``eq`` beat           one ``dm`` beat per layer: LLR bytes,
+                                                 ``keep``, ``user``, ``group_last``, ``last``,
+                                                 ``ctx`` and ``left``; tokens
+``arbiter``            the ``dm`` beats of every ``m_axis_llr`` beats in lane order with no
+                       lane                      loss or duplication: data, ``keep``,
+                                                 ``last`` and ``user``; no beat of another
+                                                 carrier inside a group; no output for a
+                                                 group whose first beat was stale; the older
+                                                 symbol first between lanes;
+                                                 ``arb_ctx_free`` in the cycle of each token
+                                                 and at no other time
+``streams``            every ready stream        a stalled beat keeps ``valid`` and its
+                                                 payload until it moves (``td``, ``re``,
+                                                 ``ch``, ``eq``, ``dm``, ``m_axis_llr``)
+====================== ========================= =============================================
+
+The interpolator is checked against the estimates that it read on
+``est_rd``, and the CRS estimator against the model's own estimates, so an
+error in the estimate store shows in the ``crs_est`` monitor alone.
+
+Each comparison failure prints one line with the time, the monitor, the
+transaction number, what was compared, and the expected and received values,
+and raises ``$error``. The first 20 failures of a monitor are printed and
+the rest are counted. At the end every monitor prints one line of the form
+``[fft] monitors: N checks, M mismatches``. A monitor that saw no
+transaction prints ``no transaction seen, not checked``, which is not a
+pass.
+
+=================== ==========================================================
+plusarg             effect
+=================== ==========================================================
+``+mon_none``       switches every monitor off
+``+mon_off_<name>`` switches one monitor off, for example ``+mon_off_interp``
+``+mon_print=N``    prints the first N failures of each monitor
+``+mon_debug``      prints the estimates behind every interpolator check
+=================== ==========================================================
+
+Not checked by the monitors
+---------------------------
+
+The tracking monitor integrates the oscillator phase from ``trk_freq`` as
+each group head is accepted, assuming that the head which starts reception
+does not advance the phase, and it finds the first sample of each window
+among the last 1,024 derotated samples of the lane rather than predicting
+its position. The loop arithmetic, the acquisition CFO and the position of
+the first window of a subframe are therefore not compared, and a frequency
+word that changes between the acceptance of a group head and its rotation
+would be reported falsely. The PSS and SSS results are compared only in
+their unit testbenches. The front-end monitor reads the
+gain word and the DC shift when a sample is accepted rather than when it
+enters the datapath, so a register write while samples wait in an input FIFO
+can be reported falsely. The arbiter's age rule is judged in the cycle where
+a lane's first beat is accepted, against lanes whose beat had already waited
+a cycle, so a grant decided more than one cycle ahead would be reported
+falsely; it applies only to the large build. When a context is freed, at
+most two of its beats may still be held in the arbiter's output stage. An
+interpolator that skips a read of an address that it read before for an
+unchanged slot is not detected, because the monitor reuses the value seen at
+the earlier read. Latency and throughput are measured by the tests, not by
+the monitors.
+
+Search measurement
+------------------
+
+The cell-search target is measured on the large build, whose search path
+has four antennas. The testbench ``dv/search/tb_search.sv`` resets
+``mqr_rx_large``, drives carrier 0 from the transmitter and runs one search
+through the registers, as software would. One trial takes 11 to 12 million
+cycles, so the trials run outside ``make test``, one simulator process each.
+
+============================ ============================================================
+item                         value
+============================ ============================================================
+signal                       20 MHz FDD, normal CP, one CRS port, CFI 2, every subframe
+                             fully allocated with QPSK PDSCH at P_A 0 dB and P_B 0
+cell ID                      uniform over 0 to 503
+frame timing                 uniform over the frame (random first subframe, and 0 to
+                             30,719 samples sent before the input enable)
+frequency offset             uniform over -13.5 to +13.5 kHz
+channel                      flat, one unit-magnitude gain per receive antenna with a
+                             phase of its own, no Doppler and no clock drift
+noise                        white Gaussian, independent per antenna
+SNR                          -6 dB per antenna
+input                        one sample per 10 cycles on lanes 0 to 3, all four in the
+                             same cycle
+``GAIN``, ``DC_SHIFT``       4096 (unity gain) and 0 (DC removal off)
+``SEARCH_CFG``               carrier 0, ``HALFFRAMES`` 4, ``THRESHOLD`` 96 (6.0 times the
+                             noise floor)
+============================ ============================================================
+
+Every occupied RE, PSS and SSS included, carries the CRS EPRE. The SNR as the
+transmitter defines it (CRS EPRE over noise energy per RE) is therefore also
+the signal power in the occupied 18 MHz over the noise power in the same band.
+Measured over the whole 30.72 MHz the ratio is 2.3 dB lower.
+
+After ``START`` the testbench waits for ``irq``, with only ``SEARCH_DONE``
+enabled, and reads ``IRQ_STATUS``, ``SEARCH_STATUS``, ``SSS_RESULT``,
+``SSS_TIME`` and ``SSS_METRIC``. A trial is correct when ``DONE`` and
+``FOUND`` are set, ``CELL_ID`` equals the transmitted cell ID, ``CP_EXT`` is
+0, and ``SSS_TIME`` lies within ±16 Ts (modulo 307,200) of the sample counter
+value of the first sample of subframe 0. That value follows from the
+transmitter's first subframe and the index of the first sample accepted after
+the input enable, because the sample counter is 0 until then. The tolerance
+is one sample of the 1.92 Msps search stream, which is the step of the PSS
+timing, and it lies well inside the normal CP that the tracking unit starts
+from.
+
+A trial also fails when any of these occurs:
+
+* the search has not finished after ``2 + H + 8 × (C + 1)`` half-frames from
+  the start (46 half-frames for H = 4), the longest search that the PSS
+  searcher and SSS detector allow with eight candidates,
+* the four lanes are accepted in different cycles, or a sample is not
+  accepted before the next one is due,
+* an AXI4-Lite access answers ``SLVERR``,
+* an assertion of the bound PSS or SSS checkers fires, or the simulator
+  reports an error or exits non-zero.
+
+``make search`` runs ``dv/search/run_search.sh`` on seeds 1 to 200, eight
+trials at a time. It prints the result line of every trial, the rate and a
+final line ``N passed, M failed``, and it fails when fewer than 95 % of the
+trials are correct or when a planned trial was not run. ``make search-ci``
+runs seeds 1, 2 and 3. The runner reads these variables:
+
+================== ============= =================================================
+variable           default       meaning
+================== ============= =================================================
+``N``              200           number of trials
+``FIRST_SEED``     1             seed of the first trial
+``SEEDS``                        explicit list of seeds, instead of ``N`` and
+                                 ``FIRST_SEED``
+``JOBS``           8             trials in parallel
+``LIMIT_MINUTES``  0 (none)      no trial is started after this time
+``TRIAL_TIMEOUT``  3600          wall-clock limit of one trial in seconds
+``SEARCH_ARGS``                  more plusargs for every trial
+================== ============= =================================================
+
+The testbench takes ``+seed``, and ``+snr``, ``+halfframes``,
+``+threshold``, ``+channel=multipath``, ``+doppler`` and ``+watchdog`` to
+change the conditions above. Results are counted only under the conditions
+in the table.
+
+Results
+~~~~~~~
+
+The figure below comes from ``make search`` with ``LIMIT_MINUTES=60`` on a
+shared machine, which ran seeds 1 to 119 before the limit stopped the launch.
+The 200-trial figure has not been reached, and the target is not met.
+
+============== ======= ============== ============= ==========================================
+target         build   trials         correct       failed trials
+============== ======= ============== ============= ==========================================
+``search``     large   119 of 200     109 (91.6 %)  8 with no SSS result, 2 with no PSS
+                                                    candidate
+============== ======= ============== ============= ==========================================
+
+In every failed trial the search ended with ``FOUND`` low, and no trial
+reported a wrong cell ID or frame time. In the eight SSS failures the PSS
+searcher sent exactly one candidate, which had the right root and a time
+within 8 Ts of the true one, and the residual offset after its frequency
+hypothesis was 3.3 to 4.5 kHz. The SSS detector found no hypothesis that
+passed its detection test. In the two PSS failures no peak reached the
+threshold of 96 (seeds 37 and 91). Seed 37 is correct with a threshold of 64.
+
+A trial takes 6.1 to 12.4 million cycles from the start, 11.5 million on
+average. With eight trials in parallel on the shared machine the simulator
+ran about 47,000 cycles per second in each process.
+
+Not measured
+~~~~~~~~~~~~
+
+The measurement uses the flat channel only. The multipath profile has not
+been run for the search target. The trials judge the search result against
+the transmitter alone, and the PSS and SSS results are not compared with the
+C model in these trials.

@@ -1,0 +1,10 @@
++define+MQR_BUILD_LARGE
+-I../../rtl
+-y ../../rtl
++libext+.v
+../../rtl/mqr_rx_large.v
+-F ../macros/macros.f
+../tb/mqr_tb_axil.sv
+tb_search.sv
+../checkers/mqr_pss_search_checker.sv
+../checkers/mqr_sss_detect_checker.sv
