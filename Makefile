@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test mutants synth $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test mutants synth search search-ci $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -23,6 +23,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 test:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" dv/run_tests.sh
+	$(MAKE) search-ci
+
+SEARCH_JOBS ?= 8
+
+search:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/search JOBS=$(SEARCH_JOBS) SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
+
+search-ci:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" JOBS=3 SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
 
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=4 SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
