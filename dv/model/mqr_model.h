@@ -169,7 +169,8 @@ typedef struct {
 
 void mqr_model_sss_sequence(int group, int nid2, int subframe5, int *d);
 /* found is -1 when the samples end before the last capture */
-void mqr_sss_detect(int num_antennas, int tdd, int num_instants, const unsigned int *samples,
+/* halfframes is the search's half-frame count as sampled at its start */
+void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants, const unsigned int *samples,
                     const unsigned int *times, int start_instant, int num_cands,
                     const mqr_pss_cand_t *cands, mqr_sss_result_t *result);
 

@@ -300,7 +300,7 @@ static int check_sss(void)
     cand.fhyp = 1;
     cand.metric = 1;
     cand.time = (unsigned)((origin + 16L * 832) % 153600);
-    mqr_sss_detect(antennas, 0, instants, samples, times, 100, 1, &cand, &result);
+    mqr_sss_detect(antennas, 0, 2, instants, samples, times, 100, 1, &cand, &result);
     printf("sss: found %d cell %d frame time %u cp %d metric %u\n", result.found, result.cell_id,
            result.frame_time, result.cp_ext, result.metric);
     if (result.found != 1 || result.cell_id != cell_id || result.frame_time != expect_time ||

@@ -9,6 +9,7 @@
 #define SSS_INDICES 9600
 #define SSS_HALF_FRAME_TS 153600
 #define SSS_FRAME_TS 307200
+#define SSS_MAX_CAPTURES 8
 #define SSS_METRIC_MAX ((1u << 24) - 1)
 #define SSS_CYCLES_PER_INSTANT 160
 
@@ -277,12 +278,13 @@ static void capture_metrics(int num_antennas, int tdd, int root, capture_t *cap,
     }
 }
 
-void mqr_sss_detect(int num_antennas, int tdd, int num_instants, const unsigned int *samples,
+void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants, const unsigned int *samples,
                     const unsigned int *times, int start_instant, int num_cands,
                     const mqr_pss_cand_t *cands, mqr_sss_result_t *result)
 {
-    static capture_t cap[2];
-    static uint32_t metric[2][SSS_GROUPS][2][2];
+    static capture_t cap[SSS_MAX_CAPTURES];
+    static uint32_t metric[SSS_MAX_CAPTURES][SSS_GROUPS][2][2];
+    int captures = halfframes < 2 ? 2 : (halfframes > SSS_MAX_CAPTURES ? SSS_MAX_CAPTURES : halfframes);
     int arm_delay = 23808 * num_antennas + 5420;
     int next = start_instant;
     uint32_t best_metric = 0;
@@ -296,13 +298,14 @@ void mqr_sss_detect(int num_antennas, int tdd, int num_instants, const unsigned 
     for (k = 0; k < num_cands; k++) {
         uint32_t combined, mb = 0;
         uint64_t ms = 0;
-        int f, g, h, c, best_g = 0, best_h = 0, best_c = 0;
+        int f[SSS_MAX_CAPTURES];
+        int g, h, c, best_g = 0, best_h = 0, best_c = 0;
 
-        for (i = 0; i < 2; i++) {
+        for (i = 0; i < captures; i++) {
             int delay = arm_delay + (i == 0 && k > 0 ? 1 : 0);
 
             if (k > 0 || i > 0)
-                next = cap[i ? 0 : 1].end_instant +
+                next = cap[i ? i - 1 : captures - 1].end_instant +
                        (delay + SSS_CYCLES_PER_INSTANT - 1) / SSS_CYCLES_PER_INSTANT;
             memset(&cap[i], 0, sizeof cap[i]);
             next = run_capture(num_antennas, num_instants, samples, times, next, tdd, &cands[k],
@@ -312,14 +315,17 @@ void mqr_sss_detect(int num_antennas, int tdd, int num_instants, const unsigned 
                 return;
             }
             capture_metrics(num_antennas, tdd, cands[k].root, &cap[i], metric[i]);
+            f[i] = (cap[0].capture_time >= SSS_HALF_FRAME_TS) != (cap[i].capture_time >= SSS_HALF_FRAME_TS);
         }
 
-        f = (cap[0].capture_time >= SSS_HALF_FRAME_TS) != (cap[1].capture_time >= SSS_HALF_FRAME_TS);
         for (g = 0; g < SSS_GROUPS; g++) {
             for (h = 0; h < 2; h++) {
                 for (c = 0; c < 2; c++) {
-                    uint64_t sum = (uint64_t)metric[0][g][h][c] + metric[1][g][h ^ f][c];
+                    uint64_t sum = 0;
 
+                    /* every metric is positive, so clamping each add equals clamping the total */
+                    for (i = 0; i < captures; i++)
+                        sum += metric[i][g][h ^ f[i]][c];
                     combined = sum > SSS_METRIC_MAX ? SSS_METRIC_MAX : (uint32_t)sum;
                     ms += combined;
                     if (combined > mb) {
