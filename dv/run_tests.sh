@@ -20,6 +20,9 @@ pss_unit         unit  1   0
 basic_single     small 11  2500000
 basic_sfbc       small 12  2500000
 flat_noiseless   small 13  2500000
+flat_points      small 25  2500000
+flat_backoff     small 26  2500000
+power_offset     small 27  2500000
 unscheduled      small 14  3800000
 late_descriptor  small 15  2600000
 port_change      small 16  2600000
@@ -37,6 +40,8 @@ large_drain      large 32  3800000
 
 # expected to fail now: name, then the reason
 known_issues="
+flat_points      equalized points of a noiseless flat channel land up to about 64 LSB from the transmitted ones, not within one, because FFT and estimation quantization leave about 55 dB end to end
+flat_backoff     the same bound as flat_points at a window backoff of 72 samples (the sign checks and the ramp removal pass)
 overflow         the search stream is taken behind the input FIFOs, so the over-rate burst reaches the PSS searcher faster than its 145-cycle instant spacing and its checker fires
 "
 

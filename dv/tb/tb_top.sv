@@ -196,6 +196,8 @@ module tb;
   int dc_shift = 0;
   int llr_scale = 16;
   int backoff = 16;
+  int plan_pa = 4;
+  int plan_pb = -1;
   int loop_gain = 'hFFFF;
   int slip_loop_gain = 'h8262;
   int search_threshold = 128;
@@ -315,8 +317,8 @@ module tb;
     p.mod0 = modulation;
     p.mod1 = 0;
     p.pmi = 0;
-    p.pa = 4;
-    p.pb = ports == 1 ? 0 : 1;
+    p.pa = plan_pa;
+    p.pb = plan_pb >= 0 ? plan_pb : (ports == 1 ? 0 : 1);
     p.rb = rb;
     p.push = 1;
     p.late = 0;
@@ -407,6 +409,7 @@ module tb;
       modulation[0] = p.mod0;
       modulation[1] = p.mod1;
       decoder.expect_subframe(c, tx[c], seq, modulation, p.check_signs);
+      if (check_points && c == 0) expect_points(tx[c], seq, p.mod0);
     end
     reg_write(base + REG_DESC_PUSH, 1, refuse ? RESP_SLVERR : RESP_OKAY);
   endtask
@@ -948,6 +951,64 @@ module tb;
     end
   end
 
+  // equalized points of a noiseless flat channel against the transmitted ones
+  bit check_points = 0;
+  real point_i[$];
+  real point_q[$];
+  int points_checked = 0;
+  real point_worst = 0.0;
+
+  function automatic real gray_level(int bits, int q, int offset);
+    int u[4];
+    int magnitude = 1;
+    for (int j = 0; j < q; j++) u[j] = ((bits >> (2 * j + offset)) & 1) ? -1 : 1;
+    for (int j = q - 1; j >= 1; j--) magnitude = (1 << (q - j)) - u[j] * magnitude;
+    return real'(u[0] * magnitude);
+  endfunction
+
+  function automatic void expect_points(chandle handle, int seq, int modulation);
+    real norm;
+    int q = modulation + 1;
+    int groups = mqr_tx_dpi_groups(handle, seq);
+    case (modulation)
+      0: norm = $sqrt(2.0);
+      1: norm = $sqrt(10.0);
+      2: norm = $sqrt(42.0);
+      default: norm = $sqrt(170.0);
+    endcase
+    for (int index = 0; index < groups; index++) begin
+      int sym, sc, layers, bits, nbits;
+      void'(mqr_tx_dpi_group(handle, seq, index, sym, sc, layers, bits, nbits));
+      point_i.push_back(gray_level(bits & 'hFF, q, 0) / norm * 4096.0);
+      point_q.push_back(gray_level(bits & 'hFF, q, 1) / norm * 4096.0);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (check_points && dut.u_rx.eq_valid[0] && dut.u_rx.eq_ready[0] && !dut.u_rx.eq_eos[0]) begin
+      real got_i, got_q, expect_i, expect_q, error_i, error_q;
+      got_i = real'($signed(dut.u_rx.eq_sym[15:0]));
+      got_q = real'($signed(dut.u_rx.eq_sym[31:16]));
+      if (point_i.size() == 0) begin
+        fail("equalized point without a transmitted one");
+      end else begin
+        expect_i = point_i.pop_front();
+        expect_q = point_q.pop_front();
+        error_i = got_i - expect_i;
+        error_q = got_q - expect_q;
+        if (error_i < 0) error_i = -error_i;
+        if (error_q < 0) error_q = -error_q;
+        if (error_i > point_worst) point_worst = error_i;
+        if (error_q > point_worst) point_worst = error_q;
+        points_checked++;
+        if (error_i > 1.0 || error_q > 1.0)
+          fail($sformatf("equalized point %0d (symbol %0d, subcarrier %0d): got %.0f%+.0fj, expected %.2f%+.2fj",
+                         points_checked, dut.u_rx.eq_tag[`MQR_TAG_SYM_LSB+:`MQR_SYM_W], dut.u_rx.eq_sc[10:0],
+                         got_i, got_q, expect_i, expect_q));
+      end
+    end
+  end
+
   initial begin
     direct_read = 0;
     direct_araddr = '0;
@@ -998,6 +1059,19 @@ module tb;
       "flat_noiseless": begin
         for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
         fork test_flat_noiseless(); start_streams(); join
+      end
+      "flat_points", "flat_backoff": begin
+        for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
+        check_points = 1;
+        if (test_name == "flat_backoff") backoff = 72;
+        fork test_flat_noiseless(); start_streams(); join
+        $display("equalized points: %0d checked, worst error %.3f LSB", points_checked, point_worst);
+        if (points_checked == 0) fail("no equalized point checked");
+      end
+      "power_offset": begin
+        plan_pa = 2;
+        plan_pb = 2;
+        fork test_basic(2, 1); start_streams(); join
       end
       "reset_traffic": fork test_reset_traffic(); start_streams(); join
       "drain", "large_drain": begin
