@@ -85,10 +85,41 @@ overflow is counted per lane and raises the ``OVERFLOW`` interrupt.
 LLR stream
 ----------
 
-The soft-bit stream, its beat order, ``tkeep`` use and the ``tuser`` layout
-(carrier in bit 0, subframe in bits 4:1, symbol in bits 8:5, layer in bits
-10:9) are specified together with the soft demapper and the output arbiter.
-This section will hold that specification.
+``m_axis_llr`` carries one 64-bit beat per layer of every data RE that a
+descriptor names. A beat moves when ``tvalid`` and ``tready`` are both high,
+and ``tvalid`` and every other output hold while ``tready`` is low. The
+receiver never lowers ``tvalid`` without a transfer.
+
+Byte i of ``tdata`` is the LLR of bit b(i) of the layer's symbol, in the bit
+order of 3GPP TS 36.211 section 7.1, as an 8-bit two's-complement value from
+-127 to +127. A positive LLR means that the bit is more likely 0. ``tkeep``
+has its low Qm bits set (0x03, 0x0F, 0x3F or 0xFF for QPSK, 16QAM, 64QAM and
+256QAM), and the bytes above them are zero. The LLR arithmetic is specified
+with the soft demapper.
+
+==================== ======= =================================================
+``tuser`` bits       field   value
+==================== ======= =================================================
+0                    carrier carrier of the beat
+4:1                  sf      subframe number, 0 to 9
+8:5                  sym     symbol number in the subframe
+10:9                 layer   layer of the beat, 0 to 3
+==================== ======= =================================================
+
+Inside a carrier the order is fixed: symbols in time order, inside a symbol
+the allocated data REs by ascending subcarrier, and inside an RE its layers
+in order. The beats of one RE form a group. ``tlast`` is set on the last beat
+of the last group of each carrier symbol, and a symbol without data REs sends
+nothing. Beats of the two carriers interleave only at group boundaries. When
+both carriers have a group waiting, the group whose symbol is older goes
+first, comparing (subframe, symbol) with the subframe difference taken
+modulo 10 in the range -5 to +4, then the carrier with more groups left in
+its symbol, then carrier 0.
+
+Every RE that a descriptor names yields exactly one group, in order, with no
+loss or duplication under any ``tready`` pattern. When a carrier's input
+enable is cleared, a group of it that has started on the bus is completed,
+and no later group of that carrier is sent.
 
 Register access
 ---------------

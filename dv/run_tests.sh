@@ -40,7 +40,7 @@ large_drain      large 32  3800000
 
 # expected to fail now: name, then the reason
 known_issues="
-flat_points      equalized points of a noiseless flat channel land up to about 64 LSB from the transmitted ones, not within one, because FFT and estimation quantization leave about 55 dB end to end
+flat_points      equalized points of a noiseless flat channel land up to about 64 LSB from the transmitted ones, not within one; the error looks like noise about 50 dB down, cause not confirmed
 flat_backoff     the same bound as flat_points at a window backoff of 72 samples (the sign checks and the ramp removal pass)
 overflow         the search stream is taken behind the input FIFOs, so the over-rate burst reaches the PSS searcher faster than its 145-cycle instant spacing and its checker fires
 "
