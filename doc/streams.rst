@@ -128,9 +128,11 @@ Estimate read port
 
 Each carrier lane reads the CRS estimator's store through ``est_rd_en`` and
 ``est_rd_addr`` = {port, slot, m}. ``est_rd_data`` (all antennas, antenna 0
-low), ``est_rd_exp`` and ``est_rd_noise`` are valid one cycle after
-``est_rd_en``. ``est_done`` pulses when the estimates of a CRS symbol are
-complete for every antenna, with its symbol, context and slot.
+low), ``est_rd_exp`` and ``est_rd_noise`` are valid three cycles after
+``est_rd_en`` (the read latency, fixed), and hold until the next read
+returns. A read can be issued every cycle. ``est_done`` pulses when the
+estimates of a CRS symbol are complete for every antenna, with its symbol,
+context and slot.
 
 Drain
 -----

@@ -55,6 +55,10 @@ module mqr_interp #(
   localparam integer FIFO_DEPTH = 4;
   localparam integer LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam integer WEIGHT_W = 20;
+  // alpha * w is formed as two partial products of alpha (17 bits with its
+  // zero sign bit) and the weight w (19 bits signed): alpha * w[18:10]
+  // (signed) and alpha * w[9:0] (unsigned), 26 bits each
+  localparam integer PART_W = 26;
 
   // beat sideband carried through the pipeline
   localparam integer SIDE_W = NA * RE_W + NA * EXP_W + `MQR_SC_W + `MQR_TAG_W + 2 + `MQR_RE_LEFT_W;
@@ -231,6 +235,8 @@ module mqr_interp #(
   reg s1_valid_reg;
   reg s2_valid_reg;
   reg s3_valid_reg;
+  reg s4_valid_reg;
+  reg s5_valid_reg;
 
   reg [SIDE_W-1:0] p0_side_reg;
   reg [SIDE_W-1:0] p1_side_reg;
@@ -240,6 +246,8 @@ module mqr_interp #(
   reg [SIDE_W-1:0] s1_side_reg;
   reg [SIDE_W-1:0] s2_side_reg;
   reg [SIDE_W-1:0] s3_side_reg;
+  reg [SIDE_W-1:0] s4_side_reg;
+  reg [SIDE_W-1:0] s5_side_reg;
 
   reg [NP*SLOT_W-1:0] p0_slot_reg;
   reg [NP*SLOT_W-1:0] p1_slot_reg;
@@ -252,6 +260,8 @@ module mqr_interp #(
   reg [NP-1:0] s0_active_reg;
   reg [NP-1:0] s1_active_reg;
   reg [NP-1:0] s2_active_reg;
+  reg [NP-1:0] s3_active_reg;
+  reg [NP-1:0] s4_active_reg;
   reg [6:0] p0_alpha_sel_reg;
   reg [6:0] p1_alpha_sel_reg;
   reg [6:0] p2_alpha_sel_reg;
@@ -270,13 +280,19 @@ module mqr_interp #(
   reg [NP*CRS_W-1:0] f_m_reg;
   reg [NP*18-1:0] f_w1_reg;
   reg [15:0] f_alpha_reg;
-  reg [NP*WEIGHT_W-1:0] s0_a0_reg;
-  reg [NP*WEIGHT_W-1:0] s0_a1_reg;
+  reg [NP*PART_W-1:0] s0_p0_hi_reg;
+  reg [NP*PART_W-1:0] s0_p0_lo_reg;
+  reg [NP*PART_W-1:0] s0_p1_hi_reg;
+  reg [NP*PART_W-1:0] s0_p1_lo_reg;
   reg [NP*WEIGHT_W-1:0] s1_a0_reg;
   reg [NP*WEIGHT_W-1:0] s1_a1_reg;
-  reg [NP*NA*EXP_W-1:0] s2_exp_reg;
-  reg [NOISE_W-1:0] s2_noise_reg;
-  reg [NOISE_W-1:0] s3_noise_reg;
+  reg [NP*WEIGHT_W-1:0] s2_a0_reg;
+  reg [NP*WEIGHT_W-1:0] s2_a1_reg;
+  reg [NP*WEIGHT_W-1:0] s3_a0_reg;
+  reg [NP*WEIGHT_W-1:0] s3_a1_reg;
+  reg [NP*NA*EXP_W-1:0] s4_exp_reg;
+  reg [NOISE_W-1:0] s4_noise_reg;
+  reg [NOISE_W-1:0] s5_noise_reg;
 
   // credits for the output fifo
   reg [LEVEL_W-1:0] inflight_reg;
@@ -369,10 +385,21 @@ module mqr_interp #(
       .alpha(rom_alpha)
   );
 
-  reg [NP*WEIGHT_W-1:0] f_a0;
-  reg [NP*WEIGHT_W-1:0] f_a1;
+  // the weights take two cycles: the partial products of alpha * w in stage
+  // s0, then their sum with the rounding, (alpha * w + 8192) >>> 14, and the
+  // port mask in stage s1; alpha * w = (alpha * w[18:10]) * 1024 + alpha * w[9:0]
+  reg [NP*PART_W-1:0] f_p0_hi;
+  reg [NP*PART_W-1:0] f_p0_lo;
+  reg [NP*PART_W-1:0] f_p1_hi;
+  reg [NP*PART_W-1:0] f_p1_lo;
+  reg [NP*WEIGHT_W-1:0] s0_a0;
+  reg [NP*WEIGHT_W-1:0] s0_a1;
   reg signed [18:0] w0;
   reg signed [18:0] w1;
+  reg signed [PART_W-1:0] part_hi0;
+  reg signed [PART_W-1:0] part_hi1;
+  reg signed [PART_W-1:0] part_lo0;
+  reg signed [PART_W-1:0] part_lo1;
   reg signed [35:0] alpha_w0;
   reg signed [35:0] alpha_w1;
 
@@ -380,14 +407,30 @@ module mqr_interp #(
     for (p = 0; p < NP; p = p + 1) begin
       w1 = {f_w1_reg[p*18+17], f_w1_reg[p*18+:18]};
       w0 = 19'sd65536 - w1;
-      alpha_w0 = $signed({1'b0, f_alpha_reg}) * w0 + 36'sd8192;
-      alpha_w1 = $signed({1'b0, f_alpha_reg}) * w1 + 36'sd8192;
-      if (f_active_reg[p]) begin
-        f_a0[p*WEIGHT_W+:WEIGHT_W] = alpha_w0[14+:WEIGHT_W];
-        f_a1[p*WEIGHT_W+:WEIGHT_W] = alpha_w1[14+:WEIGHT_W];
+      part_hi0 = $signed({1'b0, f_alpha_reg}) * $signed(w0[18:10]);
+      part_hi1 = $signed({1'b0, f_alpha_reg}) * $signed(w1[18:10]);
+      part_lo0 = $signed({1'b0, f_alpha_reg}) * $signed({1'b0, w0[9:0]});
+      part_lo1 = $signed({1'b0, f_alpha_reg}) * $signed({1'b0, w1[9:0]});
+      f_p0_hi[p*PART_W+:PART_W] = part_hi0;
+      f_p1_hi[p*PART_W+:PART_W] = part_hi1;
+      f_p0_lo[p*PART_W+:PART_W] = part_lo0;
+      f_p1_lo[p*PART_W+:PART_W] = part_lo1;
+    end
+  end
+
+  always @(*) begin
+    for (p = 0; p < NP; p = p + 1) begin
+      // the high part is signed, the low part unsigned
+      alpha_w0 = $signed({s0_p0_hi_reg[p*PART_W+:PART_W], 10'd0}) +
+          $signed({10'd0, s0_p0_lo_reg[p*PART_W+:PART_W]}) + 36'sd8192;
+      alpha_w1 = $signed({s0_p1_hi_reg[p*PART_W+:PART_W], 10'd0}) +
+          $signed({10'd0, s0_p1_lo_reg[p*PART_W+:PART_W]}) + 36'sd8192;
+      if (s0_active_reg[p]) begin
+        s0_a0[p*WEIGHT_W+:WEIGHT_W] = alpha_w0[14+:WEIGHT_W];
+        s0_a1[p*WEIGHT_W+:WEIGHT_W] = alpha_w1[14+:WEIGHT_W];
       end else begin
-        f_a0[p*WEIGHT_W+:WEIGHT_W] = {WEIGHT_W{1'b0}};
-        f_a1[p*WEIGHT_W+:WEIGHT_W] = {WEIGHT_W{1'b0}};
+        s0_a0[p*WEIGHT_W+:WEIGHT_W] = {WEIGHT_W{1'b0}};
+        s0_a1[p*WEIGHT_W+:WEIGHT_W] = {WEIGHT_W{1'b0}};
       end
     end
   end
@@ -403,6 +446,8 @@ module mqr_interp #(
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
       s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
+      s5_valid_reg <= 1'b0;
     end else begin
       if (p0_ready) begin
         p0_valid_reg <= in_keep;
@@ -420,6 +465,8 @@ module mqr_interp #(
       s1_valid_reg <= s0_valid_reg;
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
+      s5_valid_reg <= s4_valid_reg;
     end
   end
 
@@ -427,7 +474,7 @@ module mqr_interp #(
     if (!rst_n || flush) begin
       inflight_reg <= {LEVEL_W{1'b0}};
     end else begin
-      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, in_keep} - {{(LEVEL_W - 1) {1'b0}}, s3_valid_reg};
+      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, in_keep} - {{(LEVEL_W - 1) {1'b0}}, s5_valid_reg};
     end
   end
 
@@ -473,55 +520,67 @@ module mqr_interp #(
     end
     s0_side_reg <= f_side_reg;
     s0_active_reg <= f_active_reg;
-    s0_a0_reg <= f_a0;
-    s0_a1_reg <= f_a1;
+    s0_p0_hi_reg <= f_p0_hi;
+    s0_p0_lo_reg <= f_p0_lo;
+    s0_p1_hi_reg <= f_p1_hi;
+    s0_p1_lo_reg <= f_p1_lo;
     s1_side_reg <= s0_side_reg;
     s1_active_reg <= s0_active_reg;
-    s1_a0_reg <= s0_a0_reg;
-    s1_a1_reg <= s0_a1_reg;
+    s1_a0_reg <= s0_a0;
+    s1_a1_reg <= s0_a1;
+    // the bracket estimates of a beat are in place EST_RD_LATENCY + 1 = 4
+    // cycles after its last read, so the weights wait two more stages
     s2_side_reg <= s1_side_reg;
     s2_active_reg <= s1_active_reg;
-    s2_exp_reg <= bracket_exp;
-    s2_noise_reg <= bracket_noise;
+    s2_a0_reg <= s1_a0_reg;
+    s2_a1_reg <= s1_a1_reg;
     s3_side_reg <= s2_side_reg;
-    s3_noise_reg <= s2_noise_reg;
+    s3_active_reg <= s2_active_reg;
+    s3_a0_reg <= s2_a0_reg;
+    s3_a1_reg <= s2_a1_reg;
+    s4_side_reg <= s3_side_reg;
+    s4_active_reg <= s3_active_reg;
+    s4_exp_reg <= bracket_exp;
+    s4_noise_reg <= bracket_noise;
+    s5_side_reg <= s4_side_reg;
+    s5_noise_reg <= s4_noise_reg;
   end
 
   // channel values
-  wire [NA*NP*RE_W-1:0] s3_h;
-  wire [NA*NP*RE_W-1:0] s3_h_aligned;
-  wire [  NA*EXP_W-1:0] s3_h_exp;
+  wire [NA*NP*RE_W-1:0] s5_h;
+  wire [NA*NP*RE_W-1:0] s5_h_aligned;
+  wire [  NA*EXP_W-1:0] s5_h_exp;
 
   generate
     for (ga = 0; ga < NA; ga = ga + 1) begin : g_antenna
       wire [NP*EXP_W-1:0] port_exp;
       for (gp = 0; gp < NP; gp = gp + 1) begin : g_port
-        assign port_exp[gp*EXP_W+:EXP_W] = s2_exp_reg[(gp*NA+ga)*EXP_W+:EXP_W];
+        assign port_exp[gp*EXP_W+:EXP_W] = s4_exp_reg[(gp*NA+ga)*EXP_W+:EXP_W];
         mqr_ip_mac #(
             .WEIGHT_W(WEIGHT_W)
         ) u_mac (
             .clk(clk),
-            .a0 (s1_a0_reg[gp*WEIGHT_W+:WEIGHT_W]),
-            .a1 (s1_a1_reg[gp*WEIGHT_W+:WEIGHT_W]),
+            .a0 (s3_a0_reg[gp*WEIGHT_W+:WEIGHT_W]),
+            .a1 (s3_a1_reg[gp*WEIGHT_W+:WEIGHT_W]),
             .h0 (bracket_lower[(gp*NA+ga)*RE_W+:RE_W]),
             .h1 (bracket_upper[(gp*NA+ga)*RE_W+:RE_W]),
-            .h  (s3_h[(ga*NP+gp)*RE_W+:RE_W])
+            .h  (s5_h[(ga*NP+gp)*RE_W+:RE_W])
         );
       end
 
       mqr_ip_align u_align (
           .clk    (clk),
-          .active (s2_active_reg),
+          .active (s4_active_reg),
           .exp_in (port_exp),
-          .h_in   (s3_h[ga*NP*RE_W+:NP*RE_W]),
-          .h_out  (s3_h_aligned[ga*NP*RE_W+:NP*RE_W]),
-          .exp_out(s3_h_exp[ga*EXP_W+:EXP_W])
+          .h_in   (s5_h[ga*NP*RE_W+:NP*RE_W]),
+          .h_out  (s5_h_aligned[ga*NP*RE_W+:NP*RE_W]),
+          .exp_out(s5_h_exp[ga*EXP_W+:EXP_W])
       );
     end
   endgenerate
 
   // output fifo
-  wire [OUT_W-1:0] fifo_in = {s3_noise_reg, s3_h_exp, s3_h_aligned, s3_side_reg};
+  wire [OUT_W-1:0] fifo_in = {s5_noise_reg, s5_h_exp, s5_h_aligned, s5_side_reg};
   wire [OUT_W-1:0] fifo_out;
   wire fifo_in_ready;
 
@@ -532,7 +591,7 @@ module mqr_interp #(
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (1'b0),
-      .s_valid(s3_valid_reg),
+      .s_valid(s5_valid_reg),
       .s_ready(fifo_in_ready),
       .s_data (fifo_in),
       .m_valid(m_ch_valid),

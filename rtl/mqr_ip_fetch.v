@@ -104,11 +104,22 @@ module mqr_ip_fetch #(
   assign est_rd_en   = read_issue;
   assign est_rd_addr = {read_port, f_slot[read_port*SLOT_W+:SLOT_W], read_m};
 
-  // read in flight and bracket state
+  // read in flight and bracket state; the store returns est_rd_data
+  // EST_RD_LATENCY = 3 cycles after est_rd_en, so each read is tracked by a
+  // three-stage delay line and taken into the bracket in the cycle its data
+  // is valid
   reg rd_valid_reg;
   reg [`MQR_PORT_W-1:0] rd_port_reg;
   reg rd_upper_reg;
   reg rd_shift_reg;
+  reg rd_valid_d2_reg;
+  reg [`MQR_PORT_W-1:0] rd_port_d2_reg;
+  reg rd_upper_d2_reg;
+  reg rd_shift_d2_reg;
+  reg rd_valid_d3_reg;
+  reg [`MQR_PORT_W-1:0] rd_port_d3_reg;
+  reg rd_upper_d3_reg;
+  reg rd_shift_d3_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -116,6 +127,14 @@ module mqr_ip_fetch #(
       rd_port_reg <= {`MQR_PORT_W{1'b0}};
       rd_upper_reg <= 1'b0;
       rd_shift_reg <= 1'b0;
+      rd_valid_d2_reg <= 1'b0;
+      rd_port_d2_reg <= {`MQR_PORT_W{1'b0}};
+      rd_upper_d2_reg <= 1'b0;
+      rd_shift_d2_reg <= 1'b0;
+      rd_valid_d3_reg <= 1'b0;
+      rd_port_d3_reg <= {`MQR_PORT_W{1'b0}};
+      rd_upper_d3_reg <= 1'b0;
+      rd_shift_d3_reg <= 1'b0;
       issued_reg <= {NUM_READS{1'b0}};
       bracket_valid_reg <= {NP{1'b0}};
       base_reg <= {NP * CRS_W{1'b0}};
@@ -124,6 +143,14 @@ module mqr_ip_fetch #(
       rd_port_reg  <= read_port;
       rd_upper_reg <= read_upper;
       rd_shift_reg <= |(grant & shift_mask);
+      rd_valid_d2_reg <= rd_valid_reg;
+      rd_port_d2_reg <= rd_port_reg;
+      rd_upper_d2_reg <= rd_upper_reg;
+      rd_shift_d2_reg <= rd_shift_reg;
+      rd_valid_d3_reg <= rd_valid_d2_reg;
+      rd_port_d3_reg <= rd_port_d2_reg;
+      rd_upper_d3_reg <= rd_upper_d2_reg;
+      rd_shift_d3_reg <= rd_shift_d2_reg;
       if (flush || f_move) begin
         issued_reg <= {NUM_READS{1'b0}};
       end else if (read_issue) begin
@@ -145,7 +172,7 @@ module mqr_ip_fetch #(
   end
 
   // bracket estimates; read data goes straight into them, so an re uses
-  // them two cycles after its last read
+  // them four cycles after its last read (EST_RD_LATENCY + 1)
   reg [NP*NA*RE_W-1:0] lower_reg;
   reg [NP*NA*RE_W-1:0] upper_reg;
   reg [NP*NA*EXP_W-1:0] est_exp_reg;
@@ -160,17 +187,17 @@ module mqr_ip_fetch #(
     upper_eff   = upper_reg;
     est_exp_eff = est_exp_reg;
     noise_eff   = noise_reg;
-    if (rd_valid_reg) begin
-      if (!rd_upper_reg) begin
-        lower_eff[rd_port_reg*NA*RE_W+:NA*RE_W] = est_rd_data;
+    if (rd_valid_d3_reg) begin
+      if (!rd_upper_d3_reg) begin
+        lower_eff[rd_port_d3_reg*NA*RE_W+:NA*RE_W] = est_rd_data;
       end else begin
-        if (rd_shift_reg) begin
-          lower_eff[rd_port_reg*NA*RE_W+:NA*RE_W] = upper_reg[rd_port_reg*NA*RE_W+:NA*RE_W];
+        if (rd_shift_d3_reg) begin
+          lower_eff[rd_port_d3_reg*NA*RE_W+:NA*RE_W] = upper_reg[rd_port_d3_reg*NA*RE_W+:NA*RE_W];
         end
-        upper_eff[rd_port_reg*NA*RE_W+:NA*RE_W] = est_rd_data;
+        upper_eff[rd_port_d3_reg*NA*RE_W+:NA*RE_W] = est_rd_data;
       end
-      est_exp_eff[rd_port_reg*NA*EXP_W+:NA*EXP_W] = est_rd_exp;
-      if (rd_port_reg == {`MQR_PORT_W{1'b0}}) begin
+      est_exp_eff[rd_port_d3_reg*NA*EXP_W+:NA*EXP_W] = est_rd_exp;
+      if (rd_port_d3_reg == {`MQR_PORT_W{1'b0}}) begin
         noise_eff = est_rd_noise;
       end
     end

@@ -28,8 +28,8 @@ port                       dir    description
 ``s_re_*``                 in     ``re`` stream (see the internal streams)
 ``est_rd_en``              out    estimate read strobe
 ``est_rd_addr``            out    {port, slot, m}
-``est_rd_data``            in     LS estimates of all antennas, one cycle after
-                                  ``est_rd_en``
+``est_rd_data``            in     LS estimates of all antennas, three cycles
+                                  after ``est_rd_en``
 ``est_rd_exp``             in     estimate exponent of each antenna
 ``est_rd_noise``           in     noise variance of the CRS symbol
 ``m_ch_*``                 out    ``ch`` stream (see the internal streams)
@@ -211,8 +211,16 @@ before the FIFO. Beats already in the FIFO go out and are dropped downstream,
 so a beat on ``m_ch`` is never withdrawn. ``ip_busy`` is high while any beat
 is in the pipeline or the FIFO.
 
+The estimates read for an RE are in its bracket registers four cycles after
+its last read (the three-cycle read latency of the estimate read port and the
+bracket register), so the weights ``a0`` and ``a1`` are computed in two
+stages (the partial products α·w[18:10] and α·w[9:0], then their sum with
+the rounding) and wait in the pipeline until then. Reads of the next RE are
+issued while earlier reads are in flight, and take effect in issue order.
+
 From the cycle a beat is accepted to the cycle it can appear on ``m_ch`` the
-latency is 10 cycles plus one for every read beyond the first. Because at most
-four beats are in flight, the unit sustains four REs every eleven cycles when
-``m_ch_ready`` stays high, against the four cycles per RE of the equalizer. The input has
-a skid buffer, so ``s_re_ready`` comes from a register.
+latency is 12 cycles plus one for every read beyond the first. Because at most
+four beats are in flight, the unit sustains four REs every thirteen cycles
+(one RE per 3.25 cycles) when ``m_ch_ready`` stays high, against the four
+cycles per RE of the equalizer. The input has a skid buffer, so
+``s_re_ready`` comes from a register.

@@ -60,7 +60,10 @@ module mqr_interp_checker #(
   read_index_range :
   assert property (est_rd_en |-> est_rd_addr[`MQR_CRS_IDX_W-1:0] < 8'd200);
 
-  // the estimator gives one exponent per crs symbol and antenna
+  // the estimator gives one exponent per crs symbol and antenna; the
+  // rd_*_reg inputs are bound to the fetch stage's delay line at the read
+  // latency of the estimate read port (u_fetch.rd_*_d3_reg), and
+  // s3_valid_reg to the last pipeline stage before the fifo (s5_valid_reg)
   upper_exp_matches :
   assert property (rd_valid_reg && rd_upper_reg |-> est_rd_exp ==
       est_exp_reg[rd_port_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
@@ -91,16 +94,16 @@ bind mqr_interp mqr_interp_checker #(
     .m_ch_tag     (m_ch_tag),
     .m_ch_last    (m_ch_last),
     .m_ch_eos     (m_ch_eos),
-    .s3_valid_reg (s3_valid_reg),
+    .s3_valid_reg (s5_valid_reg),
     .fifo_in_ready(fifo_in_ready),
     .fifo_level   (fifo_level),
     .inflight_reg (inflight_reg),
     .est_rd_en    (est_rd_en),
     .est_rd_addr  (est_rd_addr),
     .f_valid_reg  (f_valid_reg),
-    .rd_valid_reg (u_fetch.rd_valid_reg),
-    .rd_upper_reg (u_fetch.rd_upper_reg),
-    .rd_port_reg  (u_fetch.rd_port_reg),
+    .rd_valid_reg (u_fetch.rd_valid_d3_reg),
+    .rd_upper_reg (u_fetch.rd_upper_d3_reg),
+    .rd_port_reg  (u_fetch.rd_port_d3_reg),
     .est_rd_exp   (est_rd_exp),
     .est_exp_reg  (u_fetch.est_exp_reg),
     .ip_busy      (ip_busy)

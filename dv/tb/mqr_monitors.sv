@@ -1343,8 +1343,12 @@ module mqr_monitors
   logic [`MQR_NOISE_W-1:0] est_seen_noise[NC][4][4];
   bit est_seen_valid[NC][4][4][200];
 
-  logic [NC-1:0] est_rd_pending;
-  logic [EST_ADDR_W-1:0] est_rd_addr_q[NC];
+  // estimate read port: est_rd_data, est_rd_exp and est_rd_noise are valid
+  // EST_RD_LATENCY cycles after est_rd_en (doc/streams.rst); the strobe and
+  // the address are delayed by as many stages before the read is checked
+  localparam integer EST_RD_LATENCY = 3;
+  logic [NC-1:0] est_rd_pending[EST_RD_LATENCY];
+  logic [EST_ADDR_W-1:0] est_rd_addr_q[EST_RD_LATENCY][NC];
 
   task automatic crs_take();
     int carrier;
@@ -1466,7 +1470,7 @@ module mqr_monitors
     int slot;
     int m;
     logic [EST_ADDR_W-1:0] addr;
-    addr = est_rd_addr_q[c];
+    addr = est_rd_addr_q[EST_RD_LATENCY-1][c];
     port = int'(addr[EST_ADDR_W-1-:`MQR_PORT_W]);
     slot = int'(addr[`MQR_CRS_IDX_W+:`MQR_EST_SLOT_W]);
     m = int'(addr[`MQR_CRS_IDX_W-1:0]);
@@ -1489,7 +1493,7 @@ module mqr_monitors
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      est_rd_pending <= '0;
+      for (int k = 0; k < EST_RD_LATENCY; k++) est_rd_pending[k] <= '0;
       for (int c = 0; c < NC; c++) begin
         crs_symbols[c].delete();
         mqr_dpi_crs_clear(c);
@@ -1509,7 +1513,7 @@ module mqr_monitors
               for (int m = 0; m < 200; m++) est_seen_valid[c][p][s][m] = 0;
             end
         end
-      for (int c = 0; c < NC; c++) if (est_rd_pending[c]) crs_check_read(c);
+      for (int c = 0; c < NC; c++) if (est_rd_pending[EST_RD_LATENCY-1][c]) crs_check_read(c);
       if (enabled[U_CRS]) begin
         if (crs_valid) crs_take();
         for (int c = 0; c < NC; c++) begin
@@ -1518,8 +1522,12 @@ module mqr_monitors
             fail(U_CRS, transactions[U_CRS], "crs_stat_valid or crs_meas_valid without est_done");
         end
       end
-      est_rd_pending <= est_rd_en;
-      for (int c = 0; c < NC; c++) est_rd_addr_q[c] <= est_rd_addr[c*EST_ADDR_W+:EST_ADDR_W];
+      est_rd_pending[0] <= est_rd_en;
+      for (int c = 0; c < NC; c++) est_rd_addr_q[0][c] <= est_rd_addr[c*EST_ADDR_W+:EST_ADDR_W];
+      for (int k = 1; k < EST_RD_LATENCY; k++) begin
+        est_rd_pending[k] <= est_rd_pending[k-1];
+        est_rd_addr_q[k] <= est_rd_addr_q[k-1];
+      end
     end
   end
 
