@@ -95,32 +95,51 @@ module mqr_fft_tw #(
   end
 
   // quadrant
-  wire signed [  TW_W-1:0] cos_value = {1'b0, table_cos};
-  wire signed [  TW_W-1:0] sin_value = {1'b0, table_sin};
-  reg signed  [  TW_W-1:0] twiddle_re_reg;
-  reg signed  [  TW_W-1:0] twiddle_im_reg;
-  reg signed  [DATA_W-1:0] twiddle_data_re_reg;
-  reg signed  [DATA_W-1:0] twiddle_data_im_reg;
+  wire signed [TW_W-1:0] cos_value = {1'b0, table_cos};
+  wire signed [TW_W-1:0] sin_value = {1'b0, table_sin};
+  reg signed  [TW_W-1:0] twiddle_re_next;
+  reg signed  [TW_W-1:0] twiddle_im_next;
 
-  always @(posedge clk) begin
+  always @(*) begin
     case (quadrant_reg)
       2'd0: begin
-        twiddle_re_reg <= cos_value;
-        twiddle_im_reg <= -sin_value;
+        twiddle_re_next = cos_value;
+        twiddle_im_next = -sin_value;
       end
       2'd1: begin
-        twiddle_re_reg <= -sin_value;
-        twiddle_im_reg <= -cos_value;
+        twiddle_re_next = -sin_value;
+        twiddle_im_next = -cos_value;
       end
       2'd2: begin
-        twiddle_re_reg <= -cos_value;
-        twiddle_im_reg <= sin_value;
+        twiddle_re_next = -cos_value;
+        twiddle_im_next = sin_value;
       end
       default: begin
-        twiddle_re_reg <= sin_value;
-        twiddle_im_reg <= cos_value;
+        twiddle_re_next = sin_value;
+        twiddle_im_next = cos_value;
       end
     endcase
+  end
+
+  // each product reads its own copy of the twiddle, which halves the fan-out
+  // of a twiddle register; keep stops synthesis from joining the copies again
+  reg signed [TW_W-1:0] twiddle_rr_reg;
+  reg signed [TW_W-1:0] twiddle_ii_reg;
+  reg signed [TW_W-1:0] twiddle_ri_reg;
+  reg signed [TW_W-1:0] twiddle_ir_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    twiddle_rr_reg <= twiddle_re_next;
+    twiddle_ii_reg <= twiddle_im_next;
+    twiddle_ri_reg <= twiddle_im_next;
+    twiddle_ir_reg <= twiddle_re_next;
+  end
+
+  reg signed [DATA_W-1:0] twiddle_data_re_reg;
+  reg signed [DATA_W-1:0] twiddle_data_im_reg;
+
+  always @(posedge clk) begin
     twiddle_data_re_reg <= table_re_reg;
     twiddle_data_im_reg <= table_im_reg;
   end
@@ -132,10 +151,10 @@ module mqr_fft_tw #(
   reg signed [PROD_W-1:0] prod_ir_reg;
 
   always @(posedge clk) begin
-    prod_rr_reg <= twiddle_data_re_reg * twiddle_re_reg;
-    prod_ii_reg <= twiddle_data_im_reg * twiddle_im_reg;
-    prod_ri_reg <= twiddle_data_re_reg * twiddle_im_reg;
-    prod_ir_reg <= twiddle_data_im_reg * twiddle_re_reg;
+    prod_rr_reg <= twiddle_data_re_reg * twiddle_rr_reg;
+    prod_ii_reg <= twiddle_data_im_reg * twiddle_ii_reg;
+    prod_ri_reg <= twiddle_data_re_reg * twiddle_ri_reg;
+    prod_ir_reg <= twiddle_data_im_reg * twiddle_ir_reg;
   end
 
   // sum and round

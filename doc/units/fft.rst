@@ -266,7 +266,8 @@ input and no global counter is needed. A stage with D ≥ N is bypassed and
 adds one register. A multiplier takes five register stages: twiddle index,
 table, quadrant, products and sum. The table output and the products are
 registered, so the longest path in a multiplier stage is one 20 × 18 bit
-multiply.
+multiply. The quadrant stage registers the twiddle once for each of the four
+products, so that every twiddle register drives a single multiplier.
 
 The throughput at 20 MHz in the large build is 8 lanes × 14,336 useful
 samples per 0.5 ms slot, 75% of the pipeline. The scheduler adds no idle

@@ -13,7 +13,7 @@ mkdir -p "$out"
 # name@file@text in the product@text in the copy
 mutants="
 no_size_rule@mqr_fft_sched.v@(output_wait_reg < {1'b0, cand_size_reg})@1'b1
-twiddle_quadrant@mqr_fft_tw.v@twiddle_re_reg <= -sin_value;@twiddle_re_reg <= sin_value;
+twiddle_quadrant@mqr_fft_tw.v@twiddle_re_next = -sin_value;@twiddle_re_next = sin_value;
 lowest_lane_first@mqr_fft_sched.v@entry_eligible[other] && older_reg[other][entry]@entry_eligible[other] && (other < entry)
 token_overtaken@mqr_fft_sched.v@rb_slot_free[LANE] && !behind_token@rb_slot_free[LANE]
 butterfly_truncates@mqr_fft_bf.v@ROUND = 1 <<< (SHIFT - 1)@ROUND = 0
