@@ -30,6 +30,8 @@ module mqr_pss_rank (
   localparam integer FLOOR_W = 25;
   localparam integer FLOOR_SHIFT = 21;
   localparam integer LEVEL_W = FLOOR_W + `MQR_THRESH_W;
+  localparam integer THRESH_HALF = `MQR_THRESH_W / 2;
+  localparam integer PART_W = FLOOR_W + THRESH_HALF;
   localparam [TIME_W-1:0] PSS_SPAN_TS = 18'd2032;
   localparam [TIME_W-1:0] HALF_FRAME_LESS_SPAN = 18'd151568;
   localparam [2:0] STEP_LAST = 3'd5;
@@ -190,11 +192,18 @@ module mqr_pss_rank (
   wire [NOISE_W+6:0] floor_full = {noise_reg, 6'd0} + {3'd0, noise_reg, 3'd0} + {7'd0, noise_reg};
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [FLOOR_W-1:0] floor_reg;
+  reg  [ PART_W-1:0] level_lo_reg;
+  reg  [ PART_W-1:0] level_hi_reg;
   reg  [LEVEL_W-1:0] level_reg;
 
+  // the level takes two cycles after the floor, through two partial products;
+  // the noise sum stops in ST_COLLECT, so the level has settled long before
+  // ST_OUTPUT reads it
   always @(posedge clk) begin
-    floor_reg <= floor_full[FLOOR_SHIFT+:FLOOR_W];
-    level_reg <= thresh * floor_reg;
+    floor_reg    <= floor_full[FLOOR_SHIFT+:FLOOR_W];
+    level_lo_reg <= thresh[THRESH_HALF-1:0] * floor_reg;
+    level_hi_reg <= thresh[`MQR_THRESH_W-1:THRESH_HALF] * floor_reg;
+    level_reg    <= {level_hi_reg, {THRESH_HALF{1'b0}}} + {{THRESH_HALF{1'b0}}, level_lo_reg};
   end
 
   // output

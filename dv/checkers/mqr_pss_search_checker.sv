@@ -18,7 +18,9 @@ module mqr_pss_search_checker #(
     input logic                       instant,
     input logic                       seq_active,
     input logic                       ram_read,
-    input logic                       ram_write
+    input logic                       ram_write,
+    input logic                       rank_collect,
+    input logic                       noise_add
 );
 
   localparam int MAC_CYCLES = 144;
@@ -38,6 +40,11 @@ module mqr_pss_search_checker #(
   a_ram_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && ram_write))
   else $error("half-frame memory read and written in one cycle");
+
+  // the level pipeline of the ranker reads a noise sum that no longer moves
+  a_noise_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) noise_add |-> rank_collect)
+  else $error("noise sum updated after the pass end");
 
   // candidate output
   a_cand_busy :
@@ -115,5 +122,7 @@ bind mqr_pss_search mqr_pss_search_checker #(
     .instant         (instant),
     .seq_active      (seq_active_reg),
     .ram_read        (u_accum.read_en),
-    .ram_write       (u_accum.write_en)
+    .ram_write       (u_accum.write_en),
+    .rank_collect    (u_rank.state_reg == u_rank.ST_COLLECT),
+    .noise_add       (u_rank.a_valid_reg && !u_rank.a_replay_reg)
 );
