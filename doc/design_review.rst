@@ -26,7 +26,7 @@ not pass yet, and is in the README's list of known issues.
        counted and the next entry tested (at most four), and a head ahead stays
        queued while the subframe is skipped.
      - control unit testbench: late push then on-time pushes, TDD with
-       downlink-only descriptors
+       downlink-only descriptors; top level: ``late_descriptor``
    * - Descriptors with an empty allocation take contexts that no LLR group ever
        frees, so the carrier stops after four. A context freed at its last LLR
        group can be reused while a later symbol of its subframe is still in the
@@ -37,7 +37,7 @@ not pass yet, and is in the README's list of known issues.
        is freed when the token leaves the arbiter. Contexts are handed out round
        robin.
      - control unit testbench: empty allocations and round robin; top level:
-       unscheduled subframes between scheduled ones (*open*)
+       ``unscheduled``
    * - After reset the search never sees a sample, because the carrier's lanes
        are disabled, and loading a running frame timer races the interrupt and
        register latency.
@@ -45,7 +45,8 @@ not pass yet, and is in the README's list of known issues.
      - Input enable (lanes accept, sample counter runs) is separate from receive
        enable. The search reports frame timing as a counter value, and the
        frame timer is the counter minus an offset register.
-     - top level: search, load, first subframe bit-exact (*open*)
+     - top level: ``search_lock`` (the first subframe after the search runs on
+       the initial frequency word, so its LLR signs are not checked)
    * - Disabling a carrier with a symbol half way through the shared FFT and a
        group half way out of the arbiter corrupts the other carrier, hangs the
        arbiter or drops ``tvalid`` without a handshake.
@@ -55,26 +56,28 @@ not pass yet, and is in the README's list of known issues.
        completes the group in progress, and the idle bit is set before the
        carrier can be enabled again.
      - output arbiter assertions (group holds its lane, AXI hold rule); top
-       level: drain in mid-traffic (*open*)
+       level: ``drain`` and ``large_drain``, which do not yet force the drain
+       onto an FFT symbol or a group in progress
    * - Aligned carriers with four layers and round-robin output arbitration end
        about 150 cycles before the latency limit, before any unit latency.
      - high
      - The arbiter grants the group whose symbol is older, ties to the lane with
        more groups left. Each unit's latency is budgeted in its specification.
-     - latency measurement in the sustained-throughput run (*open*, later
-       release)
+     - latency measured in every top-level test; the four-layer
+       sustained-throughput run is *open* (later release)
    * - Time interpolation with one CRS port at eight cycles per RE ends 128
        cycles before the limit.
      - high
      - Lanes take one RE every four cycles for up to two layers and every eight
        for three or four.
-     - latency test with one and two ports (*open*)
+     - latency with one and two ports in the top-level tests; with time
+       interpolation *open* (later release)
    * - The search target needs about 1.8 × 10^9 simulated cycles, far beyond
        the ten-minute test target.
      - high
      - Every test has a cycle budget. The test target runs a few search trials
        on fixed seeds, and the full measurement has its own make target.
-     - search measurement target (*open*)
+     - ``make search``; three trials in ``make test``
    * - The SSS of a TDD cell lies three symbols before the PSS, outside the FDD
        capture window.
      - medium
@@ -86,19 +89,21 @@ not pass yet, and is in the README's list of known issues.
      - medium
      - The large build's front end and search units run from the first release
        and measure the target.
-     - search measurement target on the large build (*open*)
+     - ``make search`` on the large build (the target is missed, see the
+       README)
    * - PDSCH sent below the CRS power (P_A = −3 dB) is equalized against the
        CRS channel, so higher-order QAM levels get the LLRs of the wrong level.
      - high
      - The descriptor carries P_A and P_B, and the interpolator scales the
        channel estimate by the symbol's PDSCH-to-CRS amplitude ratio.
-     - top level: unequal powers (*open*)
+     - top level: ``power_offset``
    * - The phase ramp of the FFT window backoff stays in the bins, and linear
        interpolation between CRS six subcarriers apart cannot follow it.
      - high
      - The tag carries the window advance (backoff plus slip), and the RE
        buffer removes its whole ramp before CRS extraction.
-     - top level: flat channel at several backoffs (*open*)
+     - top level: ``flat_points`` and ``flat_backoff`` (both listed as known
+       issues for their one-LSB bound, with equal errors at both backoffs)
    * - A bandwidth change makes the frame timer, which counts samples, jump to
        another subframe number.
      - high
@@ -119,10 +124,11 @@ not pass yet, and is in the README's list of known issues.
      - high
      - Each lane counts its dropped samples and inserts as many zero samples
        behind its FIFO, so lane timing never shifts.
-     - top level: forced overflow (*open*)
+     - top level: ``overflow`` (listed as a known issue)
    * - The timing loop is fed errors measured after the RE buffer removed the
        slip ramp, so it sees an error that a slip already corrected and hunts.
      - medium
      - The tracking unit corrects each measured timing error by the slip offset
        that the symbol carries before the loop filter.
-     - top level: drift causing one slip (*open*)
+     - top level: ``timing_slip`` (more slips than the drift explains, listed
+       as a known issue)
