@@ -64,6 +64,7 @@ mqr_rx.v
 mqr_skid.v
 mqr_sss_capture.v
 mqr_sss_detect.v
+mqr_sss_freq_est.v
 mqr_sss_group_rom.v
 mqr_sss_group_test.v
 mqr_sss_pss_conj.v

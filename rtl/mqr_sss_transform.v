@@ -48,12 +48,33 @@ module mqr_sss_transform #(
   localparam signed [ROUND_W-EST_SHIFT-1:0] EST_MIN = -131071;
 
   // issue counters
-  reg active_reg;
-  reg [6:0] sample_reg;
-  reg [1:0] window_reg;
-  reg [1:0] ant_reg;
-  reg [5:0] position_reg;
-  reg [6:0] twiddle_index_reg;
+  reg         active_reg;
+  reg  [ 6:0] sample_reg;
+  reg  [ 1:0] window_reg;
+  reg  [ 1:0] ant_reg;
+  reg  [ 5:0] position_reg;
+  reg  [ 9:0] twiddle_index_reg;
+
+  // fine frequency estimate
+  wire        estimate_done;
+  wire [ 3:0] estimate;
+  wire        est_rd_en;
+  wire [10:0] est_rd_addr;
+
+  mqr_sss_freq_est #(
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_freq_est (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (clear),
+      .start   (start),
+      .root    (root),
+      .done    (estimate_done),
+      .estimate(estimate),
+      .rd_en   (est_rd_en),
+      .rd_addr (est_rd_addr),
+      .rd_data (rd_data)
+  );
 
   wire last_sample = (sample_reg == 7'd127);
   wire last_window = (window_reg == WINDOW_LAST);
@@ -61,6 +82,7 @@ module mqr_sss_transform #(
   wire last_position = (position_reg == POSITION_LAST);
   wire [6:0] bin = (position_reg <= 6'd30) ? {1'b0, position_reg} + 7'd97 :
       {1'b0, position_reg} - 7'd30;
+  wire [9:0] twiddle_step = {bin, 3'b000} + {{6{estimate[3]}}, estimate};
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -69,17 +91,17 @@ module mqr_sss_transform #(
       window_reg        <= 2'd0;
       ant_reg           <= 2'd0;
       position_reg      <= 6'd0;
-      twiddle_index_reg <= 7'd0;
-    end else if (start) begin
+      twiddle_index_reg <= 10'd0;
+    end else if (estimate_done) begin
       active_reg        <= 1'b1;
       sample_reg        <= 7'd0;
       window_reg        <= 2'd0;
       ant_reg           <= 2'd0;
       position_reg      <= 6'd0;
-      twiddle_index_reg <= 7'd0;
+      twiddle_index_reg <= 10'd0;
     end else if (active_reg) begin
       sample_reg        <= sample_reg + 7'd1;
-      twiddle_index_reg <= last_sample ? 7'd0 : twiddle_index_reg + bin;
+      twiddle_index_reg <= last_sample ? 10'd0 : twiddle_index_reg + twiddle_step;
       if (last_sample) begin
         window_reg <= last_window ? 2'd0 : window_reg + 2'd1;
         if (last_window) begin
@@ -105,8 +127,8 @@ module mqr_sss_transform #(
     endcase
   end
 
-  assign rd_en   = active_reg;
-  assign rd_addr = {ant_reg, window_base + {2'd0, sample_reg}};
+  assign rd_en   = active_reg || est_rd_en;
+  assign rd_addr = est_rd_en ? est_rd_addr : {ant_reg, window_base + {2'd0, sample_reg}};
 
   wire [`MQR_SAMPLE_W-1:0] twiddle;
 
@@ -243,6 +265,27 @@ module mqr_sss_transform #(
   wire signed [BIN_W-1:0] mul_b_q = is_pss ?
       {{(BIN_W - IQ_W) {pss_conj[`MQR_SAMPLE_W-1]}}, pss_conj[`MQR_SAMPLE_W-1:IQ_W]} : bin_q_reg;
 
+  // operands are registered because the window select and the negation do not
+  // fit ahead of the multiplier in one cycle
+  reg signed [BIN_W-1:0] op_a_i_reg;
+  reg signed [BIN_W-1:0] op_a_q_reg;
+  reg signed [BIN_W-1:0] op_b_i_reg;
+  reg signed [BIN_W-1:0] op_b_q_reg;
+  reg [1:0] op_window_reg;
+  reg [1:0] op_ant_reg;
+  reg [5:0] op_position_reg;
+  reg op_valid_reg;
+
+  always @(posedge clk) begin
+    op_a_i_reg      <= mul_a_i;
+    op_a_q_reg      <= mul_a_q;
+    op_b_i_reg      <= mul_b_i;
+    op_b_q_reg      <= mul_b_q;
+    op_window_reg   <= bin_window_reg;
+    op_ant_reg      <= bin_ant_reg;
+    op_position_reg <= bin_position_reg;
+  end
+
   // the bin waits one cycle for the rom
   reg m0_valid_reg;
   reg [1:0] m0_window_reg;
@@ -257,18 +300,20 @@ module mqr_sss_transform #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       bin_wait_reg <= 1'b0;
+      op_valid_reg <= 1'b0;
       m0_valid_reg <= 1'b0;
     end else begin
       bin_wait_reg <= bin_valid_reg;
-      m0_valid_reg <= bin_wait_reg;
+      op_valid_reg <= bin_wait_reg;
+      m0_valid_reg <= op_valid_reg;
     end
-    m0_window_reg   <= bin_window_reg;
-    m0_ant_reg      <= bin_ant_reg;
-    m0_position_reg <= bin_position_reg;
-    mul_ii_reg      <= mul_a_i * mul_b_i;
-    mul_qq_reg      <= mul_a_q * mul_b_q;
-    mul_iq_reg      <= mul_a_i * mul_b_q;
-    mul_qi_reg      <= mul_a_q * mul_b_i;
+    m0_window_reg   <= op_window_reg;
+    m0_ant_reg      <= op_ant_reg;
+    m0_position_reg <= op_position_reg;
+    mul_ii_reg      <= op_a_i_reg * op_b_i_reg;
+    mul_qq_reg      <= op_a_q_reg * op_b_q_reg;
+    mul_iq_reg      <= op_a_i_reg * op_b_q_reg;
+    mul_qi_reg      <= op_a_q_reg * op_b_i_reg;
   end
 
   wire signed [          ROUND_W-1:0] mul_ii = {{2{mul_ii_reg[MUL_W-1]}}, mul_ii_reg};

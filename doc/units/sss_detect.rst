@@ -4,11 +4,12 @@ SSS detector
 The SSS detector turns the PSS candidates into a cell ID, a frame timing and
 a CP type. For each candidate it captures the PSS symbol and the SSS symbol of
 both CP lengths from the search stream of every antenna, removes the
-candidate's frequency hypothesis, and takes a 62-bin transform of each
-symbol. The PSS bins give a channel estimate per antenna and subcarrier. The
-SSS bins, weighted by that estimate and summed over antennas, are tested
-against all 168 cell-ID groups, both half-frame positions and both CP
-lengths. The metric is the squared magnitude of each test sum, so it does not
+candidate's frequency hypothesis, estimates the offset that remains from the
+captured PSS, and takes a 62-bin transform of each symbol at the bins shifted
+by that estimate. The PSS bins give a channel estimate per antenna and
+subcarrier. The SSS bins, weighted by that estimate and summed over
+antennas, are tested against all 168 cell-ID groups, both half-frame
+positions and both CP lengths. The metric is the squared magnitude of each test sum, so it does not
 depend on the common phase between the PSS and SSS symbols. Each candidate is
 measured in C captures, one half-frame apart, and the metrics are added. C
 follows the number of half-frames that the search combines. The best
@@ -23,11 +24,14 @@ module                 function
 ``mqr_sss_detect``     candidate store, sequence of captures, selection
 ``mqr_sss_capture``    window timing, derotation, capture memory
 ``mqr_sss_transform``  62-bin transform, channel estimate, antenna sum
+``mqr_sss_freq_est``   fine frequency estimate from the captured PSS
 ``mqr_sss_group_test`` hypothesis sums and metrics
 ``mqr_sss_twiddle``    transform twiddle ROM (generated)
 ``mqr_sss_rotation``   derotation ROM (generated)
 ``mqr_sss_pss_conj``   conjugate PSS sequences (generated)
 ``mqr_sss_group_rom``  m0 and m1 of each group (generated)
+``mqr_pss_replica``    PSS replicas, shared with the PSS searcher
+``mqr_trk_cordic``     vectoring CORDIC, shared with tracking
 ====================== ================================================
 
 The generated tables and ``rtl/mqr_sss_mseq.vh`` come from
@@ -87,7 +91,7 @@ PSS       ``T >> 4``                       128
 A capture is armed by the detector. The first capture of the first
 candidate is armed in the cycle after ``pss_done``, so a beat presented in
 that cycle or later can open it. Every later capture is armed
-``23808 * NUM_ANTENNAS + 5420`` cycles after the beat that ended the capture
+``23937 * NUM_ANTENNAS + 5474`` cycles after the beat that ended the capture
 before it, one cycle more when it is the first capture of the next
 candidate. A window that opened before its capture was armed is taken one
 half-frame later.
@@ -127,6 +131,44 @@ table for fhyp 2 (+9 kHz) and ``conj(R[o])`` for fhyp 0 (-9 kHz), with
 ``R[o] = exp(-j*2*pi*9000*o/1.92e6)``. The phase restarts at offset 0 of each
 region, which only changes the common phase of a symbol.
 
+Fine frequency estimate
+-----------------------
+
+The hypothesis leaves up to 4.5 kHz of offset, 0.3 of the subcarrier
+spacing, which spreads every subcarrier into its neighbours and lowers the
+metric. The detector therefore measures the phase advance of the captured PSS
+between its two halves of 64 samples and moves the transform bins by the
+offset found.
+
+For each antenna a, the derotated PSS window ``x'[m]`` (m = 0 to 127) is
+multiplied by the replica ``P[m]`` of the candidate's root at the 0 Hz
+hypothesis, which is the PSS searcher's replica table (8-bit I and Q, see PSS
+searcher), and summed exactly over each half:
+
+``A_a = sum for m = 0..63 of x'[m] * P[m]`` and
+``B_a = sum for m = 64..127 of x'[m] * P[m]``
+
+Both fit in 31 bits per part. All 2 * NUM_ANTENNAS sums are then shifted
+right (``>>>``) by one common ``s``, the smallest that brings every part of
+every sum into -2^17 to 2^17 - 1. The phase advance summed over antennas is
+
+``V = sum over a of B_a * conj(A_a)``
+
+exact in 40 bits, and V is shifted right by the smallest ``s`` that brings
+both parts into -2^23 to 2^23 - 1. The CORDIC of Tracking, Angles, takes the
+shifted V as ``(X, Y)`` and returns the angle ``z`` in units of 2^-16 turn.
+The estimate in eighths of a subcarrier is
+
+``e = min(max((z + 2048) >> 12, -4), 4)``
+
+with ``z`` sign-extended and ``>>`` arithmetic. A phase advance of one
+half-turn over 64 samples is one subcarrier (15 kHz), so one step of e is
+1,875 Hz and the range is -7.5 to +7.5 kHz. The estimate is taken afresh in
+every capture.
+
+The estimate reads the capture memory ahead of the transform and adds
+``129 * NUM_ANTENNAS + 53`` cycles to it.
+
 Transform
 ---------
 
@@ -136,10 +178,13 @@ subcarrier ``k = n' - 31`` for n' ≤ 30 and ``k = n' - 30`` for n' ≥ 31
 antenna by antenna in ascending order, it transforms the PSS window, then
 the normal-CP SSS window, then the extended-CP SSS window. Each is
 
-``Y = sum for m = 0..127 of x'[m] * W[(b * m) mod 128]``
+``Y = sum for m = 0..127 of x'[m] * W[((8 * b + e) * m) mod 1024]``
 
-with ``x'[m]`` the window's m-th sample and W the twiddle table, in exact
-complex arithmetic. The bin is ``sat18((Y + 2^16) >> 17)`` per part, where
+with ``x'[m]`` the window's m-th sample, e the capture's estimate and W the
+twiddle table ``W[k] = exp(-j*2*pi*k/1024)``, in exact complex arithmetic.
+The same e is used for the PSS and both SSS windows, so the rotation between
+the two symbols that the offset leaves is common to all subcarriers and does
+not change the metric. The bin is ``sat18((Y + 2^16) >> 17)`` per part, where
 ``sat18`` clamps to -131,071 to +131,071.
 
 The channel estimate of antenna a at n' uses the conjugate PSS table D of the
@@ -251,7 +296,8 @@ Numbers
 item                               value
 ================================== ================================
 capture memory                     512 words of 32 bits per antenna
-transform cycles per capture       ``23808 * NUM_ANTENNAS + 9``
+twiddle table                      1,024 words of 32 bits
+transform cycles per capture       ``23937 * NUM_ANTENNAS + 63``
 hypothesis test cycles per capture 5,396
 hypothesis metric memory           672 words of 24 bits
 ================================== ================================

@@ -14,13 +14,29 @@ module mqr_sss_detect_checker #(
     input logic capture_write,
     input logic transform_read,
     input logic q_valid,
-    input logic state_idle
+    input logic state_idle,
+    input logic estimate_read,
+    input logic transform_active,
+    input logic [3:0] estimate
 );
 
   // the capture memory is single port
   a_capture_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(capture_write && transform_read))
   else $error("capture memory written and read in one cycle");
+
+  // fine frequency estimate
+  logic signed [3:0] estimate_value;
+  assign estimate_value = estimate;
+
+  a_estimate_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !(estimate_read && transform_active))
+  else $error("estimate and transform read the capture memory together");
+
+  a_estimate_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (estimate_value >= -4) && (estimate_value <= 4))
+  else $error("frequency estimate outside -4 to 4");
 
   // the metric memory takes one read or write per test result
   a_metric_spacing :
@@ -87,5 +103,8 @@ bind mqr_sss_detect mqr_sss_detect_checker #(
     .capture_write   (u_capture.b6_valid_reg),
     .transform_read  (u_transform.rd_en),
     .q_valid         (q_valid),
-    .state_idle      (state_reg == 4'd0)
+    .state_idle      (state_reg == 4'd0),
+    .estimate_read   (u_transform.u_freq_est.rd_en),
+    .transform_active(u_transform.active_reg),
+    .estimate        (u_transform.u_freq_est.estimate)
 );

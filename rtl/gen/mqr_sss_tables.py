@@ -2,7 +2,7 @@
 """Generate the constant tables of the SSS detector.
 
 Writes into rtl/:
-  mqr_sss_twiddle.v    W[m] = exp(-j 2 pi m / 128), m = 0..127
+  mqr_sss_twiddle.v    W[m] = exp(-j 2 pi m / 1024), m = 0..1023
   mqr_sss_rotation.v   R[n] = exp(-j 2 pi 9000 n / 1.92e6), n = 0..255
   mqr_sss_pss_conj.v   conj(d_u(n)) of the PSS of each root, n = 0..61
   mqr_sss_group_rom.v  m0 and m1 of each cell-ID group, N_ID1 = 0..167
@@ -64,7 +64,7 @@ def group_m(nid1):
 
 
 def tables():
-    twiddle = [quantize(cmath.exp(-2j * math.pi * m / 128.0)) for m in range(128)]
+    twiddle = [quantize(cmath.exp(-2j * math.pi * m / 1024.0)) for m in range(1024)]
     rotation = [quantize(cmath.exp(-2j * math.pi * ROTATION_HZ * n / SAMPLE_RATE_HZ))
                 for n in range(256)]
     pss_conj = [[quantize(v.conjugate()) for v in zadoff_chu(root)] for root in ROOTS]
@@ -115,7 +115,7 @@ def bits31(x):
 
 def write_all(outdir, c_header):
     twiddle, rotation, pss_conj, groups, seqs = tables()
-    rom(os.path.join(outdir, "mqr_sss_twiddle.v"), "mqr_sss_twiddle", 7, 32,
+    rom(os.path.join(outdir, "mqr_sss_twiddle.v"), "mqr_sss_twiddle", 10, 32,
         [(m, word32(v)) for m, v in enumerate(twiddle)])
     rom(os.path.join(outdir, "mqr_sss_rotation.v"), "mqr_sss_rotation", 8, 32,
         [(n, word32(v)) for n, v in enumerate(rotation)])
@@ -135,7 +135,7 @@ def write_all(outdir, c_header):
         def carr(name, dims, values):
             lines.append("static const int %s%s = {%s};" % (name, dims, ", ".join(values)))
 
-        carr("mqr_sss_twiddle", "[128][2]", ["{%d, %d}" % v for v in twiddle])
+        carr("mqr_sss_twiddle", "[1024][2]", ["{%d, %d}" % v for v in twiddle])
         carr("mqr_sss_rotation", "[256][2]", ["{%d, %d}" % v for v in rotation])
         carr("mqr_sss_pss_conj", "[3][62][2]",
              ["{%s}" % ", ".join("{%d, %d}" % v for v in r) for r in pss_conj])
