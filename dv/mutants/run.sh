@@ -12,8 +12,9 @@ sim_tb=${SIM_TB:-$root/tools/sim_tb.sh}
 jobs=${JOBS:-4}
 only=" $* "
 
-# units whose own tests pass; rows of every other unit are listed, not run
-units_run="ctrl fft pss"
+# units whose own tests pass and whose rows are all killed or waived; rows of
+# every other unit are listed, not run
+units_run="ctrl fft pss arbiter demapper equalizer interp crs_est"
 
 # unit testbenches: name, file list, top, unit top for the build check,
 # wall-clock limit in seconds, then the rest of the simulator words
