@@ -46,6 +46,8 @@ uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta);
 
 /* tracking */
 void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq);
+/* vectoring cordic of (x, y), 24-bit signed inputs, angle in 2^-16 turn */
+int mqr_model_trk_angle(int32_t x, int32_t y);
 
 /* fft */
 int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_im);
@@ -168,6 +170,9 @@ typedef struct {
 } mqr_sss_result_t;
 
 void mqr_model_sss_sequence(int group, int nid2, int subframe5, int *d);
+/* fine frequency estimate e in eighths of a subcarrier; window[a * 128 + m] is the
+   derotated pss sample m of antenna a, I in bits 15:0 and Q in 31:16 */
+int mqr_model_sss_freq_est(int num_antennas, int root, const unsigned int *window);
 /* found is -1 when the samples end before the last capture */
 /* halfframes is the search's half-frame count as sampled at its start */
 void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants, const unsigned int *samples,

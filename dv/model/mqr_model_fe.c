@@ -101,3 +101,32 @@ void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq)
     *yi = sat16(((int64_t)xi * c + (int64_t)xq * s + (1 << 14)) >> 15);
     *yq = sat16(((int64_t)xq * c - (int64_t)xi * s + (1 << 14)) >> 15);
 }
+
+int mqr_model_trk_angle(int32_t x_in, int32_t y_in)
+{
+    static const int32_t atan_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+    int32_t x = x_in, y = y_in, z = 0;
+    int i;
+
+    if (x_in < 0) {
+        x = -x_in;
+        y = -y_in;
+        z = -32768;
+    }
+    for (i = 0; i < 14; i++) {
+        int32_t xs = x >> i, ys = y >> i;
+
+        if (y >= 0) {
+            x += ys;
+            y -= xs;
+            z += atan_step[i];
+        } else {
+            x -= ys;
+            y += xs;
+            z -= atan_step[i];
+        }
+    }
+    /* 16-bit two's complement */
+    z &= 0xffff;
+    return z >= 32768 ? z - 65536 : z;
+}

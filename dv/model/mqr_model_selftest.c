@@ -232,8 +232,115 @@ static int check_tables(void)
     return failures;
 }
 
+/* the tracking cordic against atan2 */
+static int check_cordic(void)
+{
+    int failures = 0;
+    double worst = 0.0;
+    int trial;
+
+    for (trial = 0; trial < 2000; trial++) {
+        int32_t x = (int32_t)(rng() % 16777216u) - 8388608;
+        int32_t y = (int32_t)(rng() % 16777216u) - 8388608;
+        double ref, err;
+
+        if (trial < 4) {
+            x = trial & 1 ? -8388608 : 8388607;
+            y = trial & 2 ? -8388608 : 8388607;
+        }
+        ref = atan2((double)y, (double)x) / (2.0 * M_PI) * 65536.0;
+        err = fabs(remainder((double)mqr_model_trk_angle(x, y) - ref, 65536.0));
+        if (err > worst)
+            worst = err;
+    }
+    printf("cordic worst error %.2f units of 2^-16 turn\n", worst);
+    /* fourteen rounded steps and the last residual angle */
+    if (worst > 9.0)
+        failures++;
+    return failures;
+}
+
+/* time-domain pss of one root in double precision */
+static void pss_time(int nid2, double *re, double *im)
+{
+    static const int zc_roots[3] = {25, 29, 34};
+    int u = zc_roots[nid2];
+    int m, n;
+
+    for (m = 0; m < 128; m++) {
+        re[m] = im[m] = 0.0;
+        for (n = 0; n < 62; n++) {
+            int k = n <= 30 ? n - 31 : n - 30;
+            double zc = n <= 30 ? -M_PI * u * n * (n + 1) / 63.0 : -M_PI * u * (n + 1) * (n + 2) / 63.0;
+            double phase = zc + 2.0 * M_PI * k * m / 128.0;
+
+            re[m] += cos(phase);
+            im[m] += sin(phase);
+        }
+    }
+}
+
+/* sss fine frequency estimate of pss windows with a known offset */
+static int check_sss_freq_est(void)
+{
+    enum { antennas = 2 };
+    static const double offsets[] = {-9000.0, -6200.0, -4000.0, -2600.0, -700.0, 0.0,
+                                     1100.0,  3000.0,  4500.0,  6900.0,  9000.0};
+    const double tolerance = 16.0 / 4096.0;
+    static unsigned int window[antennas * 128];
+    double p_re[128], p_im[128];
+    int failures = 0;
+    int nid2, t, a, m;
+
+    for (nid2 = 0; nid2 < 3; nid2++) {
+        pss_time(nid2, p_re, p_im);
+        for (t = 0; t < (int)(sizeof offsets / sizeof offsets[0]); t++) {
+            double f = offsets[t];
+            double v_re = 0.0, v_im = 0.0, z_ref, e_ref;
+            int e, e_low, e_high;
+
+            for (a = 0; a < antennas; a++) {
+                double gain = a ? 160.0 : 70.0;
+                double common = 2.0 * M_PI * (0.13 + 0.41 * a + 0.2 * nid2);
+                double h_re[2] = {0.0, 0.0}, h_im[2] = {0.0, 0.0};
+
+                for (m = 0; m < 128; m++) {
+                    double phase = common + 2.0 * M_PI * f * m / 1.92e6;
+                    double xr = gain * (p_re[m] * cos(phase) - p_im[m] * sin(phase)) + (int)(rng() % 201) - 100;
+                    double xi = gain * (p_re[m] * sin(phase) + p_im[m] * cos(phase)) + (int)(rng() % 201) - 100;
+                    int vr = (int)lrint(xr), vi = (int)lrint(xi);
+
+                    window[a * 128 + m] = (unsigned)(vr & 0xffff) | ((unsigned)(vi & 0xffff) << 16);
+
+                    /* reference half sums against the exact pss */
+                    h_re[m / 64] += vr * p_re[m] + vi * p_im[m];
+                    h_im[m / 64] += vi * p_re[m] - vr * p_im[m];
+                }
+                v_re += h_re[1] * h_re[0] + h_im[1] * h_im[0];
+                v_im += h_im[1] * h_re[0] - h_re[1] * h_im[0];
+            }
+            z_ref = atan2(v_im, v_re) / (2.0 * M_PI) * 65536.0;
+            e_ref = z_ref / 4096.0;
+            e = mqr_model_sss_freq_est(antennas, nid2, window);
+            printf("sss freq est root %d offset %+6.0f Hz: nominal %+.3f, reference %+.3f, e %+d\n", nid2, f,
+                   f / 1875.0, e_ref, e);
+
+            /* rounding to eighths, widened by the cordic and replica error */
+            e_low = (int)floor(e_ref + 0.5 - tolerance);
+            e_high = (int)floor(e_ref + 0.5 + tolerance);
+            e_low = e_low < -4 ? -4 : e_low > 4 ? 4 : e_low;
+            e_high = e_high < -4 ? -4 : e_high > 4 ? 4 : e_high;
+            if (e < e_low || e > e_high) {
+                printf("sss freq est outside the rounding of the reference\n");
+                failures++;
+            }
+        }
+    }
+    return failures;
+}
+
 /* a clean fdd cell, normal cp, two antennas with different gains */
-static int check_sss(void)
+static int check_sss(double offset, int fhyp)
 {
     enum { frame = 19200, instants = 3 * frame, antennas = 2, origin = 77777 };
     static unsigned int samples[instants * antennas];
@@ -290,6 +397,13 @@ static int check_sss(void)
                 xr += gain * sss_re[half][in_half - 695];
                 xi += gain * sss_im[half][in_half - 695];
             }
+            if (offset != 0.0) {
+                double phase = 2.0 * M_PI * offset * i / 1.92e6;
+                double yr = xr * cos(phase) - xi * sin(phase);
+
+                xi = xr * sin(phase) + xi * cos(phase);
+                xr = yr;
+            }
             vr = (int)lrint(xr);
             vi = (int)lrint(xi);
             samples[i * antennas + a] = (unsigned)(vr & 0xffff) | ((unsigned)(vi & 0xffff) << 16);
@@ -297,11 +411,11 @@ static int check_sss(void)
     }
 
     cand.root = nid2;
-    cand.fhyp = 1;
+    cand.fhyp = fhyp;
     cand.metric = 1;
     cand.time = (unsigned)((origin + 16L * 832) % 153600);
     mqr_sss_detect(antennas, 0, 2, instants, samples, times, 100, 1, &cand, &result);
-    printf("sss: found %d cell %d frame time %u cp %d metric %u\n", result.found, result.cell_id,
+    printf("sss at %+.0f Hz fhyp %d: found %d cell %d frame time %u cp %d metric %u\n", offset, fhyp, result.found, result.cell_id,
            result.frame_time, result.cp_ext, result.metric);
     if (result.found != 1 || result.cell_id != cell_id || result.frame_time != expect_time ||
         result.cp_ext != 0) {
@@ -313,7 +427,9 @@ static int check_sss(void)
 
 int main(void)
 {
-    int failures = check_fft() + check_levels() + check_pss() + check_tables() + check_sss();
+    int failures = check_fft() + check_levels() + check_pss() + check_tables() + check_cordic() +
+                   check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
+                   check_sss(11500.0, 2) + check_sss(-6000.0, 0);
 
     printf("model self-test: %d failures\n", failures);
     return failures ? 1 : 0;

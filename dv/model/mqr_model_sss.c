@@ -12,10 +12,12 @@
 #define SSS_MAX_CAPTURES 8
 #define SSS_METRIC_MAX ((1u << 24) - 1)
 #define SSS_CYCLES_PER_INSTANT 160
+#define SSS_TWIDDLES 1024
+#define SSS_EST_LIMIT 4
 
 static const int zc_root[3] = {25, 29, 34};
 
-static int twiddle_re[128], twiddle_im[128];
+static int twiddle_re[SSS_TWIDDLES], twiddle_im[SSS_TWIDDLES];
 static int rotation_re[256], rotation_im[256];
 static int pss_conj_re[3][SSS_SEQ_LEN], pss_conj_im[3][SSS_SEQ_LEN];
 static int tables_ready;
@@ -29,12 +31,13 @@ static void build_tables(void)
 {
     int i, root, n;
 
-    for (i = 0; i < 128; i++) {
-        twiddle_re[i] = round_half_away(16384.0 * cos(-2.0 * M_PI * i / 128.0));
-        twiddle_im[i] = round_half_away(16384.0 * sin(-2.0 * M_PI * i / 128.0));
+    for (i = 0; i < SSS_TWIDDLES; i++) {
+        twiddle_re[i] = round_half_away(16384.0 * cos(-2.0 * M_PI * i / SSS_TWIDDLES));
+        twiddle_im[i] = round_half_away(16384.0 * sin(-2.0 * M_PI * i / SSS_TWIDDLES));
     }
     for (i = 0; i < 256; i++) {
-        double phase = -2.0 * M_PI * 9000.0 * i / 1.92e6;
+        /* 9 kHz at 1.92 Msps is 3/640 turn per sample */
+        double phase = -2.0 * M_PI * ((3 * i) % 640) / 640.0;
 
         rotation_re[i] = round_half_away(16384.0 * cos(phase));
         rotation_im[i] = round_half_away(16384.0 * sin(phase));
@@ -43,8 +46,8 @@ static void build_tables(void)
         int u = zc_root[root];
 
         for (n = 0; n < SSS_SEQ_LEN; n++) {
-            double phase = (n <= 30) ? -M_PI * u * n * (n + 1) / 63.0
-                                     : -M_PI * u * (n + 1) * (n + 2) / 63.0;
+            int half_turns = (n <= 30) ? u * n * (n + 1) % 126 : u * (n + 1) * (n + 2) % 126;
+            double phase = -M_PI * half_turns / 63.0;
 
             /* conjugate of d_u(n) */
             pss_conj_re[root][n] = round_half_away(16384.0 * cos(phase));
@@ -202,13 +205,85 @@ static int run_capture(int num_antennas, int num_instants, const unsigned int *s
     return -1;
 }
 
-static void transform_bin(int16_t window[][2], int b, int64_t *y_re, int64_t *y_im)
+/* smallest s that brings every value into -limit to limit - 1 */
+static int fit_shift(const int64_t *v, int count, int64_t limit)
 {
+    int s = 0, i;
+
+    for (i = 0; i < count; i++)
+        while ((v[i] >> s) < -limit || (v[i] >> s) > limit - 1)
+            s++;
+    return s;
+}
+
+static int freq_estimate(int num_antennas, int root, int16_t pss[][128][2])
+{
+    int taps_i[128], taps_q[128];
+    int64_t half[MQR_MODEL_ANTENNAS * 4];
+    int64_t v[2] = {0, 0};
+    int a, h, m, s, z, e;
+
+    mqr_model_pss_replica(root, 1, taps_i, taps_q);
+
+    /* half sums against the replica */
+    for (a = 0; a < num_antennas; a++) {
+        for (h = 0; h < 2; h++) {
+            int64_t sum_re = 0, sum_im = 0;
+
+            for (m = 64 * h; m < 64 * h + 64; m++) {
+                int64_t xi = pss[a][m][0], xq = pss[a][m][1];
+
+                sum_re += xi * taps_i[m] - xq * taps_q[m];
+                sum_im += xi * taps_q[m] + xq * taps_i[m];
+            }
+            half[4 * a + 2 * h] = sum_re;
+            half[4 * a + 2 * h + 1] = sum_im;
+        }
+    }
+    s = fit_shift(half, 4 * num_antennas, (int64_t)1 << 17);
+
+    /* second half times the conjugate of the first */
+    for (a = 0; a < num_antennas; a++) {
+        int64_t ar = half[4 * a] >> s, ai = half[4 * a + 1] >> s;
+        int64_t br = half[4 * a + 2] >> s, bi = half[4 * a + 3] >> s;
+
+        v[0] += br * ar + bi * ai;
+        v[1] += bi * ar - br * ai;
+    }
+    s = fit_shift(v, 2, (int64_t)1 << 23);
+    z = mqr_model_trk_angle((int32_t)(v[0] >> s), (int32_t)(v[1] >> s));
+
+    e = (z + 2048) >> 12;
+    if (e < -SSS_EST_LIMIT)
+        e = -SSS_EST_LIMIT;
+    if (e > SSS_EST_LIMIT)
+        e = SSS_EST_LIMIT;
+    return e;
+}
+
+int mqr_model_sss_freq_est(int num_antennas, int root, const unsigned int *window)
+{
+    static int16_t pss[MQR_MODEL_ANTENNAS][128][2];
+    int a, m;
+
+    for (a = 0; a < num_antennas; a++) {
+        for (m = 0; m < 128; m++) {
+            pss[a][m][0] = (int16_t)(window[a * 128 + m] & 0xffff);
+            pss[a][m][1] = (int16_t)(window[a * 128 + m] >> 16);
+        }
+    }
+    return freq_estimate(num_antennas, root, pss);
+}
+
+/* bin b moved by e eighths of a subcarrier */
+static void transform_bin(int16_t window[][2], int b, int e, int64_t *y_re, int64_t *y_im)
+{
+    int step = ((8 * b + e) % SSS_TWIDDLES + SSS_TWIDDLES) % SSS_TWIDDLES;
     int64_t sum_re = 0, sum_im = 0;
     int m;
 
     for (m = 0; m < 128; m++) {
-        int w = (b * m) % 128;
+        int w = (step * m) % SSS_TWIDDLES;
 
         sum_re += (int64_t)window[m][0] * twiddle_re[w] - (int64_t)window[m][1] * twiddle_im[w];
         sum_im += (int64_t)window[m][0] * twiddle_im[w] + (int64_t)window[m][1] * twiddle_re[w];
@@ -225,6 +300,7 @@ static void capture_metrics(int num_antennas, int tdd, int root, capture_t *cap,
     static int sequence_root = -1;
     int64_t g_re[2][SSS_SEQ_LEN], g_im[2][SSS_SEQ_LEN];
     int sss_offset[2];
+    int e = freq_estimate(num_antennas, root, cap->pss);
     int n, a, c, group, h;
 
     if (sequence_root != root) {
@@ -245,13 +321,13 @@ static void capture_metrics(int num_antennas, int tdd, int root, capture_t *cap,
             int64_t p_re, p_im, h_re, h_im;
             int64_t dr = pss_conj_re[root][n], di = pss_conj_im[root][n];
 
-            transform_bin(cap->pss[a], b, &p_re, &p_im);
+            transform_bin(cap->pss[a], b, e, &p_re, &p_im);
             h_re = sat((p_re * dr - p_im * di + 8192) >> 14, 131071);
             h_im = sat((p_re * di + p_im * dr + 8192) >> 14, 131071);
             for (c = 0; c < 2; c++) {
                 int64_t s_re, s_im;
 
-                transform_bin(&cap->sss[a][sss_offset[c]], b, &s_re, &s_im);
+                transform_bin(&cap->sss[a][sss_offset[c]], b, e, &s_re, &s_im);
                 /* conj(h) times y */
                 g_re[c][n] += (h_re * s_re + h_im * s_im + 8192) >> 14;
                 g_im[c][n] += (h_re * s_im - h_im * s_re + 8192) >> 14;
@@ -285,7 +361,7 @@ void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
     static capture_t cap[SSS_MAX_CAPTURES];
     static uint32_t metric[SSS_MAX_CAPTURES][SSS_GROUPS][2][2];
     int captures = halfframes < 2 ? 2 : (halfframes > SSS_MAX_CAPTURES ? SSS_MAX_CAPTURES : halfframes);
-    int arm_delay = 23808 * num_antennas + 5420;
+    int arm_delay = 23937 * num_antennas + 5474;
     int next = start_instant;
     uint32_t best_metric = 0;
     int best_found = 0;
