@@ -151,17 +151,23 @@ module mqr_demapper #(
   reg [PIPE_STAGES:1] valid_pipe_reg;
   reg [`MQR_SINR_W+`MQR_LLR_SCALE_W-1:0] weight1_reg;
   reg [39:0] weight2_reg;
-  reg [15:0] weight_reg[4:9];
+  reg [15:0] weight_reg[4:8];
   reg [15:0] constant;
+  reg [15:0] constant_reg;
+  reg [40:0] weight2_rounded;
   integer stage;
 
   always @(*) begin
-    case (meta_pipe_reg[1][META_W-4-:`MQR_MOD_W])
+    case (layer_mod)
       `MQR_MOD_QPSK:  constant = 16'd32768;
       `MQR_MOD_16QAM: constant = 16'd6554;
       `MQR_MOD_64QAM: constant = 16'd1560;
       default:        constant = 16'd386;
     endcase
+  end
+
+  always @(*) begin
+    weight2_rounded = {1'b0, weight2_reg} + 41'd131072;
   end
 
   always @(posedge clk) begin
@@ -179,9 +185,10 @@ module mqr_demapper #(
     end
 
     weight1_reg <= issue_sinr * cfg_llr_scale;
-    weight2_reg <= weight1_reg * constant + 40'd131072;
-    weight_reg[4] <= (weight2_reg[39:18] > 22'd65535) ? 16'hffff : weight2_reg[33:18];
-    for (stage = 5; stage <= 9; stage = stage + 1) begin
+    constant_reg <= constant;
+    weight2_reg <= weight1_reg * constant_reg;
+    weight_reg[4] <= (weight2_rounded[40:18] > 23'd65535) ? 16'hffff : weight2_rounded[33:18];
+    for (stage = 5; stage <= 8; stage = stage + 1) begin
       weight_reg[stage] <= weight_reg[stage-1];
     end
   end
@@ -223,10 +230,21 @@ module mqr_demapper #(
     end
   end
 
+  // one copy of the weight per llr keeps the fan-out of each register low;
+  // keep stops synthesis from joining the copies again
+  reg [15:0] weight_copy_reg[0:7];
+
+  (* keep *)
   always @(posedge clk) begin
     for (llr = 0; llr < 8; llr = llr + 1) begin
-      partial_low_reg[llr]  <= delta_bit[llr] * $signed({1'b0, weight_reg[9][7:0]});
-      partial_high_reg[llr] <= delta_bit[llr] * $signed({1'b0, weight_reg[9][15:8]});
+      weight_copy_reg[llr] <= weight_reg[8];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (llr = 0; llr < 8; llr = llr + 1) begin
+      partial_low_reg[llr]  <= delta_bit[llr] * $signed({1'b0, weight_copy_reg[llr][7:0]});
+      partial_high_reg[llr] <= delta_bit[llr] * $signed({1'b0, weight_copy_reg[llr][15:8]});
     end
   end
 
