@@ -124,33 +124,64 @@ module mqr_trk_cpcorr #(
   end
 
   // stage 4: accumulate per carrier
+  // the carry of the lower part is added to the upper part one cycle later,
+  // which keeps the wide add off one cycle; done follows one cycle later too
+  localparam integer LOW_W = PROD_W + 1;
+  localparam integer HIGH_W = SUM_W - LOW_W;
+
   wire [`MQR_LANE_W-1:0] lane3_carrier = lane3_reg >> ANT_BITS;
 
-  reg signed [SUM_W-1:0] acc_i_reg[0:NUM_CARRIERS-1];
-  reg signed [SUM_W-1:0] acc_q_reg[0:NUM_CARRIERS-1];
+  reg        [ LOW_W-1:0] acc_i_low_reg [0:NUM_CARRIERS-1];
+  reg        [ LOW_W-1:0] acc_q_low_reg [0:NUM_CARRIERS-1];
+  reg signed [HIGH_W-1:0] acc_i_high_reg[0:NUM_CARRIERS-1];
+  reg signed [HIGH_W-1:0] acc_q_high_reg[0:NUM_CARRIERS-1];
+  reg        [       1:0] step_i_reg    [0:NUM_CARRIERS-1];
+  reg        [       1:0] step_q_reg    [0:NUM_CARRIERS-1];
+  reg [NUM_CARRIERS-1:0] freeze4_reg;
   reg [NUM_CARRIERS-1:0] done_reg;
 
   genvar carrier;
   generate
     for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_carrier
       wire mine = (lane3_carrier == carrier);
+      wire add = tail3_reg && mine;
+
+      // lower part with its carry out, and the sign of the addend
+      wire [LOW_W:0] low_i_sum = {1'b0, acc_i_low_reg[carrier]} + {1'b0, re3_reg};
+      wire [LOW_W:0] low_q_sum = {1'b0, acc_q_low_reg[carrier]} + {1'b0, im3_reg};
+
+      // upper part step: carry minus the sign extension, -1, 0 or +1
+      wire [1:0] step_i_next = (low_i_sum[LOW_W] ^ re3_reg[PROD_W]) ? {re3_reg[PROD_W], 1'b1} : 2'b00;
+      wire [1:0] step_q_next = (low_q_sum[LOW_W] ^ im3_reg[PROD_W]) ? {im3_reg[PROD_W], 1'b1} : 2'b00;
+      wire signed [HIGH_W-1:0] step_i = {{(HIGH_W - 1) {step_i_reg[carrier][1]}}, step_i_reg[carrier][0]};
+      wire signed [HIGH_W-1:0] step_q = {{(HIGH_W - 1) {step_q_reg[carrier][1]}}, step_q_reg[carrier][0]};
 
       always @(posedge clk) begin
         if (!rst_n || clear[carrier]) begin
-          acc_i_reg[carrier] <= {SUM_W{1'b0}};
-          acc_q_reg[carrier] <= {SUM_W{1'b0}};
-          done_reg[carrier]  <= 1'b0;
+          acc_i_low_reg[carrier]  <= {LOW_W{1'b0}};
+          acc_q_low_reg[carrier]  <= {LOW_W{1'b0}};
+          acc_i_high_reg[carrier] <= {HIGH_W{1'b0}};
+          acc_q_high_reg[carrier] <= {HIGH_W{1'b0}};
+          step_i_reg[carrier]     <= 2'b00;
+          step_q_reg[carrier]     <= 2'b00;
+          freeze4_reg[carrier]    <= 1'b0;
+          done_reg[carrier]       <= 1'b0;
         end else begin
-          done_reg[carrier] <= freeze3_reg && mine;
-          if (tail3_reg && mine) begin
-            acc_i_reg[carrier] <= acc_i_reg[carrier] + {{(SUM_W - PROD_W - 1) {re3_reg[PROD_W]}}, re3_reg};
-            acc_q_reg[carrier] <= acc_q_reg[carrier] + {{(SUM_W - PROD_W - 1) {im3_reg[PROD_W]}}, im3_reg};
+          freeze4_reg[carrier] <= freeze3_reg && mine;
+          done_reg[carrier]    <= freeze4_reg[carrier];
+          if (add) begin
+            acc_i_low_reg[carrier] <= low_i_sum[LOW_W-1:0];
+            acc_q_low_reg[carrier] <= low_q_sum[LOW_W-1:0];
           end
+          step_i_reg[carrier] <= add ? step_i_next : 2'b00;
+          step_q_reg[carrier] <= add ? step_q_next : 2'b00;
+          acc_i_high_reg[carrier] <= acc_i_high_reg[carrier] + step_i;
+          acc_q_high_reg[carrier] <= acc_q_high_reg[carrier] + step_q;
         end
       end
 
-      assign sum_i[carrier*SUM_W+:SUM_W] = acc_i_reg[carrier];
-      assign sum_q[carrier*SUM_W+:SUM_W] = acc_q_reg[carrier];
+      assign sum_i[carrier*SUM_W+:SUM_W] = {acc_i_high_reg[carrier], acc_i_low_reg[carrier]};
+      assign sum_q[carrier*SUM_W+:SUM_W] = {acc_q_high_reg[carrier], acc_q_low_reg[carrier]};
     end
   endgenerate
 
