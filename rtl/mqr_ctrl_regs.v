@@ -379,10 +379,10 @@ module mqr_ctrl_regs #(
       endcase
     end else if (rd_offset[7:3] == BLOCK_LANE) begin
       if ({1'b0, lane} < LANE_COUNT) begin
-        rd_data[LANE_PEAK_LSB+:`MQR_FIFO_LEVEL_W] =
-            fe_fifo_peak[lane*`MQR_FIFO_LEVEL_W+:`MQR_FIFO_LEVEL_W];
         for (l = 0; l < LANES; l = l + 1) begin
           if (lane == l[2:0]) begin
+            rd_data[LANE_PEAK_LSB+:`MQR_FIFO_LEVEL_W] =
+                fe_fifo_peak[l*`MQR_FIFO_LEVEL_W+:`MQR_FIFO_LEVEL_W];
             rd_data[LANE_OVERFLOWS_LSB+:COUNTER_W] = overflow_count_reg[l];
           end
         end

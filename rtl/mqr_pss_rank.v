@@ -58,6 +58,13 @@ module mqr_pss_rank (
   wire [TIME_W-1:0] start_time = (val_time >= PSS_SPAN_TS) ? val_time - PSS_SPAN_TS :
       val_time + HALF_FRAME_LESS_SPAN;
 
+  // entry of a root in the per-root arrays
+  // root 3 does not occur; it reads root 2 so that no read passes the end
+  function [1:0] root_slot;
+    input [1:0] root;
+    root_slot = root[1] ? 2'd2 : {1'b0, root[0]};
+  endfunction
+
   // replay source
   reg [ENTRY_W-1:0] first0_reg[0:NUM_ROOTS-1];
   reg [ENTRY_W-1:0] first1_reg[0:NUM_ROOTS-1];
@@ -65,10 +72,12 @@ module mqr_pss_rank (
 
   wire [1:0] replay_root = step_reg[2:1];
   wire replay_second = step_reg[0];
+  wire [1:0] replay_count = first_count_reg[root_slot(replay_root)];
+  wire [ENTRY_W-1:0] replay_first0 = first0_reg[root_slot(replay_root)];
+  wire [ENTRY_W-1:0] replay_first1 = first1_reg[root_slot(replay_root)];
   wire               replay_fire = (state_reg == ST_REPLAY) && (gap_reg == 2'd0) &&
-      (first_count_reg[replay_root] > {1'b0, replay_second});
-  wire [ENTRY_W-1:0] replay_entry = replay_second ? first1_reg[replay_root] :
-      first0_reg[replay_root];
+      (replay_count > {1'b0, replay_second});
+  wire [ENTRY_W-1:0] replay_entry = replay_second ? replay_first1 : replay_first0;
 
   // filter input
   reg a_valid_reg;
@@ -92,9 +101,13 @@ module mqr_pss_rank (
 
   wire [1:0] a_root = a_entry_reg[ROOT_LSB+:`MQR_ROOT_W];
   wire [`MQR_METRIC_W-1:0] a_metric = a_entry_reg[METRIC_LSB+:`MQR_METRIC_W];
-  wire [`MQR_METRIC_W-1:0] mid_metric = mid_reg[a_root][METRIC_LSB+:`MQR_METRIC_W];
-  wire [`MQR_METRIC_W-1:0] old_metric = old_reg[a_root][METRIC_LSB+:`MQR_METRIC_W];
-  wire is_peak = a_valid_reg && (count_reg[a_root] == 2'd2) && (mid_metric > old_metric) &&
+  wire [ENTRY_W-1:0] a_mid = mid_reg[root_slot(a_root)];
+  wire [ENTRY_W-1:0] a_old = old_reg[root_slot(a_root)];
+  wire [1:0] a_count = count_reg[root_slot(a_root)];
+  wire [1:0] a_first_count = first_count_reg[root_slot(a_root)];
+  wire [`MQR_METRIC_W-1:0] mid_metric = a_mid[METRIC_LSB+:`MQR_METRIC_W];
+  wire [`MQR_METRIC_W-1:0] old_metric = a_old[METRIC_LSB+:`MQR_METRIC_W];
+  wire is_peak = a_valid_reg && (a_count == 2'd2) && (mid_metric > old_metric) &&
       (mid_metric >= a_metric);
 
   integer r;
@@ -105,23 +118,23 @@ module mqr_pss_rank (
         first_count_reg[r] <= 2'd0;
       end
     end else if (a_valid_reg) begin
-      if (count_reg[a_root] != 2'd2) begin
-        count_reg[a_root] <= count_reg[a_root] + 2'd1;
+      if (a_count != 2'd2) begin
+        count_reg[a_root] <= a_count + 2'd1;
       end
-      if (!a_replay_reg && (first_count_reg[a_root] != 2'd2)) begin
-        first_count_reg[a_root] <= first_count_reg[a_root] + 2'd1;
+      if (!a_replay_reg && (a_first_count != 2'd2)) begin
+        first_count_reg[a_root] <= a_first_count + 2'd1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (a_valid_reg) begin
-      old_reg[a_root] <= mid_reg[a_root];
+      old_reg[a_root] <= a_mid;
       mid_reg[a_root] <= a_entry_reg;
-      if (!a_replay_reg && (first_count_reg[a_root] == 2'd0)) begin
+      if (!a_replay_reg && (a_first_count == 2'd0)) begin
         first0_reg[a_root] <= a_entry_reg;
       end
-      if (!a_replay_reg && (first_count_reg[a_root] == 2'd1)) begin
+      if (!a_replay_reg && (a_first_count == 2'd1)) begin
         first1_reg[a_root] <= a_entry_reg;
       end
     end
@@ -148,7 +161,7 @@ module mqr_pss_rank (
     end else begin
       peak_valid_reg <= is_peak;
     end
-    peak_entry_reg <= mid_reg[a_root];
+    peak_entry_reg <= a_mid;
   end
 
   // insertion-sorted list

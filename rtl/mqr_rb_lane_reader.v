@@ -53,6 +53,7 @@ module mqr_rb_lane_reader #(
 );
 
   localparam integer NA = NUM_ANTENNAS;
+  localparam integer ANT_IDX_W = (NA > 1) ? $clog2(NA) : 1;
   localparam integer SLOTS = `MQR_RB_SLOTS;
   localparam integer SEQ_W = 4;
   localparam integer IDX_W = 3;
@@ -136,7 +137,7 @@ module mqr_rb_lane_reader #(
   // write events
   wire ev_symbol = ev_valid && !ev_eos && !clear;
   wire [31:0] ev_ant_index = {{(32 - `MQR_ANT_W) {1'b0}}, ev_ant};
-  wire [SEQ_W-1:0] ev_seq = wr_seq_reg[ev_ant*SEQ_W+:SEQ_W];
+  wire [SEQ_W-1:0] ev_seq = wr_seq_reg[ev_ant[ANT_IDX_W-1:0]*SEQ_W+:SEQ_W];
   wire [IDX_W-1:0] ev_idx = ev_seq[IDX_W-1:0];
   wire [`MQR_CTX_W-1:0] ev_ctx_sel = `MQR_TAG_CTX(ev_tag);
   wire [CTX_W-1:0] ev_ctx = ctx_table[ev_ctx_sel*CTX_W+:CTX_W];

@@ -104,12 +104,17 @@ module mqr_sss_group_test (
   assign g_rd_addr = slot_reg - 5'd1;
 
   // sign bits, one means minus
-  wire       s0 = SEQ_S[s0_index];
-  wire       s1 = SEQ_S[s1_index];
-  wire       c0 = SEQ_C[c0_index];
-  wire       c1 = SEQ_C[c1_index];
-  wire       z0 = SEQ_Z[z0_index];
-  wire       z1 = SEQ_Z[z1_index];
+  // the indexes stay below 31; the tables are padded to 32 bits so that a
+  // 5-bit index always reads a defined bit
+  localparam [31:0] SIGN_S = {1'b0, SEQ_S};
+  localparam [31:0] SIGN_C = {1'b0, SEQ_C};
+  localparam [31:0] SIGN_Z = {1'b0, SEQ_Z};
+  wire       s0 = SIGN_S[s0_index];
+  wire       s1 = SIGN_S[s1_index];
+  wire       c0 = SIGN_C[c0_index];
+  wire       c1 = SIGN_C[c1_index];
+  wire       z0 = SIGN_Z[z0_index];
+  wire       z1 = SIGN_Z[z1_index];
 
   reg        p_valid_reg;
   reg        p_last_reg;
