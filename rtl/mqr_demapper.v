@@ -124,10 +124,14 @@ module mqr_demapper #(
     end
   end
 
-  // issued layer
-  wire signed [`MQR_EQ_W-1:0] issue_i = hold_sym_reg[(2*layer_reg)*`MQR_EQ_W+:`MQR_EQ_W];
-  wire signed [`MQR_EQ_W-1:0] issue_q = hold_sym_reg[(2*layer_reg+1)*`MQR_EQ_W+:`MQR_EQ_W];
-  wire [`MQR_SINR_W-1:0] issue_sinr = hold_sinr_reg[layer_reg*`MQR_SINR_W+:`MQR_SINR_W];
+  // issued layer; the slot keeps only the bits that the build's layer count
+  // needs, because descriptor checks hold the layer below MAX_LAYERS
+  localparam integer SLOT_W = (MAX_LAYERS > 2) ? 2 : 1;
+  wire [SLOT_W-1:0] layer_slot = layer_reg[SLOT_W-1:0];
+
+  wire signed [`MQR_EQ_W-1:0] issue_i = hold_sym_reg[(2*layer_slot)*`MQR_EQ_W+:`MQR_EQ_W];
+  wire signed [`MQR_EQ_W-1:0] issue_q = hold_sym_reg[(2*layer_slot+1)*`MQR_EQ_W+:`MQR_EQ_W];
+  wire [`MQR_SINR_W-1:0] issue_sinr = hold_sinr_reg[layer_slot*`MQR_SINR_W+:`MQR_SINR_W];
 
   wire [`MQR_LLR_USER_W-1:0] issue_user;
   assign issue_user[`MQR_LLR_USER_CARRIER_LSB] = `MQR_TAG_CARRIER(hold_tag_reg);
