@@ -289,7 +289,9 @@ module mqr_crs_combine #(
   wire signed [9:0] noise_top = {4'd0, noise_top_reg};
   wire signed [9:0] recip_shift = {5'd0, recip_q};
   wire signed [9:0] noise_exp_base = noise_top + two_e - recip_shift;
-  wire signed [9:0] noise_exp = product_reg[31] ? noise_exp_base - 10'sd8 : noise_exp_base - 10'sd9;
+  // one step below the plain sigma^2 of the estimates: they are root two
+  // times the channel, so their power is halved
+  wire signed [9:0] noise_exp = product_reg[31] ? noise_exp_base - 10'sd9 : noise_exp_base - 10'sd10;
   wire [9:0] noise_mant = product_reg[31] ? product_reg[31:22] : product_reg[30:21];
   wire noise_zero = (noise_sum_reg == {NOISE_ACC_W{1'b0}});
   wire [`MQR_NOISE_W-1:0] noise_word = noise_zero ? 16'd0 :
@@ -298,8 +300,8 @@ module mqr_crs_combine #(
 
   wire signed [9:0] rsrp_top = {4'd0, rsrp_top_reg};
   wire signed [9:0] rssi_top = {4'd0, rssi_top_reg};
-  wire signed [9:0] rsrp_exp = rsrp_top - 10'sd23 + two_e;
-  wire signed [9:0] rssi_exp = rssi_top - 10'sd23 + two_e;
+  wire signed [9:0] rsrp_exp = rsrp_top - 10'sd24 + two_e;
+  wire signed [9:0] rssi_exp = rssi_top - 10'sd24 + two_e;
   wire rsrp_zero = (rsrp_sum_reg == {ACC_W{1'b0}});
   wire rssi_zero = (rssi_sum_reg == {ACC_W{1'b0}});
   wire signed [ACC_W-1:0] freq_i_scaled = freq_i_sum_reg >>> freq_shift_reg;

@@ -19,14 +19,10 @@ module mqr_crs_ls #(
 
   localparam integer W = `MQR_BIN_W;
   localparam integer T_W = W + 1;
-  localparam integer PROD_W = T_W + W + 1;
-  localparam integer ROUND_W = PROD_W - 17;
-  localparam signed [W:0] INV_SQRT2 = 19'sd92682;
-  localparam signed [PROD_W-1:0] ROUND_HALF = 1 <<< 16;
-  localparam signed [ROUND_W-1:0] SAT_MAX = (1 <<< (W - 1)) - 1;
-  localparam signed [ROUND_W-1:0] SAT_MIN = -(1 <<< (W - 1));
+  localparam signed [T_W-1:0] SAT_MAX = (1 <<< (W - 1)) - 1;
+  localparam signed [T_W-1:0] SAT_MIN = -(1 <<< (W - 1));
 
-  // y times conj(r) times root two
+  // y times conj(r) times root two, exact; this is the stored estimate
   wire signed [T_W-1:0] x = {s_data[W-1], s_data[0+:W]};
   wire signed [T_W-1:0] y = {s_data[2*W-1], s_data[W+:W]};
   wire signed [T_W-1:0] x_a = s_seq_even ? -x : x;
@@ -45,28 +41,22 @@ module mqr_crs_ls #(
     t_side_reg <= s_side;
   end
 
-  // scale by one over root two
+  // saturation to 18 bits, which a bin of the FFT never reaches in practice
+  // (its magnitude is below 2^16.5, so |x +- y| is below 2^17 but for the
+  // rounding)
   reg p_valid_reg;
-  reg signed [PROD_W-1:0] p_i_reg;
-  reg signed [PROD_W-1:0] p_q_reg;
+  reg signed [W-1:0] p_i_reg;
+  reg signed [W-1:0] p_q_reg;
   reg [SIDE_W-1:0] p_side_reg;
 
   always @(posedge clk) begin
-    p_i_reg    <= t_i_reg * INV_SQRT2;
-    p_q_reg    <= t_q_reg * INV_SQRT2;
+    p_i_reg    <= (t_i_reg > SAT_MAX) ? SAT_MAX[W-1:0] : (t_i_reg < SAT_MIN) ? SAT_MIN[W-1:0] : t_i_reg[W-1:0];
+    p_q_reg    <= (t_q_reg > SAT_MAX) ? SAT_MAX[W-1:0] : (t_q_reg < SAT_MIN) ? SAT_MIN[W-1:0] : t_q_reg[W-1:0];
     p_side_reg <= t_side_reg;
   end
 
-  // round and saturate
-  wire signed [ PROD_W-1:0] r_i_sum = p_i_reg + ROUND_HALF;
-  wire signed [ PROD_W-1:0] r_q_sum = p_q_reg + ROUND_HALF;
-  wire signed [ROUND_W-1:0] r_i = r_i_sum[PROD_W-1:17];
-  wire signed [ROUND_W-1:0] r_q = r_q_sum[PROD_W-1:17];
-  wire signed [ROUND_W-1:0] c_i = (r_i > SAT_MAX) ? SAT_MAX : (r_i < SAT_MIN) ? SAT_MIN : r_i;
-  wire signed [ROUND_W-1:0] c_q = (r_q > SAT_MAX) ? SAT_MAX : (r_q < SAT_MIN) ? SAT_MIN : r_q;
-
   always @(posedge clk) begin
-    m_data_reg <= {c_q[W-1:0], c_i[W-1:0]};
+    m_data_reg <= {p_q_reg, p_i_reg};
     m_side_reg <= p_side_reg;
   end
 

@@ -64,8 +64,9 @@ void mqr_model_crs_ls(int cell_id, int cpext, int sf, int sym, int nrb, int m, i
     int64_t ti = (int64_t)y_re * a + (int64_t)y_im * b;
     int64_t tq = (int64_t)y_im * a - (int64_t)y_re * b;
 
-    *h_re = sat18((ti * 92682 + (1 << 16)) >> 17);
-    *h_im = sat18((tq * 92682 + (1 << 16)) >> 17);
+    /* exact: the estimate is root two times the channel */
+    *h_re = sat18(ti);
+    *h_im = sat18(tq);
 }
 
 static int floor_log2(uint64_t v)
@@ -140,10 +141,10 @@ uint32_t mqr_model_crs_noise_word(const mqr_crs_symbol_t *symbol, int num_antenn
     pr = ms * rm;
     if (pr >= ((uint64_t)1 << 31)) {
         mant = pr >> 22;
-        e = l + 2 * max_exp - q - 8;
+        e = l + 2 * max_exp - q - 9;
     } else {
         mant = pr >> 21;
-        e = l + 2 * max_exp - q - 9;
+        e = l + 2 * max_exp - q - 10;
     }
     if (e > 31) {
         e = 31;
@@ -163,7 +164,8 @@ static uint32_t power_word(uint64_t s, int two_e)
         return 0;
     l = floor_log2(s);
     mant = l <= 23 ? s << (23 - l) : s >> (l - 23);
-    e = l - 23 + two_e;
+    /* the estimates are root two times the channel, so their power is halved here */
+    e = l - 24 + two_e;
     return ((uint32_t)(e & 0xff) << 24) | (uint32_t)(mant & 0xffffff);
 }
 
