@@ -55,6 +55,8 @@ module mqr_interp #(
   localparam integer FIFO_DEPTH = 4;
   localparam integer LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam integer WEIGHT_W = 20;
+  // the weights after the scaling by 1 / root two, 18 fraction bits
+  localparam integer SCALED_W = WEIGHT_W + 2;
   // alpha * w is formed as two partial products of alpha (17 bits with its
   // zero sign bit) and the weight w (19 bits signed): alpha * w[18:10]
   // (signed) and alpha * w[9:0] (unsigned), 26 bits each
@@ -261,7 +263,6 @@ module mqr_interp #(
   reg [NP-1:0] s1_active_reg;
   reg [NP-1:0] s2_active_reg;
   reg [NP-1:0] s3_active_reg;
-  reg [NP-1:0] s4_active_reg;
   reg [6:0] p0_alpha_sel_reg;
   reg [6:0] p1_alpha_sel_reg;
   reg [6:0] p2_alpha_sel_reg;
@@ -286,11 +287,12 @@ module mqr_interp #(
   reg [NP*PART_W-1:0] s0_p1_lo_reg;
   reg [NP*WEIGHT_W-1:0] s1_a0_reg;
   reg [NP*WEIGHT_W-1:0] s1_a1_reg;
-  reg [NP*WEIGHT_W-1:0] s2_a0_reg;
-  reg [NP*WEIGHT_W-1:0] s2_a1_reg;
-  reg [NP*WEIGHT_W-1:0] s3_a0_reg;
-  reg [NP*WEIGHT_W-1:0] s3_a1_reg;
-  reg [NP*NA*EXP_W-1:0] s4_exp_reg;
+  reg [NP*(WEIGHT_W+18)-1:0] s2_q0_reg;
+  reg [NP*(WEIGHT_W+18)-1:0] s2_q1_reg;
+  reg [NP*2-1:0] s2_gain_reg;
+  reg [NP*SCALED_W-1:0] s3_a0_reg;
+  reg [NP*SCALED_W-1:0] s3_a1_reg;
+  reg [NP*2-1:0] s3_gain_reg;
   reg [NOISE_W-1:0] s4_noise_reg;
   reg [NOISE_W-1:0] s5_noise_reg;
 
@@ -435,6 +437,50 @@ module mqr_interp #(
     end
   end
 
+  // gain class of each port's weights, from |a0| + |a1| before the scaling
+  // by 1 / root two: 0 up to 2^16, 1 up to 2^17, 2 up to 2^18, else 3 (see
+  // mqr_ip_align); then the weights are scaled by 1 / root two, because the
+  // estimates are root two times the channel, and kept with 18 fraction bits:
+  // product in stage s2, (a * 92682 + 2^14) >>> 15 in stage s3
+  localparam signed [17:0] INV_SQRT2 = 18'sd92682;
+  localparam integer Q_W = WEIGHT_W + 18;
+  reg [NP*2-1:0] s1_gain;
+  reg [WEIGHT_W-1:0] abs_a0;
+  reg [WEIGHT_W-1:0] abs_a1;
+  reg [WEIGHT_W:0] abs_sum;
+  reg [NP*Q_W-1:0] s1_q0;
+  reg [NP*Q_W-1:0] s1_q1;
+  reg [NP*SCALED_W-1:0] s2_a0;
+  reg [NP*SCALED_W-1:0] s2_a1;
+  reg signed [Q_W-1:0] q_round0;
+  reg signed [Q_W-1:0] q_round1;
+  integer gp_gain;
+
+  always @(*) begin
+    for (gp_gain = 0; gp_gain < NP; gp_gain = gp_gain + 1) begin
+      abs_a0 = s1_a0_reg[gp_gain*WEIGHT_W+WEIGHT_W-1] ? -s1_a0_reg[gp_gain*WEIGHT_W+:WEIGHT_W] :
+          s1_a0_reg[gp_gain*WEIGHT_W+:WEIGHT_W];
+      abs_a1 = s1_a1_reg[gp_gain*WEIGHT_W+WEIGHT_W-1] ? -s1_a1_reg[gp_gain*WEIGHT_W+:WEIGHT_W] :
+          s1_a1_reg[gp_gain*WEIGHT_W+:WEIGHT_W];
+      abs_sum = {1'b0, abs_a0} + {1'b0, abs_a1};
+      if (abs_sum <= 21'd65536) begin
+        s1_gain[gp_gain*2+:2] = 2'd0;
+      end else if (abs_sum <= 21'd131072) begin
+        s1_gain[gp_gain*2+:2] = 2'd1;
+      end else if (abs_sum <= 21'd262144) begin
+        s1_gain[gp_gain*2+:2] = 2'd2;
+      end else begin
+        s1_gain[gp_gain*2+:2] = 2'd3;
+      end
+      s1_q0[gp_gain*Q_W+:Q_W] = $signed(s1_a0_reg[gp_gain*WEIGHT_W+:WEIGHT_W]) * INV_SQRT2;
+      s1_q1[gp_gain*Q_W+:Q_W] = $signed(s1_a1_reg[gp_gain*WEIGHT_W+:WEIGHT_W]) * INV_SQRT2;
+      q_round0 = $signed(s2_q0_reg[gp_gain*Q_W+:Q_W]) + $signed({{(Q_W - 15) {1'b0}}, 1'b1, 14'd0});
+      q_round1 = $signed(s2_q1_reg[gp_gain*Q_W+:Q_W]) + $signed({{(Q_W - 15) {1'b0}}, 1'b1, 14'd0});
+      s2_a0[gp_gain*SCALED_W+:SCALED_W] = q_round0[15+:SCALED_W];
+      s2_a1[gp_gain*SCALED_W+:SCALED_W] = q_round1[15+:SCALED_W];
+    end
+  end
+
   // pipeline valid bits
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -532,22 +578,24 @@ module mqr_interp #(
     // cycles after its last read, so the weights wait two more stages
     s2_side_reg <= s1_side_reg;
     s2_active_reg <= s1_active_reg;
-    s2_a0_reg <= s1_a0_reg;
-    s2_a1_reg <= s1_a1_reg;
+    s2_q0_reg <= s1_q0;
+    s2_q1_reg <= s1_q1;
+    s2_gain_reg <= s1_gain;
     s3_side_reg <= s2_side_reg;
     s3_active_reg <= s2_active_reg;
-    s3_a0_reg <= s2_a0_reg;
-    s3_a1_reg <= s2_a1_reg;
+    s3_a0_reg <= s2_a0;
+    s3_a1_reg <= s2_a1;
+    s3_gain_reg <= s2_gain_reg;
     s4_side_reg <= s3_side_reg;
-    s4_active_reg <= s3_active_reg;
-    s4_exp_reg <= bracket_exp;
     s4_noise_reg <= bracket_noise;
     s5_side_reg <= s4_side_reg;
     s5_noise_reg <= s4_noise_reg;
   end
 
   // channel values
-  wire [NA*NP*RE_W-1:0] s5_h;
+  localparam integer SUM_W = `MQR_BIN_W + SCALED_W + 1;
+  wire [NA*NP*2*SUM_W-1:0] s5_v;
+  wire [NA*NP*5-1:0] s3_lead;
   wire [NA*NP*RE_W-1:0] s5_h_aligned;
   wire [  NA*EXP_W-1:0] s5_h_exp;
 
@@ -555,24 +603,30 @@ module mqr_interp #(
     for (ga = 0; ga < NA; ga = ga + 1) begin : g_antenna
       wire [NP*EXP_W-1:0] port_exp;
       for (gp = 0; gp < NP; gp = gp + 1) begin : g_port
-        assign port_exp[gp*EXP_W+:EXP_W] = s4_exp_reg[(gp*NA+ga)*EXP_W+:EXP_W];
+        assign port_exp[gp*EXP_W+:EXP_W] = bracket_exp[(gp*NA+ga)*EXP_W+:EXP_W];
         mqr_ip_mac #(
-            .WEIGHT_W(WEIGHT_W)
+            .WEIGHT_W(SCALED_W)
         ) u_mac (
-            .clk(clk),
-            .a0 (s3_a0_reg[gp*WEIGHT_W+:WEIGHT_W]),
-            .a1 (s3_a1_reg[gp*WEIGHT_W+:WEIGHT_W]),
-            .h0 (bracket_lower[(gp*NA+ga)*RE_W+:RE_W]),
-            .h1 (bracket_upper[(gp*NA+ga)*RE_W+:RE_W]),
-            .h  (s5_h[(ga*NP+gp)*RE_W+:RE_W])
+            .clk (clk),
+            .a0  (s3_a0_reg[gp*SCALED_W+:SCALED_W]),
+            .a1  (s3_a1_reg[gp*SCALED_W+:SCALED_W]),
+            .h0  (bracket_lower[(gp*NA+ga)*RE_W+:RE_W]),
+            .h1  (bracket_upper[(gp*NA+ga)*RE_W+:RE_W]),
+            .v   (s5_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W]),
+            .lead(s3_lead[(ga*NP+gp)*5+:5])
         );
       end
 
-      mqr_ip_align u_align (
+      mqr_ip_align #(
+          .SUM_W (SUM_W),
+          .FRAC_W(18)
+      ) u_align (
           .clk    (clk),
-          .active (s4_active_reg),
+          .active (s3_active_reg),
           .exp_in (port_exp),
-          .h_in   (s5_h[ga*NP*RE_W+:NP*RE_W]),
+          .lead_in(s3_lead[ga*NP*5+:NP*5]),
+          .gain_in(s3_gain_reg),
+          .v_in   (s5_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
           .h_out  (s5_h_aligned[ga*NP*RE_W+:NP*RE_W]),
           .exp_out(s5_h_exp[ga*EXP_W+:EXP_W])
       );

@@ -8,58 +8,101 @@ module mqr_ip_mac #(
     input wire signed [WEIGHT_W-1:0] a1,
     input wire [`MQR_RE_W-1:0] h0,
     input wire [`MQR_RE_W-1:0] h1,
-    output wire [`MQR_RE_W-1:0] h
+    output wire [2*(`MQR_BIN_W+WEIGHT_W+1)-1:0] v,
+    output wire [4:0] lead
 );
 
   localparam integer BIN_W = `MQR_BIN_W;
-  localparam integer PROD_W = BIN_W + WEIGHT_W;
-  localparam integer FRAC_W = 18;
-  localparam integer SUM_W = PROD_W + 1;
-  localparam signed [BIN_W-1:0] BIN_MAX = {1'b0, {(BIN_W - 1) {1'b1}}};
-  localparam signed [BIN_W-1:0] BIN_MIN = {1'b1, {(BIN_W - 1) {1'b0}}};
+  localparam integer SUM_W = BIN_W + WEIGHT_W + 1;
+  localparam integer MAG_W = BIN_W - 1;
 
   wire signed [BIN_W-1:0] h0_i = h0[0+:BIN_W];
   wire signed [BIN_W-1:0] h0_q = h0[BIN_W+:BIN_W];
   wire signed [BIN_W-1:0] h1_i = h1[0+:BIN_W];
   wire signed [BIN_W-1:0] h1_q = h1[BIN_W+:BIN_W];
 
-  reg signed [PROD_W-1:0] p0_i_reg;
-  reg signed [PROD_W-1:0] p0_q_reg;
-  reg signed [PROD_W-1:0] p1_i_reg;
-  reg signed [PROD_W-1:0] p1_q_reg;
-  reg [`MQR_RE_W-1:0] h_reg;
+  // each weight is split in a signed high part and an unsigned low part of
+  // LOW_W bits, so that the multipliers of the first cycle stay short
+  localparam integer LOW_W = 11;
+  localparam integer HIGH_W = WEIGHT_W - LOW_W;
+  localparam integer PH_W = HIGH_W + BIN_W;
+  localparam integer PL_W = LOW_W + 1 + BIN_W;
 
-  // weighted estimates
-  always @(posedge clk) begin
-    p0_i_reg <= a0 * h0_i;
-    p0_q_reg <= a0 * h0_q;
-    p1_i_reg <= a1 * h1_i;
-    p1_q_reg <= a1 * h1_q;
-  end
+  wire signed [HIGH_W-1:0] a0_high = a0[WEIGHT_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] a1_high = a1[WEIGHT_W-1:LOW_W];
+  wire signed [LOW_W:0] a0_low = $signed({1'b0, a0[LOW_W-1:0]});
+  wire signed [LOW_W:0] a1_low = $signed({1'b0, a1[LOW_W-1:0]});
 
-  function automatic [BIN_W-1:0] round_sat;
-    input signed [PROD_W-1:0] x0;
-    input signed [PROD_W-1:0] x1;
-    reg signed [SUM_W-1:0] sum;
-    reg signed [SUM_W-FRAC_W-1:0] scaled;
+  reg signed [PH_W-1:0] p0h_i_reg;
+  reg signed [PH_W-1:0] p0h_q_reg;
+  reg signed [PH_W-1:0] p1h_i_reg;
+  reg signed [PH_W-1:0] p1h_q_reg;
+  reg signed [PL_W-1:0] p0l_i_reg;
+  reg signed [PL_W-1:0] p0l_q_reg;
+  reg signed [PL_W-1:0] p1l_i_reg;
+  reg signed [PL_W-1:0] p1l_q_reg;
+  reg signed [SUM_W-1:0] v_i_reg;
+  reg signed [SUM_W-1:0] v_q_reg;
+
+  // one's complement magnitude, below 2^17
+  function automatic [MAG_W-1:0] magnitude;
+    input [BIN_W-1:0] x;
     begin
-      sum = x0 + x1 + $signed({{(SUM_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}});
-      scaled = sum[SUM_W-1:FRAC_W];
-      if (scaled > $signed({{(SUM_W - FRAC_W - BIN_W) {1'b0}}, BIN_MAX})) begin
-        round_sat = BIN_MAX;
-      end else if (scaled < $signed({{(SUM_W - FRAC_W - BIN_W) {1'b1}}, BIN_MIN})) begin
-        round_sat = BIN_MIN;
-      end else begin
-        round_sat = scaled[BIN_W-1:0];
+      magnitude = x[BIN_W-1] ? ~x[MAG_W-1:0] : x[MAG_W-1:0];
+    end
+  endfunction
+
+  // position of the leading one, 0 for 0 and 1
+  function automatic [4:0] lead_of;
+    input [MAG_W-1:0] x;
+    integer i;
+    begin
+      lead_of = 5'd0;
+      for (i = 1; i < MAG_W; i = i + 1) begin
+        if (x[i]) begin
+          lead_of = i[4:0];
+        end
       end
     end
   endfunction
 
-  // sum, round and saturate
+  wire [MAG_W-1:0] mag_or = magnitude(h0_i) | magnitude(h0_q) | magnitude(h1_i) | magnitude(h1_q);
+
+  // partial products of the weighted estimates
   always @(posedge clk) begin
-    h_reg <= {round_sat(p0_q_reg, p1_q_reg), round_sat(p0_i_reg, p1_i_reg)};
+    p0h_i_reg <= a0_high * h0_i;
+    p0h_q_reg <= a0_high * h0_q;
+    p1h_i_reg <= a1_high * h1_i;
+    p1h_q_reg <= a1_high * h1_q;
+    p0l_i_reg <= a0_low * h0_i;
+    p0l_q_reg <= a0_low * h0_q;
+    p1l_i_reg <= a1_low * h1_i;
+    p1l_q_reg <= a1_low * h1_q;
   end
 
-  assign h = h_reg;
+  // exact sum: (a_high * 2^LOW_W + a_low) * h for both estimates
+  function automatic signed [SUM_W-1:0] sum_parts;
+    input signed [PH_W-1:0] h0_part;
+    input signed [PH_W-1:0] h1_part;
+    input signed [PL_W-1:0] l0_part;
+    input signed [PL_W-1:0] l1_part;
+    reg signed [SUM_W-1:0] high;
+    reg signed [SUM_W-1:0] low;
+    begin
+      high = $signed({{(SUM_W - PH_W - LOW_W) {h0_part[PH_W-1]}}, h0_part, {LOW_W{1'b0}}}) +
+          $signed({{(SUM_W - PH_W - LOW_W) {h1_part[PH_W-1]}}, h1_part, {LOW_W{1'b0}}});
+      low = $signed({{(SUM_W - PL_W) {l0_part[PL_W-1]}}, l0_part}) +
+          $signed({{(SUM_W - PL_W) {l1_part[PL_W-1]}}, l1_part});
+      sum_parts = high + low;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    v_i_reg <= sum_parts(p0h_i_reg, p1h_i_reg, p0l_i_reg, p1l_i_reg);
+    v_q_reg <= sum_parts(p0h_q_reg, p1h_q_reg, p0l_q_reg, p1l_q_reg);
+  end
+
+  assign v = {v_q_reg, v_i_reg};
+  assign lead = lead_of(mag_or);
 
 endmodule

@@ -152,7 +152,13 @@ P_A  g   1     4/5   3/5   2/5   5/4   1     3/4   1/2
 ==== === ===== ===== ===== ===== ===== ===== ===== =====
 
 The weights of the port are then ``a0 = (α·w0 + 8192) >>> 14`` and
-``a1 = (α·w1 + 8192) >>> 14``, 20-bit signed with 16 fraction bits. The
+``a1 = (α·w1 + 8192) >>> 14``, 20-bit signed with 16 fraction bits. Because
+the estimates are √2 times the channel (see the CRS estimator), they are
+scaled by 1/√2 and kept with 18 fraction bits:
+``a0' = (a0·92682 + 2^14) >>> 15`` and ``a1' = (a1·92682 + 2^14) >>> 15``,
+22-bit signed, with 92682 = round(2^17/√2). The extra two fraction bits keep
+the error of ``a0' + a1'`` below 2^-18 of the amplitude, where 16 would let
+it reach 2^-16 (0.07 LSB on the outer 256QAM points). The
 amplitude absorbs the 1/√2 of the transmit-diversity precoder as well, so the
 equalizer models a data RE as the plain product of this channel and the
 unit-power symbol. Time interpolation will enter as a third factor of ``a0``
@@ -162,19 +168,44 @@ Channel value
 -------------
 
 For antenna a and active port p, with ``H0`` and ``H1`` the estimates of CRS m
-and m + 1, I and Q are computed separately:
+and m + 1 and ``e_p = e(a, p)`` their exponent, I and Q are first formed
+exactly:
 
-``h = sat18((a0·H0 + a1·H1 + 2^17) >>> 18)``
+``v = a0'·H0 + a1'·H1`` (41-bit signed, with 18 fraction bits below the LSB
+of ``H``)
 
-with exponent ``e(a, p) + 2``. The two extra exponent steps give the headroom
-for an amplitude of up to 4, so saturation can occur only at extrapolated REs
-with an amplitude above 2.
+The ports of one antenna share one exponent, chosen per RE from the size of
+the estimates and of the weights, so that the values keep 15 to 17
+significant bits whatever the level of the estimates (the FFT's block
+floating point leaves a typical estimate at about 10 of its 18 bits):
 
-The ports of one antenna then share one exponent,
-``ch_h_exp[a] = max over active p of e(a, p) + 2``. Each value is shifted by
-``s = ch_h_exp[a] - e(a, p) - 2`` as ``(h + 2^(s-1)) >>> s`` when s > 0 (the
-result is 0 for s of 18 and above). Inactive ports (p at or above the port
-count) carry zero.
+1. ``L_p`` is the position of the leading one of the OR of the one's
+   complement magnitudes (``x`` for ``x >= 0``, ``-x - 1`` otherwise, below
+   2^17) of the four components of ``H0`` and ``H1``, and 0 when that OR is
+   0 or 1.
+2. ``g_p`` is 0 when ``|a0| + |a1| <= 2^16``, 1 when it is at most 2^17, 2
+   when it is at most 2^18, and 3 otherwise (the largest weight sum, 5.96 ·
+   2^16, is an extrapolation with an amplitude of 2.23). It is taken from the
+   weights before the scaling, which only lowers them:
+   ``|a0'| + |a1'| <= 4·(|a0| + |a1|)`` in units of 2^-18.
+3. ``E = max over active p of e_p`` and ``X = max over active p of
+   (e_p + L_p + g_p)``.
+4. ``ch_h_exp[a] = min(E + 2, max(X - 16, -32))``.
+5. Each value is rounded with ``k = ch_h_exp[a] + 18 - e_p``:
+   ``h = sat18((v + 2^(k-1)) >>> k)``, and ``h = 0`` for k of 41 and
+   above (k is at least 2).
+
+Because ``|v| <= (|a0'| + |a1'|) · 2^(L_p+1) <= 2^(18 + g_p + L_p + 1)`` and
+``k >= L_p + g_p + 2``, ``|h| <= 2^17``: saturation takes at most one LSB off the
+largest positive value, unless ``ch_h_exp[a]`` is held at ``E + 2`` (the
+exponent rule of a fixed 18-bit shift), which can happen only for estimates
+near full scale. The rounding is the only one between the estimates and the
+channel value. On a flat channel with an amplitude of 1 (g = 0) the largest
+component of an antenna lies between 2^15.5 and 2^16.5, where the former fixed
+shift (``(a0·H0 + a1·H1 + 2^17) >>> 18`` with exponent ``e + 2``) left a
+typical value near 2^7 and added an error of about 10 LSB rms at the
+equalizer output of a noiseless 20 MHz subframe. Inactive ports (p at or
+above the port count) carry zero.
 
 ``ch_noise`` is the noise word returned with the last read of port 0 for the
 symbol, which is the noise of port 0's CRS symbol. ``ch_y``, ``ch_y_exp``,
@@ -215,7 +246,17 @@ The estimates read for an RE are in its bracket registers four cycles after
 its last read (the three-cycle read latency of the estimate read port and the
 bracket register), so the weights ``a0`` and ``a1`` are computed in two
 stages (the partial products α·w[18:10] and α·w[9:0], then their sum with
-the rounding) and wait in the pipeline until then. Reads of the next RE are
+the rounding) and wait in the pipeline until then. On the way, ``g_p`` is
+formed in the stage after the sum, together with the product ``a·92682``,
+and the rounding to ``a'`` takes the next stage. In the cycle the estimates
+are in place, the products ``a0'·H0`` and ``a1'·H1`` are registered, and
+so are, per port, ``e_p + L_p + g_p`` and the largest active ``e_p``. In
+the next cycle the products are summed to ``v`` and, in parallel,
+``ch_h_exp`` and the shifts ``k`` are formed and registered. The rounding
+of ``v`` by ``k`` (done as ``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit
+increment, the saturation being decided on ``v >>> (k-1)``) feeds the
+output FIFO in the cycle after, so the channel value takes no more cycles
+than the fixed shift it replaces. Reads of the next RE are
 issued while earlier reads are in flight, and take effect in issue order.
 
 From the cycle a beat is accepted to the cycle it can appear on ``m_ch`` the

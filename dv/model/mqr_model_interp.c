@@ -1,4 +1,5 @@
 #include <math.h>
+#include <stdlib.h>
 
 #include "mqr_model.h"
 
@@ -9,6 +10,22 @@ static int32_t sat18(int64_t v)
     if (v < -131072)
         return -131072;
     return (int32_t)v;
+}
+
+/* one's complement magnitude, below 2^17 for an 18-bit value */
+static int64_t magnitude(int32_t v)
+{
+    return v >= 0 ? v : -(int64_t)v - 1;
+}
+
+/* sat18((v + 2^(k-1)) >>> k), v exact, k from 0; 0 from k = 41 on */
+static int32_t round_shift(int64_t v, int k)
+{
+    if (k >= 41)
+        return 0;
+    if (k == 0)
+        return sat18(v);
+    return sat18((v + ((int64_t)1 << (k - 1))) >> k);
 }
 
 static int64_t floor_div(int64_t num, int64_t den)
@@ -125,6 +142,7 @@ void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_ou
     int ports = mqr_model_ports(in->ports_code);
     int crs_symbol = mqr_model_interp_is_crs_symbol(in->ports_code, in->cpext, in->sym);
     int alpha = mqr_model_interp_amplitude(in->pa, in->pb, in->ports_code, in->scheme, crs_symbol);
+    int32_t a0[MQR_MODEL_PORTS] = {0}, a1[MQR_MODEL_PORTS] = {0};
     int a, p;
 
     for (p = 0; p < MQR_MODEL_PORTS; p++) {
@@ -135,41 +153,50 @@ void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_ou
 
             mqr_model_interp_bracket(nrb, k0, in->sc, &out->m[p], &t, &d);
             out->w1[p] = mqr_model_interp_weight(t, d);
-            out->a0[p] = (int32_t)(((int64_t)alpha * (65536 - out->w1[p]) + 8192) >> 14);
-            out->a1[p] = (int32_t)(((int64_t)alpha * out->w1[p] + 8192) >> 14);
+            a0[p] = (int32_t)(((int64_t)alpha * (65536 - out->w1[p]) + 8192) >> 14);
+            a1[p] = (int32_t)(((int64_t)alpha * out->w1[p] + 8192) >> 14);
+            /* the estimates are root two times the channel; 18 fraction bits */
+            out->a0[p] = (int32_t)(((int64_t)a0[p] * 92682 + 16384) >> 15);
+            out->a1[p] = (int32_t)(((int64_t)a1[p] * 92682 + 16384) >> 15);
         }
     }
 
     for (a = 0; a < num_antennas; a++) {
-        int e_max = -1000;
+        int e_max = -1000, x_max = -1000, e_out;
 
-        for (p = 0; p < ports; p++)
-            if (in->exp[a][p] + 2 > e_max)
-                e_max = in->exp[a][p] + 2;
-        out->h_exp[a] = e_max;
+        /* exponent of the antenna from the estimate magnitudes and the weight sizes */
+        for (p = 0; p < ports; p++) {
+            int64_t sum = llabs((long long)a0[p]) + llabs((long long)a1[p]);
+            int64_t bits = magnitude(in->h0_re[a][p]) | magnitude(in->h0_im[a][p]) |
+                           magnitude(in->h1_re[a][p]) | magnitude(in->h1_im[a][p]);
+            int g = sum <= 65536 ? 0 : sum <= 131072 ? 1 : sum <= 262144 ? 2 : 3;
+            int l = 0;
+
+            while (bits >> (l + 1))
+                l++;
+            if (in->exp[a][p] > e_max)
+                e_max = in->exp[a][p];
+            if (in->exp[a][p] + l + g > x_max)
+                x_max = in->exp[a][p] + l + g;
+        }
+        e_out = x_max - 16 < -32 ? -32 : x_max - 16;
+        if (e_out > e_max + 2)
+            e_out = e_max + 2;
+        out->h_exp[a] = e_out;
         for (p = 0; p < MQR_MODEL_PORTS; p++) {
-            int64_t hr, hi;
-            int s;
+            int64_t vr, vi;
+            int k;
 
             if (p >= ports) {
                 out->h_re[a][p] = 0;
                 out->h_im[a][p] = 0;
                 continue;
             }
-            hr = sat18(((int64_t)out->a0[p] * in->h0_re[a][p] + (int64_t)out->a1[p] * in->h1_re[a][p] +
-                        131072) >> 18);
-            hi = sat18(((int64_t)out->a0[p] * in->h0_im[a][p] + (int64_t)out->a1[p] * in->h1_im[a][p] +
-                        131072) >> 18);
-            s = e_max - in->exp[a][p] - 2;
-            if (s >= 18) {
-                hr = 0;
-                hi = 0;
-            } else if (s > 0) {
-                hr = (hr + ((int64_t)1 << (s - 1))) >> s;
-                hi = (hi + ((int64_t)1 << (s - 1))) >> s;
-            }
-            out->h_re[a][p] = (int32_t)hr;
-            out->h_im[a][p] = (int32_t)hi;
+            vr = (int64_t)out->a0[p] * in->h0_re[a][p] + (int64_t)out->a1[p] * in->h1_re[a][p];
+            vi = (int64_t)out->a0[p] * in->h0_im[a][p] + (int64_t)out->a1[p] * in->h1_im[a][p];
+            k = e_out + 18 - in->exp[a][p];
+            out->h_re[a][p] = round_shift(vr, k);
+            out->h_im[a][p] = round_shift(vi, k);
         }
     }
 }
