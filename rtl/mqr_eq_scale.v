@@ -104,18 +104,28 @@ module mqr_eq_scale #(
   localparam [5:0] D_TOP = D_TOP_INT[5:0];
   wire [D_W+15:0] d_up = {t1_d_reg, 16'd0} << (D_TOP - t1_kd_reg);
 
+  // Dn rounded to 16 bits: the 17 bits from the leading one down, plus one,
+  // halved. When all 17 are ones the carry moves the leading one up a place
+  // (dn_carry), Dn is 2^15 and kD counts one more. A D of 16 bits or fewer
+  // has a 0 below its top 16 bits and stays exact.
+  wire [16:0] d_top17 = d_up[D_W-1+:17];
+  wire dn_carry = &d_top17;
+  wire [16:0] dn_sum = {1'b0, d_top17[16:1]} + {16'd0, d_top17[0]};
+  wire [15:0] dn_rounded = dn_carry ? 16'h8000 : dn_sum[15:0];
+
   always @(posedge clk) begin
-    t2_dn_reg <= d_up[D_W+:16];
+    t2_dn_reg <= dn_rounded;
     t2_nn_reg <= {6'd0, t1_nm_reg} << (4'd15 - t1_kn_reg);
     t2_n_reg <= t1_n_reg;
     t2_s_reg <= $signed(
         {4'd0, t1_kd_reg}
-    ) + 10'sd5 + {{2{t1_ed_reg[7]}}, t1_ed_reg} - {{2{t1_xn_reg[7]}}, t1_xn_reg};
+    ) + 10'sd5 + {{2{t1_ed_reg[7]}}, t1_ed_reg} - {{2{t1_xn_reg[7]}}, t1_xn_reg} +
+        $signed({9'd0, dn_carry});
     t2_u_reg <= 10'sd26 + $signed(
         {6'd0, t1_kn_reg}
     ) + {{4{t1_ne_reg[5]}}, t1_ne_reg} - $signed(
         {4'd0, t1_kd_reg}
-    ) - {{2{t1_ed_reg[7]}}, t1_ed_reg};
+    ) - {{2{t1_ed_reg[7]}}, t1_ed_reg} - $signed({9'd0, dn_carry});
     t2_zero_reg <= t1_zero_reg;
     t2_noise_zero_reg <= t1_noise_zero_reg;
   end
@@ -136,8 +146,11 @@ module mqr_eq_scale #(
       .r  (recip_noise)
   );
 
-  // t3: numerator scaled to 22 bits
-  function automatic [NPRIME_W-1:0] scale_numerator;
+  // t3: numerator scaled to 23 bits at twice the target scale, floor;
+  // t4: rounded to 22 bits, N' = sat22((half + 1) >>> 1)
+  localparam integer HALF_W = NPRIME_W + 1;
+
+  function automatic [HALF_W-1:0] scale_half;
     input signed [NUM_W-1:0] n;
     input signed [9:0] s;
     reg signed [63:0] wide;
@@ -145,42 +158,56 @@ module mqr_eq_scale #(
     reg signed [ 9:0] amount;
     begin
       wide = {{(64 - NUM_W) {n[NUM_W-1]}}, n};
-      if (s >= 10'sd21) begin
-        amount = s - 10'sd21;
+      if (s >= 10'sd22) begin
+        amount = s - 10'sd22;
         moved  = (amount > 10'sd63) ? (wide >>> 63) : (wide >>> amount[5:0]);
       end else begin
-        amount = 10'sd21 - s;
-        if (amount > 10'sd22) begin
-          moved = (n == {NUM_W{1'b0}}) ? 64'sd0 : (n[NUM_W-1] ? -64'sd4194304 : 64'sd4194304);
+        amount = 10'sd22 - s;
+        if (amount > 10'sd23) begin
+          moved = (n == {NUM_W{1'b0}}) ? 64'sd0 : (n[NUM_W-1] ? -64'sd8388608 : 64'sd8388608);
         end else begin
           moved = wide <<< amount[4:0];
         end
       end
-      if (moved > 64'sd2097151) begin
-        scale_numerator = 22'h1f_ffff;
-      end else if (moved < -64'sd2097152) begin
-        scale_numerator = 22'h20_0000;
+      if (moved > 64'sd4194303) begin
+        scale_half = 23'h3f_ffff;
+      end else if (moved < -64'sd4194304) begin
+        scale_half = 23'h40_0000;
       end else begin
-        scale_numerator = moved[NPRIME_W-1:0];
+        scale_half = moved[HALF_W-1:0];
       end
     end
   endfunction
 
-  reg [2*NPRIME_W-1:0] nprime_pipe_reg[0:RECIP_DELAY-1];
+  function automatic [NPRIME_W-1:0] round_half;
+    input signed [HALF_W-1:0] half;
+    reg signed [HALF_W:0] rounded;
+    begin
+      rounded = ($signed({half[HALF_W-1], half}) + $signed({{HALF_W{1'b0}}, 1'b1})) >>> 1;
+      if (rounded > $signed({3'b000, {(NPRIME_W - 1) {1'b1}}})) begin
+        round_half = {1'b0, {(NPRIME_W - 1) {1'b1}}};
+      end else begin
+        round_half = rounded[NPRIME_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [2*HALF_W-1:0] nhalf_reg;
+  reg [2*NPRIME_W-1:0] nprime_pipe_reg[0:RECIP_DELAY-2];
   reg [15:0] dn_pipe_reg[0:RECIP_DELAY-1];
   reg signed [9:0] u_pipe_reg[0:RECIP_DELAY-1];
   reg [RECIP_DELAY-1:0] zero_pipe_reg;
   reg [RECIP_DELAY-1:0] noise_zero_pipe_reg;
 
   always @(posedge clk) begin
-    nprime_pipe_reg[0] <= {
-      scale_numerator(t2_n_reg[NUM_W+:NUM_W], t2_s_reg),
-      scale_numerator(t2_n_reg[0+:NUM_W], t2_s_reg)
-    };
+    nhalf_reg <= {scale_half(t2_n_reg[NUM_W+:NUM_W], t2_s_reg), scale_half(t2_n_reg[0+:NUM_W], t2_s_reg)};
+    nprime_pipe_reg[0] <= {round_half(nhalf_reg[HALF_W+:HALF_W]), round_half(nhalf_reg[0+:HALF_W])};
+    for (k = 1; k < RECIP_DELAY - 1; k = k + 1) begin
+      nprime_pipe_reg[k] <= nprime_pipe_reg[k-1];
+    end
     dn_pipe_reg[0] <= t2_dn_reg;
     u_pipe_reg[0] <= t2_u_reg;
     for (k = 1; k < RECIP_DELAY; k = k + 1) begin
-      nprime_pipe_reg[k] <= nprime_pipe_reg[k-1];
       dn_pipe_reg[k] <= dn_pipe_reg[k-1];
       u_pipe_reg[k] <= u_pipe_reg[k-1];
     end
@@ -202,7 +229,7 @@ module mqr_eq_scale #(
   endfunction
 
   // t8: partial products, the reciprocal split in two halves
-  wire [2*NPRIME_W-1:0] nprime = nprime_pipe_reg[RECIP_DELAY-1];
+  wire [2*NPRIME_W-1:0] nprime = nprime_pipe_reg[RECIP_DELAY-2];
   wire signed [NPRIME_W-1:0] nprime_i = nprime[0+:NPRIME_W];
   wire signed [NPRIME_W-1:0] nprime_q = nprime[NPRIME_W+:NPRIME_W];
   wire signed [9:0] recip_high = $signed({1'b0, recip_d[17:9]});

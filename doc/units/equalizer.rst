@@ -134,11 +134,24 @@ Symbol scaling
 
 If ``D = 0`` the symbol and the SINR are zero. Otherwise, with ``kD`` the bit
 position of the leading one of D, ``Dn`` is D shifted to put that one in bit
-15 (right, dropping bits, when kD > 15), and ``R = recip(Dn)``. With
+15. When kD > 15 it is rounded, ``Dn = ((D >> (kD - 16)) + 1) >> 1``, and if
+that reaches 2^16 (the 17 bits from the leading one down are all ones) then
+``Dn = 2^15`` and kD is counted one higher, here and in the SINR below.
+``R = recip(Dn)``. A truncated Dn would make every symbol up to 2^-15 too
+large, an outward bias of about 0.02 LSB on average and up to 0.14 LSB on the
+outer 256QAM points. The rounding (a 16-bit increment and the all-ones test
+of 17 bits) is done in the stage of the normalizing shift, so the latency is
+unchanged. With
 ``S = kD + 5 + ED - XN``, I and Q of N are each scaled as
 
-* ``N' = N >>> (S - 21)`` when S >= 21, and ``N << (21 - S)`` otherwise,
-  saturated to 22 bits signed,
+* ``N'`` is N scaled by 2^(21 - S) and rounded half up: first
+  ``N2 = N >>> (S - 22)`` when S >= 22, and ``N << (22 - S)`` otherwise,
+  saturated to 23 bits signed (a left shift of more than 23 saturates any
+  non-zero N, and the shift is done in 64 bits), then
+  ``N' = (N2 + 1) >>> 1``, saturated to 22 bits signed. The two steps are
+  two pipeline stages of the delay that waits for the reciprocal, so the
+  latency is unchanged. A plain ``N >>> (S - 21)`` would pull every symbol
+  down by about 0.02 LSB,
 * ``x = (N'·R + 2^20) >>> 21``, saturated to 16 bits signed.
 
 This gives ``x = N·2^XN / (D·2^ED)`` with 12 fraction bits.

@@ -117,18 +117,31 @@ void mqr_model_eq_scale(const int64_t *n, int xn, int64_t d, int ed, uint32_t no
         return;
     }
     kd = leading_one((uint64_t)d);
-    dn = kd > 15 ? d >> (kd - 15) : d << (15 - kd);
+    if (kd > 15) {
+        /* rounded to 16 bits; a carry out of bit 15 moves the leading one up */
+        dn = ((d >> (kd - 16)) + 1) >> 1;
+        if (dn >> 16) {
+            dn >>= 1;
+            kd++;
+        }
+    } else {
+        dn = d << (15 - kd);
+    }
     r = mqr_model_eq_recip((int)dn);
     s = kd + 5 + ed - xn;
     for (i = 0; i < 2; i++) {
         int64_t np;
 
-        if (s >= 21)
-            np = saturate(asr(n[i], s - 21), 22);
-        else if (21 - s >= 22)
-            np = n[i] == 0 ? 0 : saturate(n[i] > 0 ? INT64_MAX : INT64_MIN, 22);
+        int64_t half;
+
+        /* twice the target scale, floor, 23 bits; then rounded half up to 22 bits */
+        if (s >= 22)
+            half = saturate(asr(n[i], s - 22), 23);
+        else if (22 - s > 23)
+            half = n[i] == 0 ? 0 : saturate(n[i] > 0 ? INT64_MAX : INT64_MIN, 23);
         else
-            np = saturate(n[i] * ((int64_t)1 << (21 - s)), 22);
+            half = saturate((int64_t)((uint64_t)n[i] << (22 - s)), 23);
+        np = saturate(asr(half + 1, 1), 22);
         x[i] = (int32_t)saturate(asr(np * r + ((int64_t)1 << 20), 21), 16);
     }
 
