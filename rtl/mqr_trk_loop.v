@@ -345,6 +345,12 @@ module mqr_trk_loop #(
   end
 
   wire signed [TW+9:0] slip_offset = {{13{stat_slip[`MQR_TAG_SLIP_W-1]}}, stat_slip, 8'd0};
+
+  // the window has taken the slips of the tag but not the fraction tm. Both
+  // are removed from the error, because an error that kept tm would drive the
+  // window to and fro around a static offset.
+  wire signed [TW+9:0] loop_offset = slip_offset + {{10{tm_reg[TW-1]}}, tm_reg};
+
   // the fraction bits drop out after rounding
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [  32:0] ef_round = ef_prod_reg + 33'sd2048;
@@ -363,9 +369,9 @@ module mqr_trk_loop #(
       et_reg <= sat_time({{6{et_round[31]}}, et_round[31:12]});
     end
 
-    // slip offset of the symbol and the frequency gain terms
+    // error against the loop's timing, and the frequency gain terms
     if (step_valid_reg[1]) begin
-      e_reg         <= sat_time({{10{et_reg[TW-1]}}, et_reg} - slip_offset);
+      e_reg         <= sat_time({{10{et_reg[TW-1]}}, et_reg} - loop_offset);
       ef_i_term_reg <= freq_term(ef_reg, cfg_freq_gain_i);
       ef_p_term_reg <= freq_term(ef_reg, cfg_freq_gain_p);
     end

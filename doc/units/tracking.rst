@@ -259,11 +259,19 @@ dropped. From the angle ``α`` of the first and ``β`` of the second:
   ``et = sat16(((-β) × Kt + 2^11) >>> 12)`` with ``Kt`` = 341, 683, 1365,
   2731 and 5461 for ``N`` = 128, 256, 512, 1024 and 2048 (``N`` from the
   tag's nsize), which is ``-β·N/1536``: a signal that arrives one sample late
-  gives ``β = -6/N`` turn and ``et = 256``.
+  gives ``β = -6/N`` turn and ``et = 256``. Over a channel of several
+  paths ``et`` measures roughly the power-weighted mean delay of the paths,
+  so the loop also moves the window by that delay after reception starts.
 * Because the RE buffer refers every symbol of a subframe to the subframe's
   own timing reference, the error still holds the slips made in the
-  subframe before this symbol. The loop uses
-  ``e = sat16(et - 256 × slip)``, with ``slip`` from the statistics' tag.
+  subframe before this symbol. The window also moves by whole samples only,
+  so the fraction ``tm`` that the loop holds has not moved it. The loop uses
+  ``e = sat16(et - 256 × slip - tm)``, with ``slip`` from the statistics' tag
+  and ``tm`` the timing loop state in effect when the statistics arrive,
+  which is the one that applied to the window of their symbol. ``e`` is
+  therefore the error against the loop's own timing (window plus
+  ``tm / 256`` samples), so one sample of drift gives one slip, and a static
+  offset gives no further slip once the loop has reached it.
 
 Loops
 -----
