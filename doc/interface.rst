@@ -200,7 +200,8 @@ address       name                   access reset       description
 0x00C         ``IRQ_PENDING``        RO     0           ``IRQ_STATUS`` and ``IRQ_ENABLE``
 0x010         ``SEARCH_CTRL``        WO     0           search start and abort
 0x014         ``SEARCH_CFG``         RW     0x00000400  search carrier, half-frames, threshold
-0x018         ``SEARCH_STATUS``      RO     0           search busy and done
+0x018         ``SEARCH_STATUS``      RO     0           search busy, done, overrun and failure
+0x01C         ``SEARCH_OVERRUNS``    RC     0           instants lost at the PSS searcher's input
 0x020         ``SSS_RESULT``         RO     0           SSS found, CP type and cell ID
 0x024         ``SSS_TIME``           RO     0           SSS frame time
 0x028         ``SSS_METRIC``         RO     0           SSS metric
@@ -232,6 +233,7 @@ bit       name             set by
 0         ``SEARCH_DONE``  the SSS detector finishing, found or not
 1         ``PSS_DONE``     the PSS searcher finishing its ranking
 2         ``OVERFLOW``     an input FIFO overflow on any lane
+3         ``SEARCH_LOST``  an instant lost at the PSS searcher's input
 8 + 8c    ``UNDERRUN``     a subframe request of carrier c that found no descriptor
 9 + 8c    ``LATE``         a descriptor of carrier c dropped because it was behind
 10 + 8c   ``REFUSED``      a descriptor push to carrier c refused
@@ -273,7 +275,20 @@ bit   field        description
 0     ``BUSY``     a search runs: a searcher is busy or the start pulse is being issued
 1     ``PSS_DONE`` the PSS searcher has finished since the last start
 2     ``DONE``     the SSS detector has finished since the last start
+3     ``OVERRUN``  an instant has been lost at the PSS searcher's input since the last
+                   start or reset
+4     ``FAILED``   the last search failed on a lost instant, so it has no candidates
 ===== ============ =======================================================================
+
+The PSS searcher takes the search stream as instants, one sample of every
+antenna per 1.92 Msps period. It queues the instants that arrive faster than
+it can correlate them, and loses those that find its queue full.
+A search that would combine a result spoiled by a lost instant fails. It
+then finishes at once without candidates, and the SSS detector, having no
+candidate, finishes without a cell. The rules are given in the PSS searcher
+specification (Input queue, Lost instants and failed searches). A start
+clears ``OVERRUN`` and ``FAILED``. ``SEARCH_OVERRUNS`` counts the lost
+instants in bits 15:0, like the ``CNT_*`` counters of a carrier.
 
 ``SSS_RESULT``, ``SSS_TIME`` and ``SSS_METRIC`` are loaded when the SSS
 detector finishes.
@@ -613,6 +628,10 @@ subframe request with no descriptor                none     skipped, ``CNT_UNDER
 matching descriptor with no free context           none     discarded, skipped, ``CNT_NO_CONTEXT`` + 1,
                                                             ``NO_CONTEXT``
 input FIFO overflow                                none     ``OVERFLOWS`` + 1 per sample, ``OVERFLOW``
+search instant lost at the PSS searcher's input    none     ``SEARCH_OVERRUNS`` + 1, ``OVERRUN``,
+                                                            ``SEARCH_LOST``
+search that would combine a spoiled result         none     ends without candidates, ``FAILED``,
+                                                            ``PSS_DONE`` and ``SEARCH_DONE``
 ================================================== ======== ==============================================
 
 Concurrent requests

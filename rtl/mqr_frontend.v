@@ -181,17 +181,26 @@ module mqr_frontend #(
     end
   end
 
-  wire                      issue = start || issuing_reg;
+  // per-carrier values padded to the widest build, so that a carrier index never reads past the end
+  wire [MAX_NC*`MQR_COUNT_W-1:0] count_padded;
+  wire [MAX_NC*`MQR_BW_W-1:0] rate_padded;
+  wire [MAX_NC*`MQR_GAIN_W-1:0] gain_padded;
+  wire [MAX_NC*`MQR_SHIFT_W-1:0] shift_padded;
+  wire [MAX_NC-1:0] input_en_padded;
+
+  wire issue = start || issuing_reg;
   wire [`MQR_CARRIER_W-1:0] issue_carrier = issuing_reg ? issue_carrier_reg : start_carrier;
-  wire [    `MQR_ANT_W-1:0] issue_ant = issuing_reg ? issue_ant_reg : {`MQR_ANT_W{1'b0}};
-  wire [   `MQR_LANE_W-1:0] issue_lane = lane_of(issue_carrier, issue_ant);
-  wire [       ENTRY_W-1:0] head_entry = fifo_out_entry[issue_lane*ENTRY_W+:ENTRY_W];
-  wire [         GAP_W-1:0] head_gap = head_entry[`MQR_SAMPLE_W+:GAP_W];
-  wire                      issue_fill = fill_sent_reg[issue_lane[LANE_BITS-1:0]] != head_gap;
-  wire                      group_end = issue && (issue_ant == LAST_ANT);
-  wire                      issue_head = (issue_ant == {`MQR_ANT_W{1'b0}});
-  wire [  `MQR_COUNT_W-1:0] issue_stamp = issue_head ? count_reg[issue_carrier] : stamp_reg;
-  wire [     `MQR_BW_W-1:0] issue_rate = trk_rate[issue_carrier*`MQR_BW_W+:`MQR_BW_W];
+  wire [`MQR_ANT_W-1:0] issue_ant = issuing_reg ? issue_ant_reg : {`MQR_ANT_W{1'b0}};
+  wire [`MQR_LANE_W-1:0] issue_lane = lane_of(issue_carrier, issue_ant);
+  wire [LANE_BITS-1:0] issue_slot = issue_lane[LANE_BITS-1:0];
+  wire [ENTRY_W-1:0] head_entry = fifo_out_entry[issue_slot*ENTRY_W+:ENTRY_W];
+  wire [GAP_W-1:0] head_gap = head_entry[`MQR_SAMPLE_W+:GAP_W];
+  wire issue_fill = fill_sent_reg[issue_slot] != head_gap;
+  wire group_end = issue && (issue_ant == LAST_ANT);
+  wire issue_head = (issue_ant == {`MQR_ANT_W{1'b0}});
+  wire [`MQR_COUNT_W-1:0] issue_count = count_padded[issue_carrier*`MQR_COUNT_W+:`MQR_COUNT_W];
+  wire [`MQR_COUNT_W-1:0] issue_stamp = issue_head ? issue_count : stamp_reg;
+  wire [`MQR_BW_W-1:0] issue_rate = rate_padded[issue_carrier*`MQR_BW_W+:`MQR_BW_W];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pop
@@ -263,9 +272,28 @@ module mqr_frontend #(
 
   always @(posedge clk) begin
     if (issue && issue_head) begin
-      stamp_reg <= count_reg[issue_carrier];
+      stamp_reg <= issue_count;
     end
   end
+
+  // a carrier that the build lacks reads as disabled
+  generate
+    for (lane = 0; lane < MAX_NC; lane = lane + 1) begin : g_pad
+      if (lane < NC) begin : g_present
+        assign input_en_padded[lane] = cfg_input_en[lane];
+        assign count_padded[lane*`MQR_COUNT_W+:`MQR_COUNT_W] = count_reg[lane];
+        assign rate_padded[lane*`MQR_BW_W+:`MQR_BW_W] = trk_rate[lane*`MQR_BW_W+:`MQR_BW_W];
+        assign gain_padded[lane*`MQR_GAIN_W+:`MQR_GAIN_W] = cfg_gain[lane*`MQR_GAIN_W+:`MQR_GAIN_W];
+        assign shift_padded[lane*`MQR_SHIFT_W+:`MQR_SHIFT_W] = cfg_dc_shift[lane*`MQR_SHIFT_W+:`MQR_SHIFT_W];
+      end else begin : g_absent
+        assign input_en_padded[lane] = 1'b0;
+        assign count_padded[lane*`MQR_COUNT_W+:`MQR_COUNT_W] = {`MQR_COUNT_W{1'b0}};
+        assign rate_padded[lane*`MQR_BW_W+:`MQR_BW_W] = `MQR_BW_20M;
+        assign gain_padded[lane*`MQR_GAIN_W+:`MQR_GAIN_W] = {`MQR_GAIN_W{1'b0}};
+        assign shift_padded[lane*`MQR_SHIFT_W+:`MQR_SHIFT_W] = {`MQR_SHIFT_W{1'b0}};
+      end
+    end
+  endgenerate
 
   // issue register
   reg                     iss_valid_reg;
@@ -289,8 +317,8 @@ module mqr_frontend #(
     iss_data_reg  <= issue_fill ? {`MQR_SAMPLE_W{1'b0}} : head_entry[0+:`MQR_SAMPLE_W];
     iss_time_reg  <= issue_stamp;
     iss_fill_reg  <= issue_fill;
-    iss_gain_reg  <= cfg_gain[issue_carrier*`MQR_GAIN_W+:`MQR_GAIN_W];
-    iss_shift_reg <= cfg_dc_shift[issue_carrier*`MQR_SHIFT_W+:`MQR_SHIFT_W];
+    iss_gain_reg  <= gain_padded[issue_carrier*`MQR_GAIN_W+:`MQR_GAIN_W];
+    iss_shift_reg <= shift_padded[issue_carrier*`MQR_SHIFT_W+:`MQR_SHIFT_W];
   end
 
   // conditioning datapath
@@ -383,25 +411,10 @@ module mqr_frontend #(
   // search chain
   reg [`MQR_CARRIER_W-1:0] search_carrier_reg;
   reg search_flush_reg;
-  wire [MAX_NC-1:0] input_en_padded;
-  wire [MAX_NC*`MQR_BW_W-1:0] rate_padded;
   wire [`MQR_CARRIER_W-1:0] dp_lane_carrier = dp_lane[ANT_BITS+:`MQR_CARRIER_W];
   wire [`MQR_ANT_W-1:0] dp_lane_ant = {{(`MQR_ANT_W - ANT_BITS) {1'b0}}, dp_lane[ANT_BITS-1:0]};
   wire search_enable = input_en_padded[search_carrier_reg];
   wire search_input = dp_valid && (dp_lane_carrier == search_carrier_reg);
-
-  // a search carrier that the build lacks reads as disabled
-  generate
-    for (lane = 0; lane < MAX_NC; lane = lane + 1) begin : g_pad
-      if (lane < NC) begin : g_present
-        assign input_en_padded[lane] = cfg_input_en[lane];
-        assign rate_padded[lane*`MQR_BW_W+:`MQR_BW_W] = trk_rate[lane*`MQR_BW_W+:`MQR_BW_W];
-      end else begin : g_absent
-        assign input_en_padded[lane] = 1'b0;
-        assign rate_padded[lane*`MQR_BW_W+:`MQR_BW_W] = `MQR_BW_20M;
-      end
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin

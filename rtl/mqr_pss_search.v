@@ -23,7 +23,9 @@ module mqr_pss_search #(
     output wire [`MQR_FHYP_W-1:0] m_cand_fhyp,
     output wire [`MQR_METRIC_W-1:0] m_cand_metric,
     output wire pss_done,
-    output wire pss_busy
+    output wire pss_busy,
+    output wire pss_overrun,
+    output wire pss_failed
 );
 
   localparam integer CORR_W = 18;
@@ -37,6 +39,14 @@ module mqr_pss_search #(
   localparam integer LAST_ANT_INDEX = NUM_ANTENNAS - 1;
   localparam [`MQR_ANT_W-1:0] LAST_ANT = LAST_ANT_INDEX[`MQR_ANT_W-1:0];
   localparam [3:0] BLOCK_LAST = 4'd8;
+  localparam integer SAMPLES_W = NUM_ANTENNAS * `MQR_SAMPLE_W;
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_W = 1 + TIME_W + SAMPLES_W;
+  localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam integer QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  // the marked instant and the 126 after it correlate across a lost one
+  localparam integer DAMAGE_W = 7;
+  localparam [DAMAGE_W-1:0] DAMAGE_AFTER_GAP = 7'd126;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_ARM = 2'd1;
@@ -65,16 +75,128 @@ module mqr_pss_search #(
   wire [`MQR_COUNT_W-1:`MQR_TIME_W] unused_frame_count = s_srch_time[`MQR_COUNT_W-1:`MQR_TIME_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire instant = in_valid_reg && (in_ant_reg == LAST_ANT);
+  // instant assembly
+  wire                              arrive = in_valid_reg && (in_ant_reg == LAST_ANT);
+  wire [             SAMPLES_W-1:0] arrive_samples;
+
+  genvar a;
+  generate
+    for (a = 0; a < NUM_ANTENNAS - 1; a = a + 1) begin : g_hold
+      reg [`MQR_SAMPLE_W-1:0] hold_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_reg <= {`MQR_SAMPLE_W{1'b0}};
+        end else if (in_valid_reg && (in_ant_reg == a)) begin
+          hold_reg <= in_data_reg;
+        end
+      end
+
+      assign arrive_samples[a*`MQR_SAMPLE_W+:`MQR_SAMPLE_W] = hold_reg;
+    end
+  endgenerate
+
+  assign arrive_samples[SAMPLES_W-1-:`MQR_SAMPLE_W] = in_data_reg;
+
+  wire [TIME_W-1:0] arrive_half_time = (in_time_reg >= HALF_FRAME_TS) ?
+      in_time_reg[TIME_W-1:0] - HALF_FRAME_TS[TIME_W-1:0] : in_time_reg[TIME_W-1:0];
+
+  // rate-matching queue of whole instants
+  reg seq_active_reg;
+  reg gap_reg;
+  wire queue_in_ready;
+  wire queue_valid;
+  wire [QUEUE_W-1:0] queue_head;
+  wire [QUEUE_LEVEL_W-1:0] queue_level;
+
+  // an arriving instant passes straight through when nothing waits ahead of it
+  wire instant = !seq_active_reg && (queue_valid || arrive);
+  wire bypass = arrive && !queue_valid && !seq_active_reg;
+  wire push = arrive && !bypass && queue_in_ready;
+  wire lost = arrive && !bypass && !queue_in_ready;
+  wire pop = instant && queue_valid;
+  wire [QUEUE_W-1:0] arrive_entry = {gap_reg, arrive_half_time, arrive_samples};
+  wire [QUEUE_W-1:0] issue_entry = queue_valid ? queue_head : arrive_entry;
+
+  reg [QUEUE_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
+  reg [QUEUE_PTR_W-1:0] queue_wr_ptr_reg;
+  reg [QUEUE_PTR_W-1:0] queue_rd_ptr_reg;
+  reg [QUEUE_LEVEL_W-1:0] queue_level_reg;
+
+  assign queue_in_ready = (queue_level_reg != QUEUE_DEPTH[QUEUE_LEVEL_W-1:0]);
+  assign queue_valid    = (queue_level_reg != {QUEUE_LEVEL_W{1'b0}});
+  assign queue_head     = queue_reg[queue_rd_ptr_reg];
+  assign queue_level    = queue_level_reg;
+
+  always @(posedge clk) begin
+    if (push) begin
+      queue_reg[queue_wr_ptr_reg] <= arrive_entry;
+    end
+  end
+
+  // pointers wrap by overflow, so the depth must be a power of two
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr_ptr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_rd_ptr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_level_reg  <= {QUEUE_LEVEL_W{1'b0}};
+    end else begin
+      if (push) begin
+        queue_wr_ptr_reg <= queue_wr_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        queue_rd_ptr_reg <= queue_rd_ptr_reg + 1'b1;
+      end
+      if (push && !pop) begin
+        queue_level_reg <= queue_level_reg + 1'b1;
+      end else if (pop && !push) begin
+        queue_level_reg <= queue_level_reg - 1'b1;
+      end
+    end
+  end
+
+  // the first instant kept after a lost one carries the gap mark
+  reg overrun_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_reg     <= 1'b0;
+      overrun_reg <= 1'b0;
+    end else begin
+      if (lost) begin
+        gap_reg <= 1'b1;
+      end else if (arrive) begin
+        gap_reg <= 1'b0;
+      end
+      overrun_reg <= lost;
+    end
+  end
+
+  // issued instants whose delay-line window spans a gap
+  wire [SAMPLES_W-1:0] issue_samples = issue_entry[0+:SAMPLES_W];
+  wire [   TIME_W-1:0] half_time = issue_entry[SAMPLES_W+:TIME_W];
+  wire                 issue_gap = issue_entry[QUEUE_W-1];
+  reg  [ DAMAGE_W-1:0] damage_reg;
+  wire                 damaged = issue_gap || (damage_reg != {DAMAGE_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      damage_reg <= {DAMAGE_W{1'b0}};
+    end else if (instant) begin
+      if (issue_gap) begin
+        damage_reg <= DAMAGE_AFTER_GAP;
+      end else if (damage_reg != {DAMAGE_W{1'b0}}) begin
+        damage_reg <= damage_reg - 1'b1;
+      end
+    end
+  end
 
   // instant timing
-  wire [        TIME_W-1:0] half_time = (in_time_reg >= HALF_FRAME_TS) ?
-      in_time_reg[TIME_W-1:0] - HALF_FRAME_TS[TIME_W-1:0] : in_time_reg[TIME_W-1:0];
   wire [INDEX_W-1:0] index = half_time[TIME_W-1:4];
-  wire [ADDR_W-1:0] base_addr = {index, 1'b0} + {1'b0, index};
+  wire [ ADDR_W-1:0] base_addr = {index, 1'b0} + {1'b0, index};
 
-  reg [INDEX_W-1:0] prev_index_reg;
-  wire wrap = index < prev_index_reg;
+  reg  [INDEX_W-1:0] prev_index_reg;
+  wire               wrap = index < prev_index_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -90,7 +212,8 @@ module mqr_pss_search #(
   reg  [`MQR_HALFFRAMES_W-1:0] hf_reg;
   reg  [    `MQR_THRESH_W-1:0] thresh_reg;
   wire                         rank_done;
-  wire                         restart = cfg_search_start || cfg_search_abort;
+  reg                          fail_reg;
+  wire                         restart = cfg_search_start || cfg_search_abort || fail_reg;
   wire [`MQR_HALFFRAMES_W-1:0] hf_last = halfframes_reg - 1'b1;
 
   reg                          tag_acc_en;
@@ -125,6 +248,8 @@ module mqr_pss_search #(
     end else if (cfg_search_start) begin
       state_reg <= ST_ARM;
       hf_reg    <= {`MQR_HALFFRAMES_W{1'b0}};
+    end else if (fail_reg) begin
+      state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
         ST_ARM: begin
@@ -150,6 +275,15 @@ module mqr_pss_search #(
           state_reg <= ST_IDLE;
         end
       endcase
+    end
+  end
+
+  // a search fails when it would accumulate an instant spanning a gap
+  always @(posedge clk) begin
+    if (!rst_n || cfg_search_start || cfg_search_abort) begin
+      fail_reg <= 1'b0;
+    end else begin
+      fail_reg <= instant && damaged && tag_acc_en && !fail_reg;
     end
   end
 
@@ -180,7 +314,6 @@ module mqr_pss_search #(
   end
 
   // mac sequencer
-  reg        seq_active_reg;
   reg  [3:0] tap_reg;
   reg  [3:0] block_reg;
   wire       seq_end = (tap_reg == 4'd15) && (block_reg == BLOCK_LAST);
@@ -245,25 +378,13 @@ module mqr_pss_search #(
   wire [NUM_ANTENNAS*CORR_W-1:0] corr_i;
   wire [NUM_ANTENNAS*CORR_W-1:0] corr_q;
 
-  genvar a;
   generate
     for (a = 0; a < NUM_ANTENNAS; a = a + 1) begin : g_ant
-      reg  [`MQR_SAMPLE_W-1:0] hold_reg;
-      wire [`MQR_SAMPLE_W-1:0] sample = (a == NUM_ANTENNAS - 1) ? in_data_reg : hold_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          hold_reg <= {`MQR_SAMPLE_W{1'b0}};
-        end else if (in_valid_reg && (in_ant_reg == a)) begin
-          hold_reg <= in_data_reg;
-        end
-      end
-
       mqr_pss_corr u_corr (
           .clk       (clk),
           .rst_n     (rst_n),
           .shift_en  (instant),
-          .shift_data(sample),
+          .shift_data(issue_samples[a*`MQR_SAMPLE_W+:`MQR_SAMPLE_W]),
           .tap_sel   (tap_reg),
           .coef      (coef),
           .acc_en    (acc_en),
@@ -348,7 +469,9 @@ module mqr_pss_search #(
       .done         (rank_done)
   );
 
-  assign pss_done = rank_done;
+  assign pss_done = rank_done || fail_reg;
   assign pss_busy = (state_reg != ST_IDLE);
+  assign pss_overrun = overrun_reg;
+  assign pss_failed = fail_reg;
 
 endmodule

@@ -178,6 +178,24 @@ enable is low and in the cycle after ``cfg_search_carrier`` changes. The
 chain is fed from the datapath output, ahead of the output FIFO, so it keeps
 the datapath's real-time order. ``srch`` has no ready.
 
+Search stream rate
+------------------
+
+The chain follows the datapath, not the input handshakes, so the ``srch``
+stream is only on average at 1.92 Msps. While the tracking unit holds ``fe``,
+the output FIFO fills, issue stops and the input FIFOs take up the samples.
+When issue resumes, the backlog passes the chain at up to one group per
+``NUM_ANTENNAS`` cycles, and the chain delivers one output time per ``2^K``
+groups, that is, as often as every ``NUM_ANTENNAS × 2^K`` cycles (64 cycles
+at 20 MHz with 4 antennas). An input above the sample rate has the same
+effect. Fill samples pass the chain like other samples, so after an input
+FIFO overflow the backlog includes the dropped samples as well.
+
+Without an input overflow the backlog of a lane is at most its 32 FIFO
+entries and the sample being issued, which is ``ceil(33 / 2^K)`` output
+times in one burst. The PSS searcher takes an output time at most every 145
+cycles, and queues the rest (see the PSS searcher, section Input queue).
+
 Drain
 -----
 

@@ -14,7 +14,7 @@ The unit is built from these modules:
 =================== ======================================================
 module              function
 =================== ======================================================
-``mqr_pss_search``  instant assembly, delay lines, sequencer, search state
+``mqr_pss_search``  instant assembly and queue, sequencer, search state
 ``mqr_pss_corr``    one antenna's 8 MAC lanes, lane sum and scaling
 ``mqr_pss_replica`` replica ROM (generated)
 ``mqr_pss_accum``   power, antenna sum, frequency maximum, half-frame RAM
@@ -50,13 +50,18 @@ Instants
 
 The search stream carries one beat per antenna and 1.92 Msps period, antennas
 in ascending order. The unit keeps the last beat of every antenna. The beat of
-antenna ``NUM_ANTENNAS - 1`` completes an *instant*: in that cycle the kept
-sample of every antenna (the beat's own sample for the last antenna) is
-shifted into that antenna's 128-sample delay line, and the correlations of the
-instant start. The instant's time is the ``time`` field of that beat. Beats of
-the last antenna must be at least 145 cycles apart, because the MAC lanes
-need 144 cycles per instant. The delay lines are cleared by reset and run
-whether or not a search is in progress.
+antenna ``NUM_ANTENNAS - 1`` completes an *instant*, made of the kept sample
+of every antenna (the beat's own sample for the last antenna) and the
+``time`` field of that beat. When the instant is *issued*, the sample of every
+antenna is shifted into that antenna's 128-sample delay line and the
+correlations of the instant start. The MAC lanes need 144 cycles per instant,
+so issued instants are always at least 145 cycles apart. The delay lines are
+cleared by reset and run whether or not a search is in progress.
+
+At the nominal rate an instant completes every 160 cycles and is issued in
+the cycle in which it completes. Instants that complete closer together wait
+in the input queue described below. Everything after the queue, and so every
+result, depends only on the sequence of issued instants.
 
 From the time field of an instant the unit forms:
 
@@ -64,6 +69,53 @@ From the time field of an instant the unit forms:
 * the time in the half-frame ``th = tf`` if ``tf < 153600``, else
   ``tf - 153600``;
 * the timing index ``idx = th >> 4``, 0 to 9,599.
+
+Input queue
+-----------
+
+The front end can deliver instants closer than 160 cycles apart. After the
+receive path has held the ``fe`` stream, or while the input runs above the
+sample rate, the front end drains its input FIFOs faster than real time and
+its half-band chain passes the backlog on (see the front end, section
+Half-band chain). An instant that completes while the MAC lanes are busy, or
+while other instants wait, is written into a queue of 4 instants. The oldest
+waiting instant is issued in the first cycle in which the MAC lanes are free,
+and instants are issued in the order in which they completed. The queue
+empties again at the difference of the two rates, one instant per about
+1,550 cycles, so holds of the ``fe`` stream must take up less than about 10 %
+of the time on average.
+
+The depth covers every backlog that the front end can build at 15 and 20 MHz
+without dropping an input sample. An input FIFO holds 32 samples, which are
+320 cycles of signal, and the half-band chain turns them into at most 3
+instants, one of which goes straight into the free MAC lanes. At any
+bandwidth, a hold of the ``fe`` stream of up to 480 cycles loses no instant.
+At 10 MHz and below the input FIFOs absorb longer holds (32 samples are 640
+cycles of signal at 10 MHz and 5,120 at 1.4 MHz), so a hold of more than 480
+cycles can lose instants there without any input overflow.
+
+Lost instants and failed searches
+---------------------------------
+
+An instant that completes while 4 instants wait is lost, and the unit marks
+an overrun in the next cycle. A lost instant is missing from the delay lines,
+so each of the next 127 instants issued is correlated over a window that
+holds the samples from both sides of the gap. These instants are *damaged*.
+The first instant written after a loss carries a gap mark, and the unit
+counts the damaged instants from it.
+
+A search fails when an instant that it would accumulate is damaged. These
+are the instants from the wrap that opens half-frame 0 up to, but not
+including, the wrap that ends the pass. In the cycle after the damaged
+instant is issued, ``pss_done`` pulses without any candidate, and the unit
+then returns to idle. Values of the search still in the pipeline are discarded as
+after an abort, and the candidate list is cleared. A loss while no search
+runs, or one that leaves its last damaged instant before the wrap that opens
+half-frame 0, does not change the result of a search. A loss after the last
+pass has ended does not affect the ranking.
+
+The register file counts lost instants and flags a failed search (see
+External interface, section Errors).
 
 Replicas
 --------
@@ -135,7 +187,8 @@ opens half-frame 0. Every later wrap opens the next half-frame, and the wrap
 that would open half-frame H ends the pass instead. That instant is not
 accumulated. Instants of half-frame H - 1 form the final pass: as their
 values ``A`` are written, they are also handed to the ranker in the order of
-production (instant by instant, root 0, 1, 2).
+production (instant by instant, root 0, 1, 2). Wraps and every other instant
+of the sequence are taken from issued instants.
 
 ``cfg_search_abort`` returns the unit to idle at once. No candidate and no
 ``pss_done`` are sent for the stopped search, and values still in the
@@ -187,19 +240,25 @@ Output
 After the pass has ended and the last peak is in the list, the entries that
 pass the threshold leave one per cycle on consecutive cycles, rank 0 first,
 with ``m_cand_idx`` equal to the rank. ``pss_done`` is high in the cycle after
-the last candidate, or alone if no entry passes. The first candidate, or the
-lone ``pss_done``, comes 95 cycles after the beat that ends the pass. ``pss_busy`` is high from the
-cycle after ``cfg_search_start`` up to and including the ``pss_done`` cycle.
+the last candidate, or alone if no entry passes or the search failed. The
+first candidate, or the lone ``pss_done`` of a search that did not fail,
+comes 94 cycles after the instant that ends the pass is issued, which is 95
+cycles after its last beat when it does not wait in the queue. ``pss_busy``
+is high from the cycle after ``cfg_search_start`` up to and including the
+``pss_done`` cycle.
 
 Reset and gaps
 --------------
 
-Reset clears the delay lines, the candidate list and every control state,
-and leaves the unit idle with ``pss_busy`` low. The half-frame memory is not
-cleared, because the first half-frame of a search writes every word it later
-reads. The stream is expected without gaps. An instant missing from the first
-half-frame of a search leaves a stale word at its index, and the peak filter
-treats the values it receives as neighbours whatever their timing index.
+Reset clears the delay lines, the input queue, the damage count, the
+candidate list and every control state, and leaves the unit idle with
+``pss_busy`` low. The half-frame memory is not cleared, because the first
+half-frame of a search writes every word it later reads. The front end
+delivers the stream without gaps. An instant that the front end did not
+deliver, unlike one lost in the queue, is not detected. It would leave a
+stale word at its index in the first half-frame of a search, and the peak
+filter treats the values it receives as neighbours whatever their timing
+index.
 
 Model interface
 ---------------
@@ -223,7 +282,7 @@ bit-exact expected values.
 
    /* one whole search; samples[i * num_antennas + a] and times[i] are the
       data of antenna a and the time field of instant i, instant 0 being the
-      first after reset; start_instant is the first instant completed after
+      first after reset; start_instant is the first instant issued after
       the cfg_search_start cycle; returns the number of candidates sent */
    int mqr_pss_search(int num_antennas, int num_instants,
                       const unsigned int *samples, const unsigned int *times,
@@ -238,6 +297,8 @@ item                                                     value
 ======================================================== =======================
 MAC lanes per antenna                                    8
 cycles of MAC per instant                                144
+input queue                                              4 instants
+damaged instants after a lost one                        127
 replica width                                            8-bit I and Q
 correlator sum                                           32 bits, exact
 correlator output                                        18-bit I and Q

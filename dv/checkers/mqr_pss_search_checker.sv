@@ -17,6 +17,19 @@ module mqr_pss_search_checker #(
     input logic                       pss_busy,
     input logic                       instant,
     input logic                       seq_active,
+    input logic                       arrive,
+    input logic                       bypass,
+    input logic                       push,
+    input logic                       pop,
+    input logic                       lost,
+    input logic                       queue_valid,
+    input logic [                2:0] queue_level,
+    input logic                       overrun,
+    input logic                       gap,
+    input logic                       issue_gap,
+    input logic                       damaged,
+    input logic                       accumulate,
+    input logic                       fail,
     input logic                       ram_read,
     input logic                       ram_write,
     input logic                       rank_collect,
@@ -24,17 +37,74 @@ module mqr_pss_search_checker #(
 );
 
   localparam int MAC_CYCLES = 144;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int DAMAGED_SPAN = 127;
 
-  wire last_beat = s_srch_valid && (s_srch_ant == NUM_ANTENNAS - 1);
+  // search stream
+  a_stream_ant :
+  assert property (@(posedge clk) disable iff (!rst_n) s_srch_valid |-> (s_srch_ant < NUM_ANTENNAS))
+  else $error("search beat of an antenna the build lacks");
 
-  // stream contract
+  // correlator input
   a_instant_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) last_beat |=> !last_beat [* MAC_CYCLES])
-  else $error("search instants closer than %0d cycles", MAC_CYCLES + 1);
+  assert property (@(posedge clk) disable iff (!rst_n) instant |=> !instant [* MAC_CYCLES])
+  else $error("instants into the correlators closer than %0d cycles", MAC_CYCLES + 1);
 
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) instant |-> !seq_active)
   else $error("instant while the mac sequence runs");
+
+  // rate-matching queue
+  a_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= QUEUE_DEPTH)
+  else $error("instant queue above its depth");
+
+  a_queue_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> $onehot({bypass, push, lost}))
+  else $error("arriving instant not exactly once issued, queued or lost");
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> !queue_valid)
+  else $error("arriving instant passed a waiting one");
+
+  a_queue_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_valid && !seq_active) |-> (instant && pop))
+  else $error("waiting instant held while the correlators are free");
+
+  a_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> (queue_valid && instant))
+  else $error("queue popped without an instant");
+
+  a_lost_full :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> (queue_level == QUEUE_DEPTH))
+  else $error("instant lost with room in the queue");
+
+  a_lost_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |=> overrun)
+  else $error("lost instant not reported");
+
+  a_overrun_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun |-> $past(lost))
+  else $error("overrun reported without a lost instant");
+
+  a_gap_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |=> gap)
+  else $error("lost instant left no gap mark");
+
+  a_gap_damages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (instant && issue_gap) |-> damaged ##1 (!instant [* 0:$] ##1 (instant && damaged)) [* DAMAGED_SPAN - 1])
+  else $error("instant spanning a gap not marked as damaged");
+
+  // a damaged instant ends the search instead of entering the half-frame memory
+  a_damaged_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (instant && damaged && accumulate && !cfg_search_start && !cfg_search_abort) |=> fail)
+  else $error("damaged instant accumulated");
+
+  a_fail_done :
+  assert property (@(posedge clk) disable iff (!rst_n) fail |-> (pss_done && pss_busy && !m_cand_valid))
+  else $error("failed search not ended with done");
 
   // half-frame memory is single port
   a_ram_port :
@@ -121,6 +191,19 @@ bind mqr_pss_search mqr_pss_search_checker #(
     .pss_busy        (pss_busy),
     .instant         (instant),
     .seq_active      (seq_active_reg),
+    .arrive          (arrive),
+    .bypass          (bypass),
+    .push            (push),
+    .pop             (pop),
+    .lost            (lost),
+    .queue_valid     (queue_valid),
+    .queue_level     (queue_level),
+    .overrun         (overrun_reg),
+    .gap             (gap_reg),
+    .issue_gap       (issue_gap),
+    .damaged         (damaged),
+    .accumulate      (tag_acc_en),
+    .fail            (fail_reg),
     .ram_read        (u_accum.read_en),
     .ram_write       (u_accum.write_en),
     .rank_collect    (u_rank.state_reg == u_rank.ST_COLLECT),
