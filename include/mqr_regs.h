@@ -15,6 +15,7 @@
 #define MQR_SEARCH_CTRL 0x010u
 #define MQR_SEARCH_CFG 0x014u
 #define MQR_SEARCH_STATUS 0x018u
+#define MQR_SEARCH_OVERRUNS 0x01Cu
 #define MQR_SSS_RESULT 0x020u
 #define MQR_SSS_TIME 0x024u
 #define MQR_SSS_METRIC 0x028u
@@ -38,6 +39,7 @@
 #define MQR_IRQ_SEARCH_DONE (1u << 0)
 #define MQR_IRQ_PSS_DONE (1u << 1)
 #define MQR_IRQ_OVERFLOW (1u << 2)
+#define MQR_IRQ_SEARCH_LOST (1u << 3)
 #define MQR_IRQ_CARRIER_SHIFT(c) (8u + 8u * (c))
 #define MQR_IRQ_UNDERRUN(c) (1u << (MQR_IRQ_CARRIER_SHIFT(c) + 0u))
 #define MQR_IRQ_LATE(c) (1u << (MQR_IRQ_CARRIER_SHIFT(c) + 1u))
@@ -62,6 +64,8 @@
 #define MQR_SEARCH_STATUS_BUSY (1u << 0)
 #define MQR_SEARCH_STATUS_PSS_DONE (1u << 1)
 #define MQR_SEARCH_STATUS_DONE (1u << 2)
+#define MQR_SEARCH_STATUS_OVERRUN (1u << 3)
+#define MQR_SEARCH_STATUS_FAILED (1u << 4)
 
 /* SSS_RESULT, SSS_TIME, SSS_METRIC */
 #define MQR_SSS_RESULT_FOUND (1u << 0)

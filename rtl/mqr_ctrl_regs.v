@@ -42,6 +42,8 @@ module mqr_ctrl_regs #(
     input wire [  `MQR_METRIC_W-1:0] pss_cand_metric,
     input wire                       pss_done,
     input wire                       pss_busy,
+    input wire                       pss_overrun,
+    input wire                       pss_failed,
     input wire                       sss_done,
     input wire                       sss_found,
     input wire [ `MQR_CELL_ID_W-1:0] sss_cell_id,
@@ -68,6 +70,7 @@ module mqr_ctrl_regs #(
   localparam [7:0] OFF_SEARCH_CTRL = 8'h04;
   localparam [7:0] OFF_SEARCH_CFG = 8'h05;
   localparam [7:0] OFF_SEARCH_STATUS = 8'h06;
+  localparam [7:0] OFF_SEARCH_OVERRUNS = 8'h07;
   localparam [7:0] OFF_SSS_RESULT = 8'h08;
   localparam [7:0] OFF_SSS_TIME = 8'h09;
   localparam [7:0] OFF_SSS_METRIC = 8'h0A;
@@ -81,6 +84,7 @@ module mqr_ctrl_regs #(
   localparam integer IRQ_SEARCH_DONE = 0;
   localparam integer IRQ_PSS_DONE = 1;
   localparam integer IRQ_OVERFLOW = 2;
+  localparam integer IRQ_SEARCH_LOST = 3;
   localparam integer IRQ_UNDERRUN = 0;
   localparam integer IRQ_LATE = 1;
   localparam integer IRQ_REFUSED = 2;
@@ -99,6 +103,8 @@ module mqr_ctrl_regs #(
   localparam integer STATUS_BUSY = 0;
   localparam integer STATUS_PSS_DONE = 1;
   localparam integer STATUS_DONE = 2;
+  localparam integer STATUS_OVERRUN = 3;
+  localparam integer STATUS_FAILED = 4;
   localparam integer SSS_FOUND = 0;
   localparam integer SSS_CP_EXT = 1;
   localparam integer SSS_CELL_ID_LSB = 16;
@@ -127,6 +133,9 @@ module mqr_ctrl_regs #(
   reg     [`MQR_HALFFRAMES_W-1:0] halfframes_reg;
   reg     [    `MQR_THRESH_W-1:0] thresh_reg;
   reg                             pss_done_reg;
+  reg                             search_overrun_reg;
+  reg                             search_failed_reg;
+  reg     [        COUNTER_W-1:0] search_overruns_reg;
   reg                             sss_done_reg;
   reg                             sss_found_reg;
   reg                             sss_cp_ext_reg;
@@ -134,13 +143,13 @@ module mqr_ctrl_regs #(
   reg     [      `MQR_TIME_W-1:0] sss_time_reg;
   reg     [    `MQR_METRIC_W-1:0] sss_metric_reg;
   reg     [    `MQR_NUM_CAND-1:0] cand_valid_reg;
-  reg     [      `MQR_ROOT_W-1:0] cand_root_reg      [0:`MQR_NUM_CAND-1];
-  reg     [      `MQR_FHYP_W-1:0] cand_fhyp_reg      [0:`MQR_NUM_CAND-1];
-  reg     [      `MQR_TIME_W-1:0] cand_time_reg      [0:`MQR_NUM_CAND-1];
-  reg     [    `MQR_METRIC_W-1:0] cand_metric_reg    [0:`MQR_NUM_CAND-1];
+  reg     [      `MQR_ROOT_W-1:0] cand_root_reg         [0:`MQR_NUM_CAND-1];
+  reg     [      `MQR_FHYP_W-1:0] cand_fhyp_reg         [0:`MQR_NUM_CAND-1];
+  reg     [      `MQR_TIME_W-1:0] cand_time_reg         [0:`MQR_NUM_CAND-1];
+  reg     [    `MQR_METRIC_W-1:0] cand_metric_reg       [0:`MQR_NUM_CAND-1];
 
   // lane overflow counters
-  reg     [        COUNTER_W-1:0] overflow_count_reg [        0:LANES-1];
+  reg     [        COUNTER_W-1:0] overflow_count_reg    [        0:LANES-1];
 
   reg                             we_irq_status;
   reg                             we_irq_enable;
@@ -148,6 +157,7 @@ module mqr_ctrl_regs #(
   reg                             issue_start;
   reg                             issue_abort;
   reg     [            LANES-1:0] clear_overflow;
+  reg                             clear_search_overruns;
   reg     [                 31:0] wr_current;
   reg     [                 31:0] search_cfg_value;
   reg     [                 31:0] irq_mask;
@@ -178,9 +188,11 @@ module mqr_ctrl_regs #(
     irq_mask[IRQ_SEARCH_DONE] = 1'b1;
     irq_mask[IRQ_PSS_DONE] = 1'b1;
     irq_mask[IRQ_OVERFLOW] = 1'b1;
+    irq_mask[IRQ_SEARCH_LOST] = 1'b1;
     irq_set[IRQ_SEARCH_DONE] = sss_done && !issue_start;
     irq_set[IRQ_PSS_DONE] = pss_done && !issue_start;
     irq_set[IRQ_OVERFLOW] = |fe_overflow;
+    irq_set[IRQ_SEARCH_LOST] = pss_overrun;
     for (c = 0; c < NUM_CARRIERS; c = c + 1) begin
       irq_mask[CARRIER_IRQ_LSB+CARRIER_IRQ_STRIDE*c+IRQ_UNDERRUN] = 1'b1;
       irq_mask[CARRIER_IRQ_LSB+CARRIER_IRQ_STRIDE*c+IRQ_LATE] = 1'b1;
@@ -223,6 +235,7 @@ module mqr_ctrl_regs #(
     issue_start = 1'b0;
     issue_abort = 1'b0;
     clear_overflow = {LANES{1'b0}};
+    clear_search_overruns = 1'b0;
     if (wr_valid) begin
       if (wr_offset[7:3] == BLOCK_LANE) begin
         if ({1'b0, lane_index} < LANE_COUNT) begin
@@ -236,6 +249,7 @@ module mqr_ctrl_regs #(
         case (wr_offset)
           OFF_IRQ_STATUS: we_irq_status = 1'b1;
           OFF_IRQ_ENABLE: we_irq_enable = 1'b1;
+          OFF_SEARCH_OVERRUNS: clear_search_overruns = any_strobe;
           OFF_SEARCH_CTRL: begin
             if (written_ones[SEARCH_ABORT]) begin
               issue_abort = 1'b1;
@@ -301,6 +315,8 @@ module mqr_ctrl_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pss_done_reg    <= 1'b0;
+      search_overrun_reg <= 1'b0;
+      search_failed_reg <= 1'b0;
       sss_done_reg    <= 1'b0;
       sss_found_reg   <= 1'b0;
       sss_cp_ext_reg  <= 1'b0;
@@ -310,6 +326,8 @@ module mqr_ctrl_regs #(
       cand_valid_reg  <= {`MQR_NUM_CAND{1'b0}};
     end else if (issue_start) begin
       pss_done_reg    <= 1'b0;
+      search_overrun_reg <= 1'b0;
+      search_failed_reg <= 1'b0;
       sss_done_reg    <= 1'b0;
       sss_found_reg   <= 1'b0;
       sss_cp_ext_reg  <= 1'b0;
@@ -318,6 +336,10 @@ module mqr_ctrl_regs #(
     end else begin
       if (pss_done) begin
         pss_done_reg <= 1'b1;
+        search_failed_reg <= pss_failed;
+      end
+      if (pss_overrun) begin
+        search_overrun_reg <= 1'b1;
       end
       if (sss_done) begin
         sss_done_reg    <= 1'b1;
@@ -353,6 +375,17 @@ module mqr_ctrl_regs #(
       end else if (fe_overflow[l] && (overflow_count_reg[l] != {COUNTER_W{1'b1}})) begin
         overflow_count_reg[l] <= overflow_count_reg[l] + 1'b1;
       end
+    end
+  end
+
+  // lost search instants, counted like the overflows
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      search_overruns_reg <= {COUNTER_W{1'b0}};
+    end else if (clear_search_overruns) begin
+      search_overruns_reg <= {{(COUNTER_W - 1) {1'b0}}, pss_overrun};
+    end else if (pss_overrun && (search_overruns_reg != {COUNTER_W{1'b1}})) begin
+      search_overruns_reg <= search_overruns_reg + 1'b1;
     end
   end
 
@@ -405,7 +438,10 @@ module mqr_ctrl_regs #(
           rd_data[STATUS_BUSY] = search_busy;
           rd_data[STATUS_PSS_DONE] = pss_done_reg;
           rd_data[STATUS_DONE] = sss_done_reg;
+          rd_data[STATUS_OVERRUN] = search_overrun_reg;
+          rd_data[STATUS_FAILED] = search_failed_reg;
         end
+        OFF_SEARCH_OVERRUNS: rd_data[COUNTER_W-1:0] = search_overruns_reg;
         OFF_SSS_RESULT: begin
           rd_data[SSS_FOUND] = sss_found_reg;
           rd_data[SSS_CP_EXT] = sss_cp_ext_reg;

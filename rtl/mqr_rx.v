@@ -94,6 +94,8 @@ module mqr_rx #(
   wire [    `MQR_METRIC_W-1:0] pss_cand_metric;
   wire                           pss_done;
   wire                           pss_busy;
+  wire                           pss_overrun;
+  wire                           pss_failed;
 
   wire                           sss_done;
   wire                           sss_found;
@@ -307,6 +309,8 @@ module mqr_rx #(
       .pss_cand_metric      (pss_cand_metric),
       .pss_done             (pss_done),
       .pss_busy             (pss_busy),
+      .pss_overrun          (pss_overrun),
+      .pss_failed           (pss_failed),
       .sss_done             (sss_done),
       .sss_found            (sss_found),
       .sss_cell_id          (sss_cell_id),
@@ -386,7 +390,9 @@ module mqr_rx #(
       .m_cand_fhyp          (pss_cand_fhyp),
       .m_cand_metric        (pss_cand_metric),
       .pss_done             (pss_done),
-      .pss_busy             (pss_busy)
+      .pss_busy             (pss_busy),
+      .pss_overrun          (pss_overrun),
+      .pss_failed           (pss_failed)
   );
 
   mqr_sss_detect #(

@@ -23,6 +23,7 @@ module tb_ctrl;
   localparam bit [11:0] A_SEARCH_CTRL = 12'h010;
   localparam bit [11:0] A_SEARCH_CFG = 12'h014;
   localparam bit [11:0] A_SEARCH_STATUS = 12'h018;
+  localparam bit [11:0] A_SEARCH_OVERRUNS = 12'h01C;
   localparam bit [11:0] A_SSS_RESULT = 12'h020;
   localparam bit [11:0] A_SSS_TIME = 12'h024;
   localparam bit [11:0] A_SSS_METRIC = 12'h028;
@@ -121,6 +122,8 @@ module tb_ctrl;
   logic [`MQR_METRIC_W-1:0] pss_cand_metric = '0;
   logic pss_done = 1'b0;
   logic pss_busy = 1'b0;
+  logic pss_overrun = 1'b0;
+  logic pss_failed = 1'b0;
   logic sss_done = 1'b0;
   logic sss_found = 1'b0;
   logic [`MQR_CELL_ID_W-1:0] sss_cell_id = '0;
@@ -209,6 +212,8 @@ module tb_ctrl;
       .pss_cand_metric      (pss_cand_metric),
       .pss_done             (pss_done),
       .pss_busy             (pss_busy),
+      .pss_overrun          (pss_overrun),
+      .pss_failed           (pss_failed),
       .sss_done             (sss_done),
       .sss_found            (sss_found),
       .sss_cell_id          (sss_cell_id),
@@ -394,7 +399,7 @@ module tb_ctrl;
   endfunction
 
   function automatic bit [31:0] irq_implemented();
-    bit [31:0] mask = 32'h7;
+    bit [31:0] mask = 32'hF;
     for (int c = 0; c < NC; c++) mask |= 32'h1F << (8 + 8 * c);
     return mask;
   endfunction
@@ -559,6 +564,7 @@ module tb_ctrl;
           A_SSS_RESULT: data = (32'(m_sss_cell) << 16) | (32'(m_sss_cp) << 1) | 32'(m_sss_found);
           A_SSS_TIME: data = 32'(m_sss_time);
           A_SSS_METRIC: data = 32'(m_sss_metric);
+          A_SEARCH_OVERRUNS: data = 0;
           default: error = 1;
         endcase
       end
@@ -669,6 +675,7 @@ module tb_ctrl;
                 m_s_thresh = merged[23:16];
               end
             end
+            A_SEARCH_OVERRUNS: ;
             default: error = 1;
           endcase
         end
@@ -1562,7 +1569,6 @@ module tb_ctrl;
 
   task automatic test_unmapped();
     bit [11:0] holes[$] = '{
-        12'h01C,
         12'h02C,
         12'h030,
         12'h07C,

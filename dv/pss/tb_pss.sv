@@ -74,6 +74,8 @@ module tb_pss;
   logic [    `MQR_METRIC_W-1:0] m_cand_metric;
   logic                         pss_done;
   logic                         pss_busy;
+  logic                         pss_overrun;
+  logic                         pss_failed;
 
   mqr_pss_search #(
       .NUM_ANTENNAS(NA)
@@ -95,7 +97,9 @@ module tb_pss;
       .m_cand_fhyp          (m_cand_fhyp),
       .m_cand_metric        (m_cand_metric),
       .pss_done             (pss_done),
-      .pss_busy             (pss_busy)
+      .pss_busy             (pss_busy),
+      .pss_overrun          (pss_overrun),
+      .pss_failed           (pss_failed)
   );
 
   initial clk = 1'b0;
