@@ -31,7 +31,7 @@ search:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/search JOBS=$(SEARCH_JOBS) SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
 
 search-ci:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" JOBS=3 SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart" JOBS=6 SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
 
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=4 SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh

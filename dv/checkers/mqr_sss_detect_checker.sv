@@ -108,3 +108,37 @@ bind mqr_sss_detect mqr_sss_detect_checker #(
     .transform_active(u_transform.active_reg),
     .estimate        (u_transform.u_freq_est.estimate)
 );
+
+// the transform answers each start with one done, and a clear cancels the start
+module mqr_sss_transform_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic start,
+    input logic done
+);
+
+  logic pending;
+
+  always @(posedge clk)
+    if (!rst_n || clear) pending <= 1'b0;
+    else if (start) pending <= 1'b1;
+    else if (done) pending <= 1'b0;
+
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> pending)
+  else $error("transform done with no start pending");
+
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !pending)
+  else $error("transform started while the one before runs");
+
+endmodule
+
+bind mqr_sss_transform mqr_sss_transform_checker u_handshake_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .start(start),
+    .done (done)
+);

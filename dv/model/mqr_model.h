@@ -179,6 +179,9 @@ void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
                     const unsigned int *times, int start_instant, int num_cands,
                     const mqr_pss_cand_t *cands, mqr_sss_result_t *result);
 
+/* candidate k of the last detection, for failure messages */
+int mqr_model_sss_trace(int k, unsigned int *words);
+
 #ifdef __cplusplus
 }
 #endif

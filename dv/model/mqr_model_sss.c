@@ -15,6 +15,7 @@
 #define SSS_TWIDDLES 1024
 #define SSS_EST_LIMIT 4
 
+
 static const int zc_root[3] = {25, 29, 34};
 
 static int twiddle_re[SSS_TWIDDLES], twiddle_im[SSS_TWIDDLES];
@@ -354,6 +355,19 @@ static void capture_metrics(int num_antennas, int tdd, int root, capture_t *cap,
     }
 }
 
+/* outcome of every candidate of the last detection, for the monitor's failure report */
+typedef struct {
+    uint32_t mb;
+    uint64_t ms;
+    int group, half, cp, passed, captures;
+    unsigned capture_time[SSS_MAX_CAPTURES];
+    int estimate[SSS_MAX_CAPTURES];
+    int end_instant[SSS_MAX_CAPTURES];
+} sss_trace_t;
+
+static sss_trace_t trace[8];
+static int trace_count;
+
 void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants, const unsigned int *samples,
                     const unsigned int *times, int start_instant, int num_cands,
                     const mqr_pss_cand_t *cands, mqr_sss_result_t *result)
@@ -370,6 +384,8 @@ void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
     if (!tables_ready)
         build_tables();
     memset(result, 0, sizeof *result);
+    memset(trace, 0, sizeof trace);
+    trace_count = 0;
 
     for (k = 0; k < num_cands; k++) {
         uint32_t combined, mb = 0;
@@ -391,6 +407,12 @@ void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
                 return;
             }
             capture_metrics(num_antennas, tdd, cands[k].root, &cap[i], metric[i]);
+            if (k < 8) {
+                trace[k].captures = i + 1;
+                trace[k].capture_time[i] = cap[i].capture_time;
+                trace[k].estimate[i] = freq_estimate(num_antennas, cands[k].root, cap[i].pss);
+                trace[k].end_instant[i] = cap[i].end_instant;
+            }
             f[i] = (cap[0].capture_time >= SSS_HALF_FRAME_TS) != (cap[i].capture_time >= SSS_HALF_FRAME_TS);
         }
 
@@ -414,6 +436,15 @@ void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
             }
         }
 
+        if (k < 8) {
+            trace[k].mb = mb;
+            trace[k].ms = ms;
+            trace[k].group = best_g;
+            trace[k].half = best_h;
+            trace[k].cp = best_c;
+            trace[k].passed = mb > 0 && 128ull * mb >= ms;
+            trace_count = k + 1;
+        }
         if (mb > 0 && 128ull * mb >= ms && (!best_found || mb > best_metric)) {
             static const unsigned distance[2][2] = {{13312, 13312}, {35264, 36352}};
             unsigned d = distance[tdd ? 1 : 0][best_c];
@@ -429,4 +460,30 @@ void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
                                              2 * SSS_FRAME_TS) % SSS_FRAME_TS);
         }
     }
+}
+
+/* trace of candidate k of the last detection: Mb, Ms (low and high word), group, half-frame,
+   CP, passed, captures, then per capture its time, estimate and last instant; 0 when k was
+   not measured */
+int mqr_model_sss_trace(int k, unsigned int *words)
+{
+    int i;
+
+    memset(words, 0, 32 * sizeof *words);
+    if (k < 0 || k >= trace_count)
+        return 0;
+    words[0] = trace[k].mb;
+    words[1] = (unsigned int)trace[k].ms;
+    words[2] = (unsigned int)(trace[k].ms >> 32);
+    words[3] = (unsigned int)trace[k].group;
+    words[4] = (unsigned int)trace[k].half;
+    words[5] = (unsigned int)trace[k].cp;
+    words[6] = (unsigned int)trace[k].passed;
+    words[7] = (unsigned int)trace[k].captures;
+    for (i = 0; i < trace[k].captures; i++) {
+        words[8 + 3 * i] = trace[k].capture_time[i];
+        words[9 + 3 * i] = (unsigned int)trace[k].estimate[i];
+        words[10 + 3 * i] = (unsigned int)trace[k].end_instant[i];
+    }
+    return 1;
 }

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# cell-search trials on the large build: one line per trial, the rate, then "N passed, M failed"
+# cell-search trials on the large build and the directed cases named in CASES: one line per
+# trial, the rate, then "N passed, M failed"
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -7,57 +8,85 @@ build=${BUILD_DIR:-$root/build/search}
 sim=${SIM_RUN:-$root/tools/sim_run.sh}
 trials=${N:-200}
 first=${FIRST_SEED:-1}
-seeds=${SEEDS:-$(seq "$first" $((first + trials - 1)))}
+seeds=${SEEDS-$(seq "$first" $((first + trials - 1)))}
 jobs=${JOBS:-8}
 limit=${LIMIT_MINUTES:-0}
 required=95
 trial_timeout=${TRIAL_TIMEOUT:-3600}
 
-tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"
-mkdir -p "$build"
-rm -f "$build"/trial_*.log "$build"/trial_*.line
+# directed cases, run when named in CASES: name, seed, plusargs
+case_table="
+cfo_high  41  +cfo=7400 +snr=10 +halfframes=1 +threshold=128
+cfo_low   42  +cfo=-7400 +snr=10 +halfframes=1 +threshold=128 +searches=2
+restart   43  +snr=10 +halfframes=1 +threshold=128 +abort_in_sss
+"
+cases=${CASES:-}
 
+tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"
+model_sources=$(ls "$root"/dv/model/mqr_model_*.c | grep -v selftest)
+mkdir -p "$build"
+rm -f "$build"/trial_*.log "$build"/trial_*.line "$build"/case_*.log "$build"/case_*.line
+
+# one trial: name of its log, seed, then more plusargs
 run_one() {
-    local seed=$1
-    local log="$build/trial_$seed.log"
+    local name=$1 seed=$2
+    shift 2
+    local log="$build/$name.log"
     local line rc=0
+    # shellcheck disable=SC2086
     timeout "$trial_timeout" "$sim" "$log" "$root/dv/search/tb_search.f" tb_search "$seed" $tx_sources \
-        --threads 1 "+seed=$seed" ${SEARCH_ARGS:-} || rc=$?
+        $model_sources --threads 1 "+seed=$seed" "$@" ${SEARCH_ARGS:-} || rc=$?
     line=$(grep -m1 "^TRIAL " "$log")
     # a trial without its result line crashed or hung, and counts as failed
     if [ -z "$line" ]; then
         line="TRIAL seed=$seed result=FAIL reason=no-result-line,exit=$rc"
     elif [ "$rc" -ne 0 ] || grep -q "^ERROR" "$log"; then
-        # an assertion or a testbench error fails the trial whatever the search found
+        # an assertion, a model mismatch or a testbench error fails the trial whatever the search found
         line="${line/result=PASS/result=FAIL} errors-in-log,exit=$rc"
     fi
-    echo "$line" >"$build/trial_$seed.line"
+    [[ $name == case_* ]] && line="${line/TRIAL /TRIAL ${name} }"
+    echo "$line" >"$build/$name.line"
     echo "$line"
 }
+
+for name in $cases; do
+    if ! echo "$case_table" | awk -v name="$name" '$1 == name { found = 1 } END { exit !found }'; then
+        echo "unknown case $name"
+        echo "0 passed, 1 failed"
+        exit 1
+    fi
+done
 
 start=$(date +%s)
 running=0
 planned=0
 launched=0
-for seed in $seeds; do
-    planned=$((planned + 1))
-    if [ "$limit" -gt 0 ] && [ $(($(date +%s) - start)) -ge $((limit * 60)) ]; then
+# the directed cases go first, so a time limit never drops them
+jobs_list=$(for name in $cases; do echo "$case_table" | awk -v name="$name" '$1 == name { $1 = "case_" $1; print }'; done
+    for seed in $seeds; do echo "trial_$seed $seed"; done)
+while read -r name seed args; do
+    [ -z "$name" ] && continue
+    [[ $name == trial_* ]] && planned=$((planned + 1))
+    if [[ $name == trial_* ]] && [ "$limit" -gt 0 ] && [ $(($(date +%s) - start)) -ge $((limit * 60)) ]; then
         continue
     fi
-    run_one "$seed" &
+    # shellcheck disable=SC2086
+    run_one "$name" "$seed" $args &
     launched=$((launched + 1))
     running=$((running + 1))
     if [ "$running" -ge "$jobs" ]; then
         wait -n
         running=$((running - 1))
     fi
-done
+done <<<"$jobs_list"
 wait
 elapsed=$(($(date +%s) - start))
 
 passed=$(cat "$build"/trial_*.line 2>/dev/null | grep -c "result=PASS")
 ran=$(cat "$build"/trial_*.line 2>/dev/null | grep -c "^TRIAL ")
 failed=$((ran - passed))
+case_passed=$(cat "$build"/case_*.line 2>/dev/null | grep -c "result=PASS")
+case_ran=$(cat "$build"/case_*.line 2>/dev/null | grep -c "^TRIAL ")
 status=0
 
 echo "trials run: $ran of $planned, wall clock ${elapsed} s, $jobs in parallel"
@@ -68,9 +97,14 @@ if [ "$ran" -lt "$planned" ]; then
     echo "not every planned trial ran: the time limit of $limit minutes stopped the launch"
     status=1
 fi
-if [ "$ran" -eq 0 ] || [ $((100 * passed)) -lt $((required * ran)) ]; then
+if [ "$planned" -gt 0 ] && { [ "$ran" -eq 0 ] || [ $((100 * passed)) -lt $((required * ran)) ]; }; then
     echo "search rate below $required %"
     status=1
 fi
-echo "$passed passed, $failed failed"
+ncases=$(echo "$cases" | wc -w)
+if [ "$ncases" -gt 0 ]; then
+    echo "directed cases: $case_passed of $ncases passed"
+    [ "$case_passed" -eq "$ncases" ] || status=1
+fi
+echo "$((passed + case_passed)) passed, $((failed + ncases - case_passed)) failed"
 exit $status

@@ -5,6 +5,7 @@
 ../../rtl/mqr_rx_large.v
 -F ../macros/macros.f
 ../tb/mqr_tb_axil.sv
+../tb/mqr_monitors.sv
 tb_search.sv
 ../checkers/mqr_pss_search_checker.sv
 ../checkers/mqr_sss_detect_checker.sv

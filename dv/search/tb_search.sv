@@ -110,6 +110,11 @@ module tb_search;
       .irq              (irq)
   );
 
+  // the sss detector's results against the model, for every search of the trial
+  bind mqr_sss_detect mqr_sss_monitor #(
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_sss_monitor (.*);
+
   mqr_tb_axil #(
       .ADDR_W(12)
   ) host (
@@ -148,6 +153,8 @@ module tb_search;
   int halfframes = 4;
   int threshold = 96;
   int tolerance_ts = 16;
+  int searches = 1;
+  bit abort_in_sss;
   longint watchdog_cycles;
   longint unsigned rng_state;
 
@@ -253,13 +260,7 @@ module tb_search;
     return int'(offset);
   endfunction
 
-  task automatic run_trial();
-    int value, result, frame_time, metric, status;
-    int expected_time, error_ts, got_cell;
-    longint search_start;
-    bit done, correct;
-    string reason;
-
+  task automatic set_up();
     tx = mqr_tx_dpi_new(seed, BW_20MHZ, 0, cell_id, NUM_ANTENNAS, first_sf);
     if (tx == null) $fatal(1, "transmitter refused its set-up");
     mqr_tx_dpi_channel(tx, profile, doppler_hz, cfo_hz, 0.0, snr_db, 12.0);
@@ -281,22 +282,91 @@ module tb_search;
     // random frame timing: the counter starts at the first sample after the enable
     while (position < skip_samples) @(posedge clk);
     reg_write(CARRIER0 + REG_CTRL, 1);
+    while (base_index < 0) @(posedge clk);
+  endtask
+
+  // a search stopped while the SSS detector transforms its first capture, then no result
+  task automatic aborted_search(output bit ok, output string reason);
+    int status, info, time_ts, value;
+    longint search_start, seen, pss_start, abort_at;
+    ok = 0;
     reg_write(REG_SEARCH_CTRL, 1);
     search_start = cycle;
+    status = 0;
+    while (!status[1] && cycle - search_start < watchdog_cycles) begin
+      repeat (2000) @(posedge clk);
+      reg_read(REG_SEARCH_STATUS, status);
+    end
+    if (!status[1]) begin
+      reason = "abort-case:no-pss-done";
+      return;
+    end
+    seen = position;
+    reg_read(REG_CAND_INFO, info);
+    reg_read(REG_CAND_TIME, time_ts);
+    if (!info[0]) begin
+      reason = "abort-case:no-candidate";
+      return;
+    end
+
+    // first PSS of candidate 0 whose SSS window opens after the list ended, with a margin for the poll
+    pss_start = base_index + time_ts;
+    while (pss_start - 2560 - 400 <= seen) pss_start += FRAME_TS / 2;
+    // the capture ends with the PSS, and its transform takes about 96,000 cycles
+    abort_at = pss_start + 2048 + 4000;
+    while (position < abort_at) @(posedge clk);
+    reg_write(REG_SEARCH_CTRL, 2);
+    $display("search 0 aborted at cycle %0d, %0d samples after the end of the first capture's PSS (sample %0d)",
+             cycle, position - pss_start - 2048, pss_start + 2048);
+
+    // the transform, the hypothesis test and the selection would have ended well within this wait
+    repeat (250000) @(posedge clk);
+    reg_read(REG_SEARCH_STATUS, status);
+    reg_read(REG_IRQ_STATUS, value);
+    if (status[0] || status[2]) reason = $sformatf("abort-case:status-0x%0x-after-abort", status);
+    else if (value[0] || irq) reason = "abort-case:search-done-after-abort";
+    else begin
+      reason = "ok";
+      ok = 1;
+    end
+  endtask
+
+  // one search from START to the SEARCH_DONE interrupt, judged against the transmitter and the model
+  task automatic one_search(input int number, output bit correct, output string reason);
+    int value, result, frame_time, metric, status;
+    int expected_time, error_ts, got_cell, compared, listed;
+    longint search_start;
+    bit done;
+
+    compared = mqr_monitors_pkg::sss_compared;
+    reg_write(REG_SEARCH_CTRL, 1);
+    search_start = cycle;
+    if (number > 0) begin
+      // the start clears the done bits and the result of the search before
+      reg_read(REG_SEARCH_STATUS, status);
+      reg_read(REG_SSS_RESULT, result);
+      if (status[2] || result != 0) begin
+        correct = 0;
+        reason = $sformatf("start-kept-status-0x%0x-result-0x%0x", status, result);
+        return;
+      end
+    end
 
     done = 0;
     while (!done && cycle - search_start < watchdog_cycles) begin
       @(posedge clk);
       if (irq) done = 1;
     end
-    while (base_index < 0) @(posedge clk);
     expected_time = expected_frame_time();
 
     if (!done) begin
       reg_read(REG_SEARCH_STATUS, status);
-      $display("TRIAL seed=%0d cell=%0d sf0=%0d cfo=%0.1f expected_time=%0d cycles=%0d result=FAIL reason=watchdog status=0x%0x",
-               seed, cell_id, first_sf, cfo_hz, expected_time, cycle - search_start, status);
+      $display("%s seed=%0d cell=%0d sf0=%0d cfo=%0.1f expected_time=%0d cycles=%0d result=FAIL reason=watchdog status=0x%0x",
+               number + 1 < searches ? $sformatf("SEARCH %0d", number) : "TRIAL", seed, cell_id, first_sf, cfo_hz,
+               expected_time, cycle - search_start, status);
       show_candidates();
+      correct = 0;
+      reason = "watchdog";
       return;
     end
 
@@ -305,6 +375,12 @@ module tb_search;
     reg_read(REG_SSS_RESULT, result);
     reg_read(REG_SSS_TIME, frame_time);
     reg_read(REG_SSS_METRIC, metric);
+    listed = 0;
+    for (int i = 0; i < 8; i++) begin
+      reg_read(REG_CAND_INFO + 16 * i, value);
+      if (value[0]) listed++;
+    end
+    reg_read(REG_IRQ_STATUS, value);
     got_cell = result[24:16];
     error_ts = frame_time - expected_time;
     if (error_ts > FRAME_TS / 2) error_ts -= FRAME_TS;
@@ -320,16 +396,56 @@ module tb_search;
       reason = "ok";
       correct = 1;
     end
+    // the monitor compares each result with the model; switched off, that is said in the line
+    if (!mqr_monitors_pkg::sss_monitor_on) begin
+      reason = {reason, ",model-check-off"};
+      // only the monitor's own plusargs may switch it off
+      if (!$test$plusargs("mon_none") && !$test$plusargs("mon_off_sss")) correct = 0;
+    end else if (mqr_monitors_pkg::sss_compared != compared + 1) begin
+      reason = {reason, ",model-not-compared"};
+      correct = 0;
+    end else if (mqr_monitors_pkg::sss_mismatched != 0) begin
+      reason = {reason, ",model-mismatch"};
+      correct = 0;
+    end
     if (missed != 0 || split != 0 || tx_errors != 0 || bus_errors != 0 || host.errors != 0) begin
       reason = $sformatf("%s,stream-missed=%0d,split=%0d,tx=%0d,bus=%0d", reason, missed, split, tx_errors,
                          bus_errors + host.errors);
       correct = 0;
     end
 
-    $display("TRIAL seed=%0d cell=%0d sf0=%0d cfo=%0.1f expected_time=%0d found=%0d got_cell=%0d frame_time=%0d error_ts=%0d metric=%0d cycles=%0d result=%s reason=%s",
-             seed, cell_id, first_sf, cfo_hz, expected_time, result[0], got_cell, frame_time, error_ts, metric,
-             cycle - search_start, correct ? "PASS" : "FAIL", reason);
+    $display("%s seed=%0d cell=%0d sf0=%0d cfo=%0.1f expected_time=%0d found=%0d got_cell=%0d frame_time=%0d error_ts=%0d metric=%0d candidates=%0d cycles=%0d result=%s reason=%s",
+             number + 1 < searches ? $sformatf("SEARCH %0d", number) : "TRIAL", seed, cell_id, first_sf, cfo_hz,
+             expected_time, result[0], got_cell, frame_time, error_ts, metric, listed, cycle - search_start,
+             correct ? "PASS" : "FAIL", reason);
     if (!correct) show_candidates();
+
+    // the next search starts from a cleared interrupt
+    reg_write(REG_IRQ_STATUS, 1);
+  endtask
+
+  task automatic run_trial();
+    bit ok;
+    string reason;
+    set_up();
+    if (abort_in_sss) begin
+      aborted_search(ok, reason);
+      if (!ok) begin
+        $display("TRIAL seed=%0d cell=%0d sf0=%0d cfo=%0.1f result=FAIL reason=%s", seed, cell_id, first_sf,
+                 cfo_hz, reason);
+        show_candidates();
+        return;
+      end
+    end
+    for (int n = 0; n < searches; n++) begin
+      one_search(n, ok, reason);
+      if (!ok) begin
+        if (n + 1 < searches)
+          $display("TRIAL seed=%0d cell=%0d sf0=%0d cfo=%0.1f result=FAIL reason=search-%0d:%s", seed, cell_id,
+                   first_sf, cfo_hz, n, reason);
+        return;
+      end
+    end
   endtask
 
   task automatic show_candidates();
@@ -353,6 +469,8 @@ module tb_search;
     void'($value$plusargs("threshold=%d", threshold));
     if ($value$plusargs("channel=%s", channel) && channel == "multipath") profile = CHANNEL_MULTIPATH;
     void'($value$plusargs("doppler=%f", doppler_hz));
+    void'($value$plusargs("searches=%d", searches));
+    abort_in_sss = $test$plusargs("abort_in_sss");
     // the wait for a wrap, the PSS half-frames, then eight candidates of C + 1 half-frames each, and one spare
     if (!$value$plusargs("watchdog=%d", watchdog_cycles))
       watchdog_cycles = longint'(2 + halfframes + 8 * (captures_of(halfframes) + 1)) * 5 * SUBFRAME_CYCLES;
@@ -362,9 +480,13 @@ module tb_search;
     first_sf = int'(next_random() % 10);
     skip_samples = int'(next_random() % 30720);
     cfo_hz = (2.0 * uniform() - 1.0) * 13500.0;
+    void'($value$plusargs("cfo=%f", cfo_hz));
     $display("search trial: seed %0d, cell %0d, first subframe %0d, %0d samples skipped, CFO %0.1f Hz, SNR %0.1f dB, %s channel, %0d half-frames, threshold %0d, watchdog %0d cycles",
              seed, cell_id, first_sf, skip_samples, cfo_hz, snr_db, profile == CHANNEL_FLAT ? "flat" : "multipath",
              halfframes, threshold, watchdog_cycles);
+    if (searches > 1 || abort_in_sss)
+      $display("directed: %0d searches back to back%s", searches,
+               abort_in_sss ? ", after one aborted inside the SSS transform" : "");
 
     run_trial();
     $finish;

@@ -110,6 +110,11 @@ package mqr_monitors_pkg;
     int mod;
   endclass
 
+  // sss monitor totals, read by the search testbench for its verdict
+  bit sss_monitor_on;
+  int sss_compared;
+  int sss_mismatched;
+
 endpackage
 
 module mqr_monitors
@@ -946,6 +951,7 @@ module mqr_monitors
       end
     end else if (enabled[U_TRK]) begin
       for (int c = 0; c < NC; c++) if (carrier_clear[c]) trk_last_valid[c] = 0;
+      for (int c = 0; c < NC; c++) if (!cfg_input_en[c]) trk_receiving[c] = 0;
       if (fe_valid && fe_ready) trk_take_fe();
       if (td_valid && td_ready) trk_check_td();
     end
@@ -2185,6 +2191,320 @@ module mqr_monitors
     if (queued > 0)
       $display("[arbiter] monitors: %0d llr beats accepted from the lanes had not left at the end",
                queued);
+  end
+
+endmodule
+
+// sss detector: the search stream and the candidates in, the search result out; bound to
+// mqr_sss_detect itself, so its ports are the unit's own
+module mqr_sss_monitor
+  import mqr_monitors_pkg::*;
+#(
+    parameter integer NUM_ANTENNAS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                         cfg_search_start,
+    input wire                         cfg_search_abort,
+    input wire                         cfg_tdd,
+    input wire [`MQR_HALFFRAMES_W-1:0] cfg_search_halfframes,
+
+    input wire                     s_srch_valid,
+    input wire [   `MQR_ANT_W-1:0] s_srch_ant,
+    input wire [`MQR_SAMPLE_W-1:0] s_srch_data,
+    input wire [ `MQR_COUNT_W-1:0] s_srch_time,
+
+    input wire                       s_cand_valid,
+    input wire [`MQR_CAND_IDX_W-1:0] s_cand_idx,
+    input wire [    `MQR_ROOT_W-1:0] s_cand_root,
+    input wire [    `MQR_TIME_W-1:0] s_cand_time,
+    input wire [    `MQR_FHYP_W-1:0] s_cand_fhyp,
+    input wire [  `MQR_METRIC_W-1:0] s_cand_metric,
+    input wire                       pss_done,
+
+    input wire                      sss_done,
+    input wire                      sss_found,
+    input wire [`MQR_CELL_ID_W-1:0] sss_cell_id,
+    input wire [   `MQR_TIME_W-1:0] sss_frame_time,
+    input wire                      sss_cp_ext,
+    input wire [ `MQR_METRIC_W-1:0] sss_metric,
+    input wire                      sss_busy
+);
+
+  localparam integer NA = NUM_ANTENNAS;
+  localparam integer CYCLES_PER_INSTANT = 160;
+  // eight candidates of C + 1 half-frames with C at most 8, and two half-frames spare
+  localparam integer MAX_INSTANTS = 74 * 9600;
+  localparam integer MAX_WORDS = MAX_INSTANTS * `MQR_MAX_ANTENNAS;
+
+  import "DPI-C" function void mqr_sss_detect(
+    input int num_antennas,
+    input int tdd,
+    input int halfframes,
+    input int num_instants,
+    input int unsigned samples[MAX_WORDS],
+    input int unsigned times[MAX_INSTANTS],
+    input int start_instant,
+    input int num_cands,
+    input int unsigned cands[32],
+    output int unsigned result[5]
+  );
+  import "DPI-C" function int mqr_model_sss_trace(
+    input int k,
+    output int unsigned words[32]
+  );
+
+  bit enabled;
+  int max_print;
+  longint checks;
+  longint mismatches;
+  longint transactions;
+  longint aborted;
+  longint cycle_checks;
+  int printed;
+
+  // search state as the unit's ports define it
+  int tdd_sampled;
+  int halfframes_sampled;
+  int unsigned cands[32];
+  int cand_count;
+  bit detecting;
+  bit holding;
+  longint cycle;
+  longint pss_done_cycle;
+  logic [`MQR_CELL_ID_W+`MQR_TIME_W+`MQR_METRIC_W+1:0] held;
+
+  // instants collected since pss_done
+  int unsigned samples[MAX_WORDS];
+  int unsigned times[MAX_INSTANTS];
+  longint instant_cycle[MAX_INSTANTS];
+  int num_instants;
+  bit overrun;
+  int next_ant;
+  int unsigned part_data[`MQR_MAX_ANTENNAS];
+  int unsigned part_time[`MQR_MAX_ANTENNAS];
+  longint part_cycle;
+  longint last_instant_cycle;
+  longint irregular;
+  longint split_times;
+
+  function automatic void mismatch(input string what, input string expected, input string got);
+    mismatches++;
+    sss_mismatched++;
+    if (printed < max_print) begin
+      printed++;
+      $error("%0t sss txn %0d %s: expected %s got %s", $time, transactions, what, expected, got);
+    end
+  endfunction
+
+  function automatic void check(input string what, input longint expected, input longint got);
+    checks++;
+    if (expected != got) mismatch(what, $sformatf("%0d", expected), $sformatf("%0d", got));
+  endfunction
+
+  function automatic void fail(input string what);
+    checks++;
+    mismatch(what, "-", "-");
+  endfunction
+
+  function automatic logic [`MQR_CELL_ID_W+`MQR_TIME_W+`MQR_METRIC_W+1:0] result_word();
+    return {sss_found, sss_cp_ext, sss_cell_id, sss_frame_time, sss_metric};
+  endfunction
+
+  // the candidates and the model's view of each, printed after a mismatch
+  function automatic void report_candidates();
+    int unsigned words[32];
+    for (int k = 0; k < cand_count && k < 8; k++) begin
+      $display("[sss] candidate %0d: root %0d time %0d fhyp %0d metric %0d", k, cands[4*k],
+               cands[4*k+1], cands[4*k+2], cands[4*k+3]);
+      if (mqr_model_sss_trace(k, words) != 0) begin
+        $display("[sss]   model: best %0d of sum %0d (group %0d, half %0d, cp %0d), %s", words[0],
+                 {words[2], words[1]}, words[3], words[4], words[5],
+                 words[6] ? "passes" : "fails the test");
+        for (int i = 0; i < int'(words[7]); i++)
+          $display("[sss]   model capture %0d: time %0d, estimate %0d, last instant %0d at cycle %0d",
+                   i, words[8+3*i], int'(words[9+3*i]), words[10+3*i],
+                   words[10+3*i] < num_instants ? instant_cycle[words[10+3*i]] : -1);
+      end
+    end
+  endfunction
+
+  // cycles from the beat that ended the model's last capture to sss_done, for the log
+  function automatic void last_capture_latency();
+    int unsigned words[32];
+    int last;
+    last = -1;
+    for (int k = 0; k < cand_count; k++)
+      if (mqr_model_sss_trace(k, words) != 0 && words[7] != 0) last = int'(words[10+3*(words[7]-1)]);
+    if (last >= 0 && last < num_instants)
+      $display("[sss] txn %0d: sss_done %0d cycles after the beat that ended the last capture", transactions,
+               cycle - instant_cycle[last]);
+  endfunction
+
+  task automatic compare_result();
+    int unsigned result[5];
+    int earlier;
+    transactions++;
+    earlier = int'(mismatches);
+    if (overrun) begin
+      fail($sformatf("more than %0d instants between pss_done and sss_done, not checked",
+                     MAX_INSTANTS));
+      return;
+    end
+    if (cand_count > 8) begin
+      fail($sformatf("%0d candidate beats, more than eight", cand_count));
+      cand_count = 8;
+    end
+    if (cand_count == 0) check("sss_done cycles after pss_done of an empty list", 2,
+                               cycle - pss_done_cycle);
+    mqr_sss_detect(NA, tdd_sampled, halfframes_sampled, num_instants, samples, times, 0,
+                   cand_count, cands, result);
+    if (int'(result[0]) < 0) begin
+      fail($sformatf("sss_done after %0d instants, before the model's last capture ended",
+                     num_instants));
+    end else begin
+      check("found", result[0], sss_found);
+      check("cell id", result[1], sss_cell_id);
+      check("frame time", result[2], sss_frame_time);
+      check("cp ext", result[3], sss_cp_ext);
+      check("metric", result[4], sss_metric);
+    end
+    last_capture_latency();
+    if (int'(mismatches) != earlier) begin
+      $display("[sss] %0d candidates, tdd %0d, H %0d, %0d instants from cycle %0d", cand_count,
+               tdd_sampled, halfframes_sampled, num_instants, pss_done_cycle + 1);
+      report_candidates();
+    end
+    sss_compared++;
+  endtask
+
+  // one beat of the search stream; an instant is kept once every antenna has a beat in order
+  function automatic void collect_beat();
+    int ant = int'(s_srch_ant);
+    if (ant == 0) begin
+      next_ant = 0;
+      part_cycle = cycle;
+    end
+    if (ant != next_ant) begin
+      // the beats of an instant that began before the capture was armed cannot open it
+      next_ant = -1;
+      return;
+    end
+    part_data[ant] = s_srch_data;
+    part_time[ant] = s_srch_time;
+    next_ant++;
+    if (next_ant < NA) return;
+    next_ant = -1;
+    if (num_instants >= MAX_INSTANTS) begin
+      overrun = 1;
+      return;
+    end
+    for (int a = 0; a < NA; a++) begin
+      samples[num_instants*NA+a] = part_data[a];
+      if (part_time[a] != part_time[0]) split_times++;
+    end
+    times[num_instants] = part_time[NA-1];
+    instant_cycle[num_instants] = cycle;
+    if (num_instants > 0 && part_cycle - last_instant_cycle != CYCLES_PER_INSTANT) irregular++;
+    last_instant_cycle = part_cycle;
+    num_instants++;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("mon_print=%d", max_print)) max_print = 20;
+    enabled = !$test$plusargs("mon_none") && !$test$plusargs("mon_off_sss");
+    sss_monitor_on = enabled;
+    checks = 0;
+    mismatches = 0;
+    transactions = 0;
+    aborted = 0;
+    cycle_checks = 0;
+    printed = 0;
+    irregular = 0;
+    split_times = 0;
+    cycle = 0;
+    detecting = 0;
+    holding = 0;
+    cand_count = 0;
+    next_ant = -1;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      detecting = 0;
+      holding = 0;
+      cand_count = 0;
+      next_ant = -1;
+    end else if (enabled) begin
+      // busy from the cycle after pss_done through the sss_done cycle
+      cycle_checks++;
+      if (sss_busy !== detecting)
+        mismatch($sformatf("sss_busy at cycle %0d", cycle), $sformatf("%0d", detecting),
+                 $sformatf("%0d", sss_busy));
+
+      // results hold from sss_done until the next start
+      if (holding && !sss_done && !cfg_search_start) begin
+        if (result_word() !== held) begin
+          mismatch($sformatf("result held since sss_done, at cycle %0d", cycle),
+                   $sformatf("%0h", held), $sformatf("%0h", result_word()));
+          holding = 0;
+        end
+      end
+
+      if (sss_done) begin
+        if (!detecting) fail($sformatf("sss_done at cycle %0d with no candidate list pending", cycle));
+        else compare_result();
+        detecting = 0;
+        holding = 1;
+        held = result_word();
+      end else if (detecting && s_srch_valid) begin
+        collect_beat();
+      end
+
+      if (s_cand_valid && !cfg_search_start && !cfg_search_abort) begin
+        cands[4*s_cand_idx+0] = s_cand_root;
+        cands[4*s_cand_idx+1] = s_cand_time;
+        cands[4*s_cand_idx+2] = s_cand_fhyp;
+        cands[4*s_cand_idx+3] = s_cand_metric;
+        cand_count++;
+      end
+
+      if (pss_done && !cfg_search_start && !cfg_search_abort) begin
+        if (detecting) fail($sformatf("pss_done at cycle %0d while a list is processed", cycle));
+        detecting = 1;
+        pss_done_cycle = cycle;
+        num_instants = 0;
+        overrun = 0;
+        next_ant = -1;
+      end
+
+      if (cfg_search_start || cfg_search_abort) begin
+        if (detecting) aborted++;
+        detecting = 0;
+        cand_count = 0;
+      end
+      if (cfg_search_start) begin
+        holding = 0;
+        tdd_sampled = cfg_tdd;
+        halfframes_sampled = cfg_search_halfframes;
+      end
+    end
+  end
+
+  final begin
+    if (!enabled) $display("[sss] monitors: switched off by plusarg, not checked");
+    else if (transactions == 0) $display("[sss] monitors: no transaction seen, not checked");
+    else
+      $display("[sss] monitors: %0d checks, %0d mismatches (%0d transactions, %0d aborted, busy and held result checked in %0d cycles)",
+               checks, mismatches, transactions, aborted, cycle_checks);
+    if (irregular != 0)
+      $display("[sss] monitors: %0d instants were not %0d cycles after the one before, which the model's arming delay assumes",
+               irregular, CYCLES_PER_INSTANT);
+    if (split_times != 0)
+      $display("[sss] monitors: %0d beats carried another time than antenna 0 of their instant",
+               split_times);
   end
 
 endmodule
