@@ -84,6 +84,16 @@ received subframe. An interrupt service process reads ``IRQ_PENDING``,
 counts each source and clears it by a W1C write, with a latency of 200 to 500
 cycles. The AXI4-Lite model checks that a response holds until accepted.
 
+In the basic, drain and large tests the software model reads ``LANE_STATUS``
+of every lane of a receiving carrier once per subframe and at the end of the
+run. Under the nominal sample rate ``OVERFLOWS`` must be 0. Once samples have
+been accepted, ``PEAK`` must lie between 1 and the FIFO depth of 32 and must
+not fall below an earlier reading while the input enable stays set. With the
+input enable clear, after a drain or a reset, ``PEAK`` must read 0. The
+overflow test also requires ``PEAK`` to read 32 once a drop has been counted,
+because a sample is only dropped when the FIFO is full, and to keep that
+value through the write that clears ``OVERFLOWS``.
+
 The LLR sink drops ``tready`` on a random 10% of cycles and checks, for every
 beat:
 
@@ -114,9 +124,9 @@ Tests
 -----
 
 ``make test`` runs ``dv/run_tests.sh``, which runs every test on its fixed
-seed in parallel and prints one line per test and a final count. Tests that
-are expected to fail are listed with a reason in the runner, are reported as
-known issues and do not fail the run.
+seed in parallel, the longest first, and prints one line per test and a
+final count. Tests that are expected to fail are listed with a reason in the
+runner, are reported as known issues and do not fail the run.
 
 ================= ======= ======================================================================
 test              build   content
@@ -136,15 +146,27 @@ crs_edge_high     small   cell 503, CRS on the highest subcarrier
 reset_traffic     small   reset with LLRs in flight, a read in the first cycle after reset, reset
                           values, then reception again
 drain             small   input enable cleared with LLRs in flight, epoch and queue, idle and its
-                          interrupt, then reception again
+                          interrupt, then reception again from an initial frequency word 3 kHz
+                          off, with ``TRK_FREQ`` within 50 Hz of the offset after acquisition
 overflow          small   a burst of one sample per cycle, the overflow count, its interrupt and
                           clearing write, and correct subframes after it
 search_lock       small   cell search at 20 dB SNR and 2 kHz offset over one half-frame, result
                           loaded after 3,000 cycles, three subframes received
-timing_slip       small   sample clock 10 ppm off with both loops on, at least one window slip
+timing_slip       small   sample clock 10 ppm off with both loops on over a flat channel, the
+                          window slips within one of the drift in samples
+slip_multipath    small   the same drift over the multipath channel, where the timing loop also
+                          follows the mean delay, at least one window slip
 cfo_half_spacing  small   7 kHz offset with an initial frequency word of 0
 large_basic       large   two carriers of two-port SFBC on different cells, aligned
 large_drain       large   drain of carrier 1 while carrier 0 is received and checked throughout
+large_reset       large   reset with both carriers receiving (two-port SFBC on carrier 0, one
+                          port on carrier 1), LLRs of both in flight, a descriptor queued and
+                          contexts in use, then a read, a write and a sample on every lane in
+                          the first cycle after reset, the reset values of the registers, and
+                          reception again on both carriers
+large_slip        large   both carriers on one sample clock 10 ppm off with both loops on, over a
+                          flat channel, the window slips of each carrier within one of the drift
+                          in samples
 ================= ======= ======================================================================
 
 The first subframe after reception starts is received on the initial
@@ -155,8 +177,8 @@ and count are.
 
 The software model writes ``GAIN`` = 4096 (unity), ``LLR_SCALE`` = 16 (1.0),
 ``BACKOFF`` = 16 samples and ``DC_SHIFT`` = 0. Both tracking loops are
-switched off (``LOOP_GAIN`` = 0xFFFF) except in timing_slip, which uses
-0x8262. The search test sets one half-frame and a threshold of 128 (eight times the
+switched off (``LOOP_GAIN`` = 0xFFFF) except in timing_slip and large_slip,
+which use 0x8262, as does slip_multipath. The search test sets one half-frame and a threshold of 128 (eight times the
 noise floor), because the SSS detector spends two or three half-frames on
 every candidate. At 20 dB SNR a threshold of 255 lost the cell on one seed of
 four, and 64 filled all eight candidates.
@@ -286,6 +308,12 @@ monitor                input transaction         output transaction and what is 
                                                  symbol first between lanes;
                                                  ``arb_ctx_free`` in the cycle of each token
                                                  and at no other time
+``sss``                the candidates, H and     at ``sss_done``: found, cell ID, frame time,
+                       ``cfg_tdd`` at each       CP type and metric against the model's
+                       start, one search-stream  detection over the same instants;
+                       entry per instant after   ``sss_busy`` in every cycle, the result held
+                       ``pss_done``              until the next start, no ``sss_done`` after a
+                                                 start or an abort
 ``streams``            every ready stream        a stalled beat keeps ``valid`` and its
                                                  payload until it moves (``td``, ``re``,
                                                  ``ch``, ``eq``, ``dm``, ``m_axis_llr``)
@@ -301,7 +329,9 @@ and raises ``$error``. The first 20 failures of a monitor are printed and
 the rest are counted. At the end every monitor prints one line of the form
 ``[fft] monitors: N checks, M mismatches``. A monitor that saw no
 transaction prints ``no transaction seen, not checked``, which is not a
-pass.
+pass. The testbench counts the mismatches of every monitor that is switched
+on in its own verdict, and fails the test if such a monitor saw no
+transaction.
 
 =================== ==========================================================
 plusarg             effect
@@ -322,8 +352,10 @@ among the last 1,024 derotated samples of the lane rather than predicting
 its position. The loop arithmetic, the acquisition CFO and the position of
 the first window of a subframe are therefore not compared, and a frequency
 word that changes between the acceptance of a group head and its rotation
-would be reported falsely. The PSS and SSS results are compared only in
-their unit testbenches. The front-end monitor reads the
+would be reported falsely. The PSS correlation peaks are compared only in
+their unit testbench, and the SSS detector only at its ports, so an error
+inside the transform that does not change the metric after its 14-bit shift
+is not seen. The front-end monitor reads the
 gain word and the DC shift when a sample is accepted rather than when it
 enters the datapath, so a register write while samples wait in an input FIFO
 can be reported falsely. The arbiter's age rule is judged in the cycle where
@@ -396,8 +428,14 @@ A trial also fails when any of these occurs:
 ``make search`` runs ``dv/search/run_search.sh`` on seeds 1 to 200, eight
 trials at a time. It prints the result line of every trial, the rate and a
 final line ``N passed, M failed``, and it fails when fewer than 95 % of the
-trials are correct or when a planned trial was not run. ``make search-ci``
-runs seeds 1, 2 and 3. The runner reads these variables:
+trials are correct or when a planned trial was not run. A trial also fails
+when the SSS monitor did not compare its result with the model or found a
+difference. ``make search-ci`` runs seeds 1, 2 and 3 and the directed cases
+``cfo_high`` (+7.4 kHz at 10 dB SNR), ``cfo_low`` (-7.4 kHz, two searches
+back to back, each start clearing the result) and ``restart`` (an abort in
+the middle of the first SSS transform, then a new search), each of which
+must pass and none of which counts in the rate. The runner reads these
+variables:
 
 ================== ============= =================================================
 variable           default       meaning
@@ -410,6 +448,7 @@ variable           default       meaning
 ``LIMIT_MINUTES``  0 (none)      no trial is started after this time
 ``TRIAL_TIMEOUT``  3600          wall-clock limit of one trial in seconds
 ``SEARCH_ARGS``                  more plusargs for every trial
+``CASES``                        directed cases to run besides the trials
 ================== ============= =================================================
 
 The testbench takes ``+seed``, and ``+snr``, ``+halfframes``,
@@ -447,6 +486,4 @@ Not measured
 ~~~~~~~~~~~~
 
 The measurement uses the flat channel only. The multipath profile has not
-been run for the search target. The trials judge the search result against
-the transmitter alone, and the PSS and SSS results are not compared with the
-C model in these trials.
+been run for the search target.

@@ -8,41 +8,44 @@ sim=${SIM_TB:-$root/tools/sim_tb.sh}
 jobs=${JOBS:-$(nproc)}
 only=${TESTS:-}
 
-# name build seed budget-in-cycles; the unit benches carry their own watchdog
+# name build seed budget-in-cycles; the unit benches carry their own watchdog.
+# the longest runs are listed first, so that the jobs started last are short
 tests="
-tx_selftest      c     1   0
-model_selftest   c     1   0
-ctrl_large       unit  1   0
-ctrl_small       unit  2   0
-fft_unit         unit  1   0
-fft_unit_small   unit  2   0
-pss_unit         unit  1   0
-basic_single     small 11  2500000
-basic_sfbc       small 12  2500000
+large_drain      large 32  3800000
+large_reset      large 33  3800000
+search_lock      small 22  12000000
+reset_traffic    small 19  3500000
+large_slip       large 34  3000000
+drain            small 20  3800000
+port_change      small 16  2600000
+large_basic      large 31  2500000
+unscheduled      small 14  3800000
+crs_edge_high    small 18  1800000
+crs_edge_low     small 17  1800000
+late_descriptor  small 15  2600000
+overflow         small 21  2800000
 flat_noiseless   small 13  2500000
 flat_points      small 25  2500000
-flat_backoff     small 26  2500000
-power_offset     small 27  2500000
-unscheduled      small 14  3800000
-late_descriptor  small 15  2600000
-port_change      small 16  2600000
-crs_edge_low     small 17  1800000
-crs_edge_high    small 18  1800000
-reset_traffic    small 19  3500000
-drain            small 20  3800000
-overflow         small 21  2800000
-search_lock      small 22  12000000
 timing_slip      small 23  2500000
+slip_multipath   small 23  2500000
+power_offset     small 27  2500000
+basic_sfbc       small 12  2500000
+flat_backoff     small 26  2500000
+basic_single     small 11  2500000
 cfo_half_spacing small 24  2000000
-large_basic      large 31  2500000
-large_drain      large 32  3800000
+pss_unit         unit  1   0
+fft_unit         unit  1   0
+fft_unit_small   unit  2   0
+model_selftest   c     1   0
+tx_selftest      c     1   0
+ctrl_large       unit  1   0
+ctrl_small       unit  2   0
 "
 
 # expected to fail now: name, then the reason
 known_issues="
-flat_points      equalized points of a noiseless flat channel land up to about 64 LSB from the transmitted ones, not within one; the error looks like noise about 50 dB down, cause not confirmed
-flat_backoff     the same bound as flat_points at a window backoff of 72 samples (the sign checks and the ramp removal pass)
-overflow         the search stream is taken behind the input FIFOs, so the over-rate burst reaches the PSS searcher faster than its 145-cycle instant spacing and its checker fires
+flat_points      equalized points of a noiseless flat channel land up to about 25 LSB from the transmitted ones, not within one; FFT word length is the main limit, and the 16-bit input at this level alone gives 1.2 LSB in an exact receiver
+flat_backoff     the same bound as flat_points at a window backoff of 72 samples, up to about 32 LSB (the sign checks and the ramp removal pass)
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"

@@ -22,6 +22,7 @@ module mqr_tb_axil #(
     input  logic [       1:0] rresp,
     input  logic              rvalid,
     output logic              rready,
+    input  logic              bus_bready,
     input  logic              bus_rready
 );
   semaphore write_lock = new(1);
@@ -75,7 +76,7 @@ module mqr_tb_axil #(
         $error("axil: rdata changed while waiting");
         errors++;
       end
-      b_pending <= bvalid && !bready;
+      b_pending <= bvalid && !bus_bready;
       bresp_held <= bresp;
       r_pending <= rvalid && !bus_rready;
       rdata_held <= rdata;

@@ -30,6 +30,7 @@ package mqr_tb_pkg;
   localparam int LATENCY_LIMIT = 30720;
   localparam int FRAME_TS = 307200;
   localparam int SUBFRAME_TS = 30720;
+  localparam int INPUT_FIFO_DEPTH = 32;
 
   // register map
   localparam int REG_BUILD = 'h000;
@@ -61,7 +62,12 @@ package mqr_tb_pkg;
   localparam int REG_CNT_UNDERRUN = 'h048;
   localparam int REG_CNT_NO_CONTEXT = 'h04C;
   localparam int REG_TRK_COUNT = 'h050;
+  localparam int REG_TRK_FREQ = 'h054;
+  localparam int REG_TRK_TIMING = 'h058;
   localparam int REG_TRK_SLIPS = 'h05C;
+  localparam int REG_MEAS_RSRP = 'h060;
+  localparam int REG_MEAS_RSSI = 'h064;
+  localparam int REG_MEAS_SINR = 'h068;
   localparam int REG_DESC_CFG0 = 'h080;
   localparam int REG_DESC_CFG1 = 'h084;
   localparam int REG_DESC_RB0 = 'h088;

@@ -53,7 +53,7 @@ module tb;
   logic s_axil_rready;
   logic irq;
 
-  // axil lines driven by the software model, or by the reset test directly
+  // axil lines driven by the software model, or by the reset tests directly
   logic [11:0] sw_araddr;
   logic sw_arvalid;
   logic direct_read;
@@ -64,6 +64,25 @@ module tb;
   assign s_axil_araddr = direct_read ? direct_araddr : sw_araddr;
   assign s_axil_arvalid = direct_read ? direct_arvalid : sw_arvalid;
   assign s_axil_rready = direct_read ? direct_rready : sw_rready;
+
+  logic [11:0] sw_awaddr;
+  logic sw_awvalid;
+  logic [31:0] sw_wdata;
+  logic [3:0] sw_wstrb;
+  logic sw_wvalid;
+  logic sw_bready;
+  logic direct_write;
+  logic [11:0] direct_awaddr;
+  logic direct_awvalid;
+  logic [31:0] direct_wdata;
+  logic direct_wvalid;
+  logic direct_bready;
+  assign s_axil_awaddr = direct_write ? direct_awaddr : sw_awaddr;
+  assign s_axil_awvalid = direct_write ? direct_awvalid : sw_awvalid;
+  assign s_axil_wdata = direct_write ? direct_wdata : sw_wdata;
+  assign s_axil_wstrb = direct_write ? 4'hF : sw_wstrb;
+  assign s_axil_wvalid = direct_write ? direct_wvalid : sw_wvalid;
+  assign s_axil_bready = direct_write ? direct_bready : sw_bready;
 
 `ifdef MQR_BUILD_LARGE
   mqr_rx_large dut (
@@ -109,6 +128,10 @@ module tb;
       .NUM_ANTENNAS(NUM_ANTENNAS),
       .MAX_LAYERS  (MAX_LAYERS)
   ) u_monitors (.*);
+
+  bind mqr_sss_detect mqr_sss_monitor #(
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_sss_monitor (.*);
 `endif
 
   // transceiver, one driver per carrier
@@ -138,17 +161,17 @@ module tb;
   mqr_tb_axil software (
       .clk(clk),
       .rst_n(rst_n),
-      .awaddr(s_axil_awaddr),
+      .awaddr(sw_awaddr),
       .awprot(s_axil_awprot),
-      .awvalid(s_axil_awvalid),
+      .awvalid(sw_awvalid),
       .awready(s_axil_awready),
-      .wdata(s_axil_wdata),
-      .wstrb(s_axil_wstrb),
-      .wvalid(s_axil_wvalid),
+      .wdata(sw_wdata),
+      .wstrb(sw_wstrb),
+      .wvalid(sw_wvalid),
       .wready(s_axil_wready),
       .bresp(s_axil_bresp),
       .bvalid(s_axil_bvalid),
-      .bready(s_axil_bready),
+      .bready(sw_bready),
       .araddr(sw_araddr),
       .arprot(s_axil_arprot),
       .arvalid(sw_arvalid),
@@ -157,6 +180,7 @@ module tb;
       .rresp(s_axil_rresp),
       .rvalid(s_axil_rvalid),
       .rready(sw_rready),
+      .bus_bready(s_axil_bready),
       .bus_rready(s_axil_rready)
   );
 
@@ -186,6 +210,7 @@ module tb;
   real cfo_hz[NC];
   real freq_init_hz[NC];
   int irq_events[32];
+  int peak_seen[L];
   bit isr_enable = 1;
   bit check_signs_default = 1;
   real ber_limit[4];
@@ -379,6 +404,7 @@ module tb;
   task automatic enable_input(int c, output longint base_index);
     int resyncs_before = drv_resyncs(c);
     reg_write(carrier_base(c) + REG_CTRL, 1);
+    for (int a = 0; a < NA; a++) peak_seen[c * NA + a] = 0;
     while (drv_resyncs(c) == resyncs_before) @(posedge clk);
     base_index = drv_resync_index(c);
     drv_allow_stall(c, 0);
@@ -497,6 +523,40 @@ module tb;
     if (value != no_context) fail($sformatf("carrier %0d CNT_NO_CONTEXT %0d, expected %0d", c, value, no_context));
   endtask
 
+  // input FIFO peak and overflow count of a carrier's lanes
+  // enabled tells that samples were accepted since the input enable was last set, so the peak is at least 1
+  // and can only rise from the last reading
+  task automatic check_lanes(int c, bit enabled, string when);
+    int value;
+    for (int a = 0; a < NA; a++) begin
+      int lane = c * NA + a;
+      int peak;
+      reg_read(REG_LANE_STATUS + 4 * lane, value);
+      peak = value[5:0];
+      if (value[15:6] != 0) fail($sformatf("lane %0d %s: LANE_STATUS 0x%08x has reserved bits set", lane, when, value));
+      if (value[31:16] != 0) fail($sformatf("lane %0d %s: %0d overflows at the nominal sample rate", lane, when,
+                                            value[31:16]));
+      if (!enabled) begin
+        if (peak != 0) fail($sformatf("lane %0d %s: FIFO peak %0d with the input disabled", lane, when, peak));
+      end else if (peak == 0 || peak > INPUT_FIFO_DEPTH) begin
+        fail($sformatf("lane %0d %s: FIFO peak %0d after samples were accepted, expected 1 to %0d", lane, when, peak,
+                       INPUT_FIFO_DEPTH));
+      end else if (peak < peak_seen[lane]) begin
+        fail($sformatf("lane %0d %s: FIFO peak fell from %0d to %0d with the input enabled", lane, when,
+                       peak_seen[lane], peak));
+      end
+      peak_seen[lane] = enabled ? peak : 0;
+    end
+  endtask
+
+  // the lanes once in every subframe of a carrier's run, while its input stays enabled
+  task automatic watch_lanes(int c, int first_seq, int last_seq);
+    for (int seq = first_seq; seq <= last_seq; seq++) begin
+      wait_position(c, longint'(seq) * spsf + spsf / 4);
+      check_lanes(c, 1, $sformatf("in subframe %0d", seq));
+    end
+  endtask
+
   // the standard channel of the traffic tests
   task automatic standard_transmitters(int cell_id, int sf0);
     for (int c = 0; c < NC; c++)
@@ -516,10 +576,14 @@ module tb;
       automatic int cc = c;
       fork
         traffic(cc, plan[cc].size() - 1);
+        watch_lanes(cc, 1, plan[cc].size() - 1);
       join_none
     end
     wait fork;
-    for (int c = 0; c < NC; c++) check_counters(c, 0, 0, 0, 0);
+    for (int c = 0; c < NC; c++) begin
+      check_counters(c, 0, 0, 0, 0);
+      check_lanes(c, 1, "after the run");
+    end
   endtask
 
   task automatic test_unscheduled();
@@ -660,6 +724,203 @@ module tb;
     wait_drained(0, 2 * SUBFRAME_CYCLES);
   endtask
 
+  // reset values after rst_n, for the registers that the large reset test reads back
+  task automatic check_reset_values(int written_address, int written_value);
+    int value;
+    int expected;
+    int global_regs[] = '{REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_IRQ_PENDING, REG_SEARCH_CFG, REG_SEARCH_STATUS,
+                          REG_SSS_RESULT, REG_SSS_TIME, REG_SSS_METRIC};
+    int carrier_regs[] = '{REG_CTRL, REG_STATUS, REG_CELL_CFG, REG_FRAME_OFFSET, REG_FREQ_INIT, REG_BACKOFF,
+                           REG_LOOP_GAIN, REG_GAIN, REG_DC_SHIFT, REG_LLR_SCALE, REG_CNT_REFUSED, REG_CNT_LATE,
+                           REG_CNT_UNDERRUN, REG_CNT_NO_CONTEXT, REG_TRK_COUNT, REG_TRK_FREQ, REG_TRK_TIMING,
+                           REG_TRK_SLIPS, REG_MEAS_RSRP, REG_MEAS_RSSI, REG_MEAS_SINR, REG_DESC_CFG0, REG_DESC_CFG1,
+                           REG_DESC_RB0, REG_DESC_RB0 + 4, REG_DESC_RB0 + 8, REG_DESC_RB0 + 12};
+    foreach (global_regs[i]) begin
+      reg_read(global_regs[i], value);
+      expected = global_regs[i] == REG_SEARCH_CFG ? 'h400 : 0;
+      if (value != expected)
+        fail($sformatf("register 0x%03x reads 0x%08x after reset, expected 0x%08x", global_regs[i], value, expected));
+    end
+    for (int i = 0; i < 8; i++) begin
+      reg_read(REG_CAND_INFO + 16 * i, value);
+      if (value != 0) fail($sformatf("CAND_INFO[%0d] 0x%08x after reset", i, value));
+    end
+    for (int c = 0; c < NC; c++) begin
+      check_lanes(c, 0, "after reset");
+      foreach (carrier_regs[i]) begin
+        int address = carrier_base(c) + carrier_regs[i];
+        reg_read(address, value);
+        case (carrier_regs[i])
+          REG_STATUS: expected = 1;
+          REG_CELL_CFG: expected = 'h50000;
+          default: expected = 0;
+        endcase
+        if (address == written_address) expected = written_value;
+        if (value != expected)
+          fail($sformatf("register 0x%03x reads 0x%08x after reset, expected 0x%08x", address, value, expected));
+      end
+    end
+  endtask
+
+  // rst_n with both carriers receiving: LLRs of both in flight, a descriptor queued and contexts in use
+  task automatic test_large_reset();
+    int value;
+    int last_seq = 7;
+    int resyncs[NC];
+    int staged_address = carrier_base(1) + REG_DESC_RB0;
+    int staged_value = 'h5A5AA5A5;
+    for (int c = 0; c < NC; c++) begin
+      int ports = c == 0 ? 2 : 1;
+      plan[c].push_back(idle_plan(ports));
+      for (int seq = 1; seq <= last_seq; seq++)
+        plan[c].push_back(sf_plan(ports, ports == 1 ? 0 : 1, (seq + c) % 4, seq % 3 == 2 ? random_rbs() : all_rbs()));
+    end
+    standard_transmitters(81, 2);
+    initialize();
+    for (int c = 0; c < NC; c++) begin
+      automatic int cc = c;
+      fork
+        begin
+          longint base_index;
+          configure_carrier(cc, cell_id_of[cc]);
+          bring_up(cc, base_index);
+          receive(cc, next_seq(cc), 4);
+        end
+      join_none
+    end
+    wait fork;
+    for (int c = 0; c < NC; c++) check_lanes(c, 1, "before the reset");
+
+    // late in subframe 3, after subframe 4 was queued
+    wait_position(0, 3 * longint'(spsf) + spsf * 2 / 3 + $urandom_range(2000));
+    for (int c = 0; c < NC; c++) begin
+      reg_read(carrier_base(c) + REG_STATUS, value);
+      if (value[6:4] != 1 || value[11:8] == 0)
+        fail($sformatf("carrier %0d STATUS 0x%08x before the reset, expected a queued descriptor and a busy context",
+                       c, value));
+    end
+    while (m_axis_llr_tvalid !== 1'b1 && drv_position(0) < 4 * longint'(spsf)) @(posedge clk);
+    $display("reset at cycle %0d, sample %0d, %0d and %0d beats pending", cycle, drv_position(0), decoder.pending(0),
+             decoder.pending(1));
+    for (int c = 0; c < NC; c++) drv_allow_stall(c, 1);
+    isr_enable = 0;
+    @(posedge clk);
+    rst_n <= 0;
+    @(posedge clk);
+    if (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0 || s_axil_bvalid !== 1'b0 ||
+        s_axil_rvalid !== 1'b0 || irq !== 1'b0)
+      fail("AXI4-Lite ready or valid or irq high in the first cycle with rst_n low");
+    if (s_axis_rx_tready !== '0) fail("s_axis_rx_tready high in the first cycle with rst_n low");
+    repeat (7) @(posedge clk);
+    for (int c = 0; c < NC; c++) begin
+      void'(decoder.flush(c));
+      resyncs[c] = drv_resyncs(c);
+    end
+
+    // a read, a write and the samples of every lane presented in the first cycle after reset
+    direct_read <= 1;
+    direct_araddr <= 12'(carrier_base(1) + REG_STATUS);
+    direct_arvalid <= 1;
+    direct_rready <= 1;
+    direct_write <= 1;
+    direct_awaddr <= 12'(staged_address);
+    direct_awvalid <= 1;
+    direct_wdata <= staged_value;
+    direct_wvalid <= 1;
+    direct_bready <= 1;
+    rst_n <= 1;
+    @(posedge clk);
+    if (s_axil_arready !== 1'b0 || s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0)
+      fail("AXI4-Lite ready high in the first cycle after reset");
+    if (s_axis_rx_tvalid !== '1)
+      fail($sformatf("s_axis_rx_tvalid %b in the first cycle after reset", s_axis_rx_tvalid));
+    if (s_axis_rx_tready !== '0) fail("a sample accepted in the first cycle after reset, with every input disabled");
+    if (m_axis_llr_tvalid !== 1'b0) fail("m_axis_llr_tvalid high in the first cycle after reset");
+    @(posedge clk);
+    if (s_axil_arready !== 1'b1) fail("read presented in the first cycle after reset not accepted in the second");
+    if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1)
+      fail("write presented in the first cycle after reset not accepted in the second");
+    direct_arvalid <= 0;
+    direct_awvalid <= 0;
+    direct_wvalid <= 0;
+    begin
+      bit read_done = 0;
+      bit write_done = 0;
+      for (int waited = 0; waited < 100 && !(read_done && write_done); waited++) begin
+        @(posedge clk);
+        if (!read_done && s_axil_rvalid === 1'b1) begin
+          read_done = 1;
+          if (s_axil_rdata !== 32'h1 || s_axil_rresp !== 2'b00)
+            fail($sformatf("carrier 1 STATUS after reset reads 0x%08x resp %0d, expected 0x00000001 OKAY",
+                           s_axil_rdata, s_axil_rresp));
+        end
+        if (!write_done && s_axil_bvalid === 1'b1) begin
+          write_done = 1;
+          if (s_axil_bresp !== 2'b00) fail($sformatf("write after reset answered %0d, expected OKAY", s_axil_bresp));
+        end
+      end
+      if (!read_done) fail("no read data after reset");
+      if (!write_done) fail("no write response after reset");
+    end
+    direct_rready <= 0;
+    direct_bready <= 0;
+    @(posedge clk);
+    direct_read <= 0;
+    direct_write <= 0;
+    isr_enable = 1;
+
+    // reset values, no sample taken while the inputs are disabled, then reception from scratch
+    check_reset_values(staged_address, staged_value);
+    for (int c = 0; c < NC; c++)
+      if (drv_resyncs(c) != resyncs[c]) fail($sformatf("carrier %0d: samples accepted before its input enable", c));
+    initialize();
+    for (int c = 0; c < NC; c++) begin
+      automatic int cc = c;
+      fork
+        traffic(cc, last_seq);
+        watch_lanes(cc, 5, last_seq);
+      join_none
+    end
+    wait fork;
+    for (int c = 0; c < NC; c++) begin
+      check_counters(c, 0, 0, 0, 0);
+      check_lanes(c, 1, "after the restart");
+    end
+  endtask
+
+  // both carriers on one sample clock 10 ppm off, with both loops on, over a flat channel whose delay is known
+  task automatic test_large_slip();
+    int value;
+    real drift_ppm = 10.0;
+    real drift;
+    for (int c = 0; c < NC; c++) begin
+      plan[c].push_back(idle_plan(2));
+      for (int i = 0; i < 6; i++) plan[c].push_back(sf_plan(2, 1, (i + c) % 2, all_rbs()));
+      open_transmitter(c, 150 + 7 * c, 1, CHANNEL_FLAT, 0.0, 300.0 - 200.0 * c, drift_ppm, 40.0);
+    end
+    loop_gain = slip_loop_gain;
+    initialize();
+    for (int c = 0; c < NC; c++) begin
+      automatic int cc = c;
+      fork
+        traffic(cc, plan[cc].size() - 1);
+        watch_lanes(cc, 1, plan[cc].size() - 1);
+      join_none
+    end
+    wait fork;
+
+    // one slip per sample of drift, to within one
+    drift = drift_ppm * 1.0e-6 * real'(plan[0].size()) * real'(spsf);
+    for (int c = 0; c < NC; c++) begin
+      read_counter(c, REG_TRK_SLIPS, value);
+      $display("carrier %0d: window slips %0d, drift %.2f samples", c, value, drift);
+      if (real'(value) < drift - 1.0 || real'(value) > drift + 1.0)
+        fail($sformatf("carrier %0d: %0d window slips for a drift of %.2f samples", c, value, drift));
+      check_counters(c, 0, 0, 0, 0);
+      check_lanes(c, 1, "after the run");
+    end
+  endtask
+
   task automatic test_drain();
     longint base_index;
     int value;
@@ -675,11 +936,13 @@ module tb;
       automatic int other = n;
       fork
         traffic(other, plan[other].size() - 1);
+        watch_lanes(other, 1, plan[other].size() - 1);
       join_none
     end
     configure_carrier(c, cell_id_of[c]);
     bring_up(c, base_index);
     receive(c, next_seq(c), 3);
+    check_lanes(c, 1, "before the drain");
 
     // drain with LLRs in flight
     wait_position(c, 3 * longint'(spsf) + spsf / 2);
@@ -699,19 +962,69 @@ module tb;
       if (!value[0]) fail("carrier never became idle after the drain");
       if (value[11:8] != 0) fail($sformatf("contexts still in use when idle, STATUS 0x%08x", value));
     end
+    check_lanes(c, 0, "after the drain");
     void'(decoder.flush(c));
     wait_cycles(1000);
     if (irq_events[irq_carrier_bit(c, IRQ_IDLE)] == 0) fail("IDLE interrupt not raised by the drain");
 
-    // re-enable and receive the rest
-    bring_up(c, base_index);
-    receive(c, next_seq(c), plan[c].size() - 1);
+    // re-enable with the initial word 3 kHz off, so that the acquisition
+    // must measure the offset again from a cleared CP correlator; its first
+    // subframe runs uncorrected
+    begin
+      real true_cfo = freq_init_hz[c];
+      int first_seq;
+      freq_init_hz[c] = true_cfo - 3000.0;
+      bring_up(c, base_index);
+      first_seq = next_seq(c);
+      plan[c][first_seq].check_signs = 0;
+      fork
+        begin
+          int word;
+          int error;
+          wait_position(c, longint'(first_seq + 1) * spsf + spsf / 4);
+          reg_read(carrier_base(c) + REG_TRK_FREQ, word);
+          error = ((word - freq_word(true_cfo)) <<< 8) >>> 8;
+          $display("frequency word after the new acquisition: %0d, expected %0d", word & 'hFFFFFF,
+                   freq_word(true_cfo));
+          if (error > freq_word(50.0) || error < -freq_word(50.0))
+            fail($sformatf("TRK_FREQ 0x%06x after the new acquisition, expected 0x%06x within 50 Hz",
+                           word & 'hFFFFFF, freq_word(true_cfo)));
+        end
+      join_none
+      receive(c, first_seq, plan[c].size() - 1);
+    end
     wait_position(c, longint'(plan[c].size()) * spsf);
     wait_drained(c, 2 * SUBFRAME_CYCLES);
+    check_lanes(c, 1, "after the restart");
     wait fork;
   endtask
 
   task automatic test_timing_slip();
+    int value;
+    real drift_ppm = 10.0;
+    real drift;
+    plan[0].push_back(idle_plan(2));
+    for (int i = 0; i < 6; i++) plan[0].push_back(sf_plan(2, 1, i % 2, all_rbs()));
+    // a flat channel, because the loop also follows the mean delay of a
+    // multipath channel, which the transmitter does not report
+    open_transmitter(0, 150, 1, CHANNEL_FLAT, 5.0, 300.0, drift_ppm, 40.0);
+    loop_gain = slip_loop_gain;
+    initialize();
+    traffic(0, plan[0].size() - 1);
+    read_counter(0, REG_TRK_SLIPS, value);
+
+    // the window holds less than a sample of error at either end of the run,
+    // so the slips count the drift in samples to within one
+    drift = drift_ppm * 1.0e-6 * real'(plan[0].size()) * real'(spsf);
+    $display("window slips: %0d, drift %.2f samples", value, drift);
+    if (real'(value) < drift - 1.0 || real'(value) > drift + 1.0)
+      fail($sformatf("%0d window slips for a drift of %.2f samples", value, drift));
+    check_counters(0, 0, 0, 0, 0);
+  endtask
+
+  // the same drift over the multipath channel, where the loop also follows
+  // the channel's mean delay, so only bit-exactness and a slip are checked
+  task automatic test_slip_multipath();
     int value;
     plan[0].push_back(idle_plan(2));
     for (int i = 0; i < 6; i++) plan[0].push_back(sf_plan(2, 1, i % 2, all_rbs()));
@@ -758,9 +1071,14 @@ module tb;
         $display("lane 0: %0d overflows counted for the burst", value[31:16]);
         if (value[31:16] == 0) fail("no overflow counted on lane 0 after the burst");
         else if (value[31:16] > 400) fail($sformatf("%0d overflows counted for a 400-sample burst", value[31:16]));
+        // a sample is dropped only when the FIFO is full
+        if (value[31:16] != 0 && value[5:0] != INPUT_FIFO_DEPTH)
+          fail($sformatf("lane 0: FIFO peak %0d after overflows, expected %0d", value[5:0], INPUT_FIFO_DEPTH));
         reg_write(REG_LANE_STATUS, 0);
         reg_read(REG_LANE_STATUS, value);
         if (value[31:16] != 0) fail($sformatf("OVERFLOWS %0d after the clearing write", value[31:16]));
+        if (value[5:0] != INPUT_FIFO_DEPTH)
+          fail($sformatf("lane 0: FIFO peak %0d after the clearing write, expected %0d", value[5:0], INPUT_FIFO_DEPTH));
         wait_cycles(2000);
         if (irq_events[IRQ_OVERFLOW] == 0) fail("OVERFLOW interrupt not raised");
       end
@@ -820,6 +1138,8 @@ module tb;
     end
     reg_read(REG_SSS_RESULT, result);
     reg_read(REG_SSS_TIME, frame_time);
+    if (mqr_monitors_pkg::sss_monitor_on && mqr_monitors_pkg::sss_compared != 1)
+      fail($sformatf("%0d SSS results compared with the model, expected 1", mqr_monitors_pkg::sss_compared));
     expected_time = frame_offset_of(0, base_index);
     error_ts = frame_time - expected_time;
     if (error_ts > FRAME_TS / 2) error_ts -= FRAME_TS;
@@ -899,6 +1219,17 @@ module tb;
     $display("subframes completed %0d, groups %0d, beats %0d, zero LLRs %0d, worst latency %0d cycles", subframes,
              decoder.groups_seen, decoder.beats_seen, decoder.zero_llrs, worst);
     errors += decoder.errors + software.errors;
+`ifdef MQR_MONITORS
+    // a unit monitor that saw no transaction is not a pass
+    for (int u = 0; u < $size(dut.u_rx.u_monitors.mismatches); u++) begin
+      if (!dut.u_rx.u_monitors.enabled[u]) continue;
+      if (dut.u_rx.u_monitors.transactions[u] == 0)
+        fail($sformatf("%s monitor saw no transaction", dut.u_rx.u_monitors.unit_name[u]));
+      else if (dut.u_rx.u_monitors.mismatches[u] != 0)
+        fail($sformatf("%s monitor: %0d mismatches", dut.u_rx.u_monitors.unit_name[u],
+                       dut.u_rx.u_monitors.mismatches[u]));
+    end
+`endif
   endtask
 
   // watchdog
@@ -1002,7 +1333,7 @@ module tb;
         if (error_q > point_worst) point_worst = error_q;
         points_checked++;
         if (error_i > 1.0 || error_q > 1.0)
-          fail($sformatf("equalized point %0d (symbol %0d, subcarrier %0d): got %.0f%+.0fj, expected %.2f%+.2fj",
+          fail($sformatf("equalized point %0d (symbol %0d, subcarrier %0d): got (%.0f, %.0f), expected (%.2f, %.2f)",
                          points_checked, dut.u_rx.eq_tag[`MQR_TAG_SYM_LSB+:`MQR_SYM_W], dut.u_rx.eq_sc[10:0],
                          got_i, got_q, expect_i, expect_q));
       end
@@ -1014,6 +1345,12 @@ module tb;
     direct_araddr = '0;
     direct_arvalid = 0;
     direct_rready = 0;
+    direct_write = 0;
+    direct_awaddr = '0;
+    direct_awvalid = 0;
+    direct_wdata = '0;
+    direct_wvalid = 0;
+    direct_bready = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic_single";
     if (!$value$plusargs("budget=%d", budget)) budget = 4 * SUBFRAME_CYCLES;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1074,11 +1411,17 @@ module tb;
         fork test_basic(2, 1); start_streams(); join
       end
       "reset_traffic": fork test_reset_traffic(); start_streams(); join
+      "large_reset", "large_slip": begin
+        if (NC != 2) fail($sformatf("%s runs on the large build only", test_name));
+        else if (test_name == "large_reset") fork test_large_reset(); start_streams(); join
+        else fork test_large_slip(); start_streams(); join
+      end
       "drain", "large_drain": begin
         if (test_name == "large_drain" && NC != 2) fail("large_drain runs on the large build only");
         fork test_drain(); start_streams(); join
       end
       "timing_slip": fork test_timing_slip(); start_streams(); join
+      "slip_multipath": fork test_slip_multipath(); start_streams(); join
       "cfo_half_spacing": fork test_cfo_half_spacing(); start_streams(); join
       "overflow": fork test_overflow(); start_streams(); join
       "search_lock": fork test_search_lock(); start_streams(); join
