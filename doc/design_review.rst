@@ -119,16 +119,25 @@ not pass yet, and is in the README's list of known issues.
        an estimate slot is free.
      - top level: extended CP with four ports under a long stall (*open*,
        later release)
+   * - A search-stream burst after backpressure or an input overflow reaches
+       the PSS correlators faster than one instant per 145 cycles.
+     - medium
+     - A queue of four instants paces the correlators. An instant beyond it is
+       lost and counted, the next 127 are marked damaged, and a search that
+       would combine one fails with ``FAILED`` and the ``SEARCH_LOST``
+       interrupt.
+     - top level: ``overflow``; PSS searcher assertions on the queue
    * - After an input overflow the samples behind the FIFO close up over the
        gap, so every later window opens late and the lanes drift apart.
      - high
      - Each lane counts its dropped samples and inserts as many zero samples
        behind its FIFO, so lane timing never shifts.
-     - top level: ``overflow`` (listed as a known issue)
+     - top level: ``overflow``
    * - The timing loop is fed errors measured after the RE buffer removed the
        slip ramp, so it sees an error that a slip already corrected and hunts.
      - medium
      - The tracking unit corrects each measured timing error by the slip offset
-       that the symbol carries before the loop filter.
-     - top level: ``timing_slip`` (more slips than the drift explains, listed
-       as a known issue)
+       that the symbol carries, and by the fraction of a sample that the loop
+       holds and the window has not taken, before the loop filter.
+     - top level: ``timing_slip`` and ``large_slip`` (slips within one of the
+       drift over a flat channel), ``slip_multipath``
