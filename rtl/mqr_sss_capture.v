@@ -248,6 +248,28 @@ module mqr_sss_capture #(
     endcase
   end
 
+  // the hypothesis select and the conjugate do not fit ahead of the
+  // multipliers, so the operands are registered
+  reg                     op_valid_reg;
+  reg        [ADDR_W-1:0] op_addr_reg;
+  reg signed [  IQ_W-1:0] op_x_i_reg;
+  reg signed [  IQ_W-1:0] op_x_q_reg;
+  reg signed [  IQ_W-1:0] op_r_i_reg;
+  reg signed [  IQ_W-1:0] op_r_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      op_valid_reg <= 1'b0;
+    end else begin
+      op_valid_reg <= b3_valid_reg;
+    end
+    op_addr_reg <= b3_addr_reg;
+    op_x_i_reg  <= x_i;
+    op_x_q_reg  <= x_q;
+    op_r_i_reg  <= r_i;
+    op_r_q_reg  <= r_q;
+  end
+
   // products
   reg                     b4_valid_reg;
   reg        [ADDR_W-1:0] b4_addr_reg;
@@ -260,13 +282,13 @@ module mqr_sss_capture #(
     if (!rst_n || clear) begin
       b4_valid_reg <= 1'b0;
     end else begin
-      b4_valid_reg <= b3_valid_reg;
+      b4_valid_reg <= op_valid_reg;
     end
-    b4_addr_reg <= b3_addr_reg;
-    prod_ii_reg <= x_i * r_i;
-    prod_qq_reg <= x_q * r_q;
-    prod_iq_reg <= x_i * r_q;
-    prod_qi_reg <= x_q * r_i;
+    b4_addr_reg <= op_addr_reg;
+    prod_ii_reg <= op_x_i_reg * op_r_i_reg;
+    prod_qq_reg <= op_x_q_reg * op_r_q_reg;
+    prod_iq_reg <= op_x_i_reg * op_r_q_reg;
+    prod_qi_reg <= op_x_q_reg * op_r_i_reg;
   end
 
   // round

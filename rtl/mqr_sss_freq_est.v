@@ -258,33 +258,75 @@ module mqr_sss_freq_est #(
   wire [HALF_W-1:0] unused_high = first_i ^ first_q ^ second_i ^ second_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // each a operand is split in a signed high part and an unsigned low part of
+  // LOW_W bits, so that the multipliers of the first cycle stay short
+  localparam integer LOW_W = 9;
+  localparam integer HIGH_W = NORM_W - LOW_W;
+  localparam integer PH_W = NORM_W + HIGH_W;
+  localparam integer PL_W = NORM_W + LOW_W + 1;
+
   reg select_valid_reg;
   reg signed [NORM_W-1:0] a_i_reg;
   reg signed [NORM_W-1:0] a_q_reg;
   reg signed [NORM_W-1:0] b_i_reg;
   reg signed [NORM_W-1:0] b_q_reg;
+
+  wire signed [HIGH_W-1:0] a_i_high = a_i_reg[NORM_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] a_q_high = a_q_reg[NORM_W-1:LOW_W];
+  wire signed [LOW_W:0] a_i_low = $signed({1'b0, a_i_reg[LOW_W-1:0]});
+  wire signed [LOW_W:0] a_q_low = $signed({1'b0, a_q_reg[LOW_W-1:0]});
+
+  reg part_valid_reg;
+  reg signed [PH_W-1:0] part_ii_high_reg;
+  reg signed [PH_W-1:0] part_qq_high_reg;
+  reg signed [PH_W-1:0] part_iq_high_reg;
+  reg signed [PH_W-1:0] part_qi_high_reg;
+  reg signed [PL_W-1:0] part_ii_low_reg;
+  reg signed [PL_W-1:0] part_qq_low_reg;
+  reg signed [PL_W-1:0] part_iq_low_reg;
+  reg signed [PL_W-1:0] part_qi_low_reg;
   reg cross_valid_reg;
   reg signed [CROSS_W-1:0] cross_ii_reg;
   reg signed [CROSS_W-1:0] cross_qq_reg;
   reg signed [CROSS_W-1:0] cross_iq_reg;
   reg signed [CROSS_W-1:0] cross_qi_reg;
 
+  // exact product: b * (a_high * 2^LOW_W + a_low)
+  function automatic signed [CROSS_W-1:0] join_parts;
+    input signed [PH_W-1:0] high;
+    input signed [PL_W-1:0] low;
+    begin
+      join_parts = $signed({high, {LOW_W{1'b0}}}) +
+          $signed({{(CROSS_W - PL_W) {low[PL_W-1]}}, low});
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       select_valid_reg <= 1'b0;
+      part_valid_reg   <= 1'b0;
       cross_valid_reg  <= 1'b0;
     end else begin
       select_valid_reg <= (state_reg == ST_CROSS);
-      cross_valid_reg  <= select_valid_reg;
+      part_valid_reg   <= select_valid_reg;
+      cross_valid_reg  <= part_valid_reg;
     end
-    a_i_reg      <= first_i[NORM_W-1:0];
-    a_q_reg      <= first_q[NORM_W-1:0];
-    b_i_reg      <= second_i[NORM_W-1:0];
-    b_q_reg      <= second_q[NORM_W-1:0];
-    cross_ii_reg <= b_i_reg * a_i_reg;
-    cross_qq_reg <= b_q_reg * a_q_reg;
-    cross_iq_reg <= b_q_reg * a_i_reg;
-    cross_qi_reg <= b_i_reg * a_q_reg;
+    a_i_reg          <= first_i[NORM_W-1:0];
+    a_q_reg          <= first_q[NORM_W-1:0];
+    b_i_reg          <= second_i[NORM_W-1:0];
+    b_q_reg          <= second_q[NORM_W-1:0];
+    part_ii_high_reg <= b_i_reg * a_i_high;
+    part_qq_high_reg <= b_q_reg * a_q_high;
+    part_iq_high_reg <= b_q_reg * a_i_high;
+    part_qi_high_reg <= b_i_reg * a_q_high;
+    part_ii_low_reg  <= b_i_reg * a_i_low;
+    part_qq_low_reg  <= b_q_reg * a_q_low;
+    part_iq_low_reg  <= b_q_reg * a_i_low;
+    part_qi_low_reg  <= b_i_reg * a_q_low;
+    cross_ii_reg     <= join_parts(part_ii_high_reg, part_ii_low_reg);
+    cross_qq_reg     <= join_parts(part_qq_high_reg, part_qq_low_reg);
+    cross_iq_reg     <= join_parts(part_iq_high_reg, part_iq_low_reg);
+    cross_qi_reg     <= join_parts(part_qi_high_reg, part_qi_low_reg);
   end
 
   reg signed [SUM_W-1:0] sum_i_reg;

@@ -246,10 +246,12 @@ module mqr_sss_transform #(
   // conjugate pss of the root
   wire [`MQR_SAMPLE_W-1:0] pss_conj;
 
+  // the rom takes its position from stage 3, a cycle ahead of the bin register,
+  // so its word arrives together with the bin
   mqr_sss_pss_conj u_pss_conj (
       .clk (clk),
       .en  (1'b1),
-      .addr({root, bin_position_reg}),
+      .addr({root, ctl3_reg[5:0]}),
       .data(pss_conj)
   );
 
@@ -286,34 +288,84 @@ module mqr_sss_transform #(
     op_position_reg <= bin_position_reg;
   end
 
-  // the bin waits one cycle for the rom
-  reg m0_valid_reg;
-  reg [1:0] m0_window_reg;
-  reg [1:0] m0_ant_reg;
-  reg [5:0] m0_position_reg;
+  // each b operand is split in a signed high part and an unsigned low part of
+  // LOW_W bits, so that the multipliers of the first cycle stay short
+  localparam integer LOW_W = 9;
+  localparam integer HIGH_W = BIN_W - LOW_W;
+  localparam integer PH_W = BIN_W + HIGH_W;
+  localparam integer PL_W = BIN_W + LOW_W + 1;
+
+  wire signed [HIGH_W-1:0] op_b_i_high = op_b_i_reg[BIN_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] op_b_q_high = op_b_q_reg[BIN_W-1:LOW_W];
+  wire signed [   LOW_W:0] op_b_i_low = $signed({1'b0, op_b_i_reg[LOW_W-1:0]});
+  wire signed [   LOW_W:0] op_b_q_low = $signed({1'b0, op_b_q_reg[LOW_W-1:0]});
+
+  // partial products
+  reg                      pp_valid_reg;
+  reg         [       1:0] pp_window_reg;
+  reg         [       1:0] pp_ant_reg;
+  reg         [       5:0] pp_position_reg;
+  reg signed  [  PH_W-1:0] pp_ii_high_reg;
+  reg signed  [  PH_W-1:0] pp_qq_high_reg;
+  reg signed  [  PH_W-1:0] pp_iq_high_reg;
+  reg signed  [  PH_W-1:0] pp_qi_high_reg;
+  reg signed  [  PL_W-1:0] pp_ii_low_reg;
+  reg signed  [  PL_W-1:0] pp_qq_low_reg;
+  reg signed  [  PL_W-1:0] pp_iq_low_reg;
+  reg signed  [  PL_W-1:0] pp_qi_low_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      op_valid_reg <= 1'b0;
+      pp_valid_reg <= 1'b0;
+    end else begin
+      op_valid_reg <= bin_valid_reg;
+      pp_valid_reg <= op_valid_reg;
+    end
+    pp_window_reg   <= op_window_reg;
+    pp_ant_reg      <= op_ant_reg;
+    pp_position_reg <= op_position_reg;
+    pp_ii_high_reg  <= op_a_i_reg * op_b_i_high;
+    pp_qq_high_reg  <= op_a_q_reg * op_b_q_high;
+    pp_iq_high_reg  <= op_a_i_reg * op_b_q_high;
+    pp_qi_high_reg  <= op_a_q_reg * op_b_i_high;
+    pp_ii_low_reg   <= op_a_i_reg * op_b_i_low;
+    pp_qq_low_reg   <= op_a_q_reg * op_b_q_low;
+    pp_iq_low_reg   <= op_a_i_reg * op_b_q_low;
+    pp_qi_low_reg   <= op_a_q_reg * op_b_i_low;
+  end
+
+  // exact product: a * (b_high * 2^LOW_W + b_low)
+  function automatic signed [MUL_W-1:0] join_parts;
+    input signed [PH_W-1:0] high;
+    input signed [PL_W-1:0] low;
+    begin
+      join_parts = $signed({high, {LOW_W{1'b0}}}) + $signed({{(MUL_W - PL_W) {low[PL_W-1]}}, low});
+    end
+  endfunction
+
+  reg                    m0_valid_reg;
+  reg        [      1:0] m0_window_reg;
+  reg        [      1:0] m0_ant_reg;
+  reg        [      5:0] m0_position_reg;
   reg signed [MUL_W-1:0] mul_ii_reg;
   reg signed [MUL_W-1:0] mul_qq_reg;
   reg signed [MUL_W-1:0] mul_iq_reg;
   reg signed [MUL_W-1:0] mul_qi_reg;
-  reg bin_wait_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      bin_wait_reg <= 1'b0;
-      op_valid_reg <= 1'b0;
       m0_valid_reg <= 1'b0;
     end else begin
-      bin_wait_reg <= bin_valid_reg;
-      op_valid_reg <= bin_wait_reg;
-      m0_valid_reg <= op_valid_reg;
+      m0_valid_reg <= pp_valid_reg;
     end
-    m0_window_reg   <= op_window_reg;
-    m0_ant_reg      <= op_ant_reg;
-    m0_position_reg <= op_position_reg;
-    mul_ii_reg      <= op_a_i_reg * op_b_i_reg;
-    mul_qq_reg      <= op_a_q_reg * op_b_q_reg;
-    mul_iq_reg      <= op_a_i_reg * op_b_q_reg;
-    mul_qi_reg      <= op_a_q_reg * op_b_i_reg;
+    m0_window_reg   <= pp_window_reg;
+    m0_ant_reg      <= pp_ant_reg;
+    m0_position_reg <= pp_position_reg;
+    mul_ii_reg      <= join_parts(pp_ii_high_reg, pp_ii_low_reg);
+    mul_qq_reg      <= join_parts(pp_qq_high_reg, pp_qq_low_reg);
+    mul_iq_reg      <= join_parts(pp_iq_high_reg, pp_iq_low_reg);
+    mul_qi_reg      <= join_parts(pp_qi_high_reg, pp_qi_low_reg);
   end
 
   wire signed [          ROUND_W-1:0] mul_ii = {{2{mul_ii_reg[MUL_W-1]}}, mul_ii_reg};
