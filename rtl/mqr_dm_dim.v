@@ -62,41 +62,47 @@ module mqr_dm_dim (
 
   localparam [95:0] GRAY_TABLE = gray_table(0);
 
-  // stage 0: input register
+  // stage 0: input register, with the grid gain chosen ahead of it and
+  // split at bit 9 so that each multiply of stage 1 is short
   reg signed [ `MQR_EQ_W-1:0] x_reg;
   reg        [`MQR_MOD_W-1:0] mod_s0_reg;
-
-  always @(posedge clk) begin
-    x_reg      <= x;
-    mod_s0_reg <= mod;
-  end
-
-  // stage 1: grid gain
-  reg signed [          31:0] product_reg;
-  reg        [`MQR_MOD_W-1:0] mod_s1_reg;
-  reg signed [          16:0] gain;
+  reg        [          16:0] gain;
+  reg        [           7:0] gain_high_reg;
+  reg        [           8:0] gain_low_reg;
 
   always @(*) begin
-    case (mod_s0_reg)
-      `MQR_MOD_QPSK:  gain = 17'sd5793;
-      `MQR_MOD_16QAM: gain = 17'sd12953;
-      `MQR_MOD_64QAM: gain = 17'sd26546;
-      default:        gain = 17'sd53406;
+    case (mod)
+      `MQR_MOD_QPSK:  gain = 17'd5793;
+      `MQR_MOD_16QAM: gain = 17'd12953;
+      `MQR_MOD_64QAM: gain = 17'd26546;
+      default:        gain = 17'd53406;
     endcase
   end
 
-  // product fits 32 bits: |x| <= 2^15 and gain < 2^16
-  wire signed [32:0] product = x_reg * gain;
-
   always @(posedge clk) begin
-    product_reg <= product[31:0];
-    mod_s1_reg  <= mod_s0_reg;
+    x_reg         <= x;
+    mod_s0_reg    <= mod;
+    gain_high_reg <= gain[16:9];
+    gain_low_reg  <= gain[8:0];
   end
 
-  // stage 2: round to 8 fraction bits
+  // stage 1: partial products of the grid gain
+  reg signed [          24:0] part_high_reg;
+  reg signed [          25:0] part_low_reg;
+  reg        [`MQR_MOD_W-1:0] mod_s1_reg;
+
+  always @(posedge clk) begin
+    part_high_reg <= x_reg * $signed({1'b0, gain_high_reg});
+    part_low_reg  <= x_reg * $signed({1'b0, gain_low_reg});
+    mod_s1_reg    <= mod_s0_reg;
+  end
+
+  // stage 2: join and round to 8 fraction bits; the product fits 32 bits,
+  // because |x| <= 2^15 and the gain is below 2^16
   reg signed [       Y_W-1:0] y_reg;
   reg        [`MQR_MOD_W-1:0] mod_s2_reg;
-  wire signed [31:0] product_rounded = product_reg + 32'sd32768;
+  wire signed [31:0] product_rounded = ({{7{part_high_reg[24]}}, part_high_reg} <<< 9) +
+      {{6{part_low_reg[25]}}, part_low_reg} + 32'sd32768;
 
   always @(posedge clk) begin
     y_reg      <= {{(Y_W - 16) {product_rounded[31]}}, product_rounded[31:16]};
