@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test mutants synth search search-ci $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test mutants mutants-prove synth search search-ci $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -35,6 +35,9 @@ search-ci:
 
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=4 SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
+
+mutants-prove:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/mutants/prove.sh
 
 synth:
 	$(SYNTH) mqr_rx_large $(BUILD_DIR)/synth/mqr_rx_large $(JOBS) rtl/mqr_rx_large.f
