@@ -42,7 +42,6 @@ module mqr_pss_search #(
   localparam integer SAMPLES_W = NUM_ANTENNAS * `MQR_SAMPLE_W;
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_W = 1 + TIME_W + SAMPLES_W;
-  localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam integer QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   // the marked instant and the 126 after it correlate across a lost one
   localparam integer DAMAGE_W = 7;
@@ -118,42 +117,21 @@ module mqr_pss_search #(
   wire [QUEUE_W-1:0] arrive_entry = {gap_reg, arrive_half_time, arrive_samples};
   wire [QUEUE_W-1:0] issue_entry = queue_valid ? queue_head : arrive_entry;
 
-  reg [QUEUE_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
-  reg [QUEUE_PTR_W-1:0] queue_wr_ptr_reg;
-  reg [QUEUE_PTR_W-1:0] queue_rd_ptr_reg;
-  reg [QUEUE_LEVEL_W-1:0] queue_level_reg;
-
-  assign queue_in_ready = (queue_level_reg != QUEUE_DEPTH[QUEUE_LEVEL_W-1:0]);
-  assign queue_valid    = (queue_level_reg != {QUEUE_LEVEL_W{1'b0}});
-  assign queue_head     = queue_reg[queue_rd_ptr_reg];
-  assign queue_level    = queue_level_reg;
-
-  always @(posedge clk) begin
-    if (push) begin
-      queue_reg[queue_wr_ptr_reg] <= arrive_entry;
-    end
-  end
-
-  // pointers wrap by overflow, so the depth must be a power of two
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_wr_ptr_reg <= {QUEUE_PTR_W{1'b0}};
-      queue_rd_ptr_reg <= {QUEUE_PTR_W{1'b0}};
-      queue_level_reg  <= {QUEUE_LEVEL_W{1'b0}};
-    end else begin
-      if (push) begin
-        queue_wr_ptr_reg <= queue_wr_ptr_reg + 1'b1;
-      end
-      if (pop) begin
-        queue_rd_ptr_reg <= queue_rd_ptr_reg + 1'b1;
-      end
-      if (push && !pop) begin
-        queue_level_reg <= queue_level_reg + 1'b1;
-      end else if (pop && !push) begin
-        queue_level_reg <= queue_level_reg - 1'b1;
-      end
-    end
-  end
+  mqr_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(QUEUE_W)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (1'b0),
+      .s_valid(push),
+      .s_ready(queue_in_ready),
+      .s_data (arrive_entry),
+      .m_valid(queue_valid),
+      .m_ready(pop),
+      .m_data (queue_head),
+      .level  (queue_level)
+  );
 
   // the first instant kept after a lost one carries the gap mark
   reg overrun_reg;

@@ -1,5 +1,6 @@
 -I../../rtl
 ../../rtl/mqr_ram_sp.v
+../../rtl/mqr_fifo.v
 ../../dv/macros/fakeram7_2048x39.v
 ../../dv/macros/fakeram7_256x32.v
 ../../dv/macros/fakeram7_128x64.v
