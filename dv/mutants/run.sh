@@ -14,7 +14,7 @@ only=" $* "
 
 # units whose own tests pass and whose rows are all killed or waived; rows of
 # every other unit are listed, not run
-units_run="ctrl fft pss arbiter demapper equalizer interp crs_est"
+units_run="ctrl fft pss arbiter demapper equalizer interp crs_est frontend tracking sss re_buffer"
 
 # unit testbenches: name, file list, top, unit top for the build check,
 # wall-clock limit in seconds, then the rest of the simulator words
@@ -36,26 +36,8 @@ clean_pass() {
     tail -n 20 "$1" | awk '/^[0-9]+ passed, [0-9]+ failed$/ { p = $1; f = $3 } END { exit !(p > 0 && f == 0) }'
 }
 
-# apply one row to the copy; exit 3 when the old text is not in the file
-apply_fault() {
-    python3 - "$@" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-with open(path) as handle:
-    lines = handle.read().split("\n")
-at = line - 1
-if at >= len(lines) or lines[at].strip() != old:
-    hits = [i for i, text in enumerate(lines) if text.strip() == old]
-    if len(hits) != 1:
-        sys.exit(3)
-    at = hits[0]
-    print("moved to line %d" % (at + 1))
-text = lines[at]
-lines[at] = text[:len(text) - len(text.lstrip())] + new
-with open(path, "w") as handle:
-    handle.write("\n".join(lines))
-PY
-}
+# shellcheck source=dv/mutants/apply.sh
+. "$root/dv/mutants/apply.sh"
 
 # result of a test on a copy: pass, fail or timeout
 run_test() {
