@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test mutants mutants-prove synth search search-ci $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test test-verilator mutants mutants-prove synth search search-ci $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -32,6 +32,11 @@ search:
 
 search-ci:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart" JOBS=6 SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
+
+VERILATOR_TESTS ?= basic_single basic_sfbc large_basic
+
+test-verilator:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/verilator SIM_TB=$(CURDIR)/dv/verilator.sh JOBS=2 TESTS="$(VERILATOR_TESTS)" dv/run_tests.sh
 
 mutants:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=4 SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh

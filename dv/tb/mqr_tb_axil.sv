@@ -84,26 +84,40 @@ module mqr_tb_axil #(
     end
   end
 
+  // the write in progress, copied once the lock is held; the branches below
+  // read these rather than the arguments, because Verilator 5.052 shares the
+  // arguments that a fork reads between concurrent calls of the task
+  logic [ADDR_W-1:0] held_address;
+  logic [31:0] held_data;
+  logic [3:0] held_strobe;
+  int held_address_delay;
+  int held_data_delay;
+
   task automatic write(input int address, input int data, output int resp, input logic [3:0] strobe = 4'hF);
     int waited;
     int address_delay = $urandom_range(2);
     int data_delay = $urandom_range(2);
     write_lock.get();
+    held_address = address[ADDR_W-1:0];
+    held_data = data;
+    held_strobe = strobe;
+    held_address_delay = address_delay;
+    held_data_delay = data_delay;
     @(posedge clk);
 
     // address and data in either order; a hang is left to the cycle watchdog
     fork
       begin
-        repeat (address_delay) @(posedge clk);
-        awaddr <= address[ADDR_W-1:0];
+        repeat (held_address_delay) @(posedge clk);
+        awaddr <= held_address;
         awvalid <= 1;
         do @(posedge clk); while (!awready);
         awvalid <= 0;
       end
       begin
-        repeat (data_delay) @(posedge clk);
-        wdata <= data;
-        wstrb <= strobe;
+        repeat (held_data_delay) @(posedge clk);
+        wdata <= held_data;
+        wstrb <= held_strobe;
         wvalid <= 1;
         do @(posedge clk); while (!wready);
         wvalid <= 0;
