@@ -7,7 +7,12 @@ one build, ``mqr_rx_small`` with ``MQR_BUILD_SMALL`` or ``mqr_rx_large`` with
 software on AXI4-Lite, an LLR sink standing for the turbo decoder, and a C
 transmitter reached over DPI. Expected values come only from the
 transmitter's records and from this specification, never from the design.
-The same sources run on the simulator and under Verilator.
+The same sources run on the simulator and under Verilator: ``make
+test-verilator`` runs the top-level tests named in ``VERILATOR_TESTS``
+(``basic_single``, ``basic_sfbc`` and ``large_basic`` by default) under
+Verilator, with the seeds and cycle budgets of the simulator's runs. The
+other top-level tests have not been run under Verilator, and the random
+plans differ between the two because their ``$urandom`` streams differ.
 
 Transmitter
 -----------
@@ -459,28 +464,31 @@ in the table.
 Results
 ~~~~~~~
 
-The figure below comes from ``make search`` with ``LIMIT_MINUTES=60`` on a
-shared machine, which ran seeds 1 to 119 before the limit stopped the launch.
-The 200-trial figure has not been reached, and the target is not met.
+The figure below comes from ``make search``'s runner on seeds 1 to 200, run
+as two halves in parallel on a shared machine (seeds ascending and
+descending, seven trials at a time). It was taken on the RTL before the last
+changes to the search path in this release, which add pipeline stages to the
+SSS detector and the input queue of the PSS searcher without changing their
+results at the nominal rate. Those trials judged the result against the
+transmitter, before the SSS monitor existed. Seeds 1 to 20 were run again
+after those changes, with the SSS monitor on: all 20 were correct, with no
+model mismatch and with the same cell ID, frame time and metric as before.
 
 ============== ======= ============== ============= ==========================================
 target         build   trials         correct       failed trials
 ============== ======= ============== ============= ==========================================
-``search``     large   119 of 200     109 (91.6 %)  8 with no SSS result, 2 with no PSS
-                                                    candidate
+``search``     large   200 of 200     196 (98.0 %)  4 with no PSS candidate (seeds 37, 91,
+                                                    143 and 167)
 ============== ======= ============== ============= ==========================================
 
 In every failed trial the search ended with ``FOUND`` low, and no trial
-reported a wrong cell ID or frame time. In the eight SSS failures the PSS
-searcher sent exactly one candidate, which had the right root and a time
-within 8 Ts of the true one, and the residual offset after its frequency
-hypothesis was 3.3 to 4.5 kHz. The SSS detector found no hypothesis that
-passed its detection test. In the two PSS failures no peak reached the
-threshold of 96 (seeds 37 and 91). Seed 37 is correct with a threshold of 64.
+reported a wrong cell ID or frame time. In all four no PSS peak reached the
+threshold of 96. Their offsets (-6.3, -4.9, +13.1 and +13.4 kHz) lie between
+or beyond the frequency hypotheses. The frame time of every correct trial was
+within 9 Ts of the true one.
 
 A trial takes 6.1 to 12.4 million cycles from the start, 11.5 million on
-average. With eight trials in parallel on the shared machine the simulator
-ran about 47,000 cycles per second in each process.
+average.
 
 Not measured
 ~~~~~~~~~~~~

@@ -29,7 +29,8 @@ Two builds ship from the parameterized top `mqr_rx`:
 - Cell search: three PSS roots at three frequency hypotheses on every antenna,
   non-coherent combining over antennas and half-frames, up to eight ranked
   candidates, and SSS detection of cell ID, frame timing and CP type for FDD
-  and TDD.
+  and TDD. A queue of four search instants absorbs bursts of the search
+  stream, and a lost instant fails the search and is reported.
 - Tracking: per-carrier NCO derotation, frame timer in units of 1/30.72 MHz,
   FFT window inside the CP with whole-sample slips at symbol boundaries,
   CP-correlation fine CFO and CRS-driven frequency and timing loops.
@@ -60,30 +61,40 @@ make check
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
 synthesis tool's elaboration check for latches, loops and driver faults on
 both builds), `test` (unit testbenches of the control unit, the FFT and the
-PSS correlator, and the top-level tests of `dv/run_tests.sh` with the
-unit-boundary monitors against the C model), and `mutants` (the mutant rows
-of the units whose own tests pass). The commands that name the simulator
-and the synthesis tool are in `tools/`, and `tools/README.rst` says which tool
-runs each step.
+PSS correlator, the top-level tests of `dv/run_tests.sh` with the
+unit-boundary monitors against the C model, and three search trials and
+three directed search cases with the SSS detector compared against the
+model), and `mutants` (each of the 30 mutant rows against its catching
+test). Outside CI, `make test-verilator` runs `basic_single`, `basic_sfbc` and
+`large_basic` under Verilator from the same sources, `make search` measures
+the search target, `make synth`
+synthesizes the large build, and `make mutants-prove` proves the equivalent
+mutant rows. The commands that name the simulator and the synthesis tool are
+in `tools/`, and `tools/README.rst` says which tool runs each step.
 
 ## Measured results
 
 Figures below were measured on this release. Each names the make target
-that produced it. Targets are those of the customer's requirements.
+that produced it. The target column gives the specification's limit.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 9,615 cycles worst over the top-level tests | `make test` |
-| latency, large build, two aligned carriers, two-port SFBC | 30,720 cycles | 25,239 cycles | `make test` (`large_basic`) |
+| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 9,803 cycles worst over the top-level tests (`port_change`) | `make test` |
+| latency, large build, two aligned carriers | 30,720 cycles | 25,241 cycles worst over the large-build tests (`large_drain`) | `make test` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 80.5 / 77.0 / 73.7 / 71.0 / 67.9 dB | `make test` (`fft_unit`) |
-| cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 109 of 119 trials (91.6 %), 200 not reached in the time allowed | `make search` |
+| cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) | `make search` (see below) |
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
-| unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking) | 0 mismatches | 0 mismatches in every passing top-level test | `make test` |
-| deliberate one-line RTL faults caught, rows of the units with their own testbench | all | 9 of 9 | `make mutants` |
-| setup slack at the slow corner, synthesis of the large build | ≥ 0 | SYNTH_RESULT | `make synth` |
+| unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
+| equalized points of a noiseless flat channel, worst error | 1 LSB | 25.2 LSB (backoff 16), 32.1 LSB (backoff 72) | `make test` (`flat_points`, `flat_backoff`) |
+| deliberate one-line RTL faults (30 rows) caught | all, at most two waived | 25 caught, 3 proved equivalent, 2 waived (see below) | `make mutants`, `make mutants-prove` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +32.9 ps worst (CRS estimator noise sum), 759,484 cells, by the synthesis tool's estimate of the layout | `make synth` |
 
 The search and synthesis figures come from runs outside the per-landing CI.
-The search trials ran on a shared machine under a one-hour limit.
+The search figure was taken on the RTL before the last pipeline stages of
+the SSS detector and the input queue of the PSS searcher were added, which
+leave the search results unchanged at the nominal rate. Seeds 1 to 20 were
+run again after those changes, with the SSS detector compared against the
+model, and gave the same cell ID, frame time and metric in every trial.
 
 ## Known issues
 
@@ -91,39 +102,51 @@ Tests listed here run in `make test` and are reported as known issues
 without failing it.
 
 - `flat_points`, `flat_backoff`: on a noiseless flat channel the equalized
-  points land up to about 64 LSB (of the 12-fraction-bit output) from the
-  transmitted points, where the requirements allow one LSB. The errors look
-  like noise about 50 dB below the signal, near what FFT and estimation
-  quantization would give, but the cause has not been confirmed. The sign
-  checks pass,
-  and the error at a backoff of 72 samples equals that at 16, so the window
-  ramp is removed.
-- `overflow`: the search stream is taken behind the input FIFOs, so an input
-  burst above the sample rate reaches the PSS searcher faster than its
-  145-cycle instant spacing and its checker fires. The same happens if a
-  carrier is searched while backpressure from the receive path fills its
-  FIFOs. The overflow count, interrupt and recovery checks of the test pass.
-- Search target missed: 109 of 119 trials (91.6 %) against 95 % of 200. Eight
-  failures were SSS detections lost with 3.3 to 4.5 kHz of offset left after
-  the ±9 kHz PSS hypothesis, and two had no PSS candidate above the
-  threshold. Only a flat channel was measured.
-- Timing: TIMING_NOTE
-- The search trials check the result against the transmitter only. The PSS
-  correlator is bit-exact against the C model in its unit testbench, and the
-  SSS detector has no bit-exact check yet.
-- `timing_slip` shows 9 to 14 window slips in about 7 subframes at 10 ppm
-  drift, where about 2 are expected, so the timing loop may hunt at that gain.
-- A drain landing very early in a run was seen to give tracking monitor
-  mismatches in a drain sweep outside the test list; the tests themselves
-  pass.
+  points land up to 25.2 and 32.1 LSB (of the 12-fraction-bit output) from the
+  transmitted points, where the requirements allow one LSB. An error budget
+  run on the C model puts the main part in the FFT (3.1 LSB rms: 20-bit
+  words, and bins that use about 10 of their 18 bits), then the rounding of
+  the window-ramp removal (2.2 LSB rms) and the 12-bit oscillator phase.
+  About 25-bit FFT words and 23-bit bins would be needed. Note that an exact
+  receiver fed the same 16-bit input, at 12 dB below full scale, already
+  lands 1.2 LSB from the points, so the bound cannot be met at this input
+  level and output format by arithmetic alone.
+- The search target was measured on a flat channel only. The four failed
+  trials had no PSS candidate above the threshold, at offsets between or
+  beyond the ±9 kHz hypotheses.
+- Timing margin is thin: the worst setup slack of the large build is
+  +32.9 ps, and between synthesis runs on nearly the same RTL single paths
+  moved by up to about 150 ps. The figure is the synthesis tool's estimate,
+  because place and route has not been run.
+- Two mutant rows are waived and survive their tests: m04 (tracking: a
+  reset value of the window walker that shows in its tag only between reset
+  and the first subframe start, when the tracking unit forwards no tag; the
+  walker alone is not equivalent, and no proof at the tracking unit's ports
+  was run) and m09 (RE buffer: the guard's group of extended-CP CRS symbols,
+  which no test reaches until extended CP is received). The proofs of the
+  three equivalent rows run in `make mutants-prove`, outside CI, because a
+  row takes 8 to 22 minutes.
+- The PSS correlation peaks are compared with the C model only in the PSS
+  unit testbench, and the SSS detector only at its ports.
+- The timing loop follows the mean delay of a multipath channel as well as
+  the drift, so `timing_slip` counts slips over a flat channel and
+  `slip_multipath` only requires one. At 20 ppm the 16QAM sign-error rate
+  was 4.3e-4 (limit 1e-4), and at 40 ppm the loop lagged, with 7 slips for
+  8.6 samples of drift. The loop arithmetic has no C-model reference.
+- The PSS searcher queues four search instants. At 10 MHz and below, a hold
+  of the front-end stream longer than 480 cycles during a search can lose an
+  instant and fail the search, which is then reported in `SEARCH_STATUS`.
 - The first received subframe runs on the initial frequency word, so its LLR
   signs are not checked after a search.
 - A bandwidth change under backpressure is not exact, because front-end
   groups already waiting keep the old time step.
-- The synthesis tool's elaboration check warns (SV-276) about index reads that
-  can pass the end of an array in the front end, tracking, control unit, PSS
-  ranker and SSS group tester. They have not been reviewed one by one.
-- CI runs longer than the ten minutes aimed at (about 15 minutes on 8 cores).
+- `drain` was seen to fail with tracking monitor mismatches after the
+  re-enable when the random delays of the testbench's register writes were
+  shifted, so a drain or re-enable may be sensitive to when a register write
+  lands. The cause has not been found.
+- CI runs longer than the ten minutes aimed at: `.ci/run` on a clean clone
+  took 28 minutes on 8 cores shared with other runs, of which the 30 mutant
+  rows took about 10.
 
 Not built yet, and so not claimed above: Cholesky MMSE for up to four layers
 (spatial-multiplexing contexts give zero symbols with SINR 0), linear time
