@@ -91,9 +91,23 @@ module mqr_pss_search_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) lost |=> gap)
   else $error("lost instant left no gap mark");
 
+  // instants issued since the last one with a gap mark, counted here rather
+  // than by a nested repetition, which Verilator does not take
+  int since_gap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_gap <= DAMAGED_SPAN;
+    end else if (instant && issue_gap) begin
+      since_gap <= 1;
+    end else if (instant && since_gap < DAMAGED_SPAN) begin
+      since_gap <= since_gap + 1;
+    end
+  end
+
   a_gap_damages :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (instant && issue_gap) |-> damaged ##1 (!instant [* 0:$] ##1 (instant && damaged)) [* DAMAGED_SPAN - 1])
+    (instant && (issue_gap || since_gap < DAMAGED_SPAN)) |-> damaged)
   else $error("instant spanning a gap not marked as damaged");
 
   // a damaged instant ends the search instead of entering the half-frame memory
