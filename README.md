@@ -145,8 +145,8 @@ without failing it.
   shifted, so a drain or re-enable may be sensitive to when a register write
   lands. The cause has not been found.
 - CI runs longer than the ten minutes aimed at: `.ci/run` on a clean clone
-  took 28 minutes on 8 cores shared with other runs, of which the 30 mutant
-  rows took about 10.
+  took 16 to 28 minutes on 8 cores shared with other runs, of which the 30
+  mutant rows took about 10.
 
 Not built yet, and so not claimed above: Cholesky MMSE for up to four layers
 (spatial-multiplexing contexts give zero symbols with SINR 0), linear time
