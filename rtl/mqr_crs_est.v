@@ -88,12 +88,7 @@ module mqr_crs_est #(
   // carrier or with four antennas
   localparam integer LANE_W = $clog2(NC * NA);
 
-  // entry of a per-carrier field; with one carrier every carrier index
-  // reads entry 0, so that no read passes the end of the field
-  function [`MQR_CARRIER_W-1:0] carrier_slot;
-    input [`MQR_CARRIER_W-1:0] carrier;
-    carrier_slot = (NC > 1) ? carrier : {`MQR_CARRIER_W{1'b0}};
-  endfunction
+  `include "mqr_slot.vh"
 
   function [6:0] nrb_of;
     input [`MQR_BW_W-1:0] bw;
@@ -127,7 +122,7 @@ module mqr_crs_est #(
     input [NC-1:0] epoch;
     reg [`MQR_CARRIER_W-1:0] carrier;
     begin
-      carrier   = carrier_slot(`MQR_TAG_CARRIER(tag));
+      carrier   = carrier_slot(NC, `MQR_TAG_CARRIER(tag));
       stale_tag = (`MQR_TAG_EPOCH(tag) != epoch[carrier]) || !input_en[carrier];
     end
   endfunction
@@ -164,7 +159,7 @@ module mqr_crs_est #(
   wire [`MQR_CARRIER_W-1:0] head_carrier = `MQR_TAG_CARRIER(head_tag);
   wire head_stale = stale_tag(head_tag, cfg_input_en, cfg_epoch);
   wire [`MQR_CTX_W-1:0] head_ctx_sel = `MQR_TAG_CTX(head_tag);
-  wire [CTX_W-1:0] head_ctx = ctx_table[{carrier_slot(head_carrier), head_ctx_sel}*CTX_W+:CTX_W];
+  wire [CTX_W-1:0] head_ctx = ctx_table[{carrier_slot(NC, head_carrier), head_ctx_sel}*CTX_W+:CTX_W];
   wire [`MQR_SYM_W-1:0] head_sym = `MQR_TAG_SYM(head_tag);
   wire head_cp_ext = `MQR_TAG_CPEXT(head_tag);
   wire head_group1 = (head_port >= 2'd2);
@@ -196,7 +191,7 @@ module mqr_crs_est #(
       .clk    (clk),
       .rst_n  (rst_n),
       .start  (gold_start),
-      .cell_id(cfg_cell_id[carrier_slot(head_carrier)*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]),
+      .cell_id(cfg_cell_id[carrier_slot(NC, head_carrier)*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]),
       .sf     (`MQR_TAG_SF(head_tag)),
       .sym    (head_sym),
       .cp_ext (head_cp_ext),
@@ -411,9 +406,9 @@ module mqr_crs_est #(
   wire [LANE_W-1:0] act_lane_index = act_lane[LANE_W-1:0];
   wire [`MQR_CTX_W-1:0] wait_ctx_sel = `MQR_TAG_CTX(wait_tag);
   wire [`MQR_SF_W-1:0] wait_sf = `MQR_TAG_SF(wait_tag);
-  wire [`MQR_CTX_W-1:0] prev_ctx = prev_ctx_all[carrier_slot(wait_carrier)*`MQR_CTX_W+:`MQR_CTX_W];
-  wire [`MQR_SF_W-1:0] prev_sf = prev_sf_all[carrier_slot(wait_carrier)*`MQR_SF_W+:`MQR_SF_W];
-  wire wait_prev_valid = prev_valid[carrier_slot(wait_carrier)];
+  wire [`MQR_CTX_W-1:0] prev_ctx = prev_ctx_all[carrier_slot(NC, wait_carrier)*`MQR_CTX_W+:`MQR_CTX_W];
+  wire [`MQR_SF_W-1:0] prev_sf = prev_sf_all[carrier_slot(NC, wait_carrier)*`MQR_SF_W+:`MQR_SF_W];
+  wire wait_prev_valid = prev_valid[carrier_slot(NC, wait_carrier)];
   wire wait_prev_ok = !wait_group1 && wait_prev_valid && (prev_ctx == wait_ctx_sel) &&
       (prev_sf == wait_sf);
 

@@ -59,12 +59,7 @@ module mqr_crs_stats #(
   localparam integer EXP_W = `MQR_EXP_W;
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
 
-  // entry of a per-carrier field; with one carrier every carrier index
-  // reads entry 0, so that no read passes the end of the field
-  function [`MQR_CARRIER_W-1:0] carrier_slot;
-    input [`MQR_CARRIER_W-1:0] carrier;
-    carrier_slot = (NC > 1) ? carrier : {`MQR_CARRIER_W{1'b0}};
-  endfunction
+  `include "mqr_slot.vh"
 
   // symbol record kept for the combine
   localparam integer REQ_SLOT_LSB = 0;
@@ -79,7 +74,7 @@ module mqr_crs_stats #(
     input [NC-1:0] epoch;
     reg [`MQR_CARRIER_W-1:0] carrier;
     begin
-      carrier   = carrier_slot(`MQR_TAG_CARRIER(tag));
+      carrier   = carrier_slot(NC, `MQR_TAG_CARRIER(tag));
       stale_tag = (`MQR_TAG_EPOCH(tag) != epoch[carrier]) || !input_en[carrier];
     end
   endfunction
@@ -103,7 +98,7 @@ module mqr_crs_stats #(
   reg [NC*3-1:0] part_count_reg;
   reg [NC-1:0] combine_req_reg;
 
-  wire [2:0] act_count = part_count_reg[carrier_slot(act_carrier)*3+:3];
+  wire [2:0] act_count = part_count_reg[carrier_slot(NC, act_carrier)*3+:3];
   wire act_complete = (act_count == NA[2:0] - 3'd1);
 
   always @(posedge clk) begin
@@ -131,11 +126,11 @@ module mqr_crs_stats #(
   wire combine_pick = (NC > 1) && !combine_req_reg[0];
   wire [`MQR_CARRIER_W-1:0] combine_sel = combine_active_reg ? combine_carrier_reg : combine_pick;
   wire combine_start = !combine_active_reg && (|combine_req_reg);
-  wire [REQ_W-1:0] combine_req = part_req_reg[carrier_slot(combine_sel)*REQ_W+:REQ_W];
+  wire [REQ_W-1:0] combine_req = part_req_reg[carrier_slot(NC, combine_sel)*REQ_W+:REQ_W];
   wire [TAG_W-1:0] combine_tag = combine_req[REQ_TAG_LSB+:TAG_W];
   wire [`MQR_CTX_W-1:0] combine_ctx_sel = `MQR_TAG_CTX(combine_tag);
   wire [CTX_W-1:0] combine_ctx;
-  assign combine_ctx = ctx_table[{carrier_slot(combine_sel), combine_ctx_sel}*CTX_W+:CTX_W];
+  assign combine_ctx = ctx_table[{carrier_slot(NC, combine_sel), combine_ctx_sel}*CTX_W+:CTX_W];
   wire combine_group1 = combine_req[REQ_GROUP1];
   wire combine_stale = stale_tag(combine_tag, cfg_input_en, cfg_epoch);
 
@@ -199,15 +194,15 @@ module mqr_crs_stats #(
       .start     (combine_start),
       .bw        (`MQR_CTX_BW(combine_ctx)),
       .two_ports (combine_req[REQ_TWO_PORTS]),
-      .noise_acc (part_noise_reg[carrier_slot(combine_sel)*NA*NOISE_ACC_W+:NA*NOISE_ACC_W]),
-      .freq_i_acc(part_freq_i_reg[carrier_slot(combine_sel)*NA*ACC_W+:NA*ACC_W]),
-      .freq_q_acc(part_freq_q_reg[carrier_slot(combine_sel)*NA*ACC_W+:NA*ACC_W]),
-      .time_i_acc(part_time_i_reg[carrier_slot(combine_sel)*NA*ACC_W+:NA*ACC_W]),
-      .time_q_acc(part_time_q_reg[carrier_slot(combine_sel)*NA*ACC_W+:NA*ACC_W]),
-      .rsrp_acc  (part_rsrp_reg[carrier_slot(combine_sel)*NA*ACC_W+:NA*ACC_W]),
-      .rssi_acc  (part_rssi_reg[carrier_slot(combine_sel)*NA*ACC_W+:NA*ACC_W]),
-      .exp_cur   (part_exp_reg[carrier_slot(combine_sel)*NA*EXP_W+:NA*EXP_W]),
-      .exp_prev  (part_prev_exp_reg[carrier_slot(combine_sel)*NA*EXP_W+:NA*EXP_W]),
+      .noise_acc (part_noise_reg[carrier_slot(NC, combine_sel)*NA*NOISE_ACC_W+:NA*NOISE_ACC_W]),
+      .freq_i_acc(part_freq_i_reg[carrier_slot(NC, combine_sel)*NA*ACC_W+:NA*ACC_W]),
+      .freq_q_acc(part_freq_q_reg[carrier_slot(NC, combine_sel)*NA*ACC_W+:NA*ACC_W]),
+      .time_i_acc(part_time_i_reg[carrier_slot(NC, combine_sel)*NA*ACC_W+:NA*ACC_W]),
+      .time_q_acc(part_time_q_reg[carrier_slot(NC, combine_sel)*NA*ACC_W+:NA*ACC_W]),
+      .rsrp_acc  (part_rsrp_reg[carrier_slot(NC, combine_sel)*NA*ACC_W+:NA*ACC_W]),
+      .rssi_acc  (part_rssi_reg[carrier_slot(NC, combine_sel)*NA*ACC_W+:NA*ACC_W]),
+      .exp_cur   (part_exp_reg[carrier_slot(NC, combine_sel)*NA*EXP_W+:NA*EXP_W]),
+      .exp_prev  (part_prev_exp_reg[carrier_slot(NC, combine_sel)*NA*EXP_W+:NA*EXP_W]),
       .busy      (combine_busy),
       .done_reg  (combine_done),
       .noise_reg (combine_noise),

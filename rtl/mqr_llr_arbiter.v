@@ -39,12 +39,7 @@ module mqr_llr_arbiter #(
   localparam integer LANE_W = (NUM_CARRIERS > 1) ? $clog2(NUM_CARRIERS) : 1;
   localparam integer BEAT_W = 64 + 8 + 1 + `MQR_LLR_USER_W;
 
-  // entry of a per-lane field; with one carrier every lane index reads lane 0,
-  // so that no read passes the end of the field
-  function [LANE_W-1:0] lane_slot;
-    input [LANE_W-1:0] lane;
-    lane_slot = (NUM_CARRIERS > 1) ? lane : {LANE_W{1'b0}};
-  endfunction
+  `include "mqr_slot.vh"
 
   // lane heads
   wire [NUM_CARRIERS-1:0] head_token;
@@ -142,11 +137,11 @@ module mqr_llr_arbiter #(
   wire [LANE_W-1:0] lane_sel = busy_reg ? lane_reg : pick;
   wire start = !busy_reg && pick_valid;
   wire active = busy_reg || start;
-  wire pick_stale = head_stale[lane_slot(pick)];
+  wire pick_stale = head_stale[carrier_slot(NUM_CARRIERS, pick)];
   wire dropping = busy_reg ? drop_reg : pick_stale;
-  wire lane_valid = active && head_beat[lane_slot(lane_sel)];
+  wire lane_valid = active && head_beat[carrier_slot(NUM_CARRIERS, lane_sel)];
   wire beat_move = lane_valid && (dropping || out_ready);
-  wire group_end = beat_move && s_dm_group_last[lane_slot(lane_sel)];
+  wire group_end = beat_move && s_dm_group_last[carrier_slot(NUM_CARRIERS, lane_sel)];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,10 +173,10 @@ module mqr_llr_arbiter #(
 
   // registered output
   wire [BEAT_W-1:0] lane_beat = {
-    s_dm_user[lane_slot(lane_sel)*`MQR_LLR_USER_W+:`MQR_LLR_USER_W],
-    s_dm_last[lane_slot(lane_sel)],
-    s_dm_keep[lane_slot(lane_sel)*8+:8],
-    s_dm_data[lane_slot(lane_sel)*64+:64]
+    s_dm_user[carrier_slot(NUM_CARRIERS, lane_sel)*`MQR_LLR_USER_W+:`MQR_LLR_USER_W],
+    s_dm_last[carrier_slot(NUM_CARRIERS, lane_sel)],
+    s_dm_keep[carrier_slot(NUM_CARRIERS, lane_sel)*8+:8],
+    s_dm_data[carrier_slot(NUM_CARRIERS, lane_sel)*64+:64]
   };
   wire out_in_ready;
 

@@ -38,12 +38,7 @@ module mqr_rb_bin_map #(
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
   localparam [13:0] DIV6_MUL = 14'd10923;
 
-  // entry of a per-carrier field; with one carrier every carrier index
-  // reads entry 0, so that no read passes the end of the field
-  function [`MQR_CARRIER_W-1:0] carrier_slot;
-    input [`MQR_CARRIER_W-1:0] carrier;
-    carrier_slot = (NUM_CARRIERS > 1) ? carrier : {`MQR_CARRIER_W{1'b0}};
-  endfunction
+  `include "mqr_slot.vh"
 
   function [6:0] nrb_of;
     input [`MQR_BW_W-1:0] bw;
@@ -86,8 +81,8 @@ module mqr_rb_bin_map #(
   reg [`MQR_TAG_W-1:0] in_tag_reg;
 
   wire [`MQR_CARRIER_W-1:0] in_carrier = `MQR_TAG_CARRIER(s_bin_tag);
-  wire in_epoch = cfg_epoch[carrier_slot(in_carrier)];
-  wire in_enabled = cfg_input_en[carrier_slot(in_carrier)];
+  wire in_epoch = cfg_epoch[carrier_slot(NUM_CARRIERS, in_carrier)];
+  wire in_enabled = cfg_input_en[carrier_slot(NUM_CARRIERS, in_carrier)];
   wire in_stale = (`MQR_TAG_EPOCH(s_bin_tag) != in_epoch) || !in_enabled;
 
   always @(posedge clk) begin
@@ -110,7 +105,7 @@ module mqr_rb_bin_map #(
   // subcarrier mapping
   wire [`MQR_CARRIER_W-1:0] carrier = `MQR_TAG_CARRIER(in_tag_reg);
   wire [`MQR_CTX_W-1:0] ctx_sel = `MQR_TAG_CTX(in_tag_reg);
-  wire [CTX_W-1:0] ctx = ctx_table[{carrier_slot(carrier), ctx_sel}*CTX_W+:CTX_W];
+  wire [CTX_W-1:0] ctx = ctx_table[{carrier_slot(NUM_CARRIERS, carrier), ctx_sel}*CTX_W+:CTX_W];
   wire [6:0] nrb = nrb_of(`MQR_CTX_BW(ctx));
   wire [`MQR_SC_W-1:0] nsc_half = {2'b00, nrb, 2'b00} + {3'b000, nrb, 1'b0};
   wire [`MQR_NSIZE_W-1:0] nsize = `MQR_TAG_NSIZE(in_tag_reg);
@@ -137,7 +132,7 @@ module mqr_rb_bin_map #(
   wire [`MQR_PORTS_W-1:0] ports = `MQR_CTX_PORTS(ctx);
   wire group0 = (l == 4'd0) || (l == nsymb - 4'd3);
   wire group1 = (ports == `MQR_PORTS_4) && (l == 4'd1);
-  wire [2:0] vshift = vshift_reg[carrier_slot(carrier)*3+:3];
+  wire [2:0] vshift = vshift_reg[carrier_slot(NUM_CARRIERS, carrier)*3+:3];
   wire [2:0] port_shift = group1 ? (second_slot ? 3'd3 : 3'd0) : ((l == 4'd0) ? 3'd0 : 3'd3);
   wire [3:0] shift_sum = port_shift + vshift;
   wire [2:0] even_shift = (shift_sum >= 4'd6) ? shift_sum[2:0] - 3'd6 : shift_sum[2:0];

@@ -53,12 +53,7 @@ module mqr_rx #(
   localparam integer STAT_W = 20;
   localparam integer MEAS_W = 32;
 
-  // entry of a per-carrier field; with one carrier every carrier index
-  // reads entry 0, so that no read passes the end of the field
-  function [`MQR_CARRIER_W-1:0] carrier_slot;
-    input [`MQR_CARRIER_W-1:0] carrier;
-    carrier_slot = (NC > 1) ? carrier : {`MQR_CARRIER_W{1'b0}};
-  endfunction
+  `include "mqr_slot.vh"
 
   // register file outputs
   wire [                   NC-1:0] cfg_input_en;
@@ -402,7 +397,7 @@ module mqr_rx #(
       .rst_n            (rst_n),
       .cfg_search_start (cfg_search_start),
       .cfg_search_abort (cfg_search_abort),
-      .cfg_tdd          (cfg_tdd[carrier_slot(cfg_search_carrier)]),
+      .cfg_tdd          (cfg_tdd[carrier_slot(NC, cfg_search_carrier)]),
       .cfg_search_halfframes(cfg_search_halfframes),
       .s_srch_valid     (srch_valid),
       .s_srch_ant       (srch_ant),

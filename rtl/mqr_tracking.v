@@ -93,14 +93,7 @@ module mqr_tracking #(
     end
   endfunction
 
-  // entry of a per-carrier field; a single-carrier build reads entry 0 for
-  // every lane, so that no read passes the end of the field
-  function [`MQR_CARRIER_W-1:0] carrier_slot;
-    input [`MQR_CARRIER_W-1:0] carrier;
-    begin
-      carrier_slot = (NC > 1) ? carrier : {`MQR_CARRIER_W{1'b0}};
-    end
-  endfunction
+  `include "mqr_slot.vh"
 
   // per-carrier walker and loop outputs
   wire [           NC-1:0] walk_hold;
@@ -159,7 +152,7 @@ module mqr_tracking #(
       s1_lane_reg <= s_fe_lane;
       s1_data_reg <= s_fe_data;
       s1_time_reg <= s_fe_time[0+:TIME_W];
-      s1_rx_en_reg <= cfg_input_en[carrier_slot(fe_carrier)] && cfg_rx_en[carrier_slot(fe_carrier)];
+      s1_rx_en_reg <= cfg_input_en[carrier_slot(NC, fe_carrier)] && cfg_rx_en[carrier_slot(NC, fe_carrier)];
     end
   end
 
@@ -167,16 +160,16 @@ module mqr_tracking #(
   // change made by the previous group head is always seen
   wire [`MQR_CARRIER_W-1:0] s1_carrier = s1_lane_reg[ANT_BITS+:`MQR_CARRIER_W];
   wire [TIME_W-1:0] s1_near_dist = distance(
-      s1_time_reg, walk_target[carrier_slot(s1_carrier)*TIME_W+:TIME_W]
+      s1_time_reg, walk_target[carrier_slot(NC, s1_carrier)*TIME_W+:TIME_W]
   );
   wire [TIME_W-1:0] s1_cur_dist = distance(
-      s1_time_reg, walk_base_cur[carrier_slot(s1_carrier)*TIME_W+:TIME_W]
+      s1_time_reg, walk_base_cur[carrier_slot(NC, s1_carrier)*TIME_W+:TIME_W]
   );
   wire [TIME_W-1:0] s1_prev_dist = distance(
-      s1_time_reg, walk_base_prev[carrier_slot(s1_carrier)*TIME_W+:TIME_W]
+      s1_time_reg, walk_base_prev[carrier_slot(NC, s1_carrier)*TIME_W+:TIME_W]
   );
-  wire [9:0] s1_cp_cur = walk_cp_cur[carrier_slot(s1_carrier)*10+:10];
-  wire [9:0] s1_cp_prev = walk_cp_prev[carrier_slot(s1_carrier)*10+:10];
+  wire [9:0] s1_cp_cur = walk_cp_cur[carrier_slot(NC, s1_carrier)*10+:10];
+  wire [9:0] s1_cp_prev = walk_cp_prev[carrier_slot(NC, s1_carrier)*10+:10];
 
   // decision stage
   reg s2_valid_reg;
@@ -212,10 +205,10 @@ module mqr_tracking #(
       s2_prev_dist_reg    <= s1_prev_dist;
       s2_cp_cur_reg       <= s1_cp_cur;
       s2_cp_prev_reg      <= s1_cp_prev;
-      s2_store_ok_reg     <= walk_store_ok[carrier_slot(s1_carrier)];
-      s2_tail_ok_cur_reg  <= walk_tail_ok_cur[carrier_slot(s1_carrier)];
-      s2_tail_ok_prev_reg <= walk_tail_ok_prev[carrier_slot(s1_carrier)];
-      s2_shift_reg        <= walk_shift[carrier_slot(s1_carrier)*3+:3];
+      s2_store_ok_reg     <= walk_store_ok[carrier_slot(NC, s1_carrier)];
+      s2_tail_ok_cur_reg  <= walk_tail_ok_cur[carrier_slot(NC, s1_carrier)];
+      s2_tail_ok_prev_reg <= walk_tail_ok_prev[carrier_slot(NC, s1_carrier)];
+      s2_shift_reg        <= walk_shift[carrier_slot(NC, s1_carrier)*3+:3];
       s2_rx_en_reg        <= s1_rx_en_reg;
     end
   end
@@ -251,13 +244,13 @@ module mqr_tracking #(
   reg [`MQR_TAG_W-1:0] rec_tag_reg;
   reg [11:0] rec_phase_reg;
 
-  wire head_emit = walk_emit[carrier_slot(s2_carrier)];
-  wire head_first = walk_first[carrier_slot(s2_carrier)];
-  wire head_last = walk_last[carrier_slot(s2_carrier)];
-  wire head_token = walk_token[carrier_slot(s2_carrier)];
-  wire head_freeze = walk_freeze[carrier_slot(s2_carrier)];
-  wire [`MQR_TAG_W-1:0] head_tag = walk_tag[carrier_slot(s2_carrier)*`MQR_TAG_W+:`MQR_TAG_W];
-  wire [11:0] head_phase = walk_phase[carrier_slot(s2_carrier)*12+:12];
+  wire head_emit = walk_emit[carrier_slot(NC, s2_carrier)];
+  wire head_first = walk_first[carrier_slot(NC, s2_carrier)];
+  wire head_last = walk_last[carrier_slot(NC, s2_carrier)];
+  wire head_token = walk_token[carrier_slot(NC, s2_carrier)];
+  wire head_freeze = walk_freeze[carrier_slot(NC, s2_carrier)];
+  wire [`MQR_TAG_W-1:0] head_tag = walk_tag[carrier_slot(NC, s2_carrier)*`MQR_TAG_W+:`MQR_TAG_W];
+  wire [11:0] head_phase = walk_phase[carrier_slot(NC, s2_carrier)*12+:12];
 
   wire g_emit = s2_head ? head_emit : rec_emit_reg;
   wire g_first = s2_head ? head_first : rec_first_reg;
@@ -303,7 +296,7 @@ module mqr_tracking #(
   wire [ `MQR_TAG_W-1:0] token_tag_next;
   assign token_tag_next = {
     rec_tag_reg[`MQR_TAG_W-1:`MQR_TAG_SYM_LSB+`MQR_SYM_W],
-    walk_nsym[carrier_slot(s2_carrier)*`MQR_SYM_W+:`MQR_SYM_W],
+    walk_nsym[carrier_slot(NC, s2_carrier)*`MQR_SYM_W+:`MQR_SYM_W],
     rec_tag_reg[`MQR_TAG_SYM_LSB-1:0]
   };
 
@@ -312,7 +305,7 @@ module mqr_tracking #(
       token_pend_reg <= 1'b0;
     end else begin
       token_pend_reg <= advance && s2_group_end && rec_token_reg &&
-          cfg_input_en[carrier_slot(s2_carrier)];
+          cfg_input_en[carrier_slot(NC, s2_carrier)];
     end
   end
 
@@ -324,7 +317,7 @@ module mqr_tracking #(
   end
 
   // beats that continue: window samples, correlator samples, tokens
-  wire s2_live = cfg_input_en[carrier_slot(s2_carrier)];
+  wire s2_live = cfg_input_en[carrier_slot(NC, s2_carrier)];
   wire s2_pass = advance && s2_valid_reg && s2_live && (g_emit || g_store || g_tail || g_freeze);
   wire rot_valid = s2_pass || token_pend_reg;
 
