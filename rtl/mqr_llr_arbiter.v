@@ -148,7 +148,7 @@ module mqr_llr_arbiter #(
       busy_reg <= 1'b0;
       drop_reg <= 1'b0;
       lane_reg <= {LANE_W{1'b0}};
-    end else if (start) begin
+    end else if (start && beat_move) begin
       lane_reg <= pick;
       drop_reg <= pick_stale;
       busy_reg <= !group_end;

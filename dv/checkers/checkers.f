@@ -1,6 +1,7 @@
 mqr_crs_est_checker.sv
 mqr_ctrl_carrier_checker.sv
 mqr_ctrl_checker.sv
+mqr_ctrl_queue_checker.sv
 mqr_demapper_checker.sv
 mqr_equalizer_checker.sv
 mqr_fft_bf_checker.sv
@@ -9,6 +10,7 @@ mqr_fft_tw_checker.sv
 mqr_frontend_checker.sv
 mqr_interp_checker.sv
 mqr_llr_arbiter_checker.sv
+mqr_llr_arbiter_flow_checker.sv
 mqr_pss_search_checker.sv
 mqr_re_buffer_checker.sv
 mqr_sss_detect_checker.sv

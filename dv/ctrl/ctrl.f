@@ -7,4 +7,5 @@
 ../../rtl/mqr_ctrl.v
 ../checkers/mqr_ctrl_checker.sv
 ../checkers/mqr_ctrl_carrier_checker.sv
+../checkers/mqr_ctrl_queue_checker.sv
 tb_ctrl.sv
