@@ -140,7 +140,12 @@ module mqr_llr_arbiter #(
   wire pick_stale = head_stale[carrier_slot(NUM_CARRIERS, pick)];
   wire dropping = busy_reg ? drop_reg : pick_stale;
   wire lane_valid = active && head_beat[carrier_slot(NUM_CARRIERS, lane_sel)];
-  wire beat_move = lane_valid && (dropping || out_ready);
+
+  // a group's first beat goes straight to the output register, so a group
+  // that a drain meets before it is offered on m_axis_llr is dropped whole
+  wire out_room = !out_valid || m_axis_llr_tready;
+  wire forward = lane_valid && !dropping && (busy_reg || out_room);
+  wire beat_move = (lane_valid && dropping) || (forward && out_ready);
   wire group_end = beat_move && s_dm_group_last[carrier_slot(NUM_CARRIERS, lane_sel)];
 
   always @(posedge clk) begin
@@ -186,7 +191,7 @@ module mqr_llr_arbiter #(
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (1'b0),
-      .s_valid(lane_valid && !dropping),
+      .s_valid(forward),
       .s_ready(out_in_ready),
       .s_data (lane_beat),
       .m_valid(out_valid),
@@ -196,7 +201,8 @@ module mqr_llr_arbiter #(
 
   assign out_ready = out_in_ready;
 
-  assign m_axis_llr_tvalid = out_valid;
+  // gated because the output register clears only at the first edge in reset
+  assign m_axis_llr_tvalid = out_valid && rst_n;
   assign m_axis_llr_tdata = out_beat[63:0];
   assign m_axis_llr_tkeep = out_beat[71:64];
   assign m_axis_llr_tlast = out_beat[72];

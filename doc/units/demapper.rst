@@ -102,5 +102,10 @@ A token beat at the head of a lane is consumed without any output, and in that
 cycle ``arb_ctx_free`` pulses for the token's carrier with its context number.
 A group whose first beat is stale is consumed without output. A group that has
 started on ``m_axis_llr`` is always completed, even if its carrier's epoch
-changes meanwhile. ``m_axis_llr`` comes from a registered output stage, so
-``tvalid`` and the beat hold until ``tready``.
+changes meanwhile. ``m_axis_llr`` comes from a registered output stage with a
+skid register, so ``tvalid`` and the beat hold until ``tready``. The first beat
+of a group is taken only in a cycle in which the output register is empty or
+being emptied, so it is offered on ``m_axis_llr`` in the next cycle and never
+waits in the skid register. A group therefore starts on ``m_axis_llr`` in the
+cycle after its first beat is taken, and a drain that comes before that cycle
+drops the whole group. Later beats of a group may wait in the skid register.

@@ -120,13 +120,18 @@ module mqr_llr_arbiter_flow_checker #(
   a_order: assert property (@(posedge clk) !check || !m_axis_llr_tvalid ||
       same_beat({m_axis_llr_tuser, m_axis_llr_tlast, m_axis_llr_tkeep, m_axis_llr_tdata}, held[0]));
 
+  // a group starts only into an empty output register, so its first beat is
+  // offered on m_axis_llr in the next cycle
+  a_first_offered: assert property (@(posedge clk) !check || !starting || dropping ||
+      held_count == 2'd0 || (held_count == 2'd1 && leave));
+
   // bounded progress: tokens at once, the lane in progress whenever the
   // output has room, and a new group whenever a beat waits and no group runs
   a_token: assert property (@(posedge clk) !check || (s_dm_valid & s_dm_eos & ~s_dm_ready) == '0);
   a_progress_group: assert property (@(posedge clk) !check || !group_busy ||
       !head_beat[group_lane] || !(group_drop || held_count < 2'(HELD_MAX)) || take_beat[group_lane]);
   a_progress_start: assert property (@(posedge clk) !check || group_busy || head_beat == '0 ||
-      held_count == 2'(HELD_MAX) || any_take);
+      held_count == 2'(HELD_MAX) || (held_count != 2'd0 && !m_axis_llr_tready) || any_take);
 
 `ifdef FORMAL
   logic started = 1'b0;
