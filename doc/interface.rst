@@ -19,9 +19,10 @@ Clock and reset
 ---------------
 
 Every port is synchronous to ``clk`` (307.2 MHz). ``rst_n`` is a synchronous,
-active-low reset, and no port accepts a transfer while it is low. The
-AXI4-Lite ready and valid outputs and ``irq`` are low from the first cycle in
-which ``rst_n`` is low. The AXI4-Lite ready outputs also stay low in the first
+active-low reset, and no port accepts or offers a transfer while it is low.
+The AXI4-Lite ready and valid outputs, ``s_axis_rx_tready``,
+``m_axis_llr_tvalid`` and ``irq`` are low in every cycle in which ``rst_n`` is
+low, from the first one. The AXI4-Lite ready outputs also stay low in the first
 cycle after ``rst_n`` rises, so a request presented in that cycle is accepted
 in the second cycle.
 
@@ -356,6 +357,7 @@ offset   name                   access reset       description
 0x060    ``MEAS_RSRP``          RO     0           last raw RSRP sum
 0x064    ``MEAS_RSSI``          RO     0           last raw RSSI sum
 0x068    ``MEAS_SINR``          RO     0           last raw wideband SINR
+0x06C    ``FFT_SAT``            RC     0           symbols saturated in the FFT
 0x080    ``DESC_CFG0``          RW     0           staged descriptor fields
 0x084    ``DESC_CFG1``          RW     0           staged descriptor P_B
 0x088    ``DESC_RB0``           RW     0           staged allocation, RB 0 to 31
@@ -431,9 +433,12 @@ bits   field          description
 15:12  ``TIME_I``     timing loop integral gain shift
 ====== ============== ========================================
 
-The counters ``CNT_*`` and ``TRK_SLIPS`` hold 16 bits in bits 15:0 and stop
-at 65535. Any write clears the counter. An event in the cycle of the clearing
-write is counted after the clear, so no event is lost.
+The counters ``CNT_*``, ``TRK_SLIPS`` and ``FFT_SAT`` hold 16 bits in bits
+15:0 and stop at 65535. Any write clears the counter. An event in the cycle
+of the clearing write is counted after the clear, so no event is lost.
+``FFT_SAT`` counts the carrier's symbols in which the FFT saturated a value,
+one count per symbol as its last bin leaves the FFT (FFT specification,
+section Saturation count).
 
 ``TRK_COUNT`` holds the 29-bit sample counter in bits 28:0, ``TRK_FREQ`` the
 signed 24-bit frequency word in bits 23:0, and ``TRK_TIMING`` the signed
@@ -607,6 +612,23 @@ abandoned. The first AXI4-Lite access after reset is accepted one cycle after
 ``rst_n`` rises, and sees the reset values.
 
 A drain of one carrier is its soft reset, and is described above.
+
+The ports follow these rules in reset and in a drain:
+
+================================ ==============================================================
+port                             rule
+================================ ==============================================================
+``s_axis_rx_tready``             low in every cycle in which ``rst_n`` is low, and in every
+                                 cycle in which ``INPUT_EN`` of the lane's carrier is 0
+AXI4-Lite ready outputs          low in every cycle in which ``rst_n`` is low, and in the first
+                                 cycle after it rises
+``s_axil_bvalid``                low in every cycle in which ``rst_n`` is low
+``s_axil_rvalid``                low in every cycle in which ``rst_n`` is low
+``irq``                          low in every cycle in which ``rst_n`` is low
+``m_axis_llr_tvalid``            low in every cycle in which ``rst_n`` is low
+``m_axis_llr``                   after the carrier's ``INPUT_EN`` clears, only the groups
+                                 described under LLR stream are sent
+================================ ==============================================================
 
 Errors
 ------

@@ -33,7 +33,7 @@ cpext        1     extended cyclic prefix
 slip         5     signed whole-sample window slip since the subframe's first symbol
 adv          11    signed advance of the FFT window ahead of the CP end, in samples
                    (backoff plus slip), removed as a phase ramp by the RE buffer
-exp          6     signed block exponent of the symbol, set by the FFT
+exp          6     signed block exponent of the symbol, set by the FFT (−15 to 7)
 ============ ===== ===================================================================
 
 A beat whose tag epoch differs from the carrier's current ``cfg_epoch`` is
@@ -114,7 +114,8 @@ ch
 
 eq
    All layers of one RE in one beat, layer 0 in the low bits, each I and Q
-   signed with ``MQR_EQ_FRAC`` fraction bits on a unit-power constellation,
+   signed in ``MQR_EQ_W`` bits with ``MQR_EQ_FRAC`` (9) fraction bits on a
+   unit-power constellation,
    with the post-equalization SINR of each layer, unsigned linear with
    ``MQR_SINR_FRAC`` fraction bits.
 

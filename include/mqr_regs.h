@@ -115,6 +115,7 @@
 #define MQR_MEAS_RSRP 0x060u
 #define MQR_MEAS_RSSI 0x064u
 #define MQR_MEAS_SINR 0x068u
+#define MQR_FFT_SAT 0x06Cu
 #define MQR_DESC_CFG0 0x080u
 #define MQR_DESC_CFG1 0x084u
 #define MQR_DESC_RB(w) (0x088u + 0x4u * (w))

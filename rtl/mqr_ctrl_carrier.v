@@ -51,6 +51,7 @@ module mqr_ctrl_carrier #(
     input wire [ `MQR_FREQ_W-1:0] trk_freq,
     input wire [            15:0] trk_timing,
     input wire                    trk_slip,
+    input wire                    fft_sat,
     input wire                    crs_meas_valid,
     input wire [            31:0] crs_meas_rsrp,
     input wire [            31:0] crs_meas_rssi,
@@ -87,6 +88,7 @@ module mqr_ctrl_carrier #(
   localparam [6:0] OFF_MEAS_RSRP = 7'h18;
   localparam [6:0] OFF_MEAS_RSSI = 7'h19;
   localparam [6:0] OFF_MEAS_SINR = 7'h1A;
+  localparam [6:0] OFF_FFT_SAT = 7'h1B;
   localparam [6:0] OFF_DESC_CFG0 = 7'h20;
   localparam [6:0] OFF_DESC_CFG1 = 7'h21;
   localparam [6:0] OFF_DESC_RB0 = 7'h22;
@@ -138,6 +140,7 @@ module mqr_ctrl_carrier #(
   reg  [       COUNTER_W-1:0] underrun_count_reg;
   reg  [       COUNTER_W-1:0] no_context_count_reg;
   reg  [       COUNTER_W-1:0] slip_count_reg;
+  reg  [       COUNTER_W-1:0] sat_count_reg;
   reg  [                31:0] rsrp_reg;
   reg  [                31:0] rssi_reg;
   reg  [                31:0] sinr_reg;
@@ -168,6 +171,7 @@ module mqr_ctrl_carrier #(
   reg                         clear_underrun;
   reg                         clear_no_context;
   reg                         clear_slips;
+  reg                         clear_sat;
   reg                         push_request;
 
   wire [                31:0] byte_mask;
@@ -262,6 +266,7 @@ module mqr_ctrl_carrier #(
     clear_underrun = 1'b0;
     clear_no_context = 1'b0;
     clear_slips = 1'b0;
+    clear_sat = 1'b0;
     push_request = 1'b0;
     if (wr_valid) begin
       case (wr_offset)
@@ -298,6 +303,7 @@ module mqr_ctrl_carrier #(
         OFF_CNT_UNDERRUN: clear_underrun = any_strobe;
         OFF_CNT_NO_CONTEXT: clear_no_context = any_strobe;
         OFF_TRK_SLIPS: clear_slips = any_strobe;
+        OFF_FFT_SAT: clear_sat = any_strobe;
         OFF_DESC_CFG0: we_desc_cfg0 = 1'b1;
         OFF_DESC_CFG1: we_desc_cfg1 = 1'b1;
         OFF_DESC_RB0: we_desc_rb = 4'b0001;
@@ -421,6 +427,7 @@ module mqr_ctrl_carrier #(
       underrun_count_reg   <= {COUNTER_W{1'b0}};
       no_context_count_reg <= {COUNTER_W{1'b0}};
       slip_count_reg       <= {COUNTER_W{1'b0}};
+      sat_count_reg        <= {COUNTER_W{1'b0}};
     end else begin
       refused_count_reg <= saturating_add(
           clear_refused ? {COUNTER_W{1'b0}} : refused_count_reg, {2'd0, evt_refused}
@@ -434,6 +441,9 @@ module mqr_ctrl_carrier #(
       );
       slip_count_reg <= saturating_add(
           clear_slips ? {COUNTER_W{1'b0}} : slip_count_reg, {2'd0, trk_slip}
+      );
+      sat_count_reg <= saturating_add(
+          clear_sat ? {COUNTER_W{1'b0}} : sat_count_reg, {2'd0, fft_sat}
       );
     end
   end
@@ -481,6 +491,7 @@ module mqr_ctrl_carrier #(
       OFF_MEAS_RSRP: rd_data = rsrp_reg;
       OFF_MEAS_RSSI: rd_data = rssi_reg;
       OFF_MEAS_SINR: rd_data = sinr_reg;
+      OFF_FFT_SAT: rd_data[COUNTER_W-1:0] = sat_count_reg;
       OFF_DESC_CFG0: rd_data[STAGE_CFG_W-1:0] = stage_cfg_reg;
       OFF_DESC_CFG1: rd_data[`MQR_CTX_PB_W-1:0] = stage_pb_reg;
       OFF_DESC_RB0: rd_data = stage_rb_reg[31:0];

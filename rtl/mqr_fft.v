@@ -30,42 +30,43 @@ module mqr_fft #(
     output wire m_bin_eos,
     output wire [`MQR_TAG_W-1:0] m_bin_tag,
 
-    output wire [NUM_CARRIERS-1:0] fft_busy
+    output wire [NUM_CARRIERS-1:0] fft_busy,
+    output wire [NUM_CARRIERS-1:0] fft_sat
 );
 
   localparam integer LANES = NUM_CARRIERS * NUM_ANTENNAS;
-  localparam integer DATA_W = 20;
+  localparam integer DATA_W = 24;
   localparam integer FLIGHT_DEPTH = 8;
   localparam integer FLIGHT_W = $clog2(FLIGHT_DEPTH + 1);
   localparam integer LOG_MAX = 11;
 
   // buffers and scheduler
-  wire        [       2*LANES-1:0] half_free;
-  wire        [  NUM_CARRIERS-1:0] token_free;
-  wire                             done_valid;
-  wire        [ $clog2(LANES)-1:0] done_lane;
-  wire                             done_half;
-  wire        [    `MQR_TAG_W-1:0] done_tag;
-  wire        [               3:0] done_shift;
-  wire                             token_valid;
-  wire        [    `MQR_TAG_W-1:0] token_tag;
-  wire        [         LANES-1:0] lane_writing;
-  wire                             issue_valid;
-  wire                             issue_eos;
-  wire        [ $clog2(LANES)-1:0] issue_lane;
-  wire                             issue_half;
-  wire        [`MQR_BIN_IDX_W-1:0] issue_pos;
-  wire        [  `MQR_NSIZE_W-1:0] issue_nsize;
-  wire        [               3:0] issue_shift;
-  wire                             start_valid;
-  wire        [    `MQR_TAG_W-1:0] start_tag;
-  wire        [  NUM_CARRIERS-1:0] carrier_held;
-  wire                             pipe_valid;
-  wire                             pipe_eos;
-  wire        [`MQR_BIN_IDX_W-1:0] pipe_pos;
-  wire        [  `MQR_NSIZE_W-1:0] pipe_nsize;
-  wire signed [        DATA_W-1:0] pipe_re;
-  wire signed [        DATA_W-1:0] pipe_im;
+  wire        [         2*LANES-1:0] half_free;
+  wire        [    NUM_CARRIERS-1:0] token_free;
+  wire                               done_valid;
+  wire        [   $clog2(LANES)-1:0] done_lane;
+  wire                               done_half;
+  wire        [      `MQR_TAG_W-1:0] done_tag;
+  wire        [`MQR_FFT_SHIFT_W-1:0] done_shift;
+  wire                               token_valid;
+  wire        [      `MQR_TAG_W-1:0] token_tag;
+  wire        [           LANES-1:0] lane_writing;
+  wire                               issue_valid;
+  wire                               issue_eos;
+  wire        [   $clog2(LANES)-1:0] issue_lane;
+  wire                               issue_half;
+  wire        [  `MQR_BIN_IDX_W-1:0] issue_pos;
+  wire        [    `MQR_NSIZE_W-1:0] issue_nsize;
+  wire        [`MQR_FFT_SHIFT_W-1:0] issue_shift;
+  wire                               start_valid;
+  wire        [      `MQR_TAG_W-1:0] start_tag;
+  wire        [    NUM_CARRIERS-1:0] carrier_held;
+  wire                               pipe_valid;
+  wire                               pipe_eos;
+  wire        [  `MQR_BIN_IDX_W-1:0] pipe_pos;
+  wire        [    `MQR_NSIZE_W-1:0] pipe_nsize;
+  wire signed [          DATA_W-1:0] pipe_re;
+  wire signed [          DATA_W-1:0] pipe_im;
 
   mqr_fft_buffer #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -145,6 +146,7 @@ module mqr_fft #(
   wire                             bin_eos;
   wire        [`MQR_BIN_IDX_W-1:0] bin_pos;
   wire        [  `MQR_NSIZE_W-1:0] bin_nsize;
+  wire                             bin_clip;
   wire signed [    `MQR_BIN_W-1:0] bin_re;
   wire signed [    `MQR_BIN_W-1:0] bin_im;
 
@@ -163,6 +165,7 @@ module mqr_fft #(
       .out_eos  (bin_eos),
       .out_pos  (bin_pos),
       .out_nsize(bin_nsize),
+      .out_clip (bin_clip),
       .out_re   (bin_re),
       .out_im   (bin_im)
   );
@@ -242,6 +245,30 @@ module mqr_fft #(
   assign m_bin_index = out_index_reg;
   assign m_bin_data  = out_data_reg;
   assign m_bin_tag   = out_tag_reg;
+
+  // saturation of a symbol, reported with its last bin
+  reg symbol_clip_reg;
+  reg [NUM_CARRIERS-1:0] sat_reg;
+
+  wire bin_symbol_first = bin_valid && !bin_eos && (bin_pos == {`MQR_BIN_IDX_W{1'b0}});
+  wire bin_symbol_last = bin_valid && !bin_eos && (bin_pos == bin_end);
+  wire symbol_clip = bin_clip || (!bin_symbol_first && symbol_clip_reg);
+  wire [`MQR_CARRIER_W-1:0] flight_carrier = `MQR_TAG_CARRIER(flight_tag);
+  wire [NUM_CARRIERS-1:0] flight_carrier_hot = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1} << flight_carrier;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_clip_reg <= 1'b0;
+      sat_reg         <= {NUM_CARRIERS{1'b0}};
+    end else begin
+      if (bin_valid && !bin_eos) begin
+        symbol_clip_reg <= symbol_clip;
+      end
+      sat_reg <= (bin_symbol_last && symbol_clip) ? flight_carrier_hot : {NUM_CARRIERS{1'b0}};
+    end
+  end
+
+  assign fft_sat = sat_reg;
 
   // busy
   genvar carrier;

@@ -3,8 +3,9 @@
 module mqr_fft_bf #(
     parameter integer LOG_DELAY = 10,
     parameter integer ROTATE = 0,
-    parameter integer DATA_W = 20,
-    parameter integer OUT_W = 20,
+    parameter integer NEXT_ROTATE = 0,
+    parameter integer DATA_W = 24,
+    parameter integer OUT_W = 24,
     parameter integer SHIFT = 1
 ) (
     input  wire                             clk,
@@ -13,22 +14,30 @@ module mqr_fft_bf #(
     input  wire                             in_eos,
     input  wire        [`MQR_BIN_IDX_W-1:0] in_pos,
     input  wire        [  `MQR_NSIZE_W-1:0] in_nsize,
+    input  wire                             in_clip,
+    input  wire                             in_rotate,
     input  wire signed [        DATA_W-1:0] in_re,
     input  wire signed [        DATA_W-1:0] in_im,
     output wire                             out_valid,
     output wire                             out_eos,
     output wire        [`MQR_BIN_IDX_W-1:0] out_pos,
     output wire        [  `MQR_NSIZE_W-1:0] out_nsize,
+    output wire                             out_clip,
+    output wire                             out_rotate,
     output wire signed [         OUT_W-1:0] out_re,
     output wire signed [         OUT_W-1:0] out_im
 );
 
   localparam integer DELAY = 1 << LOG_DELAY;
-  localparam integer SIDE_W = 1 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
+  localparam integer SIDE_W = 2 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
   localparam integer LINE_W = SIDE_W + 2 * DATA_W;
   localparam integer SUM_W = DATA_W + 2;
   localparam [3:0] LOG_DELAY_CODE = LOG_DELAY[3:0];
-  localparam signed [SUM_W-1:0] ROUND = 1 <<< (SHIFT - 1);
+  localparam integer ROUND_VALUE = (SHIFT > 0) ? (1 << (SHIFT - 1)) : 0;
+  localparam signed [SUM_W-1:0] ROUND = ROUND_VALUE[SUM_W-1:0];
+  localparam signed [DATA_W-1:0] DATA_MIN = {1'b1, {(DATA_W - 1) {1'b0}}};
+  localparam signed [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
+  localparam signed [OUT_W-1:0] OUT_MIN = {1'b1, {(OUT_W - 1) {1'b0}}};
 
   // stage mode from the sample at the input
   wire [3:0] log_size = {1'b0, in_nsize} + 4'd7;
@@ -53,56 +62,85 @@ module mqr_fft_bf #(
   );
 
   wire                             held_valid = line_out[LINE_W-1] && line_primed;
+  wire                             held_clip = line_out[LINE_W-2];
   wire        [`MQR_BIN_IDX_W-1:0] held_pos = line_out[2*DATA_W+`MQR_NSIZE_W+:`MQR_BIN_IDX_W];
   wire        [  `MQR_NSIZE_W-1:0] held_nsize = line_out[2*DATA_W+:`MQR_NSIZE_W];
   wire signed [        DATA_W-1:0] held_im = line_out[DATA_W+:DATA_W];
   wire signed [        DATA_W-1:0] held_re = line_out[0+:DATA_W];
 
-  // trivial rotation by -j
+  // trivial rotation by -j, where -re of the most negative value saturates
   wire                             rotate_now;
   generate
     if (ROTATE != 0) begin : g_rotate
-      assign rotate_now = in_pos[LOG_DELAY] && in_pos[LOG_DELAY+1];
+      // the stage before decodes the select from in_pos a cycle early, because
+      // its fan-out ahead of the adders set the critical path of the build
+      assign rotate_now = in_rotate;
     end else begin : g_no_rotate
       assign rotate_now = 1'b0;
     end
   endgenerate
 
-  wire signed [DATA_W-1:0] lower_re = rotate_now ? in_im : in_re;
-  wire signed [DATA_W-1:0] lower_im = rotate_now ? -in_re : in_im;
+  wire rotate_clip = rotate_now && (in_re == DATA_MIN);
+  wire signed [SUM_W-1:0] rotate_fix = {{(SUM_W - 1) {1'b0}}, rotate_clip};
 
-  // butterfly with rounding
-  wire signed [ SUM_W-1:0] held_re_wide = {{2{held_re[DATA_W-1]}}, held_re};
-  wire signed [ SUM_W-1:0] held_im_wide = {{2{held_im[DATA_W-1]}}, held_im};
-  wire signed [ SUM_W-1:0] lower_re_wide = {{2{lower_re[DATA_W-1]}}, lower_re};
-  wire signed [ SUM_W-1:0] lower_im_wide = {{2{lower_im[DATA_W-1]}}, lower_im};
-  wire signed [ SUM_W-1:0] sum_re = held_re_wide + lower_re_wide + ROUND;
-  wire signed [ SUM_W-1:0] sum_im = held_im_wide + lower_im_wide + ROUND;
-  wire signed [ SUM_W-1:0] diff_re = held_re_wide - lower_re_wide + ROUND;
-  wire signed [ SUM_W-1:0] diff_im = held_im_wide - lower_im_wide + ROUND;
+  // sums and differences, exact
+  wire signed [SUM_W-1:0] held_re_wide = {{2{held_re[DATA_W-1]}}, held_re};
+  wire signed [SUM_W-1:0] held_im_wide = {{2{held_im[DATA_W-1]}}, held_im};
+  wire signed [SUM_W-1:0] in_re_wide = {{2{in_re[DATA_W-1]}}, in_re};
+  wire signed [SUM_W-1:0] in_im_wide = {{2{in_im[DATA_W-1]}}, in_im};
 
-  // the top bits are sign copies, checked by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ SUM_W-1:0] sum_re_scaled = sum_re >>> SHIFT;
-  wire signed [ SUM_W-1:0] sum_im_scaled = sum_im >>> SHIFT;
-  wire signed [ SUM_W-1:0] diff_re_scaled = diff_re >>> SHIFT;
-  wire signed [ SUM_W-1:0] diff_im_scaled = diff_im >>> SHIFT;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] sum_re = rotate_now ? held_re_wide + in_im_wide + ROUND : held_re_wide + in_re_wide + ROUND;
+  wire signed [SUM_W-1:0] diff_re = rotate_now ? held_re_wide - in_im_wide + ROUND : held_re_wide - in_re_wide + ROUND;
+  wire signed [SUM_W-1:0] sum_im = rotate_now ? held_im_wide - in_re_wide - rotate_fix + ROUND : held_im_wide + in_im_wide + ROUND;
+  wire signed [SUM_W-1:0] diff_im = rotate_now ? held_im_wide + in_re_wide + rotate_fix + ROUND : held_im_wide - in_im_wide + ROUND;
 
-  wire signed [DATA_W-1:0] diff_re_line = diff_re_scaled[DATA_W-1:0];
-  wire signed [DATA_W-1:0] diff_im_line = diff_im_scaled[DATA_W-1:0];
+  wire signed [SUM_W-1:0] sum_re_scaled = sum_re >>> SHIFT;
+  wire signed [SUM_W-1:0] sum_im_scaled = sum_im >>> SHIFT;
+  wire signed [SUM_W-1:0] diff_re_scaled = diff_re >>> SHIFT;
+  wire signed [SUM_W-1:0] diff_im_scaled = diff_im >>> SHIFT;
+
+  // saturation to the output width
+  function automatic [OUT_W:0] saturate(input [SUM_W-1:0] value);
+    reg [SUM_W-OUT_W:0] top;
+    begin
+      top = value[SUM_W-1:OUT_W-1];
+      if ((top == {(SUM_W - OUT_W + 1) {1'b0}}) || (top == {(SUM_W - OUT_W + 1) {1'b1}})) begin
+        saturate = {1'b0, value[OUT_W-1:0]};
+      end else if (value[SUM_W-1]) begin
+        saturate = {1'b1, OUT_MIN};
+      end else begin
+        saturate = {1'b1, OUT_MAX};
+      end
+    end
+  endfunction
+
+  wire [OUT_W:0] sum_re_sat = saturate(sum_re_scaled);
+  wire [OUT_W:0] sum_im_sat = saturate(sum_im_scaled);
+  wire [OUT_W:0] diff_re_sat = saturate(diff_re_scaled);
+  wire [OUT_W:0] diff_im_sat = saturate(diff_im_scaled);
+
+  wire operand_clip = held_clip || in_clip || rotate_clip;
+  wire sum_clip = operand_clip || sum_re_sat[OUT_W] || sum_im_sat[OUT_W];
+  wire diff_clip = operand_clip || diff_re_sat[OUT_W] || diff_im_sat[OUT_W];
+
+  wire signed [OUT_W-1:0] diff_re_out = diff_re_sat[OUT_W-1:0];
+  wire signed [OUT_W-1:0] diff_im_out = diff_im_sat[OUT_W-1:0];
+  wire signed [DATA_W-1:0] diff_re_line = {{(DATA_W - OUT_W) {diff_re_out[OUT_W-1]}}, diff_re_out};
+  wire signed [DATA_W-1:0] diff_im_line = {{(DATA_W - OUT_W) {diff_im_out[OUT_W-1]}}, diff_im_out};
 
   // line write: differences in butterfly, the input otherwise, and tokens never
   wire signed [DATA_W-1:0] line_write_re = butterfly ? diff_re_line : in_re;
   wire signed [DATA_W-1:0] line_write_im = butterfly ? diff_im_line : in_im;
+  wire line_write_clip = butterfly ? diff_clip : in_clip;
 
-  assign line_in = {in_active, in_pos, in_nsize, line_write_im, line_write_re};
+  assign line_in = {in_active, line_write_clip, in_pos, in_nsize, line_write_im, line_write_re};
 
   // output register
   reg                             out_valid_reg;
   reg                             out_eos_reg;
   reg        [`MQR_BIN_IDX_W-1:0] out_pos_reg;
   reg        [  `MQR_NSIZE_W-1:0] out_nsize_reg;
+  reg                             out_clip_reg;
   reg signed [         OUT_W-1:0] out_re_reg;
   reg signed [         OUT_W-1:0] out_im_reg;
 
@@ -121,27 +159,47 @@ module mqr_fft_bf #(
       out_eos_reg   <= in_eos;
       out_pos_reg   <= in_pos;
       out_nsize_reg <= in_nsize;
+      out_clip_reg  <= in_clip;
       out_re_reg    <= in_re[OUT_W-1:0];
       out_im_reg    <= in_im[OUT_W-1:0];
     end else if (butterfly) begin
       out_eos_reg   <= 1'b0;
       out_pos_reg   <= held_pos;
       out_nsize_reg <= held_nsize;
-      out_re_reg    <= sum_re_scaled[OUT_W-1:0];
-      out_im_reg    <= sum_im_scaled[OUT_W-1:0];
+      out_clip_reg  <= sum_clip;
+      out_re_reg    <= sum_re_sat[OUT_W-1:0];
+      out_im_reg    <= sum_im_sat[OUT_W-1:0];
     end else begin
       out_eos_reg   <= 1'b0;
       out_pos_reg   <= held_pos;
       out_nsize_reg <= held_nsize;
+      out_clip_reg  <= held_clip;
       out_re_reg    <= held_re[OUT_W-1:0];
       out_im_reg    <= held_im[OUT_W-1:0];
     end
   end
 
+  // rotation select of the next stage, decoded from the next out_pos
+  generate
+    if (NEXT_ROTATE != 0) begin : g_next_rotate
+      wire [`MQR_BIN_IDX_W-1:0] next_pos = bypass ? in_pos : held_pos;
+      reg out_rotate_reg;
+
+      always @(posedge clk) begin
+        out_rotate_reg <= next_pos[LOG_DELAY-1] && next_pos[LOG_DELAY];
+      end
+
+      assign out_rotate = out_rotate_reg;
+    end else begin : g_no_next_rotate
+      assign out_rotate = 1'b0;
+    end
+  endgenerate
+
   assign out_valid = out_valid_reg;
   assign out_eos   = out_eos_reg;
   assign out_pos   = out_pos_reg;
   assign out_nsize = out_nsize_reg;
+  assign out_clip  = out_clip_reg;
   assign out_re    = out_re_reg;
   assign out_im    = out_im_reg;
 

@@ -3,7 +3,7 @@
 module mqr_fft_buffer #(
     parameter integer NUM_CARRIERS = 2,
     parameter integer NUM_ANTENNAS = 4,
-    parameter integer DATA_W = 20
+    parameter integer DATA_W = 24
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,7 +27,7 @@ module mqr_fft_buffer #(
     output wire [$clog2(NUM_CARRIERS*NUM_ANTENNAS)-1:0] done_lane,
     output wire done_half,
     output wire [`MQR_TAG_W-1:0] done_tag,
-    output wire [3:0] done_shift,
+    output wire [`MQR_FFT_SHIFT_W-1:0] done_shift,
 
     output wire token_valid,
     output wire [`MQR_TAG_W-1:0] token_tag,
@@ -40,7 +40,7 @@ module mqr_fft_buffer #(
     input wire issue_half,
     input wire [`MQR_BIN_IDX_W-1:0] issue_pos,
     input wire [`MQR_NSIZE_W-1:0] issue_nsize,
-    input wire [3:0] issue_shift,
+    input wire [`MQR_FFT_SHIFT_W-1:0] issue_shift,
 
     output wire pipe_valid,
     output wire pipe_eos,
@@ -61,7 +61,18 @@ module mqr_fft_buffer #(
   localparam integer MAG_W = `MQR_IQ_W - 1;
   localparam integer BEAT_W = `MQR_LANE_W + `MQR_SAMPLE_W + 3 + `MQR_TAG_W;
   localparam integer SIDE_W = 1 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
-  localparam [4:0] HEADROOM = 5'd3;
+  localparam integer SHIFT_W = `MQR_FFT_SHIFT_W;
+  localparam integer SQUARE_W = 2 * `MQR_IQ_W - 1;
+  localparam integer POWER_W = SQUARE_W + 12;
+  localparam integer LEVEL_W = 6;
+  localparam integer LENGTH_W = 4;
+  localparam [LEVEL_W:0] TARGET_128 = 7'd40;
+  localparam [LEVEL_W:0] TARGET_256 = 7'd42;
+  localparam [LEVEL_W:0] TARGET_512 = 7'd42;
+  localparam [LEVEL_W:0] TARGET_1024 = 7'd44;
+  localparam [LEVEL_W:0] TARGET_2048 = 7'd44;
+  localparam integer WORD_TOP_VALUE = DATA_W - 1;
+  localparam [SHIFT_W-1:0] WORD_TOP = WORD_TOP_VALUE[SHIFT_W-1:0];
 
   // input register
   wire                     beat_valid;
@@ -97,6 +108,7 @@ module mqr_fft_buffer #(
   wire lane_known = ({1'b0, beat_lane} < LANES_CODE);
   wire [LANE_INDEX_W-1:0] beat_slot = beat_lane[LANE_INDEX_W-1:0];
   wire [LANES-1:0] beat_lane_hot = {{(LANES - 1) {1'b0}}, 1'b1} << beat_slot;
+  wire [NUM_CARRIERS-1:0] token_moving;
 
   reg [LANES-1:0] writing_reg;
   reg [LANES-1:0] next_half_reg;
@@ -122,6 +134,7 @@ module mqr_fft_buffer #(
 
   genvar lane;
   genvar bank;
+  genvar carrier;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bank_use
       for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
@@ -137,7 +150,7 @@ module mqr_fft_buffer #(
   wire pending_drains = !pending_valid_reg[beat_slot] || (|pending_write[{beat_slot, 1'b0}+:2]);
   wire sample_blocked = beat_bank_busy && !pending_drains;
   wire half_blocked = beat_first && !half_free[{beat_slot, beat_half}];
-  wire token_blocked = |(beat_carrier_hot & ~token_free);
+  wire token_blocked = |(beat_carrier_hot & (~token_free | token_moving));
 
   assign beat_ready = !(beat_sample && (sample_blocked || half_blocked)) && !(beat_token && token_blocked);
 
@@ -151,7 +164,7 @@ module mqr_fft_buffer #(
   wire [MAG_W-1:0] scan_old = beat_first ? {MAG_W{1'b0}} : scan_reg[beat_slot];
   wire [MAG_W-1:0] scan_new = scan_old | mag_re | mag_im;
 
-  reg [3:0] scan_length;
+  reg [LENGTH_W-1:0] scan_length;
   integer bit_index;
   always @(*) begin
     scan_length = 4'd0;
@@ -205,40 +218,177 @@ module mqr_fft_buffer #(
     end
   end
 
-  // completion events
-  reg                    done_valid_reg;
+  // power of the symbol being written
+  reg                            square_valid_reg;
+  reg         [LANE_INDEX_W-1:0] square_lane_reg;
+  reg         [    SQUARE_W-1:0] square_re_reg;
+  reg         [    SQUARE_W-1:0] square_im_reg;
+  reg         [     POWER_W-1:0] power_reg                                 [0:LANES-1];
+  reg         [     POWER_W-1:0] total_reg;
+
+  wire signed [   `MQR_IQ_W-1:0] beat_re = beat_data[`MQR_IQ_W-1:0];
+  wire signed [   `MQR_IQ_W-1:0] beat_im = beat_data[`MQR_IQ_W+:`MQR_IQ_W];
+  wire signed [ 2*`MQR_IQ_W-1:0] beat_re_square = beat_re * beat_re;
+  wire signed [ 2*`MQR_IQ_W-1:0] beat_im_square = beat_im * beat_im;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      square_valid_reg <= 1'b0;
+    end else begin
+      square_valid_reg <= sample_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    square_lane_reg <= beat_slot;
+    square_re_reg   <= beat_re_square[SQUARE_W-1:0];
+    square_im_reg   <= beat_im_square[SQUARE_W-1:0];
+  end
+
+  // the lane's sum is selected a cycle ahead, with the sum being written
+  // forwarded, because the lane select ahead of the adder set the critical
+  // path of the build
+  reg [POWER_W-1:0] power_old_reg;
+  wire [POWER_W-1:0] power_sum = power_old_reg + {{(POWER_W - SQUARE_W) {1'b0}}, square_re_reg} +
+      {{(POWER_W - SQUARE_W) {1'b0}}, square_im_reg};
+  wire power_forward = square_valid_reg && (square_lane_reg == beat_slot);
+
+  always @(posedge clk) begin
+    if (beat_first) begin
+      power_old_reg <= {POWER_W{1'b0}};
+    end else if (power_forward) begin
+      power_old_reg <= power_sum;
+    end else begin
+      power_old_reg <= power_reg[beat_slot];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (square_valid_reg && (square_lane_reg == i[LANE_INDEX_W-1:0])) begin
+        power_reg[i] <= power_sum;
+      end
+    end
+    total_reg <= power_sum;
+  end
+
+  // completion events wait until the last sample's power is summed
+  reg                    event_done_reg  [0:1];
+  reg                    event_token_reg [0:1];
+  reg [LANE_INDEX_W-1:0] event_lane_reg  [0:1];
+  reg                    event_half_reg  [0:1];
+  reg [  `MQR_TAG_W-1:0] event_tag_reg   [0:1];
+  reg [    LENGTH_W-1:0] event_length_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_done_reg[0]  <= 1'b0;
+      event_done_reg[1]  <= 1'b0;
+      event_token_reg[0] <= 1'b0;
+      event_token_reg[1] <= 1'b0;
+    end else begin
+      event_done_reg[0]  <= sample_take && beat_last && !beat_first;
+      event_done_reg[1]  <= event_done_reg[0];
+      event_token_reg[0] <= beat_valid && beat_ready && beat_token;
+      event_token_reg[1] <= event_token_reg[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    event_lane_reg[0]   <= beat_slot;
+    event_half_reg[0]   <= beat_half;
+    event_tag_reg[0]    <= beat_tag;
+    event_length_reg[0] <= scan_length;
+    event_lane_reg[1]   <= event_lane_reg[0];
+    event_half_reg[1]   <= event_half_reg[0];
+    event_tag_reg[1]    <= event_tag_reg[0];
+    event_length_reg[1] <= event_length_reg[0];
+  end
+
+  // power level: bit length of the sum
+  reg [LEVEL_W-1:0] power_level;
+  integer level_index;
+  always @(*) begin
+    power_level = {LEVEL_W{1'b0}};
+    for (level_index = 0; level_index < POWER_W; level_index = level_index + 1) begin
+      if (total_reg[level_index]) begin
+        power_level = level_index[LEVEL_W-1:0] + 1'b1;
+      end
+    end
+  end
+
+  wire [`MQR_NSIZE_W-1:0] event_nsize = `MQR_TAG_NSIZE(event_tag_reg[1]);
+  reg [LEVEL_W:0] level_target;
+  always @(*) begin
+    case (event_nsize)
+      `MQR_NSIZE_128:  level_target = TARGET_128;
+      `MQR_NSIZE_256:  level_target = TARGET_256;
+      `MQR_NSIZE_512:  level_target = TARGET_512;
+      `MQR_NSIZE_1024: level_target = TARGET_1024;
+      default:         level_target = TARGET_2048;
+    endcase
+  end
+
+  // shift from the power, held where the largest sample fills the pipeline word
+  wire [LEVEL_W:0] level_margin = level_target - {1'b0, power_level};
+  wire [SHIFT_W-1:0] power_shift = level_margin[LEVEL_W] ? {SHIFT_W{1'b0}} : level_margin[SHIFT_W:1];
+  wire [SHIFT_W-1:0] peak_shift = WORD_TOP - {{(SHIFT_W - LENGTH_W) {1'b0}}, event_length_reg[1]};
+  wire [SHIFT_W-1:0] symbol_shift = (power_shift < peak_shift) ? power_shift : peak_shift;
+
+  reg done_valid_reg;
   reg [LANE_INDEX_W-1:0] done_lane_reg;
-  reg                    done_half_reg;
-  reg [  `MQR_TAG_W-1:0] event_tag_reg;
-  reg [             3:0] done_shift_reg;
-  reg                    token_valid_reg;
+  reg done_half_reg;
+  reg [`MQR_TAG_W-1:0] done_tag_reg;
+  reg [SHIFT_W-1:0] done_shift_reg;
+  reg token_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg  <= 1'b0;
       token_valid_reg <= 1'b0;
     end else begin
-      done_valid_reg  <= sample_take && beat_last && !beat_first;
-      token_valid_reg <= beat_valid && beat_ready && beat_token;
+      done_valid_reg  <= event_done_reg[1];
+      token_valid_reg <= event_token_reg[1];
     end
   end
 
   always @(posedge clk) begin
-    done_lane_reg  <= beat_slot;
-    done_half_reg  <= beat_half;
-    event_tag_reg  <= beat_tag;
-    done_shift_reg <= 4'd15 - scan_length;
+    done_lane_reg  <= event_lane_reg[1];
+    done_half_reg  <= event_half_reg[1];
+    done_tag_reg   <= event_tag_reg[1];
+    done_shift_reg <= symbol_shift;
   end
 
   assign done_valid  = done_valid_reg;
   assign done_lane   = done_lane_reg;
   assign done_half   = done_half_reg;
-  assign done_tag    = event_tag_reg;
+  assign done_tag    = done_tag_reg;
   assign done_shift  = done_shift_reg;
   assign token_valid = token_valid_reg;
-  assign token_tag   = event_tag_reg;
+  assign token_tag   = done_tag_reg;
 
-  assign lane_writing = writing_reg | pending_valid_reg;
+  // events on their way to the scheduler keep their lane and carrier busy
+  wire [LANES-1:0] event_lanes;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_event_lane
+      localparam [LANE_INDEX_W-1:0] CODE = lane;
+      localparam integer CARRIER = lane / NUM_ANTENNAS;
+      localparam integer ANTENNA = lane % NUM_ANTENNAS;
+      wire done_here = (event_done_reg[0] && (event_lane_reg[0] == CODE)) || (event_done_reg[1] && (event_lane_reg[1] == CODE));
+      wire token_here = (ANTENNA == 0) && token_moving[CARRIER];
+      assign event_lanes[lane] = done_here || token_here;
+    end
+
+    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_event_token
+      localparam [`MQR_CARRIER_W-1:0] CODE = carrier;
+      wire token_first = event_token_reg[0] && (`MQR_TAG_CARRIER(event_tag_reg[0]) == CODE);
+      wire token_second = event_token_reg[1] && (`MQR_TAG_CARRIER(event_tag_reg[1]) == CODE);
+      assign token_moving[carrier] = token_first || token_second;
+    end
+  endgenerate
+
+  assign lane_writing = writing_reg | pending_valid_reg | event_lanes;
 
   // banks
   wire [BANKS*`MQR_SAMPLE_W-1:0] bank_rdata;
@@ -272,11 +422,11 @@ module mqr_fft_buffer #(
   // read select
   reg                            select_valid_reg;
   reg        [       SIDE_W-1:0] select_side_reg;
-  reg        [              3:0] select_shift_reg;
+  reg        [      SHIFT_W-1:0] select_shift_reg;
   reg        [   LANE_INDEX_W:0] select_bank_reg;
   reg                            word_valid_reg;
   reg        [       SIDE_W-1:0] word_side_reg;
-  reg        [              3:0] word_shift_reg;
+  reg        [      SHIFT_W-1:0] word_shift_reg;
   reg        [`MQR_SAMPLE_W-1:0] word_reg;
   reg                            pipe_valid_reg;
   reg        [       SIDE_W-1:0] pipe_side_reg;
@@ -296,7 +446,6 @@ module mqr_fft_buffer #(
   end
 
   // normalization shift
-  wire [4:0] word_shift = {1'b0, word_shift_reg} + HEADROOM;
   wire signed [`MQR_IQ_W-1:0] word_re = word_reg[`MQR_IQ_W-1:0];
   wire signed [`MQR_IQ_W-1:0] word_im = word_reg[`MQR_IQ_W+:`MQR_IQ_W];
   wire signed [DATA_W-1:0] word_re_wide = {{(DATA_W - `MQR_IQ_W) {word_re[`MQR_IQ_W-1]}}, word_re};
@@ -310,8 +459,8 @@ module mqr_fft_buffer #(
     word_shift_reg   <= select_shift_reg;
     word_reg         <= bank_rdata[select_bank_reg*`MQR_SAMPLE_W+:`MQR_SAMPLE_W];
     pipe_side_reg    <= word_side_reg;
-    pipe_re_reg      <= word_re_wide <<< word_shift;
-    pipe_im_reg      <= word_im_wide <<< word_shift;
+    pipe_re_reg      <= word_re_wide <<< word_shift_reg;
+    pipe_im_reg      <= word_im_wide <<< word_shift_reg;
   end
 
   assign pipe_valid = pipe_valid_reg;

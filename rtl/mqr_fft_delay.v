@@ -37,21 +37,47 @@ module mqr_fft_delay #(
     if (DEPTH >= 32) begin : g_ram
       localparam integer ADDR_W = $clog2(DEPTH);
 
-      wire [ADDR_W-1:0] read_addr = count_reg + 1'b1;
+      // write and read data are registered, so that the butterfly sums run
+      // from flop to flop, clear of the RAM row select and the write fan-out.
+      // the write lags count_reg by a cycle and the read address leads it by
+      // two, which keeps the delay at DEPTH
+      localparam [ADDR_W-1:0] READ_LEAD = 2;
 
-      // the read of the next write address returns the word written DEPTH cycles before
+      reg  [ADDR_W-1:0] read_addr_reg;
+      reg  [ADDR_W-1:0] write_addr_reg;
+      reg  [ WIDTH-1:0] write_data_reg;
+      reg  [ WIDTH-1:0] read_data_reg;
+      wire [ WIDTH-1:0] ram_data;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_addr_reg  <= READ_LEAD;
+          write_addr_reg <= LAST_COUNT;
+        end else begin
+          read_addr_reg  <= read_addr_reg + 1'b1;
+          write_addr_reg <= count_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        write_data_reg <= in_data;
+        read_data_reg  <= ram_data;
+      end
+
       mqr_ram_2p #(
           .DEPTH(DEPTH),
           .WIDTH(WIDTH)
       ) u_line (
           .clk    (clk),
           .wr_en  (1'b1),
-          .wr_addr(count_reg),
-          .wr_data(in_data),
+          .wr_addr(write_addr_reg),
+          .wr_data(write_data_reg),
           .rd_en  (1'b1),
-          .rd_addr(read_addr),
-          .rd_data(out_data)
+          .rd_addr(read_addr_reg),
+          .rd_data(ram_data)
       );
+
+      assign out_data = read_data_reg;
     end else begin : g_shift
       reg [WIDTH-1:0] line_reg[0:DEPTH-1];
 

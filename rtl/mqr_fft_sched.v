@@ -14,7 +14,7 @@ module mqr_fft_sched #(
     input wire [$clog2(NUM_CARRIERS*NUM_ANTENNAS)-1:0] done_lane,
     input wire done_half,
     input wire [`MQR_TAG_W-1:0] done_tag,
-    input wire [3:0] done_shift,
+    input wire [`MQR_FFT_SHIFT_W-1:0] done_shift,
 
     input wire token_valid,
     input wire [`MQR_TAG_W-1:0] token_tag,
@@ -31,7 +31,7 @@ module mqr_fft_sched #(
     output wire issue_half,
     output wire [`MQR_BIN_IDX_W-1:0] issue_pos,
     output wire [`MQR_NSIZE_W-1:0] issue_nsize,
-    output wire [3:0] issue_shift,
+    output wire [`MQR_FFT_SHIFT_W-1:0] issue_shift,
 
     output wire start_valid,
     output wire [`MQR_TAG_W-1:0] start_tag,
@@ -48,17 +48,17 @@ module mqr_fft_sched #(
   localparam [ENTRY_W-1:0] SYMBOLS_CODE = SYMBOLS[ENTRY_W-1:0];
   localparam integer SIZE_W = 12;
   localparam integer WAIT_W = 13;
-  localparam integer EXP_BIAS = 6;
+  localparam integer EXP_BIAS = 11;
   localparam [`MQR_TAG_W-1:0] EXP_MASK = {{(`MQR_TAG_W - `MQR_EXP_W) {1'b0}}, {`MQR_EXP_W{1'b1}}} << `MQR_TAG_EXP_LSB;
 
-  reg  [   ENTRIES-1:0] entry_valid_reg;
-  reg  [`MQR_TAG_W-1:0] entry_tag_reg   [0:ENTRIES-1];
-  reg  [           3:0] entry_shift_reg [0:SYMBOLS-1];
-  reg  [   ENTRIES-1:0] older_reg       [0:ENTRIES-1];
+  reg  [         ENTRIES-1:0] entry_valid_reg;
+  reg  [      `MQR_TAG_W-1:0] entry_tag_reg   [0:ENTRIES-1];
+  reg  [`MQR_FFT_SHIFT_W-1:0] entry_shift_reg [0:SYMBOLS-1];
+  reg  [         ENTRIES-1:0] older_reg       [0:ENTRIES-1];
 
   // entry carrier and freshness
-  wire [   ENTRIES-1:0] entry_fresh;
-  wire [   ENTRIES-1:0] entry_eligible;
+  wire [         ENTRIES-1:0] entry_fresh;
+  wire [         ENTRIES-1:0] entry_eligible;
 
   genvar entry;
   genvar other;
@@ -115,18 +115,18 @@ module mqr_fft_sched #(
   // one-hot select of the oldest entry's fields
   reg [ENTRY_W-1:0] oldest_index;
   reg [`MQR_TAG_W-1:0] oldest_tag;
-  reg [3:0] oldest_shift;
+  reg [`MQR_FFT_SHIFT_W-1:0] oldest_shift;
   integer k;
   always @(*) begin
     oldest_index = {ENTRY_W{1'b0}};
     oldest_tag   = {`MQR_TAG_W{1'b0}};
-    oldest_shift = 4'd0;
+    oldest_shift = {`MQR_FFT_SHIFT_W{1'b0}};
     for (k = 0; k < ENTRIES; k = k + 1) begin
       oldest_index = oldest_index | ({ENTRY_W{oldest[k]}} & k[ENTRY_W-1:0]);
       oldest_tag   = oldest_tag | ({`MQR_TAG_W{oldest[k]}} & entry_tag_reg[k]);
     end
     for (k = 0; k < SYMBOLS; k = k + 1) begin
-      oldest_shift = oldest_shift | ({4{oldest[k]}} & entry_shift_reg[k]);
+      oldest_shift = oldest_shift | ({`MQR_FFT_SHIFT_W{oldest[k]}} & entry_shift_reg[k]);
     end
   end
 
@@ -138,7 +138,7 @@ module mqr_fft_sched #(
   reg cand_half_reg;
   reg [`MQR_NSIZE_W-1:0] cand_nsize_reg;
   reg [SIZE_W-1:0] cand_size_reg;
-  reg [3:0] cand_shift_reg;
+  reg [`MQR_FFT_SHIFT_W-1:0] cand_shift_reg;
   reg [`MQR_TAG_W-1:0] cand_tag_reg;
 
   wire oldest_token = (oldest_index >= SYMBOLS_CODE);
@@ -249,14 +249,15 @@ module mqr_fft_sched #(
   reg [`MQR_BIN_IDX_W-1:0] read_pos_reg;
   reg [`MQR_BIN_IDX_W-1:0] read_end_reg;
   reg [`MQR_NSIZE_W-1:0] read_nsize_reg;
-  reg [3:0] read_shift_reg;
+  reg [`MQR_FFT_SHIFT_W-1:0] read_shift_reg;
   reg [LANES-1:0] take_reg;
   reg start_valid_reg;
   reg [`MQR_TAG_W-1:0] start_tag_reg;
 
   wire read_done = read_valid_reg && (read_pos_reg == read_end_reg);
-  // exponent nsize + 6 - shift, cleared for a token
-  wire [`MQR_EXP_W-1:0] start_exp = {{(`MQR_EXP_W - `MQR_NSIZE_W) {1'b0}}, cand_nsize_reg} + EXP_BIAS[`MQR_EXP_W-1:0] - {{(`MQR_EXP_W - 4) {1'b0}}, cand_shift_reg};
+  // exponent floor(log2(N) / 2) + 2 - shift, cleared for a token
+  wire [`MQR_EXP_W-1:0] start_halvings = ({{(`MQR_EXP_W - `MQR_NSIZE_W) {1'b0}}, cand_nsize_reg} + EXP_BIAS[`MQR_EXP_W-1:0]) >> 1;
+  wire [`MQR_EXP_W-1:0] start_exp = start_halvings - {{(`MQR_EXP_W - `MQR_FFT_SHIFT_W) {1'b0}}, cand_shift_reg};
   wire [`MQR_TAG_W-1:0] start_exp_field = cand_token_reg ? {`MQR_TAG_W{1'b0}} : ({{(`MQR_TAG_W - `MQR_EXP_W) {1'b0}}, start_exp} << `MQR_TAG_EXP_LSB);
 
   always @(posedge clk) begin

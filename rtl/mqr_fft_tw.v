@@ -2,7 +2,7 @@
 
 module mqr_fft_tw #(
     parameter integer LOG_DELAY = 9,
-    parameter integer DATA_W = 20
+    parameter integer DATA_W = 24
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -10,12 +10,14 @@ module mqr_fft_tw #(
     input  wire                             in_eos,
     input  wire        [`MQR_BIN_IDX_W-1:0] in_pos,
     input  wire        [  `MQR_NSIZE_W-1:0] in_nsize,
+    input  wire                             in_clip,
     input  wire signed [        DATA_W-1:0] in_re,
     input  wire signed [        DATA_W-1:0] in_im,
     output wire                             out_valid,
     output wire                             out_eos,
     output wire        [`MQR_BIN_IDX_W-1:0] out_pos,
     output wire        [  `MQR_NSIZE_W-1:0] out_nsize,
+    output wire                             out_clip,
     output wire signed [        DATA_W-1:0] out_re,
     output wire signed [        DATA_W-1:0] out_im
 );
@@ -25,10 +27,15 @@ module mqr_fft_tw #(
   localparam integer TW_W = 18;
   localparam integer PROD_W = DATA_W + TW_W;
   localparam integer ACC_W = PROD_W + 1;
+  localparam integer SPLIT = 9;
+  localparam integer HIGH_W = TW_W - SPLIT;
+  localparam integer PART_W = DATA_W + SPLIT + 1;
   localparam integer TW_FRAC = 16;
   localparam integer LATENCY = 5;
-  localparam integer SIDE_W = 1 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
+  localparam integer SIDE_W = 2 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
   localparam signed [ACC_W-1:0] ROUND = 1 <<< (TW_FRAC - 1);
+  localparam signed [DATA_W-1:0] DATA_MAX = {1'b0, {(DATA_W - 1) {1'b1}}};
+  localparam signed [DATA_W-1:0] DATA_MIN = {1'b1, {(DATA_W - 1) {1'b0}}};
 
   // twiddle index n3 * (k1 + 2 k2) in units of the 2048-point angle
   wire k1 = in_pos[LOG_DELAY+1];
@@ -56,7 +63,7 @@ module mqr_fft_tw #(
   end
 
   always @(posedge clk) begin
-    side_reg[0] <= {in_eos, in_pos, in_nsize};
+    side_reg[0] <= {in_eos, in_clip, in_pos, in_nsize};
     for (i = 1; i < LATENCY; i = i + 1) begin
       side_reg[i] <= side_reg[i-1];
     end
@@ -144,38 +151,84 @@ module mqr_fft_tw #(
     twiddle_data_im_reg <= table_im_reg;
   end
 
-  // products
-  reg signed [PROD_W-1:0] prod_rr_reg;
-  reg signed [PROD_W-1:0] prod_ii_reg;
-  reg signed [PROD_W-1:0] prod_ri_reg;
-  reg signed [PROD_W-1:0] prod_ir_reg;
+  // partial products: each product is split at bit SPLIT of the twiddle,
+  // and the two halves are summed in the next stage, because one full
+  // 24 x 18 multiply missed the clock in the large build
+  wire signed [HIGH_W-1:0] twiddle_rr_high = twiddle_rr_reg[TW_W-1:SPLIT];
+  wire signed [HIGH_W-1:0] twiddle_ii_high = twiddle_ii_reg[TW_W-1:SPLIT];
+  wire signed [HIGH_W-1:0] twiddle_ri_high = twiddle_ri_reg[TW_W-1:SPLIT];
+  wire signed [HIGH_W-1:0] twiddle_ir_high = twiddle_ir_reg[TW_W-1:SPLIT];
+  wire signed [   SPLIT:0] twiddle_rr_low = {1'b0, twiddle_rr_reg[SPLIT-1:0]};
+  wire signed [   SPLIT:0] twiddle_ii_low = {1'b0, twiddle_ii_reg[SPLIT-1:0]};
+  wire signed [   SPLIT:0] twiddle_ri_low = {1'b0, twiddle_ri_reg[SPLIT-1:0]};
+  wire signed [   SPLIT:0] twiddle_ir_low = {1'b0, twiddle_ir_reg[SPLIT-1:0]};
+
+  reg signed  [PART_W-1:0] part_rr_high_reg;
+  reg signed  [PART_W-1:0] part_ii_high_reg;
+  reg signed  [PART_W-1:0] part_ri_high_reg;
+  reg signed  [PART_W-1:0] part_ir_high_reg;
+  reg signed  [PART_W-1:0] part_rr_low_reg;
+  reg signed  [PART_W-1:0] part_ii_low_reg;
+  reg signed  [PART_W-1:0] part_ri_low_reg;
+  reg signed  [PART_W-1:0] part_ir_low_reg;
 
   always @(posedge clk) begin
-    prod_rr_reg <= twiddle_data_re_reg * twiddle_rr_reg;
-    prod_ii_reg <= twiddle_data_im_reg * twiddle_ii_reg;
-    prod_ri_reg <= twiddle_data_re_reg * twiddle_ri_reg;
-    prod_ir_reg <= twiddle_data_im_reg * twiddle_ir_reg;
+    part_rr_high_reg <= twiddle_data_re_reg * twiddle_rr_high;
+    part_ii_high_reg <= twiddle_data_im_reg * twiddle_ii_high;
+    part_ri_high_reg <= twiddle_data_re_reg * twiddle_ri_high;
+    part_ir_high_reg <= twiddle_data_im_reg * twiddle_ir_high;
+    part_rr_low_reg  <= twiddle_data_re_reg * twiddle_rr_low;
+    part_ii_low_reg  <= twiddle_data_im_reg * twiddle_ii_low;
+    part_ri_low_reg  <= twiddle_data_re_reg * twiddle_ri_low;
+    part_ir_low_reg  <= twiddle_data_im_reg * twiddle_ir_low;
   end
 
-  // sum and round
-  wire signed [ ACC_W-1:0] acc_re = prod_rr_reg - prod_ii_reg + ROUND;
-  wire signed [ ACC_W-1:0] acc_im = prod_ri_reg + prod_ir_reg + ROUND;
-  // the top bits are sign copies, checked by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ ACC_W-1:0] acc_re_scaled = acc_re >>> TW_FRAC;
-  wire signed [ ACC_W-1:0] acc_im_scaled = acc_im >>> TW_FRAC;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // sum, round and saturate
+  function automatic signed [ACC_W-1:0] widen(input signed [PART_W-1:0] value);
+    widen = {{(ACC_W - PART_W) {value[PART_W-1]}}, value};
+  endfunction
 
-  reg signed  [DATA_W-1:0] out_re_reg;
-  reg signed  [DATA_W-1:0] out_im_reg;
+  wire signed [ACC_W-1:0] high_re = widen(part_rr_high_reg) - widen(part_ii_high_reg);
+  wire signed [ACC_W-1:0] high_im = widen(part_ri_high_reg) + widen(part_ir_high_reg);
+  wire signed [ACC_W-1:0] low_re = widen(part_rr_low_reg) - widen(part_ii_low_reg);
+  wire signed [ACC_W-1:0] low_im = widen(part_ri_low_reg) + widen(part_ir_low_reg);
+  wire signed [ACC_W-1:0] acc_re = (high_re <<< SPLIT) + low_re + ROUND;
+  wire signed [ACC_W-1:0] acc_im = (high_im <<< SPLIT) + low_im + ROUND;
+  wire signed [ACC_W-1:0] acc_re_scaled = acc_re >>> TW_FRAC;
+  wire signed [ACC_W-1:0] acc_im_scaled = acc_im >>> TW_FRAC;
+
+  function automatic [DATA_W:0] saturate(input [ACC_W-1:0] value);
+    reg [ACC_W-DATA_W:0] top;
+    begin
+      top = value[ACC_W-1:DATA_W-1];
+      if ((top == {(ACC_W - DATA_W + 1) {1'b0}}) || (top == {(ACC_W - DATA_W + 1) {1'b1}})) begin
+        saturate = {1'b0, value[DATA_W-1:0]};
+      end else if (value[ACC_W-1]) begin
+        saturate = {1'b1, DATA_MIN};
+      end else begin
+        saturate = {1'b1, DATA_MAX};
+      end
+    end
+  endfunction
+
+  wire       [  DATA_W:0] acc_re_sat = saturate(acc_re_scaled);
+  wire       [  DATA_W:0] acc_im_sat = saturate(acc_im_scaled);
+
+  reg signed [DATA_W-1:0] out_re_reg;
+  reg signed [DATA_W-1:0] out_im_reg;
+  reg                     out_clip_reg;
 
   always @(posedge clk) begin
-    out_re_reg <= acc_re_scaled[DATA_W-1:0];
-    out_im_reg <= acc_im_scaled[DATA_W-1:0];
+    out_re_reg   <= acc_re_sat[DATA_W-1:0];
+    out_im_reg   <= acc_im_sat[DATA_W-1:0];
+    out_clip_reg <= acc_re_sat[DATA_W] || acc_im_sat[DATA_W];
   end
+
+  wire side_clip;
 
   assign out_valid = valid_reg[LATENCY-1];
-  assign {out_eos, out_pos, out_nsize} = side_reg[LATENCY-1];
+  assign {out_eos, side_clip, out_pos, out_nsize} = side_reg[LATENCY-1];
+  assign out_clip = side_clip || out_clip_reg;
   assign out_re = out_re_reg;
   assign out_im = out_im_reg;
 

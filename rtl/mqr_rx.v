@@ -233,6 +233,7 @@ module mqr_rx #(
   wire [        NC*`MQR_FREQ_W-1:0] trk_freq;
   wire [                  NC*16-1:0] trk_timing;
   wire [                     NC-1:0] trk_slip;
+  wire [                     NC-1:0] fft_sat;
   wire [                     NC-1:0] fe_busy;
   wire [                     NC-1:0] trk_busy;
   wire [                     NC-1:0] fft_busy;
@@ -328,6 +329,7 @@ module mqr_rx #(
       .trk_freq             (trk_freq),
       .trk_timing           (trk_timing),
       .trk_slip             (trk_slip),
+      .fft_sat              (fft_sat),
       .crs_meas_valid       (crs_meas_valid),
       .crs_meas_rsrp        (crs_meas_rsrp),
       .crs_meas_rssi        (crs_meas_rssi),
@@ -496,7 +498,8 @@ module mqr_rx #(
       .m_bin_last   (bin_last),
       .m_bin_eos    (bin_eos),
       .m_bin_tag    (bin_tag),
-      .fft_busy     (fft_busy)
+      .fft_busy     (fft_busy),
+      .fft_sat      (fft_sat)
   );
 
   mqr_re_buffer #(

@@ -9,10 +9,12 @@ per symbol from the ``nsize`` field of the tag. A scheduler starts a symbol
 once it is whole in its buffer and the RE buffer has a slot for it, oldest
 first, so the pipeline never stalls and its output needs no ready.
 
-Each symbol is normalized from the largest sample seen while it was written
-and is transformed in fixed point with a fixed scaling of one half per
-radix-2 stage. The bins leave as 18-bit signed values with one exponent per
-symbol, in the ``exp`` field of the tag.
+Each symbol is normalized from its power, measured while it is written, and
+is transformed in 24-bit fixed point with a fixed scaling of one half on
+every second radix-2 stage, which matches the growth of noise-like input.
+The bins leave as 18-bit signed values with one exponent per symbol, in the
+``exp`` field of the tag. A value that would overflow saturates, and the
+symbols in which this happens are counted per carrier.
 
 Ports
 -----
@@ -29,6 +31,8 @@ port                  dir   width         description
 ``fft_slot_take``     out   L             one-cycle pulse when a symbol of the lane is started
 ``m_bin_*``           out                 ``bin`` stream to the RE buffer, no ready
 ``fft_busy``          out   NUM_CARRIERS  some work of the carrier is held in the unit
+``fft_sat``           out   NUM_CARRIERS  one-cycle pulse when a saturated symbol of the
+                                          carrier leaves
 ===================== ===== ============= ==================================================
 
 ``m_bin_data`` holds the real part of the bin in bits 17:0 and the imaginary
@@ -64,25 +68,70 @@ The carrier of a beat is taken from its tag.
 Scan and normalization
 ~~~~~~~~~~~~~~~~~~~~~~
 
-While a symbol is written, the buffer keeps, for its lane,
+While a symbol of N = 2^n points (n = nsize + 7) is written, the buffer keeps
+two figures for its lane, over the samples accepted for the symbol:
 
-    m = max over n of max(u(I[n]), u(Q[n])),   u(v) = v for v ≥ 0, −v − 1 for v < 0
+    P = Σ (I[p]² + Q[p]²)
+    m = max over p of max(u(I[p]), u(Q[p])),   u(v) = v for v ≥ 0, −v − 1 for v < 0
 
-which has the same bit length as the OR of ``v XOR (v >>> 15)`` over all
-16-bit components, as the hardware forms it. With L the bit length of m (0 for m = 0, otherwise floor(log2 m) + 1), the
-normalization shift of the symbol is
+P is exact and unsigned (0 to 2^42, 43 bits). m has the same bit length as
+the OR of ``v XOR (v >>> 15)`` over all 16-bit components, as the hardware
+forms it. With ``bl(x)`` the bit length of x (0 for x = 0, otherwise
+floor(log2 x) + 1), the normalization shift of the symbol is
 
-    s = 15 − L    (0 to 15)
+    s = min((K − bl(P)) >> 1, 23 − bl(m))
 
-so that every component v satisfies −2^15 ≤ v · 2^s ≤ 2^15. The shift is
-stored with the symbol and applied when the symbol is read into the pipeline.
+with the size constant K of the table below and ``>>`` a shift right
+(floor). The first term places the power of the bins in a window of 6 dB,
+and the second keeps every input sample within the 24-bit pipeline word.
+s lies between 0 and 22 for every input. The shift is stored with the symbol
+and applied when the symbol is read into the pipeline.
+
+===== ======= ===== ======================================
+N     nsize   K     mean bin power, log2 (all N bins)
+===== ======= ===== ======================================
+128   0       40    28 to 30
+256   1       42    28 to 30
+512   2       42    28 to 30
+1024  3       44    28 to 30
+2048  4       44    28 to 30
+===== ======= ===== ======================================
+
+The mean bin power over all N bins equals P · 2^(2s − 2h − 4), where
+h = floor(n/2) is the number of halving stages, and the first term of s
+holds it between 2^28 and 2^30. At the top of this window the bin components
+have an RMS of 2^14.5, 5.6 times below the full scale of 2^17, so noise-like
+input does not clip in practice at any level. White noise of full-scale uniform components (P near
+N · 2^31 / 3) lands at a mean bin power of 2^29.4 for even n and 2^28.4 for
+odd n, with s = 2 and 1. The used subcarriers of an OFDM symbol carry N/N_used
+times the mean power over all bins, so the bins of a full-allocation symbol
+leave with an RMS magnitude between the figures below, relative to the 18-bit
+full scale of 2^17:
+
+============ ======= ================
+bandwidth    N       bin RMS (dB)
+============ ======= ================
+1.4 MHz      128     −15.6 to −9.5
+3 MHz        256     −16.5 to −10.5
+5 MHz        512     −15.7 to −9.7
+10 MHz       1024    −15.7 to −9.7
+15 MHz       2048    −14.5 to −8.5
+20 MHz       2048    −15.7 to −9.7
+============ ======= ================
+
+A symbol with few used subcarriers leaves with larger bins than a full
+allocation at the same received power. A symbol that holds only PSS and SSS
+(62 subcarriers) can saturate in the upper part of the window, and a strong
+tone or a constant saturates.
 
 Scheduling
 ----------
 
 The scheduler keeps one entry for each buffer half and one token entry for
-each carrier. A half's entry becomes valid when the last sample of its symbol
-is accepted, and a token entry when an end-of-subframe token is accepted. An
+each carrier. A half's entry becomes valid three cycles after the last sample
+of its symbol is accepted, when its power has been summed and its shift
+formed, and a token entry three cycles after an end-of-subframe token is
+accepted, so that the two keep their order. An
 age matrix records, for every pair of valid entries, which became valid
 first. Ages are therefore taken from the arrival of each symbol's last
 sample, and a symbol that waits for a long time keeps its place.
@@ -150,32 +199,46 @@ Arithmetic
 ----------
 
 Every step below is exact integer arithmetic on two's complement values.
-``>>`` is an arithmetic shift right (floor). For a symbol of N = 2^n points
-(n = nsize + 7) with input samples I[p] and Q[p], p = 0 to N − 1, in the
-order of arrival, the pipeline computes the following on an array y of
-complex values, real part and imaginary part each held in 20 bits.
+``>>`` is an arithmetic shift right (floor), and
+
+    sat_w(v) = min(max(v, −2^(w−1)), 2^(w−1) − 1)
+
+saturates to a w-bit word. A value is clipped when a saturation changes it.
+For a symbol of N = 2^n points (n = nsize + 7) with input samples I[p] and
+Q[p], p = 0 to N − 1, in the order of arrival, the pipeline computes the
+following on an array y of complex values, real part and imaginary part each
+held in 24 bits.
 
 Input. With s the normalization shift of the symbol,
 
-    y[p] = (I[p] · 2^(s+3), Q[p] · 2^(s+3))
+    y[p] = (I[p] · 2^s, Q[p] · 2^s)
+
+which always fits 24 bits.
 
 Stages. One stage is run for each D = N/2, N/4, ... 1, in that order. Let
 d = log2(D). A stage whose d is odd (D = 512, 128, 32, 8 or 2) is the second
-butterfly of a radix-2² pair and has steps 1, 2 and 3. Every other stage
-(D = 1024, 256, 64, 16, 4 or 1) has step 2 only.
+butterfly of a radix-2² pair, halves its results and has steps 1, 2 and 3.
+Every other stage (D = 1024, 256, 64, 16, 4 or 1) has step 2 only and does
+not halve.
 
 1. Trivial rotation. For every p whose bits d and d + 1 are both 1,
-   y[p] is multiplied by −j: ``(re, im) ← (im, −re)``.
+   y[p] is multiplied by −j: ``(re, im) ← (im, sat_24(−re))``.
 2. Butterfly. For every p whose bit d is 0, with a = y[p] and c = y[p + D],
-   each of the real and imaginary parts is formed as
+   each of the real and imaginary parts is formed as follows. In a stage
+   with d odd,
 
-       y[p]     = (a + c + 1) >> 1
-       y[p + D] = (a − c + 1) >> 1
+       y[p]     = sat_24((a + c + 1) >> 1)
+       y[p + D] = sat_24((a − c + 1) >> 1)
 
-   except in the last stage (D = 1), where
+   in a stage with d even and D > 1,
 
-       y[p]     = (a + c + 4) >> 3
-       y[p + 1] = (a − c + 4) >> 3
+       y[p]     = sat_24(a + c)
+       y[p + D] = sat_24(a − c)
+
+   and in the last stage (D = 1), which rounds to the bin word,
+
+       y[p]     = sat_18((a + c + 2) >> 2)
+       y[p + 1] = sat_18((a − c + 2) >> 2)
 
 3. Twiddle. For every p, with k1 = bit d + 1 of p, k2 = bit d of p and
    n3 = p mod D, the twiddle index is
@@ -184,8 +247,8 @@ butterfly of a radix-2² pair and has steps 1, 2 and 3. Every other stage
 
    and y[p] is multiplied by the table twiddle W(m) of the next section:
 
-       re' = (re · wr − im · wi + 2^15) >> 16
-       im' = (re · wi + im · wr + 2^15) >> 16
+       re' = sat_24((re · wr − im · wi + 2^15) >> 16)
+       im' = sat_24((re · wi + im · wr + 2^15) >> 16)
 
 In the first stage of a size with n even (D = N/2), bit d + 1 of p is always
 0, so the rotation is never applied and k1 is 0. A 2048-point symbol runs all
@@ -193,7 +256,7 @@ eleven stages, and a symbol of N points runs the last n of them, so the stage
 and twiddle structure of each size is:
 
 ======= ================================================================
-N       stages (D), with the twiddle multiply after the stages marked ×
+N       stages (D), halving and twiddle multiply after the stages marked ×
 ======= ================================================================
 2048    1024, 512×, 256, 128×, 64, 32×, 16, 8×, 4, 2×, 1
 1024    512×, 256, 128×, 64, 32×, 16, 8×, 4, 2×, 1
@@ -202,9 +265,12 @@ N       stages (D), with the twiddle multiply after the stages marked ×
 128     64, 32×, 16, 8×, 4, 2×, 1
 ======= ================================================================
 
-No value ever leaves 20 bits inside the pipeline. Every component of every
-stage result is bounded by √2 · 2^18 plus the accumulated rounding, and the
-last stage result fits 18 bits, so there is no saturation.
+A symbol of N points is therefore halved h = floor(n/2) times in its stages
+(3, 4, 4, 5 and 5 times from N = 128 to 2048) and divided by 4 at the output,
+so noise-like input keeps its RMS within a factor of √2 from stage to stage.
+The pipeline word carries two bits below the LSB of the bin word and four
+bits above the 18 bits that reach it, so a partial sum can grow 16 times
+beyond the bin range before it clips.
 
 Output. The bin of natural number k is
 
@@ -212,10 +278,24 @@ Output. The bin of natural number k is
 
 where r(k) reverses the n bits of k. The exponent of the symbol is
 
-    e = nsize + 6 − s    (−9 to 10)
+    e = h + 2 − s    (−15 to 7)
 
 and X[k] ≈ b[k] · 2^e, where X[k] = Σ x[p] · e^(−j2πpk/N) and
 x[p] = I[p] + j · Q[p].
+
+Saturation count
+~~~~~~~~~~~~~~~~
+
+A symbol is saturated when any step above clips a value of it: the rotation,
+a butterfly sum or difference, a twiddle product or the rounding to the bin
+word. Every clip is flagged with the value, the flag follows the value through
+the later stages (a butterfly result is flagged when either operand is), and
+the symbol is counted once, as its last bin leaves, when any of its bins is
+flagged. ``fft_sat`` of the symbol's carrier pulses for one cycle with the
+last bin's beat on ``m_bin``. The control unit counts the pulses in the
+carrier's ``FFT_SAT`` register. A noise-like symbol clips nothing in
+practice (section Scan and normalization), while a full-scale tone, a
+constant, or a sparse symbol with a few strong subcarriers does.
 
 Twiddle table
 ~~~~~~~~~~~~~
@@ -263,11 +343,17 @@ and up is a one-write one-read RAM, smaller D is a shift register. The
 stream position and size of each sample travel with it through the delay
 lines, so each stage chooses fill, butterfly or bypass from the sample at its
 input and no global counter is needed. A stage with D ≥ N is bypassed and
-adds one register. A multiplier takes five register stages: twiddle index,
-table, quadrant, products and sum. The table output and the products are
-registered, so the longest path in a multiplier stage is one 20 × 18 bit
-multiply. The quadrant stage registers the twiddle once for each of the four
-products, so that every twiddle register drives a single multiplier.
+adds one register. A RAM delay line registers its write data and its read
+data, so the butterfly sums and their saturation run from register to
+register, and its read address leads far enough to keep the delay at D. The
+stage that feeds a stage with trivial rotation decodes the rotation from the
+stream position one cycle early and passes it on in a register. A multiplier
+takes five register stages: twiddle index, table, quadrant, products and
+sum. The table output is registered, and each product is registered as two
+partial products, of the upper 9 and the lower 9 bits of the twiddle, which
+the sum stage adds, so the products stage holds 24 × 9 bit multiplies only.
+The quadrant stage registers the twiddle once for each of the four products,
+so that every twiddle register drives a single multiplier.
 
 The throughput at 20 MHz in the large build is 8 lanes × 14,336 useful
 samples per 0.5 ms slot, 75% of the pipeline. The scheduler adds no idle
@@ -275,6 +361,13 @@ cycle between symbols of one size.
 
 After reset, a delay line counts its output as empty until it has been
 written D times, because its RAM holds no reset.
+
+The power of a symbol is summed in three register stages beside the sample
+write: the two squares of the 16-bit components, the sum into the lane's
+43-bit accumulator, and the bit length with the shift. The accumulator of
+the lane is selected in the squares stage, beside the squares, and a sum that
+is being written to the same lane is forwarded to it, so back-to-back samples
+of one lane add up without a stall and the lane select stays off the adder.
 
 At most eight items are in flight between the start of a symbol and its last
 bin. The size rule keeps the count well below that, and the checker asserts
@@ -287,9 +380,10 @@ Structure
 module                    contents
 ========================= ========================================================
 ``mqr_fft``               top level, items in flight, bin order, output register,
-                          ``fft_busy``
+                          ``fft_busy``, ``fft_sat``
 ``mqr_fft_buffer``        input skid register, lane write state and queues, scan,
-                          the banked RAMs, read select and normalization shift
+                          power sum and shift, the banked RAMs, read select and
+                          normalization shift
 ``mqr_fft_sched``         entries, age matrix, oldest eligible choice, size rule,
                           read-out counter, ``fft_slot_take``
 ``mqr_fft_pipe``          the chain of butterfly and multiplier stages
@@ -306,11 +400,11 @@ Memories
 memory              size             wrapper                    count (large)
 =================== ================ ========================== ===============
 sample bank         2048 × 32        ``mqr_ram_sp``             2 per lane (16)
-delay line, D ≥ 32  D × 55           ``mqr_ram_2p``             6
+delay line, D ≥ 32  D × 64           ``mqr_ram_2p``             6
 =================== ================ ========================== ===============
 
-A delay-line word holds the real and imaginary parts (2 × 20 bits), the
-stream position, the size code and a valid bit. Tokens never enter a delay
+A delay-line word holds the real and imaginary parts (2 × 24 bits), the
+saturation flag, the stream position, the size code and a valid bit. Tokens never enter a delay
 line. The wrapper keeps the lines of D = 32 and 64 in flops and maps the
 others onto register-file macros.
 
@@ -322,24 +416,48 @@ queued sample is written in the cycle after it was queued, that
 ``fft_slot_take`` is one-hot and only follows a high ``rb_slot_free``, that a
 symbol ends exactly at its size, that of two valid entries exactly one is the
 older, that the items-in-flight FIFO never overflows or underflows, and that
-the bins of a symbol are contiguous. ``mqr_fft_bf_checker`` asserts in every
+the bins of a symbol are contiguous, and that ``fft_sat`` pulses only with a
+last bin and for that bin's carrier. ``mqr_fft_bf_checker`` asserts in every
 butterfly stage that a bypassed sample never meets a full delay line (the
-size rule), that each butterfly pairs the samples D apart of one block, and
-that no sum or difference leaves its width. ``mqr_fft_tw_checker`` asserts
-that no twiddle product leaves 20 bits.
+size rule), that each butterfly pairs the samples D apart of one block, that
+a sum leaving its width is replaced by the saturated value and flagged, and
+that a flag of an operand is kept. ``mqr_fft_tw_checker`` asserts the same
+saturation and flag for the twiddle products.
 
 Testbench
 ---------
 
 The unit testbench ``dv/fft/tb_fft.sv`` (file list ``dv/fft/tb_fft.f``) drives
-the ``td`` stream directly and models the slots of the RE buffer. It checks
-every symbol against a double-precision DFT in C (``dv/fft/fft_ref.c``) with
-an SQNR limit of 60 dB, the tone bin of full-scale tones, the bin order,
-flags, tags and latency, oldest-first starts, token order, the drain of a
-carrier, a reset with every stage full, and the items that must never come
-out. The sustained test runs every lane of the large build at one sample per
-10 cycles with 144-sample gaps for the cyclic prefix, and requires that no
-input beat waits. With the define
+the ``td`` stream directly and models the slots of the RE buffer. It compares
+every symbol with a double-precision DFT in C (``dv/fft/fft_ref.c``) and
+checks that ``fft_sat`` marks the symbol exactly when a component of the
+exact bins, scaled by 2^−e, lies more than 4 LSB outside the 18-bit range,
+and never when every component lies more than 4 LSB inside it. Full-scale
+tones and constants must saturate and be counted. The SQNR limits are:
+
+========== ===============================================================
+SQNR limit input
+========== ===============================================================
+60 dB      full-scale random components at every size, also with up to 12
+           low bits dropped
+60 dB      random components 0.75 to 4.5 dB below full scale, unless the
+           symbol saturates
+80 dB      OFDM-like symbols of every bandwidth, 24 to 12 dB below full
+           scale, with QPSK, 16QAM and 256QAM
+========== ===============================================================
+
+An OFDM-like symbol carries random QAM points on the used subcarriers of its
+bandwidth, with zero DC and guard bins, at a complex RMS given relative to
+32767. The transmitter of the top-level tests places a full allocation of
+one unit-power RE per subcarrier 18 dB below full scale, so the range covers
+that level and 6 dB to either side. The RMS magnitude of the bins on the used
+subcarriers must lie within 1 dB of the range of the bandwidth table in
+section Scan and normalization, and no such symbol may saturate. The
+testbench also checks the bin order, flags, tags and latency, oldest-first
+starts, token order, the drain of a carrier, a reset with every stage full,
+and the items that must never come out. The sustained test runs every lane
+of the large build at one sample per 10 cycles with 144-sample gaps for the
+cyclic prefix, and requires that no input beat waits. With the define
 ``MQR_FFT_BITEXACT`` it also compares every symbol bit for bit with
 ``mqr_model_fft`` of the C model. A cycle watchdog ends a run that hangs.
 

@@ -21,6 +21,8 @@ module mqr_fft_checker #(
     input logic m_bin_last,
     input logic m_bin_eos,
     input logic [`MQR_EXP_W-1:0] m_bin_exp,
+    input logic [NUM_CARRIERS-1:0] fft_sat,
+    input logic [`MQR_CARRIER_W-1:0] m_bin_carrier,
     input logic start_valid,
     input logic flight_ready,
     input logic flight_valid,
@@ -90,6 +92,10 @@ module mqr_fft_checker #(
   a_bin_flags :
   assert property (!m_bin_valid |-> !m_bin_first && !m_bin_last && !m_bin_eos);
 
+  // a saturated symbol is counted once, with its last bin, for its own carrier
+  a_sat_last :
+  assert property (|fft_sat |-> m_bin_valid && m_bin_last && fft_sat == (1 << m_bin_carrier));
+
 endmodule
 
 bind mqr_fft mqr_fft_checker #(
@@ -113,6 +119,8 @@ bind mqr_fft mqr_fft_checker #(
     .m_bin_last   (m_bin_last),
     .m_bin_eos    (m_bin_eos),
     .m_bin_exp    (m_bin_tag[`MQR_TAG_EXP_LSB+:`MQR_EXP_W]),
+    .fft_sat      (fft_sat),
+    .m_bin_carrier(m_bin_tag[`MQR_TAG_CARRIER_LSB+:`MQR_CARRIER_W]),
     .start_valid  (start_valid),
     .flight_ready (flight_ready),
     .flight_valid (flight_valid),

@@ -1,12 +1,16 @@
 module mqr_fft_tw_checker #(
-    parameter int DATA_W = 20,
-    parameter int ACC_W  = 39
+    parameter int DATA_W = 24,
+    parameter int ACC_W  = 43
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             valid,
-    input logic [ACC_W-1:0] acc_re_scaled,
-    input logic [ACC_W-1:0] acc_im_scaled
+    input logic              clk,
+    input logic              rst_n,
+    input logic              valid,
+    input logic [ ACC_W-1:0] acc_re_scaled,
+    input logic [ ACC_W-1:0] acc_im_scaled,
+    input logic              out_valid,
+    input logic              out_clip,
+    input logic [DATA_W-1:0] out_re,
+    input logic [DATA_W-1:0] out_im
 );
 
   default clocking @(posedge clk);
@@ -18,8 +22,26 @@ module mqr_fft_tw_checker #(
     return (top == '0) || (top == {ACC_W{1'b1}} >> (DATA_W - 1));
   endfunction
 
-  a_product_fits :
-  assert property (valid |-> fits(acc_re_scaled) && fits(acc_im_scaled));
+  function automatic logic [DATA_W-1:0] clamp(logic [ACC_W-1:0] value);
+    if (fits(value)) begin
+      return value[DATA_W-1:0];
+    end
+    return value[ACC_W-1] ? {1'b1, {(DATA_W - 1) {1'b0}}} : {1'b0, {(DATA_W - 1) {1'b1}}};
+  endfunction
+
+  // a product that leaves the word saturates and is flagged
+  a_product_saturates :
+  assert property (valid |=> out_re == clamp(
+      $past(acc_re_scaled)
+  ) && out_im == clamp(
+      $past(acc_im_scaled)
+  ));
+  a_product_flagged :
+  assert property (valid && !(fits(
+      acc_re_scaled
+  ) && fits(
+      acc_im_scaled
+  )) |=> out_valid && out_clip);
 
 endmodule
 
@@ -31,5 +53,9 @@ bind mqr_fft_tw mqr_fft_tw_checker #(
     .rst_n        (rst_n),
     .valid        (valid_reg[3]),
     .acc_re_scaled(acc_re_scaled),
-    .acc_im_scaled(acc_im_scaled)
+    .acc_im_scaled(acc_im_scaled),
+    .out_valid    (out_valid),
+    .out_clip     (out_clip),
+    .out_re       (out_re),
+    .out_im       (out_im)
 );

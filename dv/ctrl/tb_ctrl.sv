@@ -51,6 +51,7 @@ module tb_ctrl;
   localparam bit [11:0] O_MEAS_RSRP = 12'h060;
   localparam bit [11:0] O_MEAS_RSSI = 12'h064;
   localparam bit [11:0] O_MEAS_SINR = 12'h068;
+  localparam bit [11:0] O_FFT_SAT = 12'h06C;
   localparam bit [11:0] O_DESC_CFG0 = 12'h080;
   localparam bit [11:0] O_DESC_CFG1 = 12'h084;
   localparam bit [11:0] O_DESC_RB0 = 12'h088;
@@ -148,6 +149,7 @@ module tb_ctrl;
   logic [NC*`MQR_FREQ_W-1:0] trk_freq = '0;
   logic [NC*16-1:0] trk_timing = '0;
   logic [NC-1:0] trk_slip = '0;
+  logic [NC-1:0] fft_sat = '0;
   logic [NC-1:0] crs_meas_valid = '0;
   logic [NC*32-1:0] crs_meas_rsrp = '0;
   logic [NC*32-1:0] crs_meas_rssi = '0;
@@ -236,6 +238,7 @@ module tb_ctrl;
       .trk_freq             (trk_freq),
       .trk_timing           (trk_timing),
       .trk_slip             (trk_slip),
+      .fft_sat              (fft_sat),
       .crs_meas_valid       (crs_meas_valid),
       .crs_meas_rsrp        (crs_meas_rsrp),
       .crs_meas_rssi        (crs_meas_rssi),
@@ -291,6 +294,7 @@ module tb_ctrl;
     bit [NC*24-1:0] freq;
     bit [NC*16-1:0] timing;
     bit [NC-1:0] slip;
+    bit [NC-1:0] sat;
     bit [NC-1:0] crs_valid;
     bit [NC*32-1:0] rsrp;
     bit [NC*32-1:0] rssi;
@@ -336,6 +340,7 @@ module tb_ctrl;
   bit [15:0] m_cnt_underrun[NC];
   bit [15:0] m_cnt_noctx[NC];
   bit [15:0] m_cnt_slips[NC];
+  bit [15:0] m_cnt_sat[NC];
   bit [31:0] m_rsrp[NC];
   bit [31:0] m_rssi[NC];
   bit [31:0] m_sinr[NC];
@@ -473,6 +478,7 @@ module tb_ctrl;
       m_cnt_underrun[c] = 0;
       m_cnt_noctx[c] = 0;
       m_cnt_slips[c] = 0;
+      m_cnt_sat[c] = 0;
       m_rsrp[c] = 0;
       m_rssi[c] = 0;
       m_sinr[c] = 0;
@@ -595,6 +601,7 @@ module tb_ctrl;
         O_MEAS_RSRP: data = m_rsrp[c];
         O_MEAS_RSSI: data = m_rssi[c];
         O_MEAS_SINR: data = m_sinr[c];
+        O_FFT_SAT: data = m_cnt_sat[c];
         O_DESC_CFG0: data = m_st_cfg[c];
         O_DESC_CFG1: data = m_st_pb[c];
         O_DESC_RB0: data = m_st_rb[c][31:0];
@@ -634,7 +641,7 @@ module tb_ctrl;
     bit push_request[NC];
     bit push_ok[NC];
     bit [CW-1:0] push_desc[NC];
-    bit clear_counter[NC][5];
+    bit clear_counter[NC][6];
     bit clear_lane[LANES];
     bit [31:0] dummy_data;
     bit dummy_error;
@@ -645,7 +652,7 @@ module tb_ctrl;
       push_request[c] = 0;
       push_ok[c] = 0;
       push_desc[c] = {m_st_rb[c], m_st_pb[c], m_st_cfg[c]};
-      for (int j = 0; j < 5; j++) clear_counter[c][j] = 0;
+      for (int j = 0; j < 6; j++) clear_counter[c][j] = 0;
     end
     for (int l = 0; l < LANES; l++) clear_lane[l] = 0;
 
@@ -713,6 +720,7 @@ module tb_ctrl;
           O_CNT_UNDERRUN: clear_counter[wc][2] = any;
           O_CNT_NO_CONTEXT: clear_counter[wc][3] = any;
           O_TRK_SLIPS: clear_counter[wc][4] = any;
+          O_FFT_SAT: clear_counter[wc][5] = any;
           O_DESC_CFG0: m_st_cfg[wc] = merged[30:0];
           O_DESC_CFG1: m_st_pb[wc] = merged[1:0];
           O_DESC_RB0: m_st_rb[wc][31:0] = merged;
@@ -868,15 +876,17 @@ module tb_ctrl;
       if (clear_counter[c][2]) m_cnt_underrun[c] = 0;
       if (clear_counter[c][3]) m_cnt_noctx[c] = 0;
       if (clear_counter[c][4]) m_cnt_slips[c] = 0;
+      if (clear_counter[c][5]) m_cnt_sat[c] = 0;
       if ((clear_counter[c][0] && push_request[c] && !push_ok[c]) ||
           (clear_counter[c][1] && drops > 0) || (clear_counter[c][2] && underrun) ||
-          (clear_counter[c][4] && in.slip[c]))
+          (clear_counter[c][4] && in.slip[c]) || (clear_counter[c][5] && in.sat[c]))
         cov_clear_with_event++;
       m_cnt_refused[c] = sat_add(m_cnt_refused[c], push_request[c] && !push_ok[c]);
       m_cnt_late[c] = sat_add(m_cnt_late[c], drops);
       m_cnt_underrun[c] = sat_add(m_cnt_underrun[c], underrun);
       m_cnt_noctx[c] = sat_add(m_cnt_noctx[c], no_context);
       m_cnt_slips[c] = sat_add(m_cnt_slips[c], in.slip[c]);
+      m_cnt_sat[c] = sat_add(m_cnt_sat[c], in.sat[c]);
 
       // measurements
       if (in.crs_valid[c]) begin
@@ -929,6 +939,7 @@ module tb_ctrl;
     in.freq = trk_freq;
     in.timing = trk_timing;
     in.slip = trk_slip;
+    in.sat = fft_sat;
     in.crs_valid = crs_meas_valid;
     in.rsrp = crs_meas_rsrp;
     in.rssi = crs_meas_rssi;
@@ -1360,6 +1371,7 @@ module tb_ctrl;
         trk_freq[c*24+:24] <= $urandom;
         trk_timing[c*16+:16] <= $urandom;
         trk_slip[c] <= ($urandom_range(0, 49) == 0);
+        fft_sat[c] <= ($urandom_range(0, 49) == 0);
         crs_meas_valid[c] <= ($urandom_range(0, 29) == 0);
         crs_meas_rsrp[c*32+:32] <= $urandom;
         crs_meas_rssi[c*32+:32] <= $urandom;
@@ -1369,6 +1381,7 @@ module tb_ctrl;
     end else if (noise_enable_prev) begin
       fe_overflow <= '0;
       trk_slip <= '0;
+      fft_sat <= '0;
       crs_meas_valid <= '0;
       eq_meas_valid <= '0;
     end
@@ -1580,7 +1593,7 @@ module tb_ctrl;
         12'hFFC,
         12'h428,
         12'h43C,
-        12'h06C + 12'h400,
+        12'h070 + 12'h400,
         12'h09C + 12'h400,
         12'h5FC
     };
@@ -1619,14 +1632,16 @@ module tb_ctrl;
     join
   endtask
 
+  // a descriptor and its verdict; declared here, because Verilator takes no typedef inside a task
+  typedef struct {
+    bit [30:0] cfg;
+    bit [99:0] rb;
+    bit cp_ext;
+    bit legal;
+    string name;
+  } case_t;
+
   task automatic test_validation();
-    typedef struct {
-      bit [30:0] cfg;
-      bit [99:0] rb;
-      bit cp_ext;
-      bit legal;
-      string name;
-    } case_t;
     case_t cases[$];
     bit [99:0] full = {100{1'b1}};
     bit [99:0] none = 0;
@@ -2159,13 +2174,28 @@ module tb_ctrl;
       for (int i = 0; i < 8; i++) rd(creg(c, O_TRK_COUNT + 4 * i), rdata);
       for (int i = 0; i < 4; i++) rd(creg(c, O_CNT_REFUSED + 4 * i), rdata);
       wr(creg(c, O_TRK_SLIPS), 0);
+      wr(creg(c, O_FFT_SAT), 0);
     end
     for (int l = 0; l < LANES; l++) rd(A_LANE + 4 * l, rdata);
     wait_cycles(200);
-    for (int c = 0; c < NC; c++)
+    for (int c = 0; c < NC; c++) begin
       for (int i = 0; i < 8; i++) rd(creg(c, O_TRK_COUNT + 4 * i), rdata);
+      rd(creg(c, O_FFT_SAT), rdata);
+    end
     noise_enable = 0;
     wr(A_IRQ_STATUS, 32'hFFFFFFFF);
+
+    // three saturated symbols of one carrier leave the other carrier's count alone
+    for (int c = 0; c < NC; c++) wr(creg(c, O_FFT_SAT), 0);
+    repeat (3) begin
+      @(posedge clk);
+      fft_sat[NC-1] <= 1'b1;
+      @(posedge clk);
+      fft_sat[NC-1] <= 1'b0;
+    end
+    wait_cycles(2);
+    rd_expect(creg(NC - 1, O_FFT_SAT), 3, 32'hFFFFFFFF, "FFT_SAT counts three saturated symbols");
+    if (NC > 1) rd_expect(creg(0, O_FFT_SAT), 0, 32'hFFFFFFFF, "FFT_SAT of the other carrier");
   endtask
 
   // random traffic: registers, descriptors, requests, frees, busy and status inputs
@@ -2315,19 +2345,25 @@ module tb_ctrl;
     enable_carrier(0);
     wr(creg(0, O_CNT_UNDERRUN), 0);
     wr(creg(0, O_TRK_SLIPS), 0);
+    wr(creg(0, O_FFT_SAT), 0);
     wr(A_LANE, 0);
     @(posedge clk);
     trk_sf_req[0] <= 1;
     trk_sf_num[3:0] <= 4'd0;
     trk_slip[0] <= 1;
+    fft_sat[0] <= 1;
     fe_overflow[0] <= 1;
     repeat (65540) @(posedge clk);
     trk_sf_req[0] <= 0;
     trk_slip[0] <= 0;
+    fft_sat[0] <= 0;
     fe_overflow[0] <= 0;
     wait_cycles(4);
     rd_expect(creg(0, O_CNT_UNDERRUN), 32'hFFFF, 32'hFFFFFFFF, "underrun count saturates");
     rd_expect(creg(0, O_TRK_SLIPS), 32'hFFFF, 32'hFFFFFFFF, "slip count saturates");
+    rd_expect(creg(0, O_FFT_SAT), 32'hFFFF, 32'hFFFFFFFF, "FFT saturation count saturates");
+    wr(creg(0, O_FFT_SAT), 32'h1, OKAY, "FFT_SAT clears on a write");
+    rd_expect(creg(0, O_FFT_SAT), 0, 32'hFFFFFFFF, "FFT saturation count cleared");
     rd_expect(A_LANE, 32'hFFFF_0000, 32'hFFFF_0000, "overflow count saturates");
     wr(creg(0, O_CNT_UNDERRUN), 0);
     rd_expect(creg(0, O_CNT_UNDERRUN), 0, 32'hFFFFFFFF, "underrun count cleared");

@@ -40,18 +40,78 @@ static void ref_dft_bin(int n, const uint32_t *samples, int k, double *re, doubl
     *im = sum_im;
 }
 
-void fft_ref_bin(int n, const uint32_t *samples, int k, double *re, double *im)
+/* one OFDM-like symbol: random QAM of the given order on the used subcarriers
+   around an empty DC bin, empty guard bins, complex RMS level_db below 32767 */
+static uint32_t ofdm_state;
+
+static uint32_t ofdm_random(void)
 {
-    ref_dft_bin(n, samples, k, re, im);
+    ofdm_state ^= ofdm_state << 13;
+    ofdm_state ^= ofdm_state >> 17;
+    ofdm_state ^= ofdm_state << 5;
+    return ofdm_state;
 }
 
-/* sqnr in dB of b[k] * 2^e against the dft; 300 when the error is zero */
-double fft_ref_sqnr_db(int n, const uint32_t *samples, const int32_t *bins_re, const int32_t *bins_im, int exponent)
+static int16_t clamp16(double v)
+{
+    double r = floor(v + 0.5);
+
+    if (r > 32767.0)
+        return 32767;
+    if (r < -32768.0)
+        return -32768;
+    return (int16_t)r;
+}
+
+void fft_ref_ofdm(int n, int nused, int order, double level_db, int seed, uint32_t *samples)
+{
+    static double x_re[FFT_REF_MAX];
+    static double x_im[FFT_REF_MAX];
+    double norm = sqrt(2.0 * (order * order - 1) / 3.0);
+    double scale = 32767.0 * pow(10.0, level_db / 20.0) / sqrt((double)nused);
+    int j, k, p;
+
+    ofdm_state = 0x9e3779b9u ^ (uint32_t)seed;
+    ref_table(n);
+    for (k = 0; k < n; k++) {
+        x_re[k] = 0.0;
+        x_im[k] = 0.0;
+    }
+    for (j = 0; j < nused; j++) {
+        k = j < nused / 2 ? n - nused / 2 + j : j - nused / 2 + 1;
+        x_re[k] = (2.0 * (ofdm_random() % order) - order + 1) / norm;
+        x_im[k] = (2.0 * (ofdm_random() % order) - order + 1) / norm;
+    }
+    for (p = 0; p < n; p++) {
+        double s_re = 0.0, s_im = 0.0;
+
+        for (k = 0; k < n; k++) {
+            int a = (int)(((int64_t)p * k) % n);
+
+            if (x_re[k] == 0.0 && x_im[k] == 0.0)
+                continue;
+            s_re += x_re[k] * ref_cos[a] - x_im[k] * ref_sin[a];
+            s_im += x_re[k] * ref_sin[a] + x_im[k] * ref_cos[a];
+        }
+        samples[p] = ((uint32_t)(uint16_t)clamp16(s_im * scale) << 16) | (uint16_t)clamp16(s_re * scale);
+    }
+}
+
+/* the dft of the symbol against the bins: sqnr in dB, the largest and
+   smallest component of the dft in bin lsb, and the rms magnitude of the
+   bins on the nused subcarriers in dB of 2^17 */
+void fft_ref_measure(int n, int nused, const uint32_t *samples, const int32_t *bins_re, const int32_t *bins_im,
+                     int exponent, double *sqnr_db, double *high, double *low, double *used_rms_db)
 {
     double scale = ldexp(1.0, exponent);
-    double signal = 0.0, noise = 0.0;
+    double signal = 0.0, noise = 0.0, used = 0.0;
+    int count = 0;
     int k;
 
+    if (nused == 0)
+        nused = -n;
+    *high = -1e300;
+    *low = 1e300;
     for (k = 0; k < n; k++) {
         double x_re, x_im, d_re, d_im;
 
@@ -60,10 +120,15 @@ double fft_ref_sqnr_db(int n, const uint32_t *samples, const int32_t *bins_re, c
         d_im = bins_im[k] * scale - x_im;
         signal += x_re * x_re + x_im * x_im;
         noise += d_re * d_re + d_im * d_im;
+        x_re /= scale;
+        x_im /= scale;
+        *high = fmax(*high, fmax(x_re, x_im));
+        *low = fmin(*low, fmin(x_re, x_im));
+        if ((k >= 1 && k <= nused / 2) || (k >= n - nused / 2)) {
+            used += (double)bins_re[k] * bins_re[k] + (double)bins_im[k] * bins_im[k];
+            count++;
+        }
     }
-    if (noise == 0.0)
-        return 300.0;
-    if (signal == 0.0)
-        return -300.0;
-    return 10.0 * log10(signal / noise);
+    *sqnr_db = noise == 0.0 ? 300.0 : signal == 0.0 ? -300.0 : 10.0 * log10(signal / noise);
+    *used_rms_db = count == 0 ? -300.0 : 10.0 * log10(used / count / ldexp(1.0, 34));
 }

@@ -9,6 +9,11 @@ module tb_fft;
   localparam int MAX_N = 2048;
   localparam int LATENCY = 39;
   localparam real SQNR_MIN = 60.0;
+  localparam real OFDM_SQNR_MIN = 80.0;
+  localparam real RMS_SLACK_DB = 1.0;
+  localparam real CLIP_MARGIN = 4.0;
+  localparam real BIN_MAX = 131071.0;
+  localparam real BIN_MIN = -131072.0;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int SAMPLE_CYCLES = 10;
   localparam int CP_SAMPLES = 144;
@@ -18,20 +23,34 @@ module tb_fft;
   localparam int KIND_TONE = 1;
   localparam int KIND_CORNER = 2;
   localparam int KIND_TOKEN = 3;
+  localparam int KIND_OFDM = 4;
+  localparam int BANDWIDTHS = 6;
 
-  import "DPI-C" function real fft_ref_sqnr_db(
+  // used subcarriers, size code and bin rms range of the specification per bandwidth
+  localparam int BW_NUSED[BANDWIDTHS] = '{72, 180, 300, 600, 900, 1200};
+  localparam int BW_NSIZE[BANDWIDTHS] = '{0, 1, 2, 3, 4, 4};
+  localparam real BW_RMS_LOW[BANDWIDTHS] = '{-15.6, -16.5, -15.7, -15.7, -14.5, -15.7};
+  localparam real BW_RMS_HIGH[BANDWIDTHS] = '{-9.5, -10.5, -9.7, -9.7, -8.5, -9.7};
+
+  import "DPI-C" function void fft_ref_ofdm(
     input int n,
+    input int nused,
+    input int order,
+    input real level_db,
+    input int seed,
+    output int unsigned samples[MAX_N]
+  );
+  import "DPI-C" function void fft_ref_measure(
+    input int n,
+    input int nused,
     input int unsigned samples[MAX_N],
     input int bins_re[MAX_N],
     input int bins_im[MAX_N],
-    input int exponent
-  );
-  import "DPI-C" function void fft_ref_bin(
-    input int n,
-    input int unsigned samples[MAX_N],
-    input int k,
-    output real re,
-    output real im
+    input int exponent,
+    output real sqnr_db,
+    output real high,
+    output real low,
+    output real used_rms_db
   );
 `ifdef MQR_FFT_BITEXACT
   import "DPI-C" function int mqr_model_fft(
@@ -65,6 +84,7 @@ module tb_fft;
   logic                        bin_eos;
   logic   [    `MQR_TAG_W-1:0] bin_tag;
   logic   [  NUM_CARRIERS-1:0] fft_busy;
+  logic   [  NUM_CARRIERS-1:0] fft_sat;
   longint                      cycle = 0;
 
   always #1 clk = ~clk;
@@ -94,7 +114,8 @@ module tb_fft;
       .m_bin_last   (bin_last),
       .m_bin_eos    (bin_eos),
       .m_bin_tag    (bin_tag),
-      .fft_busy     (fft_busy)
+      .fft_busy     (fft_busy),
+      .fft_sat      (fft_sat)
   );
 
   // results
@@ -119,6 +140,10 @@ module tb_fft;
     int                           size;
     int                           kind;
     int                           tone_bin;
+    int                           nused;
+    int                           scale_bits;
+    int                           band;
+    real                          level_db;
     bit                           token;
     bit                           stale;
     int unsigned                  samples       [MAX_N];
@@ -152,6 +177,12 @@ module tb_fft;
   Item    lane_waiting         [       LANES]          [$];
   bit     expect_all_out;
   real    sqnr_worst           [           5];
+  real    sweep_worst          [           5];
+  int     sweep_clipped        [           5];
+  real    ofdm_worst           [  BANDWIDTHS];
+  real    ofdm_rms_low         [  BANDWIDTHS];
+  real    ofdm_rms_high        [  BANDWIDTHS];
+  int     sat_counted          [NUM_CARRIERS];
   longint max_beat_delay;
   longint input_stall_cycles;
   longint pipeline_busy_cycles;
@@ -188,7 +219,7 @@ module tb_fft;
 
   // one symbol of a lane, its samples every spacing cycles from start
   function automatic Item add_symbol(int lane, int nsize, int kind, int scale_bits, longint start,
-                                     int spacing, bit epoch = 1'b0);
+                                     int spacing, bit epoch = 1'b0, real gain = 1.0);
     Item item = new();
     int  carrier = lane / NUM_ANTENNAS;
     item.key = next_key++;
@@ -197,6 +228,7 @@ module tb_fft;
     item.nsize = nsize;
     item.size = 128 << nsize;
     item.kind = kind;
+    item.scale_bits = scale_bits;
     item.tone_bin = $urandom_range(item.size - 1);
     item.tag = make_tag(carrier, lane % NUM_ANTENNAS, lane_id[lane], nsize, epoch);
     item.stale = (epoch != cfg_epoch[carrier]);
@@ -215,19 +247,46 @@ module tb_fft;
           q_part = -32768;
         end
         default: begin
-          i_part = $signed(16'($urandom)) >>> scale_bits;
-          q_part = $signed(16'($urandom)) >>> scale_bits;
+          i_part = $rtoi($floor(($signed(16'($urandom)) >>> scale_bits) * gain + 0.5));
+          q_part = $rtoi($floor(($signed(16'($urandom)) >>> scale_bits) * gain + 0.5));
         end
       endcase
       item.samples[p] = pack_iq(i_part, q_part);
     end
+    item.level_db = 20.0 * $log10(gain);
+    queue_symbol(item, start, spacing);
+    return item;
+  endfunction
+
+  // one OFDM-like symbol of a bandwidth at a level below full scale
+  function automatic Item add_ofdm(int lane, int band, int order, real level_db, longint start);
+    Item item = new();
+    int  carrier = lane / NUM_ANTENNAS;
+    item.key = next_key++;
+    item.lane = lane;
+    item.carrier = carrier;
+    item.band = band;
+    item.nsize = BW_NSIZE[band];
+    item.size = 128 << item.nsize;
+    item.nused = BW_NUSED[band];
+    item.kind = KIND_OFDM;
+    item.level_db = level_db;
+    item.tag =
+        make_tag(carrier, lane % NUM_ANTENNAS, lane_id[lane], item.nsize, cfg_epoch[carrier]);
+    lane_id[lane] = (lane_id[lane] + 1) % 256;
+    fft_ref_ofdm(item.size, item.nused, order, level_db, item.key, item.samples);
+    queue_symbol(item, start, 1);
+    return item;
+  endfunction
+
+  function automatic void queue_symbol(Item item, longint start, int spacing);
     items[item.key] = item;
     item_by_tag[tag_code(item.tag, 1'b0)] = item.key;
     for (int p = 0; p < item.size; p++) begin
       beat_t beat;
       beat.at = start + longint'(p) * spacing;
       beat.order = next_order++;
-      beat.lane = lane;
+      beat.lane = item.lane;
       beat.data = item.samples[p];
       beat.first = (p == 0);
       beat.last = (p == item.size - 1);
@@ -235,7 +294,6 @@ module tb_fft;
       beat.key = item.key;
       beats.push_back(beat);
     end
-    return item;
   endfunction
 
   function automatic Item add_token(int carrier, longint at);
@@ -461,29 +519,89 @@ module tb_fft;
     return a[`MQR_TAG_EXP_LSB-1:0] == b[`MQR_TAG_EXP_LSB-1:0];
   endfunction
 
-  function automatic void finish_symbol(Item item);
+  // the symbol must be counted as saturated exactly when its exact bins leave the bin word
+  function automatic void finish_symbol(Item item, bit counted);
     real sqnr;
-    int  n = item.nsize + 7;
+    real high;
+    real low;
+    real used_rms;
+    bit  must_clip;
+    bit  must_not_clip;
     check(structure_ok, $sformatf(
           "symbol %0d of lane %0d: bin order, flags and tag", item.key, item.lane));
-    sqnr = fft_ref_sqnr_db(item.size, item.samples, bins_re, bins_im, exponent);
-    if (sqnr < sqnr_worst[item.nsize]) begin
-      sqnr_worst[item.nsize] = sqnr;
+    fft_ref_measure(item.size, item.nused, item.samples, bins_re, bins_im, exponent, sqnr, high,
+                    low, used_rms);
+    must_clip = (high > BIN_MAX + CLIP_MARGIN) || (low < BIN_MIN - CLIP_MARGIN);
+    must_not_clip = (high < BIN_MAX - CLIP_MARGIN) && (low > BIN_MIN + CLIP_MARGIN);
+    if (counted) begin
+      sat_counted[item.carrier]++;
     end
-    check(sqnr >= SQNR_MIN, $sformatf(
-          "symbol %0d (N %0d, kind %0d): SQNR %.2f dB", item.key, item.size, item.kind, sqnr));
-    if (item.kind == KIND_TONE) begin
-      real ref_re;
-      real ref_im;
-      real err;
-      fft_ref_bin(item.size, item.samples, item.tone_bin, ref_re, ref_im);
-      err = $sqrt((bins_re[item.tone_bin] * (2.0 ** exponent) - ref_re) ** 2 +
-                  (bins_im[item.tone_bin] * (2.0 ** exponent) - ref_im) ** 2);
-      check(
-          err <= 4.0 * (2.0 ** exponent), $sformatf(
-          "tone N %0d bin %0d: error %.1f, lsb %.1f", item.size, item.tone_bin, err, 2.0 ** exponent
+    check(!(must_clip && !counted) && !(must_not_clip && counted), $sformatf(
+          "symbol %0d (N %0d, kind %0d): saturation counted %0d, exact bins %.1f to %.1f",
+          item.key,
+          item.size,
+          item.kind,
+          counted,
+          low,
+          high
           ));
-    end
+    case (item.kind)
+      KIND_TONE, KIND_CORNER: begin
+        check(must_clip && counted, $sformatf(
+              "full-scale %s N %0d: saturates and is counted",
+              (item.kind == KIND_TONE) ? "tone" : "constant",
+              item.size
+              ));
+      end
+      KIND_OFDM: begin
+        if (sqnr < ofdm_worst[item.band]) ofdm_worst[item.band] = sqnr;
+        if (used_rms < ofdm_rms_low[item.band]) ofdm_rms_low[item.band] = used_rms;
+        if (used_rms > ofdm_rms_high[item.band]) ofdm_rms_high[item.band] = used_rms;
+        check(!counted && (sqnr >= OFDM_SQNR_MIN), $sformatf(
+              "OFDM symbol %0d (N %0d, %0d used, %.1f dB): SQNR %.2f dB, saturated %0d",
+              item.key,
+              item.size,
+              item.nused,
+              item.level_db,
+              sqnr,
+              counted
+              ));
+        check(
+            (used_rms >= BW_RMS_LOW[item.band] - RMS_SLACK_DB) &&
+                  (used_rms <= BW_RMS_HIGH[item.band] + RMS_SLACK_DB),
+            $sformatf(
+            "OFDM symbol %0d (N %0d, %0d used, %.1f dB): bin RMS %.2f dB of full scale",
+            item.key,
+            item.size,
+            item.nused,
+            item.level_db,
+            used_rms
+            ));
+      end
+      default: begin
+        if (item.level_db == 0.0) begin
+          if ((item.scale_bits == 0) && (sqnr < sqnr_worst[item.nsize]))
+            sqnr_worst[item.nsize] = sqnr;
+          check(sqnr >= SQNR_MIN, $sformatf(
+                "symbol %0d (N %0d, random, %0d bits dropped): SQNR %.2f dB",
+                item.key,
+                item.size,
+                item.scale_bits,
+                sqnr
+                ));
+        end else begin
+          if (sqnr < sweep_worst[item.nsize]) sweep_worst[item.nsize] = sqnr;
+          if (counted) sweep_clipped[item.nsize]++;
+          check(counted || (sqnr >= SQNR_MIN), $sformatf(
+                "symbol %0d (N %0d, random at %.1f dB): SQNR %.2f dB",
+                item.key,
+                item.size,
+                item.level_db,
+                sqnr
+                ));
+        end
+      end
+    endcase
 `ifdef MQR_FFT_BITEXACT
     begin
       int model_re[MAX_N];
@@ -539,6 +657,9 @@ module tb_fft;
       if (bin_valid) begin
         pipeline_busy_cycles++;
       end
+      if ((fft_sat != '0) && !(bin_valid && bin_last)) begin
+        check(1'b0, "saturation counted away from a last bin");
+      end
       if (bin_valid && bin_eos) begin
         automatic bit [15:0] code = tag_code(bin_tag, 1'b1);
         check(current == null, "token inside a symbol");
@@ -586,7 +707,9 @@ module tb_fft;
           bins_im[k] = $signed(bin_data[`MQR_BIN_W+:`MQR_BIN_W]);
           position++;
           if (position == current.size) begin
-            finish_symbol(current);
+            check(fft_sat == (fft_sat & (NUM_CARRIERS'(1) << current.carrier)), $sformatf(
+                  "symbol %0d: saturation counted for another carrier", current.key));
+            finish_symbol(current, fft_sat[current.carrier]);
             if (!structure_ok) begin
               $display("  structure error in symbol %0d", current.key);
             end
@@ -661,7 +784,15 @@ module tb_fft;
 
   initial begin
     longint base;
-    for (int s = 0; s < 5; s++) sqnr_worst[s] = 1000.0;
+    for (int s = 0; s < 5; s++) begin
+      sqnr_worst[s]  = 1000.0;
+      sweep_worst[s] = 1000.0;
+    end
+    for (int b = 0; b < BANDWIDTHS; b++) begin
+      ofdm_worst[b] = 1000.0;
+      ofdm_rms_low[b] = 1000.0;
+      ofdm_rms_high[b] = -1000.0;
+    end
     cfg_input_en = '1;
     cfg_epoch = '0;
     td_valid = 1'b0;
@@ -680,6 +811,10 @@ module tb_fft;
         void'(add_symbol(0, nsize, KIND_RANDOM, 0, base, 1));
         base += (128 << nsize);
       end
+      for (int r = 1; r <= 6; r++) begin
+        void'(add_symbol(0, nsize, KIND_RANDOM, 0, base, 1, 1'b0, 10.0 ** (-0.75 * r / 20.0)));
+        base += (128 << nsize);
+      end
       void'(add_symbol(0, nsize, KIND_TONE, 0, base, 1));
       base += (128 << nsize);
       void'(add_symbol(0, nsize, KIND_CORNER, 0, base, 1));
@@ -687,7 +822,26 @@ module tb_fft;
     end
     run_until_done("sizes", 200_000);
     for (int s = 0; s < 5; s++) begin
-      $display("worst SQNR at N = %0d: %.2f dB", 128 << s, sqnr_worst[s]);
+      $display(
+          "worst SQNR at N = %0d: %.2f dB full-scale random, %.2f dB random 0.75 to 4.5 dB lower (%0d of 6 saturated)",
+          128 << s, sqnr_worst[s], sweep_worst[s], sweep_clipped[s]);
+    end
+
+    // OFDM-like symbols of every bandwidth around the nominal level, on both ends of the lanes
+    reset_dut(8, 50, 50);
+    base = cycle + 10;
+    for (int b = 0; b < BANDWIDTHS; b++) begin
+      for (int level = 0; level < 9; level++) begin
+        automatic int order = (level % 3 == 0) ? 4 : (level % 3 == 1) ? 16 : 256;
+        void'(add_ofdm((level % 2) ? LANES - 1 : 0, b, order, -24.0 + 1.5 * level, base));
+        base += 128 << BW_NSIZE[b];
+      end
+    end
+    void'(add_symbol(LANES - 1, 1, KIND_TONE, 0, base, 1));
+    run_until_done("ofdm", 400_000);
+    for (int b = 0; b < BANDWIDTHS; b++) begin
+      $display("OFDM N = %0d, %0d used: worst SQNR %.2f dB, bin RMS %.2f to %.2f dB of full scale",
+               128 << BW_NSIZE[b], BW_NUSED[b], ofdm_worst[b], ofdm_rms_low[b], ofdm_rms_high[b]);
     end
 
     // mixed sizes and scales back to back over all lanes, with scarce slots and tokens
@@ -804,6 +958,9 @@ module tb_fft;
       end
     join
 
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      $display("saturated symbols counted on carrier %0d: %0d", c, sat_counted[c]);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_fft failed");
