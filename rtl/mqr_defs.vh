@@ -8,7 +8,7 @@
 `define MQR_RE_W 36
 `define MQR_EXP_W 6
 `define MQR_EQ_W 16
-`define MQR_EQ_FRAC 12
+`define MQR_EQ_FRAC 9
 `define MQR_SINR_W 16
 `define MQR_SINR_FRAC 6
 `define MQR_NOISE_W 16
@@ -23,6 +23,7 @@
 `define MQR_NRB_MAX 100
 `define MQR_NSC_MAX 1200
 `define MQR_FFT_MAX 2048
+`define MQR_FFT_SHIFT_W 5
 `define MQR_RB_SLOTS 8
 
 // index widths

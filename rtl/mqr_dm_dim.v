@@ -7,7 +7,8 @@ module mqr_dm_dim (
     output wire        [      4*25-1:0] delta
 );
 
-  localparam integer Y_W = 18;
+  localparam integer Y_W = 19;
+  localparam integer Y_SHIFT = `MQR_EQ_FRAC + 4;
   localparam integer D_W = 24;
   localparam integer DELTA_W = 25;
   localparam integer LEVELS = 8;
@@ -102,10 +103,10 @@ module mqr_dm_dim (
   reg signed [       Y_W-1:0] y_reg;
   reg        [`MQR_MOD_W-1:0] mod_s2_reg;
   wire signed [31:0] product_rounded = ({{7{part_high_reg[24]}}, part_high_reg} <<< 9) +
-      {{6{part_low_reg[25]}}, part_low_reg} + 32'sd32768;
+      {{6{part_low_reg[25]}}, part_low_reg} + (32'sd1 <<< (Y_SHIFT - 1));
 
   always @(posedge clk) begin
-    y_reg      <= {{(Y_W - 16) {product_rounded[31]}}, product_rounded[31:16]};
+    y_reg      <= product_rounded[Y_SHIFT+:Y_W];
     mod_s2_reg <= mod_s1_reg;
   end
 

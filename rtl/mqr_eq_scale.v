@@ -29,6 +29,7 @@ module mqr_eq_scale #(
   localparam integer EQ_W = `MQR_EQ_W;
   localparam integer SINR_W = `MQR_SINR_W;
   localparam integer RECIP_DELAY = 5;
+  localparam signed [9:0] SCALE_BIAS = 17 - `MQR_EQ_FRAC;
 
   function automatic [5:0] leading_one;
     input [D_W-1:0] value;
@@ -119,7 +120,7 @@ module mqr_eq_scale #(
     t2_n_reg <= t1_n_reg;
     t2_s_reg <= $signed(
         {4'd0, t1_kd_reg}
-    ) + 10'sd5 + {{2{t1_ed_reg[7]}}, t1_ed_reg} - {{2{t1_xn_reg[7]}}, t1_xn_reg} +
+    ) + SCALE_BIAS + {{2{t1_ed_reg[7]}}, t1_ed_reg} - {{2{t1_xn_reg[7]}}, t1_xn_reg} +
         $signed({9'd0, dn_carry});
     t2_u_reg <= 10'sd26 + $signed(
         {6'd0, t1_kn_reg}

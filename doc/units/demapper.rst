@@ -50,14 +50,16 @@ Arithmetic
 Every step below is exact integer arithmetic. ``>>>`` is an arithmetic
 shift right, and rounding adds half an LSB before it.
 
-1. Grid value of each dimension. The equalized I or Q (16-bit signed, 12
+1. Grid value of each dimension. The equalized I or Q (16-bit signed, 9
    fraction bits) is multiplied by the grid gain G and shifted:
-   ``y = (x · G + 2^15) >>> 16``, so y has 8 fraction bits. G is 5793, 12953,
-   26546 and 53406 for QPSK, 16QAM, 64QAM and 256QAM (√K · 2^12, rounded).
-   y is held in 18 bits signed.
+   ``y = (x · G + 2^12) >>> 13``, so y has 8 fraction bits of the grid, on
+   which the levels are the odd integers. G is 5793, 12953, 26546 and 53406
+   for QPSK, 16QAM, 64QAM and 256QAM (√K · 2^12, rounded). The product fits
+   32 bits signed, and y is held in 19 bits signed (``|y|`` ≤ 213,624 for
+   256QAM).
 2. Level metric. For every level s of the dimension,
-   ``D(s) = s² · 2^8 − 2 · s · y`` (24 bits signed). The term y² is common
-   to all levels and is left out.
+   ``D(s) = s² · 2^8 − 2 · s · y`` (24 bits signed, ``|D(s)|`` < 2^23). The term
+   y² is common to all levels and is left out.
 3. Bit metric. For each bit c of the dimension,
    ``Δ = min{D(s) : c = 1} − min{D(s) : c = 0}`` (25 bits signed).
 4. Weight. ``w1 = SINR · LLR_SCALE`` (SINR unsigned with 6 fraction bits,

@@ -75,6 +75,29 @@ antenna, ``ey[a]`` and ``eh[a]``. ``x >>> s`` is an arithmetic right shift
 (floor), and a shift of 63 or more gives 0 or -1. Every sum is exact in the
 widths given, so its order does not matter.
 
+Equalized-point word
+--------------------
+
+Each layer symbol leaves as 16-bit signed I and Q (``MQR_EQ_W``) with 9
+fraction bits (``MQR_EQ_FRAC``). One LSB is therefore 2^-9 of the amplitude
+of a constellation with unit average power, and the word spans -64 to
+64 - 2^-9.
+
+The LSB is set between two limits. It must be no coarser than 2^-9, so that
+the half spacing of 256QAM (1/√170 of the unit-power amplitude) spans at
+least 39 LSB and the word does not limit the demapper. It must be no finer
+than the datapath resolves. At the input level of the noiseless tests, an
+exact receiver fed the 16-bit samples already lands 1.2 LSB of a 2^-12 word
+from the transmitted points, so a finer word would only record input
+quantization.
+
+A symbol is rounded into the word once, in the last step of the symbol
+scaling below. On a constellation point (at most 1.15, or 590 LSB, per
+component) the steps before it add at most 0.05 LSB: the rounding of Dn at
+most 0.009, the reciprocal at most 0.010 and the rounding of N' at most
+0.031. The equalizer alone therefore lands within 0.55 LSB of the exact
+quotient.
+
 Per-beat accumulation
 ---------------------
 
@@ -138,11 +161,11 @@ position of the leading one of D, ``Dn`` is D shifted to put that one in bit
 that reaches 2^16 (the 17 bits from the leading one down are all ones) then
 ``Dn = 2^15`` and kD is counted one higher, here and in the SINR below.
 ``R = recip(Dn)``. A truncated Dn would make every symbol up to 2^-15 too
-large, an outward bias of about 0.02 LSB on average and up to 0.14 LSB on the
-outer 256QAM points. The rounding (a 16-bit increment and the all-ones test
-of 17 bits) is done in the stage of the normalizing shift, so the latency is
-unchanged. With
-``S = kD + 5 + ED - XN``, I and Q of N are each scaled as
+large, an outward bias of up to 0.018 LSB on the outer 256QAM points. The
+rounding (a 16-bit increment and the all-ones test of 17 bits) is done in
+the stage of the normalizing shift, so the latency is unchanged. With
+``S = kD + 17 - MQR_EQ_FRAC + ED - XN``, that is ``S = kD + 8 + ED - XN``,
+I and Q of N are each scaled as
 
 * ``N'`` is N scaled by 2^(21 - S) and rounded half up: first
   ``N2 = N >>> (S - 22)`` when S >= 22, and ``N << (22 - S)`` otherwise,
@@ -154,7 +177,10 @@ unchanged. With
   down by about 0.02 LSB,
 * ``x = (N'·R + 2^20) >>> 21``, saturated to 16 bits signed.
 
-This gives ``x = N·2^XN / (D·2^ED)`` with 12 fraction bits.
+This gives ``x = N·2^XN / (D·2^ED)`` with 9 fraction bits, because
+``R·2^(kD-15)`` is close to ``2^32/D`` and so
+``x ≈ (N/D)·2^(17 + kD - S)``. ``N'`` keeps at least 4 bits below the LSB
+of x, and the rounding of x is the only rounding into the word.
 
 SINR
 ----
@@ -194,6 +220,42 @@ out and are dropped downstream, so a beat on ``m_eq`` is never withdrawn.
 From acceptance of a beat to its output beat appearing on ``m_eq`` the latency
 is ``NUM_ANTENNAS + 18`` cycles in MRC mode. The first symbol of an SFBC pair
 leaves with the second, one cycle ahead of it.
+
+Error budget
+------------
+
+On a noiseless flat channel every equalized point must land within one LSB
+of the transmitted point, on the worst RE, at window backoffs 0, 16, 72 and
+the largest the register allows, for QPSK to 256QAM, a single port and SFBC
+on two and four ports, and CRS shifts at both band edges.
+
+The table gives the share of each stage in LSB of the equalized-point word,
+per I or Q component over every data RE. It was measured on the C model by
+``make budget`` (``BUDGET_CFO=0``), which runs the stages in fixed point one
+by one from the input on and compares each RE with the run before. The run
+covers 20 MHz, two receive antennas, cells 0 and 503, one, two and four
+ports, QPSK to 256QAM, the four backoffs and an input 12 dB below full
+scale. No FFT symbol of the run saturates.
+
+======================== ========= ===========
+stage                    rms (LSB) worst (LSB)
+======================== ========= ===========
+FFT                      0.012     0.142
+ramp removal             0.005     0.037
+oscillator               0.007     0.068
+CRS estimator            0.000     0.000
+interpolator             0.004     0.024
+equalizer rounding       0.178     0.520
+======================== ========= ===========
+
+The whole chain lands 0.178 LSB rms and at most 0.583 LSB from the
+transmitted points. The worst case is set by the rounding into the word of
+256QAM points whose exact value lies near a half LSB (level 13 is
+13·512/√170 = 510.49 LSB). The oscillator row is for a carrier with no
+frequency offset. With a 1 kHz offset matched by the frequency word
+(``BUDGET_CFO=1000``) the oscillator adds 0.026 LSB rms and 0.159 LSB worst,
+and the chain stays within 0.583 LSB. The CRS estimator adds nothing because
+its least-squares step is exact.
 
 Reuse for MMSE
 --------------
