@@ -290,8 +290,6 @@ module mqr_interp #(
   reg [NP*(WEIGHT_W+18)-1:0] s2_q0_reg;
   reg [NP*(WEIGHT_W+18)-1:0] s2_q1_reg;
   reg [NP*2-1:0] s2_gain_reg;
-  reg [NP*SCALED_W-1:0] s3_a0_reg;
-  reg [NP*SCALED_W-1:0] s3_a1_reg;
   reg [NP*2-1:0] s3_gain_reg;
   reg [NOISE_W-1:0] s4_noise_reg;
   reg [NOISE_W-1:0] s5_noise_reg;
@@ -583,8 +581,6 @@ module mqr_interp #(
     s2_gain_reg <= s1_gain;
     s3_side_reg <= s2_side_reg;
     s3_active_reg <= s2_active_reg;
-    s3_a0_reg <= s2_a0;
-    s3_a1_reg <= s2_a1;
     s3_gain_reg <= s2_gain_reg;
     s4_side_reg <= s3_side_reg;
     s4_noise_reg <= bracket_noise;
@@ -608,8 +604,8 @@ module mqr_interp #(
             .WEIGHT_W(SCALED_W)
         ) u_mac (
             .clk (clk),
-            .a0  (s3_a0_reg[gp*SCALED_W+:SCALED_W]),
-            .a1  (s3_a1_reg[gp*SCALED_W+:SCALED_W]),
+            .a0  (s2_a0[gp*SCALED_W+:SCALED_W]),
+            .a1  (s2_a1[gp*SCALED_W+:SCALED_W]),
             .h0  (bracket_lower[(gp*NA+ga)*RE_W+:RE_W]),
             .h1  (bracket_upper[(gp*NA+ga)*RE_W+:RE_W]),
             .v   (s5_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W]),

@@ -28,10 +28,31 @@ module mqr_ip_mac #(
   localparam integer PH_W = HIGH_W + BIN_W;
   localparam integer PL_W = LOW_W + 1 + BIN_W;
 
-  wire signed [HIGH_W-1:0] a0_high = a0[WEIGHT_W-1:LOW_W];
-  wire signed [HIGH_W-1:0] a1_high = a1[WEIGHT_W-1:LOW_W];
-  wire signed [LOW_W:0] a0_low = $signed({1'b0, a0[LOW_W-1:0]});
-  wire signed [LOW_W:0] a1_low = $signed({1'b0, a1[LOW_W-1:0]});
+  // the weights are registered here, once for the real and once for the
+  // imaginary products, because a weight register shared by more multipliers
+  // set the critical path of the build. keep stops synthesis from joining
+  // the copies again
+  reg [WEIGHT_W-1:0] a0_i_reg;
+  reg [WEIGHT_W-1:0] a0_q_reg;
+  reg [WEIGHT_W-1:0] a1_i_reg;
+  reg [WEIGHT_W-1:0] a1_q_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    a0_i_reg <= a0;
+    a0_q_reg <= a0;
+    a1_i_reg <= a1;
+    a1_q_reg <= a1;
+  end
+
+  wire signed [HIGH_W-1:0] a0_i_high = a0_i_reg[WEIGHT_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] a0_q_high = a0_q_reg[WEIGHT_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] a1_i_high = a1_i_reg[WEIGHT_W-1:LOW_W];
+  wire signed [HIGH_W-1:0] a1_q_high = a1_q_reg[WEIGHT_W-1:LOW_W];
+  wire signed [LOW_W:0] a0_i_low = $signed({1'b0, a0_i_reg[LOW_W-1:0]});
+  wire signed [LOW_W:0] a0_q_low = $signed({1'b0, a0_q_reg[LOW_W-1:0]});
+  wire signed [LOW_W:0] a1_i_low = $signed({1'b0, a1_i_reg[LOW_W-1:0]});
+  wire signed [LOW_W:0] a1_q_low = $signed({1'b0, a1_q_reg[LOW_W-1:0]});
 
   reg signed [PH_W-1:0] p0h_i_reg;
   reg signed [PH_W-1:0] p0h_q_reg;
@@ -70,14 +91,14 @@ module mqr_ip_mac #(
 
   // partial products of the weighted estimates
   always @(posedge clk) begin
-    p0h_i_reg <= a0_high * h0_i;
-    p0h_q_reg <= a0_high * h0_q;
-    p1h_i_reg <= a1_high * h1_i;
-    p1h_q_reg <= a1_high * h1_q;
-    p0l_i_reg <= a0_low * h0_i;
-    p0l_q_reg <= a0_low * h0_q;
-    p1l_i_reg <= a1_low * h1_i;
-    p1l_q_reg <= a1_low * h1_q;
+    p0h_i_reg <= a0_i_high * h0_i;
+    p0h_q_reg <= a0_q_high * h0_q;
+    p1h_i_reg <= a1_i_high * h1_i;
+    p1h_q_reg <= a1_q_high * h1_q;
+    p0l_i_reg <= a0_i_low * h0_i;
+    p0l_q_reg <= a0_q_low * h0_q;
+    p1l_i_reg <= a1_i_low * h1_i;
+    p1l_q_reg <= a1_q_low * h1_q;
   end
 
   // exact sum: (a_high * 2^LOW_W + a_low) * h for both estimates

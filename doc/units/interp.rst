@@ -176,8 +176,7 @@ of ``H``)
 
 The ports of one antenna share one exponent, chosen per RE from the size of
 the estimates and of the weights, so that the values keep 15 to 17
-significant bits whatever the level of the estimates (the FFT's block
-floating point leaves a typical estimate at about 10 of its 18 bits):
+significant bits whatever the level of the estimates:
 
 1. ``L_p`` is the position of the leading one of the OR of the one's
    complement magnitudes (``x`` for ``x >= 0``, ``-x - 1`` otherwise, below
@@ -248,11 +247,14 @@ bracket register), so the weights ``a0`` and ``a1`` are computed in two
 stages (the partial products α·w[18:10] and α·w[9:0], then their sum with
 the rounding) and wait in the pipeline until then. On the way, ``g_p`` is
 formed in the stage after the sum, together with the product ``a·92682``,
-and the rounding to ``a'`` takes the next stage. In the cycle the estimates
-are in place, the products ``a0'·H0`` and ``a1'·H1`` are registered, and
-so are, per port, ``e_p + L_p + g_p`` and the largest active ``e_p``. In
-the next cycle the products are summed to ``v`` and, in parallel,
-``ch_h_exp`` and the shifts ``k`` are formed and registered. The rounding
+and the rounding to ``a'`` takes the next stage. The rounded weights are
+registered beside the multipliers of each antenna, once for the real and
+once for the imaginary products, to keep the fan-out of a weight register
+low. In the cycle the estimates are in place, the products ``a0'·H0`` and
+``a1'·H1`` are registered, and so are, per port, ``e_p + L_p + g_p`` and
+the largest active ``e_p``. In the next cycle the products are summed to
+``v`` and, in parallel, ``ch_h_exp`` and the shifts ``k`` are formed and
+registered. The rounding
 of ``v`` by ``k`` (done as ``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit
 increment, the saturation being decided on ``v >>> (k-1)``) feeds the
 output FIFO in the cycle after, so the channel value takes no more cycles
