@@ -329,6 +329,8 @@ module mqr_trk_loop #(
   reg signed [FW-1:0] cf_reg;
   reg signed [TW-1:0] rt_reg;
   reg signed [TW-1:0] tm_reg;
+  reg signed [TW-1:0] ref_reg;
+  reg have_ref_reg;
   reg signed [FW-1:0] cfo_reg;
   reg signed [FW-1:0] word_reg;
   reg close_reg;
@@ -351,10 +353,15 @@ module mqr_trk_loop #(
   // window to and fro around a static offset.
   wire signed [TW+9:0] loop_offset = slip_offset + {{10{tm_reg[TW-1]}}, tm_reg};
 
+  // the first error after the start is the channel's own delay, which the
+  // window keeps, so that the loop follows the drift and not the mean delay
+  wire signed [TW-1:0] ref_value = have_ref_reg ? ref_reg : et_reg;
+  wire signed [TW+9:0] et_offset = {{10{et_reg[TW-1]}}, et_reg} - {{10{ref_value[TW-1]}}, ref_value};
+
   // the fraction bits drop out after rounding
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  32:0] ef_round = ef_prod_reg + 33'sd2048;
-  wire signed [  31:0] et_round = et_prod_reg + 32'sd2048;
+  wire signed [32:0] ef_round = ef_prod_reg + 33'sd2048;
+  wire signed [31:0] et_round = et_prod_reg + 32'sd2048;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the sums are exact before each saturation, so they are split over stages
@@ -371,7 +378,7 @@ module mqr_trk_loop #(
 
     // error against the loop's timing, and the frequency gain terms
     if (step_valid_reg[1]) begin
-      e_reg         <= sat_time({{10{et_reg[TW-1]}}, et_reg} - loop_offset);
+      e_reg         <= sat_time(et_offset - loop_offset);
       ef_i_term_reg <= freq_term(ef_reg, cfg_freq_gain_i);
       ef_p_term_reg <= freq_term(ef_reg, cfg_freq_gain_p);
     end
@@ -421,6 +428,8 @@ module mqr_trk_loop #(
       cf_reg         <= {FW{1'b0}};
       rt_reg         <= {TW{1'b0}};
       tm_reg         <= {TW{1'b0}};
+      ref_reg        <= {TW{1'b0}};
+      have_ref_reg   <= 1'b0;
       cfo_reg        <= {FW{1'b0}};
       word_reg       <= cfg_freq_init;
       close_reg      <= 1'b0;
@@ -441,6 +450,10 @@ module mqr_trk_loop #(
       end
       if (apply_cfo) begin
         cfo_reg <= cfo_next_reg;
+      end
+      if (step_valid_reg[6] && !stat_fresh && !have_ref_reg) begin
+        ref_reg      <= et_reg;
+        have_ref_reg <= 1'b1;
       end
       if (close_reg) begin
         word_reg <= sat_freq({{2{cfg_freq_init[FW-1]}}, cfg_freq_init} + {{2{cfo_reg[FW-1]}}, cfo_reg}

@@ -52,7 +52,7 @@ module mqr_trk_walker (
     output wire                  dec_freeze,
     output wire [`MQR_TAG_W-1:0] dec_tag,
     output wire [`MQR_SYM_W-1:0] dec_nsym,
-    output wire [          11:0] dec_phase,
+    output wire [          15:0] dec_phase,
 
     output wire                 hold,
     output wire                 receiving,
@@ -485,7 +485,7 @@ module mqr_trk_walker (
   assign dec_freeze = opening && acq_sf_reg && (sym_reg == last_sym);
   assign dec_tag = tag;
   assign dec_nsym = nsym_reg;
-  assign dec_phase = phase_reg[31:20];
+  assign dec_phase = phase_reg[31:16];
 
   assign start = starting;
   assign close = closing;
@@ -506,8 +506,11 @@ module mqr_trk_walker (
   assign tail_ok_prev = acq_sf_reg && (prev_sym_reg < last_sym);
   assign rate_shift = shift;
 
-  assign hold = (state_reg == SYNC1) || (state_reg == SYNC2) || (state_reg == GRANT)
-      || (state_reg == SETUP1) || (state_reg == SETUP2);
+  // the positions move in SYNC3 and SETUP3, so no head may leave the input
+  // stage there: its distance to the target would be taken before the move
+  assign hold = (state_reg == SYNC1) || (state_reg == SYNC2) || (state_reg == SYNC3)
+      || (state_reg == GRANT) || (state_reg == SETUP1) || (state_reg == SETUP2)
+      || (state_reg == SETUP3);
   assign receiving = (state_reg != IDLE);
   assign rate = rate_reg;
 

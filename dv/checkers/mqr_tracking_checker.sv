@@ -4,24 +4,30 @@ module mqr_tracking_checker #(
     parameter int NUM_CARRIERS = 2,
     parameter int NUM_ANTENNAS = 4
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [ NUM_CARRIERS-1:0] cfg_input_en,
-    input logic [ NUM_CARRIERS-1:0] cfg_epoch,
-    input logic                     m_td_valid,
-    input logic                     m_td_ready,
-    input logic [  `MQR_LANE_W-1:0] m_td_lane,
-    input logic [`MQR_SAMPLE_W-1:0] m_td_data,
-    input logic                     m_td_first,
-    input logic                     m_td_last,
-    input logic                     m_td_eos,
-    input logic [   `MQR_TAG_W-1:0] m_td_tag,
-    input logic [ NUM_CARRIERS-1:0] trk_sf_req,
-    input logic [ NUM_CARRIERS-1:0] ctx_grant_valid,
-    input logic                     out_push,
-    input logic                     out_in_ready,
-    input logic                     token_pend,
-    input logic                     advance
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [            NUM_CARRIERS-1:0] cfg_input_en,
+    input logic [            NUM_CARRIERS-1:0] cfg_epoch,
+    input logic                                m_td_valid,
+    input logic                                m_td_ready,
+    input logic [             `MQR_LANE_W-1:0] m_td_lane,
+    input logic [           `MQR_SAMPLE_W-1:0] m_td_data,
+    input logic                                m_td_first,
+    input logic                                m_td_last,
+    input logic                                m_td_eos,
+    input logic [              `MQR_TAG_W-1:0] m_td_tag,
+    input logic [            NUM_CARRIERS-1:0] trk_sf_req,
+    input logic [            NUM_CARRIERS-1:0] ctx_grant_valid,
+    input logic                                out_push,
+    input logic                                out_in_ready,
+    input logic                                token_pend,
+    input logic                                advance,
+    input logic                                s_fe_ready,
+    input logic                                s1_valid,
+    input logic [             `MQR_LANE_W-1:0] s1_lane,
+    input logic                                s2_head,
+    input logic [             `MQR_LANE_W-1:0] s2_lane,
+    input logic [NUM_CARRIERS*`MQR_TIME_W-1:0] walk_target
 );
 
   localparam int LANES = NUM_CARRIERS * NUM_ANTENNAS;
@@ -29,6 +35,12 @@ module mqr_tracking_checker #(
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // quiet in reset: no fe beat taken, and no td beat after the first edge in reset
+  a_fe_ready_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_fe_ready);
+  a_td_valid_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !m_td_valid);
 
   // td stream
   a_td_stable :
@@ -52,6 +64,28 @@ module mqr_tracking_checker #(
   assert property (out_push |-> out_in_ready);
   a_token_stall :
   assert property (token_pend |-> !advance);
+
+  // a drained carrier sends only beats of its old epoch, which the FFT drops
+  wire [`MQR_CARRIER_W-1:0] td_carrier = m_td_tag[`MQR_TAG_CARRIER_LSB+:`MQR_CARRIER_W];
+  wire td_epoch = m_td_tag[`MQR_TAG_EPOCH_LSB];
+
+  a_drain_epoch :
+  assert property (m_td_valid && !cfg_input_en[td_carrier] |-> td_epoch != cfg_epoch[td_carrier]);
+
+  // a group head is compared with the target in force when the walker takes it
+  wire [`MQR_CARRIER_W-1:0] s1_carrier = s1_lane / NUM_ANTENNAS;
+  wire [`MQR_CARRIER_W-1:0] s2_carrier = s2_lane / NUM_ANTENNAS;
+  logic [`MQR_TIME_W-1:0] near_target_reg;
+
+  always_ff @(posedge clk) begin
+    if (advance && s1_valid) begin
+      near_target_reg <= walk_target[s1_carrier*`MQR_TIME_W+:`MQR_TIME_W];
+    end
+  end
+
+  a_near_current :
+  assert property (advance && s2_head && cfg_input_en[s2_carrier] |->
+      near_target_reg == walk_target[s2_carrier*`MQR_TIME_W+:`MQR_TIME_W]);
 
   // the control unit answers a subframe request within 8 cycles
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
@@ -162,7 +196,13 @@ bind mqr_tracking mqr_tracking_checker #(
     .out_push       (out_push),
     .out_in_ready   (out_in_ready),
     .token_pend     (token_pend_reg),
-    .advance        (advance)
+    .advance        (advance),
+    .s_fe_ready     (s_fe_ready),
+    .s1_valid       (s1_valid_reg),
+    .s1_lane        (s1_lane_reg),
+    .s2_head        (s2_head),
+    .s2_lane        (s2_lane_reg),
+    .walk_target    (walk_target)
 );
 
 bind mqr_trk_walker mqr_trk_walker_checker u_checker (

@@ -4,13 +4,18 @@
 rtl/mqr_trk_cos_table.vh: case items of the quarter-wave cosine table,
 T[i] = round(32767 * cos(2 * pi * (i + 0.5) / 4096)) for i = 0 .. 1023.
 
+rtl/mqr_trk_fine_table.vh: case items of the oscillator's fine correction,
+D[m] = round(2^23 * 2 * pi * (2m - 15) / 2^17) for m = 0 .. 15.
+
 rtl/mqr_trk_atan_table.vh: case items of the CORDIC arctangent table,
 A[i] = round(65536 * atan(2^-i) / (2 * pi)) for i = 0 .. 13, in units of 2^-16 turn.
 
-Rounding is half up in both tables.
+Rounding is half up in every table. The script also prints the rms error of
+the oscillator's corrected cosine and sine over random phases.
 """
 import math
 import os
+import random
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
@@ -28,11 +33,39 @@ def write_case(name, width, index_width, values):
             out.write("%d'd%d: value = %s%d'sd%d;\n" % (index_width, i, sign, width, abs(value)))
 
 
+def coarse_pair(cosine, coarse):
+    quadrant = coarse >> 10
+    index = coarse & 1023
+    direct = cosine[index]
+    mirror = cosine[1023 - index]
+    return [(direct, mirror), (-mirror, direct), (-direct, -mirror), (mirror, -direct)][quadrant]
+
+
+def oscillator_error(cosine, fine, trials):
+    rng = random.Random(1)
+    total = 0.0
+    coarse_total = 0.0
+    for _ in range(trials):
+        phase = rng.getrandbits(32)
+        angle = 2 * math.pi * phase / 2.0**32
+        c, s = coarse_pair(cosine, phase >> 20)
+        coarse_total += (c / 32767 - math.cos(angle)) ** 2 + (s / 32767 - math.sin(angle)) ** 2
+        d = fine[(phase >> 16) & 15]
+        c, s = c - ((s * d + 2**22) >> 23), s + ((c * d + 2**22) >> 23)
+        total += (c / 32767 - math.cos(angle)) ** 2 + (s / 32767 - math.sin(angle)) ** 2
+    return math.sqrt(total / trials), math.sqrt(coarse_total / trials)
+
+
 def main():
     cosine = [round_half_up(32767 * math.cos(2 * math.pi * (i + 0.5) / 4096)) for i in range(1024)]
     write_case("mqr_trk_cos_table.vh", 16, 10, cosine)
-    atan = [round_half_up(65536 * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(14)]
+    fine = [round_half_up(2.0**23 * 2 * math.pi * (2 * m - 15) / 2.0**17) for m in range(16)]
+    write_case("mqr_trk_fine_table.vh", 14, 4, fine)
+    atan = [round_half_up(65536 * math.atan(2.0**-i) / (2 * math.pi)) for i in range(14)]
     write_case("mqr_trk_atan_table.vh", 16, 4, atan)
+    corrected, coarse = oscillator_error(cosine, fine, 200000)
+    print("oscillator rms error: %.2e corrected (%.3f LSB at 2^-9), %.2e coarse only (%.3f LSB)"
+          % (corrected, corrected * 512, coarse, coarse * 512))
 
 
 if __name__ == "__main__":
