@@ -15,6 +15,8 @@ extern "C" {
 #define MQR_MODEL_ANTENNAS 4
 #define MQR_MODEL_PORTS 4
 #define MQR_MODEL_CRS_MAX 200
+/* fraction bits of the equalized-point word */
+#define MQR_MODEL_EQ_FRAC 9
 
 #define MQR_SCHEME_SINGLE 0
 #define MQR_SCHEME_TXDIV 1
@@ -46,14 +48,37 @@ uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta);
 
 /* tracking */
 void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq);
+/* correction D[m] of the fine phase index m, angle scaled by 2^23 */
+int mqr_model_trk_fine(int m);
 /* vectoring cordic of (x, y), 24-bit signed inputs, angle in 2^-16 turn */
 int mqr_model_trk_angle(int32_t x, int32_t y);
+
+/* tracking loops, state of one carrier; e is the timing error of the last update,
+   and ref the et of the first update after the start, once have_ref is set */
+typedef struct {
+    int32_t rf, cf, rt, tm, e, ref, have_ref;
+} mqr_trk_loop_t;
+
+void mqr_model_trk_corr(int64_t *sum_re, int64_t *sum_im, uint32_t y, uint32_t s);
+int mqr_model_trk_acq_shift(int64_t sum_re, int64_t sum_im);
+int mqr_model_trk_acq_angle(int64_t sum_re, int64_t sum_im);
+int mqr_model_trk_cfo(int alpha);
+/* angle of a 40-bit statistic, I in bits 19:0 and Q in bits 39:20 */
+int mqr_model_trk_stat_angle(uint64_t stat);
+int mqr_model_trk_freq_gain(int cpext, int sym);
+int mqr_model_trk_freq_error(int alpha, int cpext, int sym);
+int mqr_model_trk_time_error(int beta, int nsize);
+/* gains as in LOOP_GAIN; returns the slip, +1, -1 or 0 */
+int mqr_model_trk_loop_update(mqr_trk_loop_t *loop, int ef, int et, int slip, int gains);
+int mqr_model_trk_freq_word(int freq_init, int cfo, int cf);
 
 /* fft */
 int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_im);
 int mqr_model_fft_shift(int n, const uint32_t *in);
 void mqr_model_fft_twiddle(int m, int32_t *wr, int32_t *wi);
+/* symbols with a clipped value so far, and whether the last one had one */
 extern long mqr_model_fft_overflows;
+extern int mqr_model_fft_saturated;
 
 /* re buffer */
 int mqr_model_rb_sc(int nsize, int nrb, int k);

@@ -55,7 +55,7 @@ static void dimension_metrics(int mod, int x, int64_t *delta)
 {
     int q = mod + 1;
     int levels = 1 << q;
-    int64_t y = wrap(asr_round((int64_t)x * grid_gain[mod], 16), 18);
+    int64_t y = wrap(asr_round((int64_t)x * grid_gain[mod], MQR_MODEL_EQ_FRAC + 4), 19);
     int64_t best0[4], best1[4];
     int code, j;
 

@@ -57,9 +57,66 @@ int mqr_dpi_trk_rotate(int phase, int word)
     return (int)(((unsigned)yq & 0xffff) << 16 | ((unsigned)yi & 0xffff));
 }
 
+void mqr_dpi_trk_corr(long long *sum_re, long long *sum_im, int y, int s)
+{
+    int64_t re = *sum_re, im = *sum_im;
+
+    mqr_model_trk_corr(&re, &im, (uint32_t)y, (uint32_t)s);
+    *sum_re = re;
+    *sum_im = im;
+}
+
+int mqr_dpi_trk_acq_angle(long long sum_re, long long sum_im)
+{
+    return mqr_model_trk_acq_angle(sum_re, sum_im);
+}
+
+int mqr_dpi_trk_cfo(int alpha)
+{
+    return mqr_model_trk_cfo(alpha);
+}
+
+int mqr_dpi_trk_loop(long long freq, long long time, int cpext, int sym, int nsize, int slip, int gains,
+                     int *rf, int *cf, int *rt, int *tm, int *ref, int *have_ref, int *alpha, int *beta, int *ef,
+                     int *et, int *e)
+{
+    mqr_trk_loop_t loop;
+    int moved;
+
+    loop.rf = *rf;
+    loop.cf = *cf;
+    loop.rt = *rt;
+    loop.tm = *tm;
+    loop.ref = *ref;
+    loop.have_ref = *have_ref;
+    *alpha = mqr_model_trk_stat_angle((uint64_t)freq);
+    *beta = mqr_model_trk_stat_angle((uint64_t)time);
+    *ef = mqr_model_trk_freq_error(*alpha, cpext, sym);
+    *et = mqr_model_trk_time_error(*beta, nsize);
+    moved = mqr_model_trk_loop_update(&loop, *ef, *et, slip, gains);
+    *rf = loop.rf;
+    *cf = loop.cf;
+    *rt = loop.rt;
+    *tm = loop.tm;
+    *ref = loop.ref;
+    *have_ref = loop.have_ref;
+    *e = loop.e;
+    return moved;
+}
+
+int mqr_dpi_trk_freq_word(int freq_init, int cfo, int cf)
+{
+    return mqr_model_trk_freq_word(freq_init, cfo, cf);
+}
+
 int mqr_dpi_fft(int nsize, const int *in, int *out_re, int *out_im)
 {
     return mqr_model_fft(nsize, (const uint32_t *)in, (int32_t *)out_re, (int32_t *)out_im);
+}
+
+int mqr_dpi_fft_saturated(void)
+{
+    return mqr_model_fft_saturated;
 }
 
 int mqr_dpi_rb_sc(int nsize, int nrb, int k)

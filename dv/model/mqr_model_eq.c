@@ -128,7 +128,7 @@ void mqr_model_eq_scale(const int64_t *n, int xn, int64_t d, int ed, uint32_t no
         dn = d << (15 - kd);
     }
     r = mqr_model_eq_recip((int)dn);
-    s = kd + 5 + ed - xn;
+    s = kd + 17 - MQR_MODEL_EQ_FRAC + ed - xn;
     for (i = 0; i < 2; i++) {
         int64_t np;
 

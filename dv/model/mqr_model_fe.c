@@ -64,22 +64,38 @@ uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta)
 }
 
 static int trk_table[1024];
+static int trk_fine[16];
 static int trk_table_ready;
+
+static void trk_build_tables(void)
+{
+    int k;
+
+    for (k = 0; k < 1024; k++)
+        trk_table[k] = (int)floor(32767.0 * cos(2.0 * M_PI * (k + 0.5) / 4096.0) + 0.5);
+    for (k = 0; k < 16; k++)
+        trk_fine[k] = (int)floor(8388608.0 * 2.0 * M_PI * (2 * k - 15) / 131072.0 + 0.5);
+    trk_table_ready = 1;
+}
+
+int mqr_model_trk_fine(int m)
+{
+    if (!trk_table_ready)
+        trk_build_tables();
+    return trk_fine[m & 15];
+}
 
 void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq)
 {
-    int p = (int)(phase >> 20);
-    int q = (p >> 10) & 3;
-    int i = p & 1023;
-    int64_t c, s;
+    int p = (int)(phase >> 16);
+    int coarse = p >> 4;
+    int q = (coarse >> 10) & 3;
+    int i = coarse & 1023;
+    int64_t fine, c, s, cos_theta, sin_theta;
 
-    if (!trk_table_ready) {
-        int k;
-
-        for (k = 0; k < 1024; k++)
-            trk_table[k] = (int)floor(32767.0 * cos(2.0 * M_PI * (k + 0.5) / 4096.0) + 0.5);
-        trk_table_ready = 1;
-    }
+    if (!trk_table_ready)
+        trk_build_tables();
+    fine = trk_fine[p & 15];
     switch (q) {
     case 0:
         c = trk_table[i];
@@ -98,8 +114,12 @@ void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq)
         s = -trk_table[i];
         break;
     }
-    *yi = sat16(((int64_t)xi * c + (int64_t)xq * s + (1 << 14)) >> 15);
-    *yq = sat16(((int64_t)xq * c - (int64_t)xi * s + (1 << 14)) >> 15);
+
+    /* first-order move from the coarse angle to the fine one */
+    cos_theta = c - ((s * fine + (1 << 22)) >> 23);
+    sin_theta = s + ((c * fine + (1 << 22)) >> 23);
+    *yi = sat16(((int64_t)xi * cos_theta + (int64_t)xq * sin_theta + (1 << 14)) >> 15);
+    *yq = sat16(((int64_t)xq * cos_theta - (int64_t)xi * sin_theta + (1 << 14)) >> 15);
 }
 
 int mqr_model_trk_angle(int32_t x_in, int32_t y_in)

@@ -2,7 +2,7 @@
 
 #include "mqr_model.h"
 
-#define FFT_WORD_BITS 20
+#define FFT_WORD_BITS 24
 #define FFT_OUT_BITS 18
 
 static int32_t table_cos[512];
@@ -10,6 +10,7 @@ static int32_t table_sin[512];
 static int table_ready;
 
 long mqr_model_fft_overflows;
+int mqr_model_fft_saturated;
 
 static void build_table(void)
 {
@@ -51,17 +52,16 @@ void mqr_model_fft_twiddle(int m, int32_t *wr, int32_t *wi)
     }
 }
 
-/* the rtl holds these widths, so a value outside them wraps and is counted */
-static int64_t hold(int64_t v, int bits)
+/* saturation to a word; a clip marks the symbol */
+static int64_t sat(int64_t v, int bits)
 {
-    int64_t span = (int64_t)1 << bits;
-    int64_t wrapped = v & (span - 1);
+    int64_t hi = ((int64_t)1 << (bits - 1)) - 1;
 
-    if (wrapped >= span / 2)
-        wrapped -= span;
-    if (wrapped != v)
-        mqr_model_fft_overflows++;
-    return wrapped;
+    if (v > hi || v < -hi - 1) {
+        mqr_model_fft_saturated = 1;
+        return v > hi ? hi : -hi - 1;
+    }
+    return v;
 }
 
 static int component_magnitude(int v)
@@ -69,21 +69,33 @@ static int component_magnitude(int v)
     return v >= 0 ? v : -v - 1;
 }
 
+static int bit_length(uint64_t v)
+{
+    int bits = 0;
+
+    while (v >> bits)
+        bits++;
+    return bits;
+}
+
 int mqr_model_fft_shift(int n, const uint32_t *in)
 {
+    static const int size_constant[5] = {40, 42, 42, 44, 44};
     int m = 0;
-    int bits = 0;
-    int p;
+    uint64_t power = 0;
+    int nsize = bit_length((uint64_t)n) - 8;
+    int p, by_power, by_peak;
 
     for (p = 0; p < n; p++) {
-        int i_part = (int16_t)(in[p] & 0xffff);
-        int q_part = (int16_t)(in[p] >> 16);
+        int64_t i_part = (int16_t)(in[p] & 0xffff);
+        int64_t q_part = (int16_t)(in[p] >> 16);
 
-        m |= component_magnitude(i_part) | component_magnitude(q_part);
+        m |= component_magnitude((int)i_part) | component_magnitude((int)q_part);
+        power += (uint64_t)(i_part * i_part + q_part * q_part);
     }
-    while (m >> bits)
-        bits++;
-    return 15 - bits;
+    by_power = (size_constant[nsize] - bit_length(power)) >> 1;
+    by_peak = 23 - bit_length((uint64_t)m);
+    return by_power < by_peak ? by_power : by_peak;
 }
 
 static unsigned reverse_bits(unsigned k, int n)
@@ -104,10 +116,12 @@ int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_i
     int shift = mqr_model_fft_shift(size, in);
     int d, p, k;
 
+    mqr_model_fft_saturated = 0;
+
     /* input */
     for (p = 0; p < size; p++) {
-        re[p] = hold((int64_t)(int16_t)(in[p] & 0xffff) << (shift + 3), FFT_WORD_BITS);
-        im[p] = hold((int64_t)(int16_t)(in[p] >> 16) << (shift + 3), FFT_WORD_BITS);
+        re[p] = sat((int64_t)(int16_t)(in[p] & 0xffff) * ((int64_t)1 << shift), FFT_WORD_BITS);
+        im[p] = sat((int64_t)(int16_t)(in[p] >> 16) * ((int64_t)1 << shift), FFT_WORD_BITS);
     }
 
     for (d = n - 1; d >= 0; d--) {
@@ -121,12 +135,12 @@ int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_i
                     int64_t t = re[p];
 
                     re[p] = im[p];
-                    im[p] = -t;
+                    im[p] = sat(-t, FFT_WORD_BITS);
                 }
             }
         }
 
-        /* butterfly */
+        /* butterfly: halving on the second stage of a pair, to the bin word on the last */
         for (p = 0; p < size; p++) {
             int64_t ar, ai, cr, ci;
 
@@ -137,15 +151,20 @@ int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_i
             cr = re[p + span];
             ci = im[p + span];
             if (d == 0) {
-                re[p] = hold((ar + cr + 4) >> 3, FFT_WORD_BITS);
-                im[p] = hold((ai + ci + 4) >> 3, FFT_WORD_BITS);
-                re[p + 1] = hold((ar - cr + 4) >> 3, FFT_WORD_BITS);
-                im[p + 1] = hold((ai - ci + 4) >> 3, FFT_WORD_BITS);
+                re[p] = sat((ar + cr + 2) >> 2, FFT_OUT_BITS);
+                im[p] = sat((ai + ci + 2) >> 2, FFT_OUT_BITS);
+                re[p + 1] = sat((ar - cr + 2) >> 2, FFT_OUT_BITS);
+                im[p + 1] = sat((ai - ci + 2) >> 2, FFT_OUT_BITS);
+            } else if (second) {
+                re[p] = sat((ar + cr + 1) >> 1, FFT_WORD_BITS);
+                im[p] = sat((ai + ci + 1) >> 1, FFT_WORD_BITS);
+                re[p + span] = sat((ar - cr + 1) >> 1, FFT_WORD_BITS);
+                im[p + span] = sat((ai - ci + 1) >> 1, FFT_WORD_BITS);
             } else {
-                re[p] = hold((ar + cr + 1) >> 1, FFT_WORD_BITS);
-                im[p] = hold((ai + ci + 1) >> 1, FFT_WORD_BITS);
-                re[p + span] = hold((ar - cr + 1) >> 1, FFT_WORD_BITS);
-                im[p + span] = hold((ai - ci + 1) >> 1, FFT_WORD_BITS);
+                re[p] = sat(ar + cr, FFT_WORD_BITS);
+                im[p] = sat(ai + ci, FFT_WORD_BITS);
+                re[p + span] = sat(ar - cr, FFT_WORD_BITS);
+                im[p + span] = sat(ai - ci, FFT_WORD_BITS);
             }
         }
 
@@ -160,8 +179,8 @@ int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_i
                 int64_t r0 = re[p], i0 = im[p];
 
                 mqr_model_fft_twiddle(m, &wr, &wi);
-                re[p] = hold((r0 * wr - i0 * wi + (1 << 15)) >> 16, FFT_WORD_BITS);
-                im[p] = hold((r0 * wi + i0 * wr + (1 << 15)) >> 16, FFT_WORD_BITS);
+                re[p] = sat((r0 * wr - i0 * wi + (1 << 15)) >> 16, FFT_WORD_BITS);
+                im[p] = sat((r0 * wi + i0 * wr + (1 << 15)) >> 16, FFT_WORD_BITS);
             }
         }
     }
@@ -170,8 +189,10 @@ int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_i
     for (k = 0; k < size; k++) {
         unsigned src = reverse_bits((unsigned)k, n);
 
-        out_re[k] = (int32_t)hold(re[src], FFT_OUT_BITS);
-        out_im[k] = (int32_t)hold(im[src], FFT_OUT_BITS);
+        out_re[k] = (int32_t)re[src];
+        out_im[k] = (int32_t)im[src];
     }
-    return nsize + 6 - shift;
+    if (mqr_model_fft_saturated)
+        mqr_model_fft_overflows++;
+    return n / 2 + 2 - shift;
 }

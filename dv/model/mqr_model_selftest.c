@@ -42,6 +42,15 @@ static double fft_sqnr(int nsize, const uint32_t *in)
     return 10.0 * log10(signal / (noise > 0.0 ? noise : 1e-300));
 }
 
+static int fft_marked(int nsize, const uint32_t *in, const char *what)
+{
+    double sqnr = fft_sqnr(nsize, in);
+
+    printf("fft n=%-4d %s: sqnr %.2f dB, saturated %d\n", 1 << (nsize + 7), what, sqnr,
+           mqr_model_fft_saturated);
+    return sqnr < 60.0 && !mqr_model_fft_saturated;
+}
+
 static int check_fft(void)
 {
     static uint32_t in[MQR_FFT_MAX];
@@ -52,7 +61,7 @@ static int check_fft(void)
         int n = 1 << (nsize + 7);
         double worst = 1e9;
 
-        /* full-scale random */
+        /* full-scale random, which must never clip */
         for (trial = 0; trial < 3; trial++) {
             double sqnr;
 
@@ -61,6 +70,10 @@ static int check_fft(void)
             sqnr = fft_sqnr(nsize, in);
             if (sqnr < worst)
                 worst = sqnr;
+            if (mqr_model_fft_saturated) {
+                printf("fft n=%-4d random full scale: saturated\n", n);
+                failures++;
+            }
         }
         printf("fft n=%-4d random full scale: worst sqnr %.2f dB\n", n, worst);
         if (worst < 60.0)
@@ -74,17 +87,16 @@ static int check_fft(void)
 
             in[p] = (uint32_t)(i_part & 0xffff) | ((uint32_t)(q_part & 0xffff) << 16);
         }
-        printf("fft n=%-4d full-scale tone: sqnr %.2f dB\n", n, fft_sqnr(nsize, in));
+        /* a tone, a small input and a constant may clip, but never without the mark */
+        failures += fft_marked(nsize, in, "full-scale tone");
         for (p = 0; p < n; p++)
             in[p] = (rng() & 0x001f001f) ^ 0xfff0fff0;
-        printf("fft n=%-4d 5-bit random: sqnr %.2f dB\n", n, fft_sqnr(nsize, in));
+        failures += fft_marked(nsize, in, "5-bit random");
         for (p = 0; p < n; p++)
             in[p] = 0x80008000u;
-        printf("fft n=%-4d dc at -32768: sqnr %.2f dB\n", n, fft_sqnr(nsize, in));
+        failures += fft_marked(nsize, in, "dc at -32768");
     }
-    printf("fft overflows: %ld\n", mqr_model_fft_overflows);
-    if (mqr_model_fft_overflows)
-        failures++;
+    printf("fft saturated symbols: %ld\n", mqr_model_fft_overflows);
     return failures;
 }
 
@@ -260,6 +272,39 @@ static int check_cordic(void)
     return failures;
 }
 
+/* oscillator: the printed correction table, and rotations against the exact phase */
+static int check_oscillator(void)
+{
+    static const int printed[16] = {-6032, -5228, -4423, -3619, -2815, -2011, -1206, -402,
+                                    402,   1206,  2011,  2815,  3619,  4423,  5228,  6032};
+    int failures = 0;
+    double sum = 0.0;
+    double rms;
+    int trial, m;
+
+    for (m = 0; m < 16; m++)
+        if (mqr_model_trk_fine(m) != printed[m]) {
+            printf("oscillator correction D[%d] = %d, printed %d\n", m, mqr_model_trk_fine(m), printed[m]);
+            failures++;
+        }
+    for (trial = 0; trial < 200000; trial++) {
+        uint32_t phase = rng();
+        double angle = 2.0 * M_PI * phase / 4294967296.0;
+        int yi, yq;
+
+        /* the table's 32767 against the 2^15 of the shift is a gain, not an error */
+        mqr_model_trk_rotate(phase, 32767, 0, &yi, &yq);
+        sum += pow(yi - 32767.0 * 32767.0 / 32768.0 * cos(angle), 2) +
+               pow(yq + 32767.0 * 32767.0 / 32768.0 * sin(angle), 2);
+    }
+    rms = sqrt(sum / 200000) / 32767.0;
+    printf("oscillator rotation error %.2e rms of full scale\n", rms);
+    /* the pair's 3.3e-5 of the tracking specification and the output rounding */
+    if (rms > 4.0e-5)
+        failures++;
+    return failures;
+}
+
 /* time-domain pss of one root in double precision */
 static void pss_time(int nid2, double *re, double *im)
 {
@@ -425,11 +470,186 @@ static int check_sss(double offset, int fhyp)
     return 0;
 }
 
+/* tracking loops: constants from their definitions, error detectors, loop steps and closed loops */
+static int check_trk_loops(void)
+{
+    static const int starts[14] = {0, 2208, 4400, 6592, 8784, 10976, 13168, 15360, 17568, 19760, 21952, 24144,
+                                   26336, 28528};
+    static const int crs[4] = {0, 4, 7, 11};
+    int failures = 0;
+    int k, nsize, trial;
+
+    /* frequency gains from the distance between useful parts */
+    for (k = 1; k < 4; k++) {
+        int a = crs[k - 1], b = crs[k];
+        int delta = starts[b] + (b == 7 ? 160 : 144) - starts[a] - (a == 0 || a == 7 ? 160 : 144);
+        int kf = (int)floor(268435456.0 / delta + 0.5);
+
+        if (mqr_model_trk_freq_gain(0, b) != kf) {
+            printf("trk: Kf of symbol %d is %d, expected %d\n", b, mqr_model_trk_freq_gain(0, b), kf);
+            failures++;
+        }
+    }
+    if (mqr_model_trk_freq_gain(0, 0) != 0 || mqr_model_trk_freq_gain(1, 0) != 0 ||
+        mqr_model_trk_freq_gain(1, 6) != (int)floor(268435456.0 / 7680.0 + 0.5)) {
+        printf("trk: Kf of symbol 0 or of extended cp\n");
+        failures++;
+    }
+
+    /* one sample late gives 256, a word offset f gives about f */
+    for (nsize = 0; nsize < 5; nsize++) {
+        int n = 128 << nsize;
+        int beta = (int)lrint(-6.0 * 65536.0 / n);
+        int et = mqr_model_trk_time_error(beta, nsize);
+        int kt = (int)floor(4096.0 * n / 1536.0 + 0.5);
+        int big = mqr_model_trk_time_error(-32768, nsize);
+
+        if (et < 255 || et > 257) {
+            printf("trk: one sample late at N = %d gives et %d\n", n, et);
+            failures++;
+        }
+        if (big != (int)fmin(32767.0, floor((32768.0 * kt + 2048.0) / 4096.0))) {
+            printf("trk: et of beta -32768 at N = %d is %d\n", n, big);
+            failures++;
+        }
+    }
+    for (trial = 0; trial < 200; trial++) {
+        int f = (int)(rng() % 60000) - 30000;
+        int alpha = (int)lrint(f * 8768.0 / 65536.0);
+        int ef = mqr_model_trk_freq_error(alpha, 0, 11);
+
+        if (abs(ef - f) > 6) {
+            printf("trk: word %d gives ef %d\n", f, ef);
+            failures++;
+            break;
+        }
+    }
+
+    /* statistics: 20-bit parts sign-extended, then the angle */
+    for (trial = 0; trial < 200; trial++) {
+        double angle = (rng() % 65536) * 2.0 * M_PI / 65536.0;
+        double amp = 1000.0 + rng() % 500000;
+        int32_t x = (int32_t)lrint(amp * cos(angle)), y = (int32_t)lrint(amp * sin(angle));
+        uint64_t stat = ((uint64_t)(y & 0xfffff) << 20) | (uint64_t)(x & 0xfffff);
+        double err = fabs(remainder(mqr_model_trk_stat_angle(stat) - angle / (2.0 * M_PI) * 65536.0, 65536.0));
+
+        if (err > 9.0) {
+            printf("trk: statistic (%d, %d) angle error %.1f\n", x, y, err);
+            failures++;
+            break;
+        }
+    }
+
+    /* acquisition: pairs 2048 Ts apart at a known offset, smallest shift */
+    for (trial = 0; trial < 20; trial++) {
+        double hz = ((int)(rng() % 14000) - 7000) * 1.0;
+        int64_t re = 0, im = 0;
+        int word = (int)lrint(hz * 4294967296.0 / 30.72e6);
+        int cfo, s, i;
+
+        for (i = 0; i < 128 * 13 * 4; i++) {
+            double a = (rng() % 65536) * 2.0 * M_PI / 65536.0;
+            double b = a + 2.0 * M_PI * hz * 2048.0 / 30.72e6;
+            uint32_t first = (uint32_t)(uint16_t)lrint(30000.0 * cos(a)) |
+                             (uint32_t)(uint16_t)lrint(30000.0 * sin(a)) << 16;
+            uint32_t second = (uint32_t)(uint16_t)lrint(30000.0 * cos(b)) |
+                              (uint32_t)(uint16_t)lrint(30000.0 * sin(b)) << 16;
+
+            mqr_model_trk_corr(&re, &im, second, first);
+        }
+        s = mqr_model_trk_acq_shift(re, im);
+        if ((re >> s) < -8388608 || (re >> s) > 8388607 || (im >> s) < -8388608 || (im >> s) > 8388607 ||
+            (s > 0 && (re >> (s - 1)) >= -8388608 && (re >> (s - 1)) <= 8388607 && (im >> (s - 1)) >= -8388608 &&
+             (im >> (s - 1)) <= 8388607)) {
+            printf("trk: acquisition shift %d for (%lld, %lld)\n", s, (long long)re, (long long)im);
+            failures++;
+        }
+        cfo = mqr_model_trk_cfo(mqr_model_trk_acq_angle(re, im));
+        /* nine cordic units of 32 words */
+        if (abs(cfo - word) > 9 * 32) {
+            printf("trk: %.0f Hz acquired as word %d, expected %d\n", hz, cfo, word);
+            failures++;
+        }
+    }
+
+    /* single steps: the first error as reference, thresholds, gains off, saturation */
+    {
+        mqr_trk_loop_t loop = {0, 0, 0, 0, 0, 0, 0};
+        int slip = mqr_model_trk_loop_update(&loop, 0, 1000, 0, 0x0000);
+
+        if (slip != 0 || loop.e != 0 || loop.ref != 1000 || loop.tm != 0 || loop.rt != 0) {
+            printf("trk: first update gives e %d ref %d slip %d\n", loop.e, loop.ref, slip);
+            failures++;
+        }
+        loop.ref = 0;
+        slip = mqr_model_trk_loop_update(&loop, 0, 1024, 0, 0xF2FF);
+
+        if (slip != 1 || loop.tm != 0 || loop.rt != 0 || loop.rf != 0 || loop.cf != 0) {
+            printf("trk: e 1024 >>> 2 gives slip %d tm %d\n", slip, loop.tm);
+            failures++;
+        }
+        loop.tm = 0;
+        slip = mqr_model_trk_loop_update(&loop, 0, 1020, 0, 0xF2FF);
+        if (slip != 0 || loop.tm != 255) {
+            printf("trk: u 255 gives slip %d tm %d\n", slip, loop.tm);
+            failures++;
+        }
+        loop.tm = 0;
+        slip = mqr_model_trk_loop_update(&loop, 0, -512, 1, 0xF0FF);
+        if (slip != -1 || loop.tm != -512 || loop.e != -768) {
+            printf("trk: slip 1 and et -512 give e %d slip %d tm %d\n", loop.e, slip, loop.tm);
+            failures++;
+        }
+        loop.rf = 8388000;
+        loop.cf = 8388000;
+        loop.tm = 0;
+        mqr_model_trk_loop_update(&loop, 300000, 0, 0, 0xFF00);
+        if (loop.rf != 8388607 || loop.cf != 8388607) {
+            printf("trk: saturation gives rf %d cf %d\n", loop.rf, loop.cf);
+            failures++;
+        }
+        if (mqr_model_trk_freq_word(0x7fffff, 100, 100) != 8388607 ||
+            mqr_model_trk_freq_word(0x800000, -1, 0) != -8388608 || mqr_model_trk_freq_word(0xfffff6, 4, 2) != -4) {
+            printf("trk: frequency word sums\n");
+            failures++;
+        }
+    }
+
+    /* closed loops at the recommended gains: 20 ppm of timing drift over 40
+       subframes, four updates a subframe, and a 500-word offset */
+    {
+        mqr_trk_loop_t loop = {0, 0, 0, 0, 0, 0, 0};
+        int window = 0, sf_slip = 0, sf, u;
+        double delay = 0.0;
+
+        for (sf = 0; sf < 40; sf++) {
+            sf_slip = 0;
+            for (u = 0; u < 4; u++) {
+                int offset = 500 - loop.cf;
+                int alpha = (int)lrint(offset * 8768.0 / 65536.0);
+                int et, slip;
+
+                delay += 30720.0 / 4.0 * 20e-6;
+                et = (int)lrint(256.0 * (delay - (window - sf_slip)));
+                slip = mqr_model_trk_loop_update(&loop, u == 0 ? 0 : mqr_model_trk_freq_error(alpha, 0, 11), et,
+                                                 sf_slip, 0x4162);
+                window += slip;
+                sf_slip += slip;
+            }
+        }
+        printf("trk: closed loops, %d slips for %.2f samples of drift, cf %d for 500\n", window, delay, loop.cf);
+        /* the integrator settles one step of the quantized error away, 18 words or 0.13 Hz */
+        if (fabs(window - delay) > 1.0 || abs(loop.cf - 500) > 32)
+            failures++;
+    }
+    return failures;
+}
+
 int main(void)
 {
-    int failures = check_fft() + check_levels() + check_pss() + check_tables() + check_cordic() +
+    int failures = check_fft() + check_levels() + check_pss() + check_tables() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
-                   check_sss(11500.0, 2) + check_sss(-6000.0, 0);
+                   check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops();
 
     printf("model self-test: %d failures\n", failures);
     return failures ? 1 : 0;

@@ -70,6 +70,7 @@ struct mqr_tx {
 
     double resample_table[RESAMPLE_PHASES][RESAMPLE_TAPS];
     int64_t out_next;
+    double exact_re[MQR_TX_MAX_RX], exact_im[MQR_TX_MAX_RX];
     char error[160];
 };
 
@@ -240,6 +241,12 @@ void mqr_tx_set_channel(mqr_tx *tx, const mqr_tx_channel *channel)
 int mqr_tx_samples_per_subframe(const mqr_tx *tx)
 {
     return tx->samples_per_subframe;
+}
+
+void mqr_tx_exact(const mqr_tx *tx, int rx, double *re, double *im)
+{
+    *re = tx->exact_re[rx];
+    *im = tx->exact_im[rx];
 }
 
 int64_t mqr_tx_position(const mqr_tx *tx)
@@ -745,6 +752,8 @@ int mqr_tx_step(mqr_tx *tx, uint32_t *samples)
             out_re += noise_sigma * gaussian(&tx->rng_noise);
             out_im += noise_sigma * gaussian(&tx->rng_noise);
         }
+        tx->exact_re[r] = out_re * tx->scale;
+        tx->exact_im[r] = out_im * tx->scale;
         samples[r] = (uint32_t)(uint16_t)quantize(out_re * tx->scale) |
                      ((uint32_t)(uint16_t)quantize(out_im * tx->scale) << 16);
     }

@@ -71,6 +71,8 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *subframe);
 
 /* advance the stream by one sample; samples[rx] holds I in 15:0 and Q in 31:16 */
 int mqr_tx_step(mqr_tx *tx, uint32_t *samples);
+/* the last sample of one antenna before its rounding to 16 bits */
+void mqr_tx_exact(const mqr_tx *tx, int rx, double *re, double *im);
 int64_t mqr_tx_position(const mqr_tx *tx);
 int mqr_tx_samples_per_subframe(const mqr_tx *tx);
 
