@@ -11,26 +11,47 @@ only=${TESTS:-}
 # name build seed budget-in-cycles; the unit benches carry their own watchdog.
 # the longest runs are listed first, so that the jobs started last are short
 tests="
+search_reset     small 51  22000000
+search_drain     small 52  22000000
 large_drain      large 32  3800000
+large_drain_fft  large 53  3800000
+large_drain_hold large 54  3800000
 large_reset      large 33  3800000
 search_lock      small 22  12000000
 reset_traffic    small 19  3500000
+drain_sweep      small 55  5000000
+drain_sweep2     small 56  5000000
+drain_sweep3     small 57  5000000
+drain_fft        small 58  3500000
+drain_llr_hold   small 59  3500000
+reset_fft        small 60  3000000
+reset_llr_hold   small 61  3000000
 large_slip       large 34  3000000
+large_drift_pos_flat      large 44  3000000
+large_drift_neg_flat      large 45  3000000
+large_drift_pos_multipath large 46  3000000
+large_drift_neg_multipath large 47  3000000
+drift_pos_flat      small 40  3000000
+drift_neg_flat      small 41  3000000
+drift_pos_multipath small 42  3000000
+drift_neg_multipath small 43  3000000
 drain            small 20  3800000
 port_change      small 16  2600000
 large_basic      large 31  2500000
 unscheduled      small 14  3800000
 crs_edge_high    small 18  1800000
 crs_edge_low     small 17  1800000
+ahead_stall      small 28  3500000
 late_descriptor  small 15  2600000
 overflow         small 21  2800000
 flat_noiseless   small 13  2500000
-flat_points      small 25  2500000
+flat_points      small 25  5000000
 timing_slip      small 23  2500000
 slip_multipath   small 23  2500000
 power_offset     small 27  2500000
 basic_sfbc       small 12  2500000
-flat_backoff     small 26  2500000
+burst_boundary   small 12  2500000
+flat_backoff     small 26  5000000
 basic_single     small 11  2500000
 cfo_half_spacing small 24  2000000
 pss_unit         unit  1   0
@@ -44,8 +65,11 @@ ctrl_small       unit  2   0
 
 # expected to fail now: name, then the reason
 known_issues="
-flat_points      equalized points of a noiseless flat channel land up to about 25 LSB from the transmitted ones, not within one; FFT word length is the main limit, and the 16-bit input at this level alone gives 1.2 LSB in an exact receiver
-flat_backoff     the same bound as flat_points at a window backoff of 72 samples, up to about 32 LSB (the sign checks and the ramp removal pass)
+drift_pos_flat   16QAM sign-error rate 4.9e-4 at 20 ppm, limit 1e-4: the errors lie in symbols 3 and 10 at the band edges, from the drift since the CRS symbol whose estimate they use, which the loops cannot correct; slips and bit-exactness pass
+drift_neg_flat   the same as drift_pos_flat at -20 ppm, 4.8e-4
+drift_neg_multipath the same as drift_pos_flat over the multipath channel at -20 ppm, 2.0e-4
+large_drift_pos_flat the same as drift_pos_flat on both carriers of the large build, 4.2e-4
+large_drift_neg_flat the same as drift_neg_flat on both carriers of the large build, 3.9e-4
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"

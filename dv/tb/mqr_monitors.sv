@@ -157,6 +157,16 @@ module mqr_monitors
 
     input wire [NUM_CARRIERS-1:0] cfg_rx_en,
     input wire [NUM_CARRIERS*`MQR_FREQ_W-1:0] trk_freq,
+    input wire [NUM_CARRIERS*19-1:0] cfg_frame_offset,
+    input wire [NUM_CARRIERS*`MQR_FREQ_W-1:0] cfg_freq_init,
+    input wire [NUM_CARRIERS*`MQR_BACKOFF_W-1:0] cfg_backoff,
+    input wire [NUM_CARRIERS-1:0] cfg_cp_ext,
+    input wire [NUM_CARRIERS*4-1:0] cfg_freq_gain_p,
+    input wire [NUM_CARRIERS*4-1:0] cfg_freq_gain_i,
+    input wire [NUM_CARRIERS*4-1:0] cfg_time_gain_p,
+    input wire [NUM_CARRIERS*4-1:0] cfg_time_gain_i,
+    input wire [NUM_CARRIERS*16-1:0] trk_timing,
+    input wire [NUM_CARRIERS-1:0] trk_slip,
 
     input wire                     td_valid,
     input wire                     td_ready,
@@ -174,6 +184,7 @@ module mqr_monitors
     input wire                      bin_last,
     input wire                      bin_eos,
     input wire [     `MQR_TAG_W-1:0] bin_tag,
+    input wire [    NUM_CARRIERS-1:0] fft_sat,
 
     input wire                      crs_valid,
     input wire [      `MQR_RE_W-1:0] crs_data,
@@ -298,6 +309,7 @@ module mqr_monitors
     output int out_re[2048],
     output int out_im[2048]
   );
+  import "DPI-C" function int mqr_dpi_fft_saturated();
   import "DPI-C" function int mqr_dpi_rb_sc(
     input int nsize,
     input int nrb,
@@ -839,10 +851,13 @@ module mqr_monitors
     return starts[sym % 14] + (sym == 0 || sym == 7 ? 160 : 144);
   endfunction
 
+`include "mqr_trk_ref.svh"
+
   function automatic void trk_take_fe();
     int lane;
     int c;
     int slot;
+    int step;
     lane = int'(fe_lane);
     c = lane / NA;
     if (lane >= LANES) return;
@@ -851,18 +866,24 @@ module mqr_monitors
       return;
     end
     if (lane % NA == 0) begin
+      step = sample_period(int'(trk_rate[c*`MQR_BW_W+:`MQR_BW_W]));
       if (!trk_receiving[c]) begin
         trk_head_phase[c] = 0;
         trk_phase[c] = 0;
         trk_receiving[c] = cfg_rx_en[c];
+        ref_store_index[c] = -1;
+        ref_read_index[c] = -1;
+        if (cfg_rx_en[c]) ref_start(c, int'(fe_time[18:0]));
       end else begin
+        // the model's frequency word, and the old one on the head that closes a window
         trk_head_phase[c] = trk_phase[c];
-        trk_phase[c] += sext(64'(trk_freq[c*`MQR_FREQ_W+:`MQR_FREQ_W]), `MQR_FREQ_W) *
-            sample_period(int'(trk_rate[c*`MQR_BW_W+:`MQR_BW_W]));
+        trk_phase[c] += ref_freq[c] * step;
+        trk_receiving[c] = ref_head(c, int'(fe_time), step);
       end
     end
     slot = trk_count[lane] % TRK_DEPTH;
     trk_value[lane][slot] = mqr_dpi_trk_rotate(int'(trk_head_phase[c]), int'(fe_data));
+    if (trk_receiving[c]) ref_correlate_beat(lane, trk_value[lane][slot]);
     trk_stamp[lane][slot] = int'(fe_time);
     trk_count[lane]++;
   endfunction
@@ -919,6 +940,7 @@ module mqr_monitors
                 "sf %0d sym %0d window start after sym %0d, in Ts", tag_sf(td_tag),
                 tag_sym(td_tag), tag_sym(trk_last_tag[c])), expected[31:0], distance[31:0]);
         end
+        ref_check_window(c, td_tag, start);
         trk_last_tag[c] = td_tag;
         trk_last_start[c] = start;
         trk_last_valid[c] = 1;
@@ -954,6 +976,16 @@ module mqr_monitors
       for (int c = 0; c < NC; c++) if (!cfg_input_en[c]) trk_receiving[c] = 0;
       if (fe_valid && fe_ready) trk_take_fe();
       if (td_valid && td_ready) trk_check_td();
+      for (int c = 0; c < NC; c++) begin
+        if (crs_stat_valid[c]) ref_statistics(c);
+        if (trk_receiving[c]) begin
+          ref_compare(c);
+        end else begin
+          ref_expect[c].delete();
+          ref_slips[c].delete();
+          ref_shown_known[c] = 0;
+        end
+      end
     end
   end
 
@@ -974,6 +1006,8 @@ module mqr_monitors
   int fft_n;
   int fft_exp;
   logic [`MQR_TAG_W-1:0] fft_tag;
+  bit fft_sat_model;
+  int fft_sat_symbols;
 
   task automatic fft_take_td();
     int lane;
@@ -1073,6 +1107,8 @@ module mqr_monitors
       fft_n = symbol.words.size();
       for (int p = 0; p < 2048; p++) fft_in[p] = p < fft_n ? symbol.words[p] : 0;
       fft_exp = mqr_dpi_fft(tag_nsize(symbol.tag), fft_in, fft_out_re, fft_out_im);
+      fft_sat_model = mqr_dpi_fft_saturated() != 0;
+      if (fft_sat_model) fft_sat_symbols++;
       fft_tag = symbol.tag;
       fft_tag[`MQR_TAG_EXP_LSB+:`MQR_EXP_W] = fft_exp[`MQR_EXP_W-1:0];
       fft_q = 0;
@@ -1091,6 +1127,8 @@ module mqr_monitors
       check(U_FFT, transactions[U_FFT], $sformatf("bin %0d tag and exponent", k), fft_tag, bin_tag);
       check(U_FFT, transactions[U_FFT], $sformatf("bin %0d first, last", k),
             {fft_q == 0, fft_q == fft_n - 1}, {bin_first, bin_last});
+      check(U_FFT, transactions[U_FFT], $sformatf("bin %0d saturation pulse", k),
+            fft_q == fft_n - 1 && fft_sat_model, fft_sat[carrier]);
       fft_q++;
       if (fft_q == fft_n) fft_active = 0;
     end
@@ -2186,6 +2224,8 @@ module mqr_monitors
         $display("[%s] monitors: %0d checks, %0d mismatches (%0d transactions)", unit_name[u],
                  checks[u], mismatches[u], transactions[u]);
     end
+    if (enabled[U_FFT] && transactions[U_FFT] != 0)
+      $display("[fft] model: %0d symbols saturated", fft_sat_symbols);
     queued = 0;
     for (int c = 0; c < NC; c++) queued += arb_queue[c].size();
     if (queued > 0)

@@ -14,6 +14,7 @@ module mqr_tb_llr_sink #(
 
   int drop_percent = 10;
   int hold_ready_low;
+  int hold_ready_high;
   int errors;
   longint cycle;
 
@@ -121,6 +122,9 @@ module mqr_tb_llr_sink #(
     if (hold_ready_low > 0) begin
       tready <= 0;
       hold_ready_low <= hold_ready_low - 1;
+    end else if (hold_ready_high > 0) begin
+      tready <= 1;
+      hold_ready_high <= hold_ready_high - 1;
     end else begin
       tready <= rst_n && ($urandom_range(99) >= drop_percent);
     end

@@ -1,5 +1,6 @@
 +define+MQR_BUILD_LARGE
 +define+MQR_MONITORS
++incdir+.
 -F ../../rtl/mqr_rx_large.f
 -F ../macros/macros.f
 -F ../checkers/checkers.f
@@ -8,4 +9,5 @@ mqr_tb_rx_driver.sv
 mqr_tb_axil.sv
 mqr_tb_llr_sink.sv
 mqr_monitors.sv
+mqr_coverage.sv
 tb_top.sv

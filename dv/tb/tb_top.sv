@@ -134,6 +134,11 @@ module tb;
   ) u_sss_monitor (.*);
 `endif
 
+  bind mqr_rx mqr_coverage #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_coverage (.*);
+
   // transceiver, one driver per carrier
   mqr_tb_rx_driver #(
       .CARRIER(0),
@@ -224,8 +229,10 @@ module tb;
   int plan_pa = 4;
   int plan_pb = -1;
   int loop_gain = 'hFFFF;
-  int slip_loop_gain = 'h8262;
+  int slip_loop_gain = 'h4162;
   int search_threshold = 128;
+
+`include "tests_flat.svh"
 
   function automatic void fail(string what);
     errors++;
@@ -430,6 +437,7 @@ module tb;
     reg_write(base + REG_DESC_RB0 + 4, p.rb[63:32]);
     reg_write(base + REG_DESC_RB0 + 8, p.rb[95:64]);
     reg_write(base + REG_DESC_RB0 + 12, {28'd0, p.rb[99:96]});
+    flat_set_backoff(c, seq);
     if (p.expect_out) begin
       int modulation[2];
       modulation[0] = p.mod0;
@@ -909,8 +917,9 @@ module tb;
     end
     wait fork;
 
-    // one slip per sample of drift, to within one
-    drift = drift_ppm * 1.0e-6 * real'(plan[0].size()) * real'(spsf);
+    // one slip per sample of drift, to within one. The timing loop keeps the
+    // delay of its first update, in subframe 1, and follows the drift from there.
+    drift = drift_ppm * 1.0e-6 * real'(plan[0].size() - 1) * real'(spsf);
     for (int c = 0; c < NC; c++) begin
       read_counter(c, REG_TRK_SLIPS, value);
       $display("carrier %0d: window slips %0d, drift %.2f samples", c, value, drift);
@@ -1005,8 +1014,6 @@ module tb;
     real drift;
     plan[0].push_back(idle_plan(2));
     for (int i = 0; i < 6; i++) plan[0].push_back(sf_plan(2, 1, i % 2, all_rbs()));
-    // a flat channel, because the loop also follows the mean delay of a
-    // multipath channel, which the transmitter does not report
     open_transmitter(0, 150, 1, CHANNEL_FLAT, 5.0, 300.0, drift_ppm, 40.0);
     loop_gain = slip_loop_gain;
     initialize();
@@ -1014,8 +1021,10 @@ module tb;
     read_counter(0, REG_TRK_SLIPS, value);
 
     // the window holds less than a sample of error at either end of the run,
-    // so the slips count the drift in samples to within one
-    drift = drift_ppm * 1.0e-6 * real'(plan[0].size()) * real'(spsf);
+    // so the slips count the drift in samples to within one. The timing loop
+    // keeps the delay of its first update, in subframe 1, and follows the drift
+    // from there.
+    drift = drift_ppm * 1.0e-6 * real'(plan[0].size() - 1) * real'(spsf);
     $display("window slips: %0d, drift %.2f samples", value, drift);
     if (real'(value) < drift - 1.0 || real'(value) > drift + 1.0)
       fail($sformatf("%0d window slips for a drift of %.2f samples", value, drift));
@@ -1282,63 +1291,10 @@ module tb;
     end
   end
 
-  // equalized points of a noiseless flat channel against the transmitted ones
-  bit check_points = 0;
-  real point_i[$];
-  real point_q[$];
-  int points_checked = 0;
-  real point_worst = 0.0;
-
-  function automatic real gray_level(int bits, int q, int offset);
-    int u[4];
-    int magnitude = 1;
-    for (int j = 0; j < q; j++) u[j] = ((bits >> (2 * j + offset)) & 1) ? -1 : 1;
-    for (int j = q - 1; j >= 1; j--) magnitude = (1 << (q - j)) - u[j] * magnitude;
-    return real'(u[0] * magnitude);
-  endfunction
-
-  function automatic void expect_points(chandle handle, int seq, int modulation);
-    real norm;
-    int q = modulation + 1;
-    int groups = mqr_tx_dpi_groups(handle, seq);
-    case (modulation)
-      0: norm = $sqrt(2.0);
-      1: norm = $sqrt(10.0);
-      2: norm = $sqrt(42.0);
-      default: norm = $sqrt(170.0);
-    endcase
-    for (int index = 0; index < groups; index++) begin
-      int sym, sc, layers, bits, nbits;
-      void'(mqr_tx_dpi_group(handle, seq, index, sym, sc, layers, bits, nbits));
-      point_i.push_back(gray_level(bits & 'hFF, q, 0) / norm * 4096.0);
-      point_q.push_back(gray_level(bits & 'hFF, q, 1) / norm * 4096.0);
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (check_points && dut.u_rx.eq_valid[0] && dut.u_rx.eq_ready[0] && !dut.u_rx.eq_eos[0]) begin
-      real got_i, got_q, expect_i, expect_q, error_i, error_q;
-      got_i = real'($signed(dut.u_rx.eq_sym[15:0]));
-      got_q = real'($signed(dut.u_rx.eq_sym[31:16]));
-      if (point_i.size() == 0) begin
-        fail("equalized point without a transmitted one");
-      end else begin
-        expect_i = point_i.pop_front();
-        expect_q = point_q.pop_front();
-        error_i = got_i - expect_i;
-        error_q = got_q - expect_q;
-        if (error_i < 0) error_i = -error_i;
-        if (error_q < 0) error_q = -error_q;
-        if (error_i > point_worst) point_worst = error_i;
-        if (error_q > point_worst) point_worst = error_q;
-        points_checked++;
-        if (error_i > 1.0 || error_q > 1.0)
-          fail($sformatf("equalized point %0d (symbol %0d, subcarrier %0d): got (%.0f, %.0f), expected (%.2f, %.2f)",
-                         points_checked, dut.u_rx.eq_tag[`MQR_TAG_SYM_LSB+:`MQR_SYM_W], dut.u_rx.eq_sc[10:0],
-                         got_i, got_q, expect_i, expect_q));
-      end
-    end
-  end
+`include "tests_reset.svh"
+`include "tests_drift.svh"
+`include "tests_cover.svh"
+`include "tests_trk.svh"
 
   initial begin
     direct_read = 0;
@@ -1398,12 +1354,12 @@ module tb;
         fork test_flat_noiseless(); start_streams(); join
       end
       "flat_points", "flat_backoff": begin
+        // cell 0 puts a CRS on the lowest subcarrier and cell 503 on the highest
         for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
         check_points = 1;
-        if (test_name == "flat_backoff") backoff = 72;
-        fork test_flat_noiseless(); start_streams(); join
-        $display("equalized points: %0d checked, worst error %.3f LSB", points_checked, point_worst);
-        if (points_checked == 0) fail("no equalized point checked");
+        if (test_name == "flat_points") fork test_flat_points(0, '{0, 16, 72, 144}); start_streams(); join
+        else fork test_flat_points(503, '{72, 144, 0, 16}); start_streams(); join
+        report_flat_points();
       end
       "power_offset": begin
         plan_pa = 2;
@@ -1421,10 +1377,26 @@ module tb;
         fork test_drain(); start_streams(); join
       end
       "timing_slip": fork test_timing_slip(); start_streams(); join
+      "burst_boundary": fork test_burst_boundary(); start_streams(); join
       "slip_multipath": fork test_slip_multipath(); start_streams(); join
       "cfo_half_spacing": fork test_cfo_half_spacing(); start_streams(); join
+      "drift_pos_flat", "drift_neg_flat", "drift_pos_multipath", "drift_neg_multipath", "large_drift_pos_flat",
+          "large_drift_neg_flat", "large_drift_pos_multipath", "large_drift_neg_multipath":
+      fork run_drift(); start_streams(); join
       "overflow": fork test_overflow(); start_streams(); join
       "search_lock": fork test_search_lock(); start_streams(); join
+      "ahead_stall": fork test_ahead_stall(); start_streams(); join
+      "reset_fft": fork test_reset_mid("fft"); start_streams(); join
+      "reset_llr_hold": fork test_reset_mid("llr"); start_streams(); join
+      "drain_fft", "drain_llr_hold", "large_drain_fft", "large_drain_hold": begin
+        if (test_name.substr(0, 4) == "large" && NC != 2) fail($sformatf("%s runs on the large build only", test_name));
+        else if (test_name == "drain_fft" || test_name == "large_drain_fft")
+          fork test_drain_mid("fft", 0); start_streams(); join
+        else fork test_drain_mid("llr", NC - 1); start_streams(); join
+      end
+      "drain_sweep", "drain_sweep2", "drain_sweep3": fork test_drain_sweep(5); start_streams(); join
+      "search_reset": fork test_search_event(1); start_streams(); join
+      "search_drain": fork test_search_event(0); start_streams(); join
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
