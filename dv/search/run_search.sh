@@ -19,6 +19,7 @@ case_table="
 cfo_high  41  +cfo=7400 +snr=10 +halfframes=1 +threshold=128
 cfo_low   42  +cfo=-7400 +snr=10 +halfframes=1 +threshold=128 +searches=2
 restart   43  +snr=10 +halfframes=1 +threshold=128 +abort_in_sss
+no_cell   44  +snr=-20 +halfframes=1 +threshold=255 +expect_none
 "
 cases=${CASES:-}
 

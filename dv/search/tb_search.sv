@@ -115,6 +115,16 @@ module tb_search;
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_sss_monitor (.*);
 
+  // the PSS searcher's ranked candidates against the model, for every search of the trial
+  bind mqr_pss_search mqr_pss_monitor #(
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_pss_monitor (.*);
+
+  bind mqr_rx mqr_coverage #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_coverage (.*);
+
   mqr_tb_axil #(
       .ADDR_W(12)
   ) host (
@@ -155,6 +165,7 @@ module tb_search;
   int tolerance_ts = 16;
   int searches = 1;
   bit abort_in_sss;
+  bit expect_none;
   longint watchdog_cycles;
   longint unsigned rng_state;
 
@@ -334,11 +345,12 @@ module tb_search;
   // one search from START to the SEARCH_DONE interrupt, judged against the transmitter and the model
   task automatic one_search(input int number, output bit correct, output string reason);
     int value, result, frame_time, metric, status;
-    int expected_time, error_ts, got_cell, compared, listed;
+    int expected_time, error_ts, got_cell, compared, pss_compared, listed;
     longint search_start;
     bit done;
 
     compared = mqr_monitors_pkg::sss_compared;
+    pss_compared = mqr_pss_monitor_pkg::pss_compared;
     reg_write(REG_SEARCH_CTRL, 1);
     search_start = cycle;
     if (number > 0) begin
@@ -388,7 +400,11 @@ module tb_search;
 
     correct = 0;
     if (!value[0] || !status[2]) reason = "irq-without-done";
-    else if (!result[0]) reason = "not-found";
+    else if (expect_none) begin
+      // a signal below the threshold: done, and no cell found
+      reason = result[0] ? "found-unexpectedly" : "none-ok";
+      correct = !result[0];
+    end else if (!result[0]) reason = "not-found";
     else if (got_cell != cell_id) reason = "wrong-cell";
     else if (result[1]) reason = "extended-cp";
     else if (error_ts > tolerance_ts || error_ts < -tolerance_ts) reason = "wrong-time";
@@ -406,6 +422,16 @@ module tb_search;
       correct = 0;
     end else if (mqr_monitors_pkg::sss_mismatched != 0) begin
       reason = {reason, ",model-mismatch"};
+      correct = 0;
+    end
+    if (!mqr_pss_monitor_pkg::pss_monitor_on) begin
+      reason = {reason, ",pss-check-off"};
+      if (!$test$plusargs("mon_none") && !$test$plusargs("mon_off_pss")) correct = 0;
+    end else if (mqr_pss_monitor_pkg::pss_compared != pss_compared + 1) begin
+      reason = {reason, ",pss-not-compared"};
+      correct = 0;
+    end else if (mqr_pss_monitor_pkg::pss_mismatched != 0) begin
+      reason = {reason, ",pss-mismatch"};
       correct = 0;
     end
     if (missed != 0 || split != 0 || tx_errors != 0 || bus_errors != 0 || host.errors != 0) begin
@@ -471,6 +497,7 @@ module tb_search;
     void'($value$plusargs("doppler=%f", doppler_hz));
     void'($value$plusargs("searches=%d", searches));
     abort_in_sss = $test$plusargs("abort_in_sss");
+    expect_none = $test$plusargs("expect_none");
     // the wait for a wrap, the PSS half-frames, then eight candidates of C + 1 half-frames each, and one spare
     if (!$value$plusargs("watchdog=%d", watchdog_cycles))
       watchdog_cycles = longint'(2 + halfframes + 8 * (captures_of(halfframes) + 1)) * 5 * SUBFRAME_CYCLES;
