@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# line and branch coverage of rtl/ and the cover points, over every test of the
+# suite under Verilator: the tests of dv/run_tests.sh and the search cases of
+# search-ci; prints the table of dv/coverage_report.py
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=${BUILD_DIR:-$root/build}/coverage
+jobs=${JOBS:-$(nproc)}
+start=$(date +%s)
+
+rm -rf "$out/tb" "$out/search" "$out/annotated" "$out/merged.dat"
+mkdir -p "$out"
+export VERILATOR_DIR=${VERILATOR_DIR:-${BUILD_DIR:-$root/build}/verilator_models} SIM_RUN=$root/dv/verilator.sh
+
+# both runners share the job count, a quarter of it for the search cases
+search_jobs=$(((jobs + 3) / 4))
+BUILD_DIR=$out/tb JOBS=$((jobs - search_jobs > 0 ? jobs - search_jobs : 1)) SIM_TB=$root/dv/verilator.sh \
+    "$root/dv/run_tests.sh" >"$out/tests.txt" 2>&1 &
+tests=$!
+BUILD_DIR=$out/search SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell" JOBS=$search_jobs \
+    "$root/dv/search/run_search.sh" >"$out/search.txt" 2>&1 &
+search=$!
+status=0
+wait "$tests" || status=1
+wait "$search" || status=1
+cat "$out/tests.txt" "$out/search.txt"
+[ "$status" = 0 ] || echo "ERROR a test failed under Verilator, so coverage fails as well"
+
+mapfile -t data < <(find "$out/tb" "$out/search" -name '*.dat')
+if [ "${#data[@]}" -eq 0 ]; then
+    echo "ERROR no coverage data was written"
+    exit 1
+fi
+verilator_coverage --write "$out/merged.dat" "${data[@]}" || status=1
+verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" >/dev/null || status=1
+
+# every top-level test and search run binds the cover points
+mapfile -t logs < <(awk 'NF == 4 && ($2 == "small" || $2 == "large") { print $1 }' "$root/dv/run_tests.sh" |
+    sed "s|.*|$out/tb/&.log|"; ls "$out"/search/trial_*.log "$out"/search/case_*.log)
+python3 "$root/dv/coverage_report.py" "$out/merged.dat" "$root/dv/coverage_waivers.txt" "${logs[@]}" || status=1
+echo "coverage run took $(($(date +%s) - start)) s, annotated sources in $out/annotated"
+exit "$status"
