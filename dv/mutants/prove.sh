@@ -284,8 +284,10 @@ for id in "$@"; do
         failed=$((failed + 1))
         continue
     fi
-    IFS=$'\t' read -r _ unit file line _ operator old new _ _ <<<"$row"
-    module=$(basename "$file" .v)
+    IFS=$'\t' read -r _ unit file line _ operator old new _ status <<<"$row"
+    # a status naming "the ports of mqr_X" is proved at that enclosing module
+    module=$(echo "$status" | grep -o 'ports of mqr_[a-z_0-9]*' | head -n 1 | cut -d' ' -f3)
+    module=${module:-$(basename "$file" .v)}
     dir=$out/$id
     deadline=$(($(date +%s) + limit))
     rm -rf "$dir"
