@@ -11,3 +11,13 @@ SIM_RUN = $(CURDIR)/tools/sim_run.sh
 # top, output folder, threads, then sources (.v or .f); modules that the
 # sources leave out are read from rtl/
 SYNTH = TMPDIR=/tmp gatesyn $(CURDIR)/tools/synth.tcl
+
+# layout of the small build unit by unit (syn/pnr_units.txt): synthesis,
+# laypnr under the stock flow, eqcheck of each routed netlist, then the table
+# of tools/pnr_report.py; output folder, then units (all if none)
+PNR = PNR_JOBS=2 PNR_CORES=4 $(CURDIR)/tools/pnr.sh
+
+# the synthesized small build in the simulator from X: the reset bench, and
+# one top-level test (name, seed, cycle budget)
+GL_SYNTH = $(SYNTH) mqr_rx_small
+GL_SIM = $(CURDIR)/tools/gl_sim.sh

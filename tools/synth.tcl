@@ -98,9 +98,22 @@ set_design_rules -same_polarity
 set_reset_inputs rst_n
 set_thread_count $threads
 
-read_rtl -top $top -include $rtl_dir -library_dir $rtl_dir -ignore_assertions $rtl_files
+# a unit takes the parameters of a build from SYNTH_PARAMETERS (NAME=VALUE ...),
+# and SYNTH_STAGES names a folder for the stages that guide equivalence checks
+set parameter_args {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach assignment $::env(SYNTH_PARAMETERS) {
+    lappend parameter_args -parameter $assignment
+  }
+}
+set stage_args {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set stage_args [list -stages $::env(SYNTH_STAGES)]
+}
+
+read_rtl -top $top {*}$parameter_args -include $rtl_dir -library_dir $rtl_dir -ignore_assertions $rtl_files
 read_sdc $sdc_file
-synthesize
+synthesize {*}$stage_args
 
 write_netlist [file join $out_dir $top.v]
 report_results > [file join $out_dir results.rpt]

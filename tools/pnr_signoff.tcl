@@ -1,0 +1,41 @@
+set signoff_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
+set channel [open $signoff_file w]
+
+# worst setup and hold slack by corner
+foreach corner $::env(CORNERS) {
+  foreach {side delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts $channel "slack $corner $side none"
+    } else {
+      set slack [get_property [lindex $paths 0] slack]
+      puts $channel [format "slack %s %s %.1f" $corner $side $slack]
+    }
+  }
+}
+
+# signal nets of two or more pins that have no wire
+set signal_nets 0
+set unrouted_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+  }
+}
+puts $channel "signal_nets $signal_nets"
+puts $channel "unrouted_nets $unrouted_nets"
+
+# opens by metal, and a design rule check of the routed layout
+puts $channel "wiring_faults [check_wiring]"
+set drc_file [file join $::env(REPORTS_DIR) 6_signoff_drc.rpt]
+drt::check_drc -output_file $drc_file
+puts $channel "drc_report $drc_file"
+
+close $channel
