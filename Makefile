@@ -4,11 +4,11 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test test-verilator mutants mutants-prove synth search search-ci $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test test-verilator coverage formal mutants mutants-prove synth pnr gl search search-ci budget $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
-check: lint elab test mutants
+check: lint elab test formal mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -31,21 +31,61 @@ search:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/search JOBS=$(SEARCH_JOBS) SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
 
 search-ci:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart" JOBS=6 SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell" JOBS=7 SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
 
-VERILATOR_TESTS ?= basic_single basic_sfbc large_basic
+# every test of the suite by default
+VERILATOR_TESTS ?=
 
 test-verilator:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/verilator SIM_TB=$(CURDIR)/dv/verilator.sh JOBS=2 TESTS="$(VERILATOR_TESTS)" dv/run_tests.sh
+	VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models BUILD_DIR=$(abspath $(BUILD_DIR))/verilator \
+	    SIM_TB=$(CURDIR)/dv/verilator.sh SIM_RUN=$(CURDIR)/dv/verilator.sh JOBS=3 TESTS="$(VERILATOR_TESTS)" dv/run_tests.sh
+	$(if $(VERILATOR_TESTS),,VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models \
+	    $(MAKE) search-ci SIM_RUN=$(CURDIR)/dv/verilator.sh BUILD_DIR=$(abspath $(BUILD_DIR))/verilator)
+
+COVERAGE_JOBS ?= $(JOBS)
+
+coverage:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(COVERAGE_JOBS) dv/coverage.sh
+
+# each proof fails on a counterexample, an error or its time limit
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	mkdir -p $(BUILD_DIR)/formal
+	cd dv/formal && TMPDIR=/tmp sby -f -d $(abspath $(BUILD_DIR))/formal/$* $*.sby >$(abspath $(BUILD_DIR))/formal/$*.log; \
+	    status=$$?; grep -E "summary: (engine|failed)|DONE" $(abspath $(BUILD_DIR))/formal/$*.log; exit $$status
 
 mutants:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=4 SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
 
 mutants-prove:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/mutants/prove.sh
 
 synth:
 	$(SYNTH) mqr_rx_large $(BUILD_DIR)/synth/mqr_rx_large $(JOBS) rtl/mqr_rx_large.f
+
+pnr:
+	$(PNR) $(abspath $(BUILD_DIR))/pnr
+
+GL_TEST ?= basic_sfbc 12 2500000
+
+gl:
+	$(GL_SYNTH) $(BUILD_DIR)/gl/synth $(JOBS) rtl/mqr_rx_small.f
+	$(GL_SIM) $(BUILD_DIR)/gl/synth/mqr_rx_small.v $(BUILD_DIR)/gl reset
+	$(GL_SIM) $(BUILD_DIR)/gl/synth/mqr_rx_small.v $(BUILD_DIR)/gl test $(GL_TEST)
+
+BUDGET_CFO ?= 0
+BUDGET_WORD_ERROR ?= 0
+
+budget:
+	mkdir -p $(BUILD_DIR)/budget
+	gcc -std=c99 -O2 -Wall -Idv/model -Idv/tx -o $(BUILD_DIR)/budget/mqr_budget dv/model/mqr_budget.c \
+	    $(filter-out %selftest.c,$(wildcard dv/model/mqr_model_*.c)) dv/tx/mqr_tx.c dv/tx/mqr_tx_phy.c -lm
+	$(BUILD_DIR)/budget/mqr_budget $(BUDGET_CFO) $(BUDGET_WORD_ERROR) \
+	    >$(BUILD_DIR)/budget/budget_$(BUDGET_CFO)_$(BUDGET_WORD_ERROR).txt
+	cat $(BUILD_DIR)/budget/budget_$(BUDGET_CFO)_$(BUDGET_WORD_ERROR).txt
 
 clean:
 	rm -rf $(BUILD_DIR)
