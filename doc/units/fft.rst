@@ -122,7 +122,8 @@ bandwidth    N       bin RMS (dB)
 A symbol with few used subcarriers leaves with larger bins than a full
 allocation at the same received power. A symbol that holds only PSS and SSS
 (62 subcarriers) can saturate in the upper part of the window, and a strong
-tone or a constant saturates.
+tone saturates. A full-scale constant lands on the edge of the bin word: at
+N = 128 a constant of −32768 gives a DC bin of exactly −2^17, which fits.
 
 Scheduling
 ----------
@@ -433,7 +434,7 @@ every symbol with a double-precision DFT in C (``dv/fft/fft_ref.c``) and
 checks that ``fft_sat`` marks the symbol exactly when a component of the
 exact bins, scaled by 2^−e, lies more than 4 LSB outside the 18-bit range,
 and never when every component lies more than 4 LSB inside it. Full-scale
-tones and constants must saturate and be counted. The SQNR limits are:
+tones must saturate and be counted. The SQNR limits are:
 
 ========== ===============================================================
 SQNR limit input

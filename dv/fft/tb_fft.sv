@@ -546,12 +546,13 @@ module tb_fft;
           high
           ));
     case (item.kind)
-      KIND_TONE, KIND_CORNER: begin
-        check(must_clip && counted, $sformatf(
-              "full-scale %s N %0d: saturates and is counted",
-              (item.kind == KIND_TONE) ? "tone" : "constant",
-              item.size
-              ));
+      KIND_TONE: begin
+        check(must_clip && counted, $sformatf("full-scale tone N %0d: saturates and is counted",
+                                              item.size));
+      end
+      // a full-scale constant is judged by its exact bins alone, because one
+      // of -32768 at N = 128 lands exactly on the most negative bin
+      KIND_CORNER: begin
       end
       KIND_OFDM: begin
         if (sqnr < ofdm_worst[item.band]) ofdm_worst[item.band] = sqnr;
