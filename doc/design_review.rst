@@ -89,8 +89,7 @@ not pass yet, and is in the README's list of known issues.
      - medium
      - The large build's front end and search units run from the first release
        and measure the target.
-     - ``make search`` on the large build (the target is missed, see the
-       README)
+     - ``make search`` on the large build
    * - PDSCH sent below the CRS power (P_A = −3 dB) is equalized against the
        CRS channel, so higher-order QAM levels get the LLRs of the wrong level.
      - high
@@ -102,8 +101,7 @@ not pass yet, and is in the README's list of known issues.
      - high
      - The tag carries the window advance (backoff plus slip), and the RE
        buffer removes its whole ramp before CRS extraction.
-     - top level: ``flat_points`` and ``flat_backoff`` (both listed as known
-       issues for their one-LSB bound, with equal errors at both backoffs)
+     - top level: ``flat_points`` and ``flat_backoff``
    * - A bandwidth change makes the frame timer, which counts samples, jump to
        another subframe number.
      - high
@@ -141,3 +139,64 @@ not pass yet, and is in the README's list of known issues.
        holds and the window has not taken, before the loop filter.
      - top level: ``timing_slip`` and ``large_slip`` (slips within one of the
        drift over a flat channel), ``slip_multipath``
+   * - The FFT normalizes each symbol from its peak with a fixed scaling of one
+       half per stage, so a full-allocation OFDM symbol leaves about eight bits
+       below the bin word's full scale and a noiseless flat channel lands 25 LSB
+       from the transmitted points.
+     - high
+     - The shift is chosen from the symbol's power and only every second stage
+       halves, in 24-bit words. A value that would overflow saturates and the
+       symbol is counted in ``FFT_SAT``. The equalized-point word has an LSB of
+       2^-9 of unit power, and the oscillator phase has 16 bits.
+     - ``fft_unit`` (SQNR of random and OFDM symbols at every size, saturation
+       of tones), top level: ``flat_points``, ``flat_backoff``
+   * - A power window of half a step in size keeps OFDM bins within 12 dB of
+       full scale, but it puts full-scale white noise at odd sizes only 4.9
+       standard deviations below full scale, and 2048-point random symbols
+       clip to 50 dB SQNR or less.
+     - high
+     - The window is set from a table per size so that noise-like input keeps
+       its bin components 5.6 standard deviations below full scale. OFDM bins
+       then sit 8.5 to 16.5 dB below full scale.
+     - ``fft_unit`` (60 dB for full-scale random input at every size)
+   * - The arbiter takes a lane for a new group while the output has no room
+       for its first beat. A drain that lands before that beat moves still
+       lets the group out, and a first beat that waits in the skid register
+       when a drain lands is sent with the rest of its group, although the
+       group has not started on ``m_axis_llr``.
+     - medium
+     - A group starts only when its first beat moves, and only into an empty
+       or emptying output register, so it is offered in the next cycle. A
+       drain before that drops the whole group.
+     - ``make formal`` (``llr_arbiter``), top level: ``drain``,
+       ``large_drain``, ``drain_llr_hold``
+   * - After a stall, group heads reach the tracking unit back to back, and the
+       window walker compares the second head with a position it has not yet
+       moved, so a window opens about 143 Ts early.
+     - high
+     - The walker holds its input in the two states in which it moves the
+       window positions, one cycle more per subframe.
+     - top level: ``burst_boundary``, ``drain_sweep``
+   * - Over a channel of several paths the timing loop moves the window by the
+       power-weighted mean delay after reception starts, so the window can
+       leave the cyclic prefix margin that the backoff set.
+     - medium
+     - The loop measures its error against the first timing error of the
+       reception, so the window follows only the drift.
+     - top level: ``slip_multipath``, the drift tests
+   * - At 20 ppm of sample-clock drift the data symbols three symbols after
+       their CRS symbol see 0.13 samples more delay than their estimate, and
+       16QAM REs near the band edges take sign errors at about 5·10^-4.
+     - medium
+     - None in this release. Linear time interpolation between CRS symbols,
+       or the drift since the CRS symbol removed in the ramp removal, takes
+       it out.
+     - top level: the drift tests (*open*, listed in the README)
+   * - A symbol with few used subcarriers, such as the data symbols of a
+       six-RB allocation with nothing else sent in them, has a low power, so
+       the shift chosen from its power lifts its bins about 12 dB above those
+       of a full allocation, and they saturate.
+     - high
+     - None in this release. The shift must also take the used subcarriers
+       of the symbol from its context, or the bins must carry more range.
+     - top level: ``unscheduled`` (*open*, listed in the README)

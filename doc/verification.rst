@@ -8,11 +8,12 @@ software on AXI4-Lite, an LLR sink standing for the turbo decoder, and a C
 transmitter reached over DPI. Expected values come only from the
 transmitter's records and from this specification, never from the design.
 The same sources run on the simulator and under Verilator: ``make
-test-verilator`` runs the top-level tests named in ``VERILATOR_TESTS``
-(``basic_single``, ``basic_sfbc`` and ``large_basic`` by default) under
-Verilator, with the seeds and cycle budgets of the simulator's runs. The
-other top-level tests have not been run under Verilator, and the random
-plans differ between the two because their ``$urandom`` streams differ.
+test-verilator`` runs every test of ``dv/run_tests.sh``, the unit
+testbenches included, and the search cases of ``make search-ci`` under
+Verilator (``dv/verilator.sh``), with the seeds and cycle budgets of the
+simulator's runs. ``VERILATOR_TESTS`` narrows it to the named tests of the
+runner. The random plans differ between the two simulators, because their
+``$urandom`` streams differ.
 
 Transmitter
 -----------
@@ -141,10 +142,18 @@ basic_single      small   timing loaded directly, single port, QPSK to 256QAM, o
                           allocation
 basic_sfbc        small   the same with two-port SFBC
 flat_noiseless    small   flat noiseless channel, SFBC, every modulation, no sign error allowed
+flat_points       small   flat noiseless channel at cell 0 (a CRS on the lowest subcarrier), one
+                          port, two-port SFBC and four-port SFBC-FSTD at every modulation, the
+                          window backoff turning over 0, 16, 72 and 144 samples; every equalized
+                          point within one LSB of its transmitted point, the worst reported
+flat_backoff      small   the same at cell 503 (a CRS on the highest subcarrier), with the
+                          backoffs in another order
 unscheduled       small   five empty-allocation subframes between scheduled ones, more than the
                           four contexts
 late_descriptor   small   one descriptor pushed after its subframe started, then on-time ones;
                           one underrun and one late drop exactly
+ahead_stall       small   a drain before reception, a descriptor ahead of a subframe that has
+                          none (skipped, no underrun), output stalls of 40, 300 and 600 cycles
 port_change       small   one, two, four, two and one CRS ports in consecutive subframes
 crs_edge_low      small   cell 0, CRS on the lowest subcarrier
 crs_edge_high     small   cell 503, CRS on the highest subcarrier
@@ -162,6 +171,38 @@ timing_slip       small   sample clock 10 ppm off with both loops on over a flat
 slip_multipath    small   the same drift over the multipath channel, where the timing loop also
                           follows the mean delay, at least one window slip
 cfo_half_spacing  small   7 kHz offset with an initial frequency word of 0
+burst_boundary    small   two-port SFBC with bursts of four samples at the start of reception and
+                          across two subframe boundaries, so that group heads reach the tracking
+                          unit back to back
+reset_fft         small   reset part way through the bins of an FFT symbol, then a write, a read
+                          of ``CELL_CFG``, a sample on every lane and ``tready`` high on the LLR
+                          output in the first cycle after reset, the reset values, no beat on
+                          any internal stream before the input enable, and reception again
+reset_llr_hold    small   the same with the reset while the sink holds ``tready`` low after the
+                          first beat of a two-layer group
+drain_fft         small   drain part way through the bins of an FFT symbol, which must still
+                          leave whole, then enable writes and ``STATUS`` reads back to back,
+                          with a sample waiting on every lane and ``tready`` high on the LLR
+                          output, until an enable is accepted. An enable is refused only while
+                          ``IDLE`` reads 0, ``IDLE`` reads 1 only after the symbol has left, no
+                          sample is taken before the enable, and no stream carries a beat of
+                          the carrier while it is idle. At most the rest of a group already on
+                          the bus follows the drain. Then reception again
+drain_llr_hold    small   the same with the drain while the sink holds ``tready`` low after the
+                          first beat of a two-layer group, whose second beat alone must follow
+drain_sweep\*     small   ``drain_sweep``, ``drain_sweep2`` and ``drain_sweep3``, five drains
+                          each at swept delays: the drain write 0 to 9 cycles after a sample is
+                          accepted, the first ``IDLE`` poll 0 to 500 cycles after the drain, the
+                          enable write 0 to 9 or 1,000 cycles after ``IDLE`` is read, and the
+                          timing writes 0 to 9 cycles after the first sample, from an initial
+                          frequency word exact or 3 kHz off, with ``TRK_FREQ`` within 50 Hz after
+                          each acquisition
+search_reset      small   reset during a PSS search and again during an SSS detection, each
+                          followed by the first-cycle accesses and the reset values, then a
+                          search at 20 dB SNR that must find the cell (cell ID, CP type, frame
+                          time within ±16 Ts), with the SSS detector compared against the model
+search_drain      small   the same with drains, each followed by the enable accesses of
+                          drain_fft and an abort that must leave the search not busy
 large_basic       large   two carriers of two-port SFBC on different cells, aligned
 large_drain       large   drain of carrier 1 while carrier 0 is received and checked throughout
 large_reset       large   reset with both carriers receiving (two-port SFBC on carrier 0, one
@@ -169,10 +210,29 @@ large_reset       large   reset with both carriers receiving (two-port SFBC on c
                           contexts in use, then a read, a write and a sample on every lane in
                           the first cycle after reset, the reset values of the registers, and
                           reception again on both carriers
+large_drain_fft   large   drain_fft on carrier 0 while carrier 1 is received and checked
+                          throughout
+large_drain_hold  large   drain_llr_hold on carrier 1 while carrier 0 is received and checked
+                          throughout
 large_slip        large   both carriers on one sample clock 10 ppm off with both loops on, over a
                           flat channel, the window slips of each carrier within one of the drift
                           in samples
+``drift_*``       small   ``drift_pos_flat``, ``drift_neg_flat``, ``drift_pos_multipath`` and
+                          ``drift_neg_multipath``: sample clock 20 ppm slow with a +13.5 kHz
+                          offset, or 20 ppm fast with -13.5 kHz, 16QAM, both loops on, over the
+                          flat or the multipath channel; the signed sum of the model's slips
+                          within one sample of the drift since the first received subframe,
+                          and of those after the fourth subframe within one sample of the
+                          drift since then, and ``TRK_SLIPS`` equal to the number of the
+                          model's slips
+``large_drift_*`` large   the same four tests on both carriers of the large build, on one
+                          sample clock, with carrier 1 200 Hz below carrier 0
 ================= ======= ======================================================================
+
+The hold tests give the carrier one subframe of two-layer closed-loop spatial
+multiplexing, so that a group has two beats. The equalizer of this release
+sets spatial multiplexing to zero, so the signs of that subframe are not
+checked, and its order and count are.
 
 The first subframe after reception starts is received on the initial
 frequency word alone, because the CP correlation measures the offset during
@@ -180,13 +240,65 @@ it. Where that word is off by more than a few hundred hertz (search_lock,
 cfo_half_spacing), the signs of that subframe are not checked, and its order
 and count are.
 
+In every drift test the slips matched the drift within one sample and the
+tracking monitor found no mismatch, but the 16QAM sign-error rate is above
+its limit of 10^-4 in drift_pos_flat (4.9·10^-4), drift_neg_flat
+(4.8·10^-4), drift_neg_multipath (2.0·10^-4), large_drift_pos_flat
+(4.2·10^-4) and large_drift_neg_flat (3.9·10^-4), measured by ``make
+test``. These tests are known issues. Diagnostic runs on the same seeds,
+outside ``make test``, with a sink that printed every error, put all
+205 errors of drift_pos_flat in symbols 3 and 10, 201 of them within 100
+subcarriers of a band edge, and 85 of the 86 of drift_neg_multipath in the
+same symbols, 83 of them within 100 subcarriers of an edge. Without the
+frequency offset, drift_pos_flat still gave 198 errors (at the earlier gains
+0x6262, where it gave 203 with the offset). Symbols 3 and 10 are the furthest
+from the CRS symbol whose estimate they use, and the drift over that distance
+is the one that the tracking specification says the loops cannot correct
+(section Loop gains). The other three drift tests pass on their seeds.
+
 The software model writes ``GAIN`` = 4096 (unity), ``LLR_SCALE`` = 16 (1.0),
-``BACKOFF`` = 16 samples and ``DC_SHIFT`` = 0. Both tracking loops are
-switched off (``LOOP_GAIN`` = 0xFFFF) except in timing_slip and large_slip,
-which use 0x8262, as does slip_multipath. The search test sets one half-frame and a threshold of 128 (eight times the
+``BACKOFF`` = 16 samples and ``DC_SHIFT`` = 0. In flat_points and
+flat_backoff it writes ``BACKOFF`` again with each descriptor, after the
+boundary of the subframe before, so every subframe has its own backoff.
+Both tracking loops are
+switched off (``LOOP_GAIN`` = 0xFFFF) except in timing_slip, slip_multipath,
+large_slip and the drift tests, which use 0x4162, the setting that the
+tracking specification recommends. The search test sets one half-frame and a threshold of 128 (eight times the
 noise floor), because the SSS detector spends two or three half-frames on
 every candidate. At 20 dB SNR a threshold of 255 lost the cell on one seed of
 four, and 64 filled all eight candidates.
+
+Equalized points
+~~~~~~~~~~~~~~~~
+
+In flat_points and flat_backoff the testbench takes every beat of the
+``eq`` stream of carrier 0 at its handshake and compares it with the next
+transmitted PDSCH RE of the transmitter's records: the symbol and subcarrier
+must match, and I and Q must each lie within one LSB (2^-``MQR_EQ_FRAC``) of
+the Gray-coded point divided by √K. Any RE beyond that fails the test, so
+the bound holds on the worst RE of every symbol. The test prints the worst
+error of every subframe, the number of symbols with an RE beyond one LSB and
+the overall worst, and fails if a subframe had no point checked or a
+transmitted point was never equalized.
+
+Error budget
+~~~~~~~~~~~~
+
+``make budget`` builds ``dv/model/mqr_budget.c`` with the model and the
+transmitter and runs the 24 subframe settings of flat_points and
+flat_backoff (cell, port count, modulation and backoff), each from a
+transmitter of its own. ``BUDGET_CFO`` sets a frequency offset in hertz and
+``BUDGET_WORD_ERROR`` how far the receiver's frequency word misses it, both
+0 by default. Each subframe runs through a chain of the receiver written in
+double precision, with the first few stages replaced by the model one at a
+time: the 16-bit input, the oscillator, the FFT, the ramp removal,
+the CRS estimate, the interpolator and the equalizer. The program prints,
+per stage, the rms and largest change of the equalized points and their rms
+and largest distance from the transmitted points, in LSB of the
+equalized-point word, and the worst RE and the clipped FFT symbols of every
+subframe. It exits non-zero when the chain with no model stage misses the
+transmitted points by more than 10^-3 LSB. The equalizer section's error
+budget comes from this target.
 
 Reference model
 ---------------
@@ -204,8 +316,12 @@ model from their defining formulas and never read from the generated files.
 file                        contents
 =========================== ==================================================
 ``mqr_model_fe.c``          DC removal and gain, half-band stage, time stamps
+``mqr_model_trk.c``         CP correlation and its angle, loop statistics to
+                            frequency and timing errors, loop update with its
+                            slip decision, frequency word
 ``mqr_model_fft.c``         normalization scan, radix-2² stages, twiddle
-                            table, bins and exponent of one symbol
+                            table, bins, exponent and saturation mark of
+                            one symbol
 ``mqr_model_rb.c``          bin-to-subcarrier map, window ramp removal, CRS
                             positions, data RE selection, estimate slots,
                             context fields
@@ -222,6 +338,8 @@ file                        contents
 ``mqr_model_dpi.c``         wrappers with scalar and fixed-size array
                             arguments, used by the monitors
 ``mqr_model_selftest.c``    stand-alone checks of the model itself
+``mqr_budget.c``            error budget of the equalized point, a program
+                            of its own that ``make budget`` builds
 =========================== ==================================================
 
 ``mqr_model_fft`` takes N words with I in bits 15:0 and Q in bits 31:16 and
@@ -234,11 +352,22 @@ from cycles to instants at 160 cycles an instant.
 The self-test is built with any C99 compiler and ``-lm`` and exits non-zero
 on a failure. It checks the FFT against a double-precision DFT at every size
 (full-scale random input, a full-scale tone, a 5-bit input and a constant at
-the negative limit), requiring at least 60 dB SQNR and no value outside the
-stated widths. It compares the weight and amplitude tables with the values
+the negative limit). Random input must reach 60 dB SQNR without saturation,
+and any other input below 60 dB must be marked saturated. It compares the
+oscillator's correction table with the values printed in the Tracking
+section, and its rotation with the exact phase over 200,000 phases against a
+bound of 4·10^-5 of full scale rms. It compares the weight and amplitude
+tables with the values
 printed in the Interpolator section and the reciprocal with its error bound
 of 1.07, and it runs a whole PSS search and a whole SSS detection on
-synthetic signals.
+synthetic signals. For the tracking loops it derives the frequency and timing
+gains from the symbol distances and FFT sizes, checks that one sample of delay
+gives an error of 256 and a frequency word its own value, takes the angle of
+statistics and of a CP correlation at a known offset, steps the loop through
+its reference, slip thresholds and saturations, and closes both loops at the
+recommended gains 0x4162 over 40 subframes of 20 ppm drift and a 500-word
+offset, requiring the slips within one sample of the drift and the frequency
+within 32 words.
 
 Monitors
 --------
@@ -275,14 +404,21 @@ monitor                input transaction         output transaction and what is 
 ``tracking``           every ``fe`` beat of a    each ``td`` sample of a window: equal to the
                        receiving carrier,        derotated ``fe`` sample, the samples of a
                        derotated by the model's  window consecutive; the distance between the
-                       oscillator                first samples of successive windows of a
-                                                 subframe, slips included
+                       oscillator; every         first samples of successive windows of a
+                       ``crs_stat_valid`` of     subframe, slips included; the stamp of the
+                       the current epoch         first sample and the tag's slip against the
+                                                 model's timer; after every window close of
+                                                 the model, ``trk_freq`` and ``trk_timing``
+                                                 within 64 cycles, and a ``trk_slip`` pulse for
+                                                 each of the model's slips and at no other time
 ``fft``                one symbol of one lane on the bins of that symbol on ``bin``: every
                        ``td``, first to last     index in bit-reversed order, every value,
                                                  the tag with the exponent, ``first`` and
-                                                 ``last``; the symbol length; tokens in
-                                                 order and never ahead of a symbol of their
-                                                 carrier that completed before them
+                                                 ``last``, ``fft_sat`` with the last bin
+                                                 exactly when the model clipped the symbol;
+                                                 the symbol length; tokens in order and
+                                                 never ahead of a symbol of their carrier
+                                                 that completed before them
 ``re_buffer``          every bin of ``bin``      ``crs``: value after ramp removal, port, m,
                                                  tag and ``last``, in bin order; ``re``: the
                                                  data REs of each symbol in order with ``sc``,
@@ -328,6 +464,16 @@ The interpolator is checked against the estimates that it read on
 ``est_rd``, and the CRS estimator against the model's own estimates, so an
 error in the estimate store shows in the ``crs_est`` monitor alone.
 
+The tracking monitor runs the timer of the tracking specification on every
+group head that the unit accepts, with the CP correlation of the acquisition
+subframe and the loop updates of the model, and derotates with the model's
+frequency word. The loop statistics enter the model as the CRS estimator
+delivered them, and the ``crs_est`` monitor compares them with its own
+model. The drift tests take the window slips from the model, whose slips the
+monitor has compared one by one with ``trk_slip``. The monitor prints one
+line per carrier with the model's updates, slips, acquisition correction and
+the largest delay between a model update and the ports.
+
 Each comparison failure prints one line with the time, the monitor, the
 transaction number, what was compared, and the expected and received values,
 and raises ``$error``. The first 20 failures of a monitor are printed and
@@ -350,17 +496,24 @@ plusarg             effect
 Not checked by the monitors
 ---------------------------
 
-The tracking monitor integrates the oscillator phase from ``trk_freq`` as
-each group head is accepted, assuming that the head which starts reception
-does not advance the phase, and it finds the first sample of each window
-among the last 1,024 derotated samples of the lane rather than predicting
-its position. The loop arithmetic, the acquisition CFO and the position of
-the first window of a subframe are therefore not compared, and a frequency
-word that changes between the acceptance of a group head and its rotation
-would be reported falsely. The PSS correlation peaks are compared only in
-their unit testbench, and the SSS detector only at its ports, so an error
-inside the transform that does not change the metric after its 14-bit shift
-is not seen. The front-end monitor reads the
+The tracking monitor acts on a group head when it is accepted on ``fe``,
+assuming that the head which starts reception does not advance the phase.
+The unit acts on it a few cycles later, so an update is allowed 64 cycles
+to show on ``trk_freq``, ``trk_timing`` and ``trk_slip``, and the largest
+delay seen is printed. The registers that the timer and the loops read
+(frame offset, backoff, CP type, gains and initial word) are taken when
+the head or the statistics are accepted, so a write that lands within those
+cycles can be reported falsely, and a change of bandwidth during reception
+is not modeled. The errors ``ef``, ``et`` and ``e``, the reference ``ref``
+and the integrators ``rf`` and ``rt`` are not at the unit's ports and are
+compared only through ``cf`` in ``trk_freq`` and ``tm`` in ``trk_timing``.
+The monitor still finds the first sample of each window among the last
+1,024 derotated samples of the lane before it compares its stamp with the
+model's. The PSS correlator outputs are compared only in their unit
+testbench, and at the top level only the ranked candidate list is compared.
+The SSS detector is compared only at its ports, so an error inside the
+transform that does not change the metric after its 14-bit shift is not
+seen. The front-end monitor reads the
 gain word and the DC shift when a sample is accepted rather than when it
 enters the datapath, so a register write while samples wait in an input FIFO
 can be reported falsely. The arbiter's age rule is judged in the cycle where
@@ -372,6 +525,143 @@ interpolator that skips a read of an address that it read before for an
 unchanged slot is not detected, because the monitor reuses the value seen at
 the earlier read. Latency and throughput are measured by the tests, not by
 the monitors.
+
+Coverage
+--------
+
+``make coverage`` runs ``dv/coverage.sh``, which runs every test of
+``dv/run_tests.sh`` and the search cases of ``make search-ci`` under
+Verilator with line and branch counting (``--coverage-line``), merges the
+counts of all runs with ``verilator_coverage`` and prints one line per unit
+with the lines and branches of ``rtl/`` that were hit. A line is hit when a
+statement block that spans it ran, and a branch is one arm of an ``if`` or a
+``case``. Points of every instance of a module are added together, and the
+testbench has none (``dv/verilator.vlt``). Every Verilator model of the suite
+counts these points, so ``make test-verilator`` and ``make coverage`` share
+their models (``build/verilator_models``). Sources annotated with their
+counts are left in ``build/coverage/annotated``.
+
+The target is 90 % of the lines and 90 % of the branches. The target fails
+below either figure, when a test fails under Verilator, when a file of
+``rtl/`` has no point and no exclusion, when an exclusion names a line
+without a point, when a line of the coverage data or of the exclusions
+cannot be parsed, and when a cover bin was never hit or a test log holds no
+cover points. Exclusions are listed in ``dv/coverage_waivers.txt``, each
+with its reason. The generated constant tables are excluded as a group.
+
+Cover points
+~~~~~~~~~~~~
+
+The module ``mqr_coverage`` (``dv/tb/mqr_coverage.sv``) is bound to
+``mqr_rx`` in the top-level and search testbenches. Each bin is a counter,
+because Verilator reports no covergroup coverage, and every bin prints a
+line ``COVER point.bin hits`` at the end of a run. The coverage script adds
+the bins of all runs.
+
+=============== ================================================================
+point           bins
+=============== ================================================================
+``mode``        every LLR beat by transmission scheme, CRS ports and modulation:
+                single port with one port, SFBC with two and SFBC-FSTD with
+                four, each with QPSK, 16QAM, 64QAM and 256QAM (12 bins)
+``crs_edge``    a CRS RE on the lowest and on the highest subcarrier of the band,
+                from the CRS shift of 3GPP TS 36.211, section 6.10.1.2
+``slip``        a window slip later or earlier that lands on symbol 1 to 6, on
+                symbol 7 or on symbol 8 to 13 (from the tag's slip field), and a
+                slip that lands on symbol 0 (from ``trk_slip``)
+``descriptor``  each subframe request classified against a copy of the
+                descriptor queue built from the register writes: head matches,
+                a late entry dropped, head ahead, and an empty queue
+``llr_stall``   length of each stall on ``m_axis_llr``: 1, 2 to 7, 8 to 255 and
+                256 cycles or more
+``drain``       the write that clears ``INPUT_EN``, with LLRs of the carrier in
+                the demapper or on the output, while receiving otherwise, and
+                while not receiving
+``reset``       ``rst_n`` asserted with LLRs in the demapper or on the output,
+                with only other units busy, and during a search
+``search``      ``sss_done`` with and without a cell found, and an instant lost
+                at the PSS searcher (``pss_overrun``)
+=============== ================================================================
+
+The copy of the descriptor queue takes a push at its write response, so a
+push that lands within a cycle or two of a subframe request can be
+classified against the queue as it was before the push.
+
+``ahead_stall`` (small build) covers the head-ahead descriptor, the long
+output stalls and the drain before reception. It drains a carrier whose
+input is enabled but which is not receiving, enables it again once idle,
+pushes the descriptor of subframe 6 before subframe 5 starts, which has
+none, and requires that subframe 5 is skipped without an underrun.
+It holds ``tready`` low for 40, 300 and 600 cycles while LLRs wait, and the
+usual checks of the LLR sink apply throughout. The search case ``no_cell``
+covers a search that ends without a cell, and the burst of ``overflow``
+loses search instants at the PSS searcher.
+
+A complete run of ``make coverage`` has not been made on this release, so
+no line or branch figure is given here, and the target is not part of
+``make check``. Verilator spent more than 22 minutes of processor time
+translating the small build's testbench without finishing, against about 3
+minutes for the large build's.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys task per file in ``dv/formal``. The
+properties are the assertions of three bound checkers, each written as one
+clocked expression so that the proof tool reads it. The same checkers are
+bound in every simulation, where they run as ordinary concurrent assertions.
+A task passes only when every property holds. A counterexample, an error or
+the time limit of 20 minutes fails the target.
+
+================ ============================== ===============================================
+task             unit, size and method          properties
+================ ============================== ===============================================
+``ctrl_queue``   ``mqr_ctrl_queue``, four       a reference queue written from the control
+                 entries and four contexts,     unit's specification (sections Subframe
+                 unbounded (``abc pdr``)        decision and Contexts) agrees with the design
+                                                on the level, the drops, the underrun and
+                                                no-context events of every decision, the grant
+                                                and its context two cycles after every request,
+                                                and the fields of every context in use; a grant
+                                                never names a context that was in use at its
+                                                decision
+``llr_arbiter``  ``mqr_llr_arbiter``, two       every beat taken from a lane and not dropped
+                 lanes, unbounded (``abc pdr``) leaves on ``m_axis_llr`` exactly once and in
+                                                order, and nothing else leaves; at most two
+                                                beats are held; a group keeps its lane; the
+                                                first beat of a group is offered in the next
+                                                cycle; tokens are taken at once; the lane in
+                                                progress moves whenever the output has room,
+                                                and a new group starts whenever a beat waits
+                                                and the output can take it
+``re_buffer``    ``mqr_rb_lane_reader``, one    no lane holds more than 8 slots, no ring entry
+                 antenna, contexts of 1.4 MHz,  is opened again before it has been read, and
+                 bounded to 20 cycles from      the output queue never overflows; inside a
+                 reset (``smtbmc``)             symbol each beat has one group fewer left and
+                                                a higher subcarrier than the one before, and
+                                                only the last has none left; while the sink is
+                                                ready a symbol being read issues a group at
+                                                least every 24 cycles (every 112 cycles at
+                                                20 MHz in simulation)
+================ ============================== ===============================================
+
+The proofs constrain their inputs as the units around them behave. The queue
+sees subframe numbers from 0 to 9. The lane reader sees slots taken only when
+free, one symbol written per take, writes that alternate banks, and contexts
+and an input enable that do not change. The queue proof follows the
+subframe field and four payload bits of each descriptor, and the arbiter
+proof the low byte of each beat's data besides its user, last and keep
+fields. The other bits pass through the same multiplexers.
+
+The lane reader was also given to ``abc pdr`` unbounded, with the properties
+in three groups, at two antennas and at one: no group was decided within 10
+to 20 minutes, so only the bounded check runs. Ordering of whole symbols
+through the RE buffer and the number of data REs of each symbol are not
+proved. They are checked in simulation by the RE buffer monitor against the
+model. While it was written, the arbiter proof found two faults of the
+design: a group that took its lane before its first beat moved, and a first
+beat that waited in the skid register when a drain landed. Both are fixed
+(Design review).
 
 Search measurement
 ------------------
@@ -435,11 +725,20 @@ trials at a time. It prints the result line of every trial, the rate and a
 final line ``N passed, M failed``, and it fails when fewer than 95 % of the
 trials are correct or when a planned trial was not run. A trial also fails
 when the SSS monitor did not compare its result with the model or found a
-difference. ``make search-ci`` runs seeds 1, 2 and 3 and the directed cases
+difference, and likewise for the PSS monitor (``dv/search/mqr_pss_monitor.sv``,
+bound to ``mqr_pss_search``). That monitor keeps every instant of the search
+stream, from 256 instants before the start, and at ``pss_done`` compares
+the candidate count and each candidate's rank, root, time, fhyp and metric
+with ``mqr_pss_search`` of the model over the same instants. It assumes that
+an instant is issued in the cycle its last beat arrives, which holds at the
+nominal rate, and it does not compare a search in which an instant was lost
+(a failed search must then send no candidate). ``make search-ci`` runs seeds 1, 2 and 3 and the directed cases
 ``cfo_high`` (+7.4 kHz at 10 dB SNR), ``cfo_low`` (-7.4 kHz, two searches
-back to back, each start clearing the result) and ``restart`` (an abort in
-the middle of the first SSS transform, then a new search), each of which
-must pass and none of which counts in the rate. The runner reads these
+back to back, each start clearing the result), ``restart`` (an abort in
+the middle of the first SSS transform, then a new search) and ``no_cell``
+(-20 dB SNR and a threshold of 255, with ``+expect_none``, where the search
+must end with ``DONE`` set and ``FOUND`` clear), each of which must pass and
+none of which counts in the rate. The runner reads these
 variables:
 
 ================== ============= =================================================

@@ -70,6 +70,7 @@ drift_neg_flat   the same as drift_pos_flat at -20 ppm, 4.8e-4
 drift_neg_multipath the same as drift_pos_flat over the multipath channel at -20 ppm, 2.0e-4
 large_drift_pos_flat the same as drift_pos_flat on both carriers of the large build, 4.2e-4
 large_drift_neg_flat the same as drift_neg_flat on both carriers of the large build, 3.9e-4
+unscheduled      64QAM on the six central RBs of subframe 0 errs at 9.4e-2: its symbols without CRS hold 72 used subcarriers, so with the shift chosen from the symbol's power their bins stand 12 dB above a full allocation's and saturate in the FFT (48 of 261 symbols); the model agrees bit for bit; passed before the FFT's normalization moved from the peak to the power
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"

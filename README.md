@@ -31,24 +31,31 @@ Two builds ship from the parameterized top `mqr_rx`:
   candidates, and SSS detection of cell ID, frame timing and CP type for FDD
   and TDD. A queue of four search instants absorbs bursts of the search
   stream, and a lost instant fails the search and is reported.
-- Tracking: per-carrier NCO derotation, frame timer in units of 1/30.72 MHz,
-  FFT window inside the CP with whole-sample slips at symbol boundaries,
-  CP-correlation fine CFO and CRS-driven frequency and timing loops.
-- One shared radix-2² FFT of 128 to 2048 points with block floating point.
+- Tracking: per-carrier NCO derotation with a 16-bit phase, frame timer in
+  units of 1/30.72 MHz, FFT window inside the CP with whole-sample slips at
+  symbol boundaries, CP-correlation fine CFO, and CRS-driven frequency and
+  timing loops that follow the sample-clock drift.
+- One shared radix-2² FFT of 128 to 2048 points in 24-bit words, with a shift
+  per symbol chosen from its power, saturation instead of wrap-around, and a
+  per-carrier count of saturated symbols (`FFT_SAT`).
 - RE buffer with window-ramp removal, CRS extraction for 1, 2 and 4 ports and
   data-RE selection around CRS, PSS, SSS, PBCH and the control region.
 - CRS estimation (LS, noise variance, loop statistics), linear interpolation
   in frequency across DC with band-edge extrapolation, and PDSCH power ratios
   P_A and P_B.
 - Equalization for a single port (receive combining), SFBC and SFBC-FSTD,
-  with post-equalization SINR.
+  with post-equalization SINR, into a 16-bit point word with an LSB of 2^-9
+  of unit average power.
 - Max-log soft demapping of QPSK to 256QAM, SINR-scaled and saturated to
-  8 bits, and an output arbiter that moves whole RE groups, older symbol first.
+  8 bits, and an output arbiter that moves whole RE groups, older symbol
+  first.
 
 The specification is in `doc/`: `interface.rst` for the ports, registers,
-descriptors and resets, `streams.rst` for the streams between units, and one
-section per unit in `doc/units/`. The register header is
-`include/mqr_regs.h`.
+descriptors and resets, `streams.rst` for the streams between units, one
+section per unit in `doc/units/`, `verification.rst` for the testbench, the
+model, the proofs and the measurements, and `design_review.rst` for the
+faults found in the plan and in the design and their fixes. The register
+header is `include/mqr_regs.h`.
 
 ## Build and test
 
@@ -60,79 +67,142 @@ make check
 
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
 synthesis tool's elaboration check for latches, loops and driver faults on
-both builds), `test` (unit testbenches of the control unit, the FFT and the
-PSS correlator, the top-level tests of `dv/run_tests.sh` with the
-unit-boundary monitors against the C model, and three search trials and
-three directed search cases with the SSS detector compared against the
-model), and `mutants` (each of the 30 mutant rows against its catching
-test). Outside CI, `make test-verilator` runs `basic_single`, `basic_sfbc` and
-`large_basic` under Verilator from the same sources, `make search` measures
-the search target, `make synth`
-synthesizes the large build, and `make mutants-prove` proves the equivalent
-mutant rows. The commands that name the simulator and the synthesis tool are
-in `tools/`, and `tools/README.rst` says which tool runs each step.
+both builds), `test` (the unit testbenches of the control unit, the FFT and
+the PSS correlator, the top-level tests of `dv/run_tests.sh` with the
+unit-boundary monitors against the C model, and three search trials and four
+directed search cases with the PSS candidates and the SSS detector compared
+against the model), `formal` (the SymbiYosys tasks of `dv/formal`) and
+`mutants` (each of the 30 mutant rows against its catching test).
+
+Outside CI, `make coverage` runs the suite under Verilator with line and
+branch coverage, `make test-verilator` runs it under Verilator without
+coverage, `make search` measures the search target, `make synth`
+synthesizes the large build, `make pnr` lays out the small build, `make gl`
+runs the synthesized small build in the simulator, `make budget` prints the
+error budget of the equalized points on the C model, and `make
+mutants-prove` proves the equivalent mutant rows. The commands that name the
+simulator, the synthesis tool, the router and the equivalence checker are in
+`tools/`, and `tools/README.rst` says which tool runs each step.
+
+## Release 1.0
+
+Release 1.0 is the small build end to end at 20 MHz, normal CP and FDD:
+search, tracking with both loops and slips, FFT, RE buffer, CRS estimation
+for 1, 2 and 4 ports, interpolation in frequency, single-port and SFBC
+equalization, all four modulations, control, and the LLR output. The large
+build runs the same features on both carriers. The results below were
+measured on this release. Its open items, among them the layout of two
+units, the coverage figures and the sign errors at 20 ppm of drift, are in
+the known-issues list, so the release criteria of the requirements are not
+all met yet.
 
 ## Measured results
 
-Figures below were measured on this release. Each names the make target
-that produced it. The target column gives the specification's limit.
+Each figure names the make target that produced it. The target column gives
+the specification's limit.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 9,803 cycles worst over the top-level tests (`port_change`) | `make test` |
-| latency, large build, two aligned carriers | 30,720 cycles | 25,241 cycles worst over the large-build tests (`large_drain`) | `make test` |
-| FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 80.5 / 77.0 / 73.7 / 71.0 / 67.9 dB | `make test` (`fft_unit`) |
-| cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) | `make search` (see below) |
+| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | LATENCY_SMALL | `make test` |
+| latency, large build, two aligned carriers | 30,720 cycles | LATENCY_LARGE | `make test` |
+| FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
+| FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
+| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.880 (`flat_points`), 0.977 (`flat_backoff`) | `make test` |
+| cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) | `make search` |
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
-| unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
-| equalized points of a noiseless flat channel, worst error | 1 LSB | 25.2 LSB (backoff 16), 32.1 LSB (backoff 72) | `make test` (`flat_points`, `flat_backoff`) |
-| deliberate one-line RTL faults (30 rows) caught | all, at most two waived | 25 caught, 3 proved equivalent, 2 waived (see below) | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +32.9 ps worst (CRS estimator noise sum), 759,484 cells, by the synthesis tool's estimate of the layout | `make synth` |
+| unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
+| window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in all 8 drift tests | `make test` |
+| formal proofs: descriptor queue, output arbiter (unbounded); RE buffer lane reader (20 cycles from reset) | proved | proved | `make formal` |
+| deliberate one-line RTL faults (30 rows) caught | all, at most two waived | MUTANTS | `make mutants`, `make mutants-prove` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), +5 ps by the layout estimate (PSS accumulator), 790,097 cells | `make synth` |
+| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 10 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL | `make pnr` |
 
-The search and synthesis figures come from runs outside the per-landing CI.
-The search figure was taken on the RTL before the last pipeline stages of
-the SSS detector and the input queue of the PSS searcher were added, which
-leave the search results unchanged at the nominal rate. Seeds 1 to 20 were
-run again after those changes, with the SSS detector compared against the
-model, and gave the same cell ID, frame time and metric in every trial.
+The search, synthesis and layout figures come from runs outside the
+per-landing CI. The search figure was taken on an earlier state of the
+search path, which this release does not change (see `doc/verification.rst`,
+section Search measurement). The synthesis and layout figures name the RTL
+state they came from in `doc/verification.rst` and `tools/README.rst`.
+
+`make pnr` lays out the small build unit by unit, because the synthesized
+small build is 408,375 cells. Each of the twelve unit instances of the top is
+run at full size and with the small build's parameters (`syn/pnr_units.txt`),
+from one flow config (`syn/config.mk`) and one SDC (`syn/mqr_rx.sdc`). No
+unit is reduced.
 
 ## Known issues
 
 Tests listed here run in `make test` and are reported as known issues
 without failing it.
 
-- `flat_points`, `flat_backoff`: on a noiseless flat channel the equalized
-  points land up to 25.2 and 32.1 LSB (of the 12-fraction-bit output) from the
-  transmitted points, where the requirements allow one LSB. An error budget
-  run on the C model puts the main part in the FFT (3.1 LSB rms: 20-bit
-  words, and bins that use about 10 of their 18 bits), then the rounding of
-  the window-ramp removal (2.2 LSB rms) and the 12-bit oscillator phase.
-  About 25-bit FFT words and 23-bit bins would be needed. Note that an exact
-  receiver fed the same 16-bit input, at 12 dB below full scale, already
-  lands 1.2 LSB from the points, so the bound cannot be met at this input
-  level and output format by arithmetic alone.
-- The search target was measured on a flat channel only. The four failed
-  trials had no PSS candidate above the threshold, at offsets between or
-  beyond the ±9 kHz hypotheses.
-- Timing margin is thin: the worst setup slack of the large build is
-  +32.9 ps, and between synthesis runs on nearly the same RTL single paths
-  moved by up to about 150 ps. The figure is the synthesis tool's estimate,
-  because place and route has not been run.
-- Two mutant rows are waived and survive their tests: m04 (tracking: a
-  reset value of the window walker that shows in its tag only between reset
-  and the first subframe start, when the tracking unit forwards no tag; the
-  walker alone is not equivalent, and no proof at the tracking unit's ports
-  was run) and m09 (RE buffer: the guard's group of extended-CP CRS symbols,
-  which no test reaches until extended CP is received). The proofs of the
-  three equivalent rows run in `make mutants-prove`, outside CI, because a
-  row takes 8 to 22 minutes.
-- The PSS correlation peaks are compared with the C model only in the PSS
-  unit testbench, and the SSS detector only at its ports.
-- The timing loop follows the mean delay of a multipath channel as well as
-  the drift, so `timing_slip` counts slips over a flat channel and
-  `slip_multipath` only requires one. At 20 ppm the 16QAM sign-error rate
-  was 4.3e-4 (limit 1e-4), and at 40 ppm the loop lagged, with 7 slips for
-  8.6 samples of drift. The loop arithmetic has no C-model reference.
+- `unscheduled` fails, and passed before this release: 64QAM on the six
+  central RBs of subframe 0 errs at 9.4·10^-2. The FFT now chooses each
+  symbol's shift from its power, so a symbol with few used subcarriers
+  leaves with bins far above those of a full allocation. Its symbols without
+  CRS hold 72 used subcarriers, their bins stand about 12 dB higher, and they
+  saturate in the FFT (48 of 261 symbols, counted in `FFT_SAT`). The model
+  agrees bit for bit. Any allocation of a few RBs with no other transmission
+  in its symbols is hit the same way, so this is data corruption on small
+  allocations. No setting of the power window serves both this headroom and
+  the one-LSB bound at full allocation in 18-bit bins. A shift that also
+  takes the symbol's used subcarriers from its context is needed.
+- `make pnr` fails for the FFT and the CRS estimator. Both use many
+  `fakeregfile_128x64` macros, and the router leaves violations at their M4
+  pin edges: 868 to 990 on the FFT with halos of 2 and 12 µm, and 4,000 to
+  8,000 on the CRS estimator after three floorplans, so neither is routed
+  clean or timed. The tracking unit, with two such macros, routes clean only
+  with a 12 µm halo. The other ten units pass. The layout figures came from
+  the RTL of this session while it was changing, and the FFT, tracking,
+  interpolator, equalizer and demapper changed after some of their runs.
+- The gate-level run of `basic_sfbc` on the synthesized small build was not
+  completed: the simulator runs the netlist at about 200 cycles per second of
+  processor time, so 2.5 million cycles take hours. The reset check from X
+  passes. The testbench's include files read internal signals, so a netlist
+  run of the top-level tests needs them behind `MQR_MONITORS` first.
+- `make coverage` is not part of `make check` and has not run to its end:
+  Verilator spent more than 22 minutes of processor time translating the
+  small build's testbench without finishing. No line or branch figure exists
+  for this release. Summed over 68 simulator runs of top-level tests and
+  search cases, not one complete suite, every cover bin was hit. Under
+  Verilator, `large_basic`, `ctrl_large`, `pss_unit` and `fft_unit_small`
+  were seen to pass on this release, and the other tests were not run to
+  their end there.
+- The RE buffer is proved only 20 cycles deep from reset. Unbounded proofs of
+  its lane reader were undecided after 10 to 20 minutes, and the ordering of
+  whole symbols through it is checked only in simulation.
+- `drift_pos_flat`, `drift_neg_flat`, `drift_neg_multipath`,
+  `large_drift_pos_flat`, `large_drift_neg_flat`: at 20 ppm the 16QAM
+  sign-error rate is 2.0·10^-4 to 4.9·10^-4 (limit 1·10^-4). The slips are
+  right. The errors lie in symbols 3 and 10 near the band edges, which use
+  the estimate of a CRS symbol three symbols earlier and see 0.13 samples
+  more drift. Time interpolation, or removing that drift in the ramp
+  removal, is needed. At 40 ppm the slips are right but 16QAM errs at
+  1.5·10^-2.
+- The timing loop now keeps the first timing error of a reception as its
+  reference, so it follows the drift but no longer corrects a timing error
+  left by the cell search.
+- Headroom at the top of the FFT window: OFDM bins leave 8.5 to 16.5 dB
+  below full scale, not within 12 dB as aimed, to keep full-scale random
+  input above 60 dB SQNR. At the top of that window the ramp removal clips
+  256QAM corner points at channel gains about 4 dB above the symbol rms, and
+  the CRS estimate saturates on peaks about 5.5 dB above it. `basic_sfbc` and
+  `power_offset` each saturate one FFT symbol, which the model reproduces.
+- The flat-channel bound holds with little margin (0.977 LSB worst). On one
+  of eleven transmitter seed bases tried on the model, the transmitter's own
+  4-port signal clipped at 16 bits and one RE landed 1.96 LSB off.
+- Timing margin is thin: +5 ps by the layout estimate on the large build,
+  and the equalizer alone has +8 ps on a port path. Between synthesis runs on
+  nearly the same RTL single paths moved by up to about 150 ps.
+- Two mutant rows are waived and survive their tests: m04 (tracking: a reset
+  value of the window walker that is reloaded from the backoff register at
+  every subframe start before any window opens; a proof at the tracking
+  unit's ports was stopped unfinished) and m09 (RE buffer: the guard's group
+  of extended-CP CRS symbols, which no test reaches until extended CP is
+  received). The proofs of the three equivalent rows run in `make
+  mutants-prove`, outside CI, because a row takes 8 to 22 minutes, and they
+  were made on the RTL of the previous release.
+- The PSS correlator outputs are compared with the C model only in the PSS
+  unit testbench (the ranked candidates are compared in every search run),
+  and the SSS detector only at its ports.
 - The PSS searcher queues four search instants. At 10 MHz and below, a hold
   of the front-end stream longer than 480 cycles during a search can lose an
   instant and fail the search, which is then reported in `SEARCH_STATUS`.
@@ -140,17 +210,13 @@ without failing it.
   signs are not checked after a search.
 - A bandwidth change under backpressure is not exact, because front-end
   groups already waiting keep the old time step.
-- `drain` was seen to fail with tracking monitor mismatches after the
-  re-enable when the random delays of the testbench's register writes were
-  shifted, so a drain or re-enable may be sensitive to when a register write
-  lands. The cause has not been found.
-- CI runs longer than the ten minutes aimed at: `.ci/run` on a clean clone
-  took 16 to 28 minutes on 8 cores shared with other runs, of which the 30
-  mutant rows took about 10.
+- The search tests with a reset or a drain in mid-search run on the small
+  build only, and the specification does not state what a drain does to a
+  search in progress.
+- CI runs longer than the ten minutes aimed at first: CI_TIME.
 
 Not built yet, and so not claimed above: Cholesky MMSE for up to four layers
 (spatial-multiplexing contexts give zero symbols with SINR 0), linear time
 interpolation, the second carrier's sustained-throughput and accuracy
 targets, the NumPy accuracy model, all bandwidths, extended CP and TDD at the
-top level, log-domain RSRP, RSRQ and SINR, line and branch coverage, formal
-proofs, place and route, and equivalence checking.
+top level, and log-domain RSRP, RSRQ and SINR.
