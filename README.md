@@ -121,8 +121,9 @@ the specification's limit.
 The search, synthesis and layout figures come from runs outside the
 per-landing CI. The search figure was taken on an earlier state of the
 search path, which this release does not change (see `doc/verification.rst`,
-section Search measurement). The synthesis and layout figures name the RTL
-state they came from in `doc/verification.rst` and `tools/README.rst`.
+section Search measurement). The synthesis figure came from the final RTL of
+this release, and the layout figures from the RTL while it was changing, as
+the known issues say.
 
 `make pnr` lays out the small build unit by unit, because the synthesized
 small build is 408,375 cells. Each of the twelve unit instances of the top is
