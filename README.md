@@ -73,7 +73,7 @@ unit-boundary monitors against the C model, and three search trials and four
 directed search cases with the PSS candidates and the SSS detector compared
 against the model), `formal` (the SymbiYosys tasks of `dv/formal`) and
 `mutants` (each of the 30 mutant rows against its catching test). On a
-clean clone on 8 cores, `.ci/run` took about 24 minutes.
+clean clone on 8 cores, `.ci/run` took about 17 minutes.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage, `make test-verilator` runs it under Verilator without
