@@ -87,12 +87,16 @@ module mqr_rb_lane_reader_flow_checker #(
 `endif
 
   // slot ownership: no lane holds more than the 8 slots, and no ring entry
-  // is opened again before it has been read
+  // is opened again before it has been read. Simulation runs these as
+  // held_bound, ring_bound and out_no_overflow of the RE buffer checker, so
+  // only the proof reads them here.
+`ifdef FORMAL
   for (genvar a = 0; a < NA; a++) begin : g_held
     f_held: assert property (@(posedge clk) !rst_n || held_reg[a*4+:4] <= 4'd8);
   end
   f_ring: assert property (@(posedge clk) !rst_n || 4'(alloc_seq_reg - rd_seq_reg) <= 4'd8);
   f_out: assert property (@(posedge clk) !rst_n || !out_push || out_ready);
+`endif
 
   // conservation inside a symbol: each beat has one group fewer left than
   // the one before and a higher subcarrier, and only the last has none left.
@@ -120,7 +124,10 @@ module mqr_rb_lane_reader_flow_checker #(
       end
     end
   end
+  // re_last_left of the RE buffer checker runs the same rule in simulation
+`ifdef FORMAL
   f_last: assert property (@(posedge clk) !rst_n || !m_re_valid || m_re_eos || m_re_last == (m_re_left == '0));
+`endif
   f_next: assert property (@(posedge clk) !rst_n || !prev_open || !m_re_valid || stale != 3'd0 ||
       (!m_re_eos && m_re_left == prev_left - 1'b1 && m_re_sc > prev_sc));
 
