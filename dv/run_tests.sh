@@ -121,6 +121,7 @@ run_one() {
     local name=$1 kind=$2 seed=$3 budget=$4
     local log="$build/$name.log"
     local status=0
+    local start=$SECONDS
     case $kind in
     c)
         local sources
@@ -149,12 +150,13 @@ run_one() {
         grep -q "^TEST $name PASSED" "$log" || status=1
         ;;
     esac
+    echo "$((SECONDS - start))" >"$build/$name.time"
     echo "$status" >"$build/$name.status"
 }
 
 selected=$(echo "$tests" | awk -v only="$only" 'NF == 4 && (only == "" || index(" " only " ", " " $1 " "))')
 while read -r name kind seed budget; do
-    [ -n "$name" ] && rm -f "$build/$name.status" "$build/$name.log"
+    [ -n "$name" ] && rm -f "$build/$name.status" "$build/$name.log" "$build/$name.time"
 done <<<"$selected"
 
 running=0
@@ -175,13 +177,14 @@ while read -r name kind seed budget; do
     [ -z "$name" ] && continue
     status=$(cat "$build/$name.status" 2>/dev/null || echo 1)
     reason=$(known_reason "$name")
+    took=$(cat "$build/$name.time" 2>/dev/null || echo "?")
     if [ "$status" = 0 ]; then
-        echo "PASS  $name (seed $seed)"
+        echo "PASS  $name (seed $seed, $took s)"
         passed=$((passed + 1))
     elif [ -n "$reason" ]; then
-        echo "KNOWN $name (seed $seed): $reason"
+        echo "KNOWN $name (seed $seed, $took s): $reason"
     else
-        echo "FAIL  $name (seed $seed), log $build/$name.log"
+        echo "FAIL  $name (seed $seed, $took s), log $build/$name.log"
         failed=$((failed + 1))
     fi
 done <<<"$selected"
