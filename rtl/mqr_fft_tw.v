@@ -31,7 +31,7 @@ module mqr_fft_tw #(
   localparam integer HIGH_W = TW_W - SPLIT;
   localparam integer PART_W = DATA_W + SPLIT + 1;
   localparam integer TW_FRAC = 16;
-  localparam integer LATENCY = 5;
+  localparam integer LATENCY = 6;
   localparam integer SIDE_W = 2 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
   localparam signed [ACC_W-1:0] ROUND = 1 <<< (TW_FRAC - 1);
 
@@ -181,17 +181,27 @@ module mqr_fft_tw #(
     part_ir_low_reg  <= twiddle_data_im_reg * twiddle_ir_low;
   end
 
-  // sum, round and saturate
+  // partial sums
   function automatic signed [ACC_W-1:0] widen(input signed [PART_W-1:0] value);
     widen = {{(ACC_W - PART_W) {value[PART_W-1]}}, value};
   endfunction
 
-  wire signed [ACC_W-1:0] high_re = widen(part_rr_high_reg) - widen(part_ii_high_reg);
-  wire signed [ACC_W-1:0] high_im = widen(part_ri_high_reg) + widen(part_ir_high_reg);
-  wire signed [ACC_W-1:0] low_re = widen(part_rr_low_reg) - widen(part_ii_low_reg);
-  wire signed [ACC_W-1:0] low_im = widen(part_ri_low_reg) + widen(part_ir_low_reg);
-  wire signed [ACC_W-1:0] acc_re = (high_re <<< SPLIT) + low_re + ROUND;
-  wire signed [ACC_W-1:0] acc_im = (high_im <<< SPLIT) + low_im + ROUND;
+  reg signed [ACC_W-1:0] high_re_reg;
+  reg signed [ACC_W-1:0] high_im_reg;
+  reg signed [ACC_W-1:0] low_re_reg;
+  reg signed [ACC_W-1:0] low_im_reg;
+
+  always @(posedge clk) begin
+    high_re_reg <= widen(part_rr_high_reg) - widen(part_ii_high_reg);
+    high_im_reg <= widen(part_ri_high_reg) + widen(part_ir_high_reg);
+    low_re_reg  <= widen(part_rr_low_reg) - widen(part_ii_low_reg) + ROUND;
+    low_im_reg  <= widen(part_ri_low_reg) + widen(part_ir_low_reg) + ROUND;
+  end
+
+  // combine, round and saturate, a stage of its own because the two
+  // carry chains and the saturation missed the clock in one cycle
+  wire signed [ACC_W-1:0] acc_re = (high_re_reg <<< SPLIT) + low_re_reg;
+  wire signed [ACC_W-1:0] acc_im = (high_im_reg <<< SPLIT) + low_im_reg;
   wire signed [ACC_W-1:0] acc_re_scaled = acc_re >>> TW_FRAC;
   wire signed [ACC_W-1:0] acc_im_scaled = acc_im >>> TW_FRAC;
 

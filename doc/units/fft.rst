@@ -433,7 +433,7 @@ the q-th bin of the symbol has ``m_bin_index`` k = r(q). ``m_bin_first``
 marks q = 0 and ``m_bin_last`` marks q = N − 1. ``m_bin_tag`` is the tag of
 the symbol with ``exp`` set to e. With t the cycle in which
 ``fft_slot_take`` pulses for the symbol, its q-th bin is on ``m_bin`` in cycle
-t + N + 39 + q. A token leaves 40 cycles after it is started. Every output of
+t + N + 44 + q. A token leaves 45 cycles after it is started. Every output of
 the unit, ``fft_slot_take`` included, is a register output.
 
 Pipeline
@@ -452,10 +452,13 @@ data, so the butterfly sums and their saturation run from register to
 register, and its read address leads far enough to keep the delay at D. The
 stage that feeds a stage with trivial rotation decodes the rotation from the
 stream position one cycle early and passes it on in a register. A multiplier
-takes five register stages: twiddle index, table, quadrant, products and
-sum. The table output is registered, and each product is registered as two
-partial products, of the upper 9 and the lower 9 bits of the twiddle, which
-the sum stage adds, so the products stage holds 24 × 9 bit multiplies only.
+takes six register stages: twiddle index, table, quadrant, products,
+partial sums and sum. The table output is registered, and each product is
+registered as two partial products, of the upper 9 and the lower 9 bits of
+the twiddle, so the products stage holds 24 × 9 bit multiplies only. The
+partial-sum stage forms the real and imaginary sums of the upper and of the
+lower halves, with the rounding constant in the lower one, and the sum stage
+joins them, scales and saturates.
 The quadrant stage registers the twiddle once for each of the four products,
 so that every twiddle register drives a single multiplier.
 

@@ -51,7 +51,7 @@ bind mqr_fft_tw mqr_fft_tw_checker #(
 ) u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .valid        (valid_reg[3]),
+    .valid        (valid_reg[4]),
     .acc_re_scaled(acc_re_scaled),
     .acc_im_scaled(acc_im_scaled),
     .out_valid    (out_valid),
