@@ -6,4 +6,6 @@ filelist=$2
 top=$3
 seed=$4
 shift 4
-exec poppy sim -F "$filelist" --top "$top" --seed "$seed" "$@" >"$log" 2>&1
+# one thread a run, because the runners keep every core busy with runs and
+# more threads only cost processor time there
+exec poppy sim -F "$filelist" --top "$top" --seed "$seed" --threads "${SIM_THREADS:-1}" "$@" >"$log" 2>&1
