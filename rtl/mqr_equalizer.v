@@ -39,19 +39,10 @@ module mqr_equalizer #(
     output wire eq_busy
 );
 
-  localparam integer NA = NUM_ANTENNAS;
-  localparam integer NP = `MQR_MAX_PORTS;
   localparam integer RE_W = `MQR_RE_W;
-  localparam integer EXP_W = `MQR_EXP_W;
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
   localparam integer ACC_W = 40;
   localparam integer NUM_W = 42;
-  localparam integer ANT_W = (NA > 1) ? $clog2(NA) : 1;
-  localparam integer LAST_ANT_INT = NA - 1;
-  localparam [ANT_W-1:0] LAST_ANT = LAST_ANT_INT[ANT_W-1:0];
-  localparam integer FIFO_DEPTH = 32;
-  localparam integer LEVEL_W = $clog2(FIFO_DEPTH + 1);
-  localparam integer MAC_DELAY = 4;
   localparam integer SYM_W = 2 * `MQR_EQ_W;
 
   // sideband of a beat, from the sequencer to the output fifo
@@ -64,27 +55,16 @@ module mqr_equalizer #(
   localparam integer SIDE_ZERO_LSB = SIDE_NOISE_LSB + `MQR_NOISE_W;
   localparam integer SIDE_W = SIDE_ZERO_LSB + 1;
   localparam integer OUT_SIDE_W = SIDE_NOISE_LSB;
-  localparam integer OUT_W = OUT_SIDE_W + MAX_LAYERS * (SYM_W + `MQR_SINR_W);
 
   // mmse items
-  localparam integer MSEQ_W = 3;
   localparam integer NOFF = MAX_LAYERS * (MAX_LAYERS - 1) / 2;
   localparam integer RE_INFO_W = `MQR_LAYER_W + `MQR_NOISE_W + 14 + OUT_SIDE_W;
   localparam integer ITEM_W = 3 + RE_W + 12 + RE_INFO_W;
   localparam integer TOP_LAYER_INT = MAX_LAYERS - 1;
   localparam [`MQR_LAYER_W-1:0] TOP_LAYER = TOP_LAYER_INT[`MQR_LAYER_W-1:0];
-  localparam integer ITEMS_NARROW_INT = NA - 1;
-  localparam integer ITEMS_WIDE_INT = 2 * NA - 1;
-  localparam [MSEQ_W-1:0] LAST_ITEM_NARROW = ITEMS_NARROW_INT[MSEQ_W-1:0];
-  localparam [MSEQ_W-1:0] LAST_ITEM_WIDE = ITEMS_WIDE_INT[MSEQ_W-1:0];
-
-  // beat flags through the mac
-  localparam integer BEAT_W = SIDE_W + 2 + 14;
-
-  integer a;
 
   // epoch and drain
-  reg epoch_reg;
+  reg  epoch_reg;
   wire flush = (epoch_reg != cfg_epoch);
   wire in_stale = !cfg_input_en || (`MQR_TAG_EPOCH(s_ch_tag) != cfg_epoch);
 
@@ -116,249 +96,67 @@ module mqr_equalizer #(
     end
   endgenerate
 
-  wire in_wide = in_layers[1];
   wire in_txdiv = (in_scheme == `MQR_SCHEME_TXDIV);
   wire in_pair = !in_zero && in_txdiv && ((in_ports == `MQR_PORTS_2) || (in_ports == `MQR_PORTS_4));
   wire in_fstd = (in_ports == `MQR_PORTS_4);
+  wire [SIDE_W-1:0] in_side = {
+    in_zero, s_ch_noise, s_ch_left, s_ch_eos, s_ch_last, s_ch_tag, s_ch_sc
+  };
 
-  reg pair_second_reg;
-  reg pair_odd_reg;
-  reg [`MQR_PORT_W-1:0] in_port_a;
-  reg [`MQR_PORT_W-1:0] in_port_b;
+  // acceptance
+  wire seq_free;
+  wire seq_active;
+  wire mseq_free;
+  wire in_grant;
+  wire order_pending;
 
-  always @(*) begin
-    if (!in_pair) begin
-      in_port_a = 2'd0;
-      in_port_b = 2'd1;
-    end else if (!in_fstd) begin
-      in_port_a = 2'd0;
-      in_port_b = 2'd1;
-    end else if (pair_odd_reg) begin
-      in_port_a = 2'd1;
-      in_port_b = 2'd3;
-    end else begin
-      in_port_a = 2'd0;
-      in_port_b = 2'd2;
-    end
-  end
-
-  // beat exponents
-  localparam integer MAX_ANT = `MQR_MAX_ANTENNAS;
-  localparam signed [6:0] EXP_FLOOR = -7'sd64;
-
-  function automatic signed [6:0] exp_max;
-    input signed [6:0] x;
-    input signed [6:0] y;
-    begin
-      exp_max = (y > x) ? y : x;
-    end
-  endfunction
-
-  reg signed [6:0] in_xe;
-  reg signed [6:0] in_ge;
-  reg signed [6:0] cross_exp[0:MAX_ANT-1];
-  reg signed [6:0] energy_exp[0:MAX_ANT-1];
-  reg [NA*6-1:0] in_cross_shift;
-  reg [NA*6-1:0] in_energy_shift;
-  reg signed [7:0] exp_diff;
-
-  // the maxima as a tree of two levels, absent antennas at the lowest exponent
-  always @(*) begin
-    for (a = 0; a < MAX_ANT; a = a + 1) begin
-      if (a < NA) begin
-        cross_exp[a] = $signed({s_ch_h_exp[a*EXP_W+EXP_W-1], s_ch_h_exp[a*EXP_W+:EXP_W]}) +
-            $signed({s_ch_y_exp[a*EXP_W+EXP_W-1], s_ch_y_exp[a*EXP_W+:EXP_W]});
-        energy_exp[a] = $signed({s_ch_h_exp[a*EXP_W+:EXP_W], 1'b0});
-      end else begin
-        cross_exp[a]  = EXP_FLOOR;
-        energy_exp[a] = EXP_FLOOR;
-      end
-    end
-    in_xe = exp_max(exp_max(cross_exp[0], cross_exp[1]), exp_max(cross_exp[2], cross_exp[3]));
-    in_ge = exp_max(exp_max(energy_exp[0], energy_exp[1]), exp_max(energy_exp[2], energy_exp[3]));
-    for (a = 0; a < NA; a = a + 1) begin
-      exp_diff = in_xe - cross_exp[a];
-      in_cross_shift[a*6+:6] = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
-      exp_diff = in_ge - energy_exp[a];
-      in_energy_shift[a*6+:6] = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
-    end
-  end
-
-  // channels of the two ports used
-  reg [NA*RE_W-1:0] in_h_a;
-  reg [NA*RE_W-1:0] in_h_b;
-
-  always @(*) begin
-    for (a = 0; a < NA; a = a + 1) begin
-      in_h_a[a*RE_W+:RE_W] = in_zero ? {RE_W{1'b0}} : s_ch_h[(a*NP+{30'd0, in_port_a})*RE_W+:RE_W];
-      in_h_b[a*RE_W+:RE_W] = in_pair ? s_ch_h[(a*NP+{30'd0, in_port_b})*RE_W+:RE_W] : {RE_W{1'b0}};
-    end
-  end
-
-  // credits for the output fifo
-  reg [LEVEL_W-1:0] inflight_reg;
-  wire [LEVEL_W-1:0] fifo_level;
-  wire [LEVEL_W:0] committed = {1'b0, fifo_level} + {1'b0, inflight_reg};
-  wire credit_ok = (committed < FIFO_DEPTH[LEVEL_W:0]);
-
-  // antenna sequencer
-  reg seq_active_reg;
-  reg [ANT_W-1:0] ant_reg;
-  wire seq_last = (ant_reg == LAST_ANT);
-  wire seq_free = !seq_active_reg || seq_last;
-
-  // mmse item sequencer, one re per 4 or 8 cycles
-  reg mseq_active_reg;
-  reg mseq_wide_reg;
-  reg [MSEQ_W-1:0] mseq_count_reg;
-  reg [LEVEL_W-1:0] mmse_inflight_reg;
-  wire mseq_period_end = (mseq_count_reg == (mseq_wide_reg ? 3'd7 : 3'd3));
-  wire mseq_free = !mseq_active_reg || mseq_period_end;
-
-  // paths take turns, so a beat never overtakes work of the other path
-  wire mmse_idle = (mmse_inflight_reg == {LEVEL_W{1'b0}});
-  wire other_idle = (mmse_inflight_reg == inflight_reg);
-  wire path_ok = in_mmse ? (mseq_free && other_idle) : (seq_free && mmse_idle);
-
-  assign s_ch_ready = !flush && (in_stale || (path_ok && credit_ok));
+  assign s_ch_ready = !flush && (in_stale || in_grant);
 
   wire in_accept = s_ch_valid && s_ch_ready && !in_stale;
   wire in_keep = in_accept && !in_mmse;
   wire in_keep_mmse = in_accept && in_mmse;
-  wire out_written;
-  wire mmse_written;
 
-  // open-loop precoder index, d = i mod layers and k = floor(i / layers) mod 4
-  reg [1:0] cdd_d_reg;
-  reg [1:0] cdd_k_reg;
-  wire in_four_ports = (in_ports == `MQR_PORTS_4);
-  wire [1:0] in_cycle = in_four_ports ? cdd_k_reg : 2'd0;
-  wire [3:0] in_select = in_open_loop ? {in_cycle, cdd_d_reg} : `MQR_CTX_PMI(in_ctx);
-  wire [`MQR_PRECODE_ADDR_W-2:0] in_address = {in_open_loop, in_four_ports, in_layers, in_select};
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      cdd_d_reg <= 2'd0;
-      cdd_k_reg <= 2'd0;
-    end else if (in_accept && s_ch_eos) begin
-      cdd_d_reg <= 2'd0;
-      cdd_k_reg <= 2'd0;
-    end else if (in_keep_mmse) begin
-      if (cdd_d_reg == in_layers) begin
-        cdd_d_reg <= 2'd0;
-        cdd_k_reg <= cdd_k_reg + 2'd1;
-      end else begin
-        cdd_d_reg <= cdd_d_reg + 2'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      seq_active_reg <= 1'b0;
-      ant_reg <= {ANT_W{1'b0}};
-      pair_second_reg <= 1'b0;
-      pair_odd_reg <= 1'b0;
-      inflight_reg <= {LEVEL_W{1'b0}};
-    end else begin
-      if (in_keep) begin
-        seq_active_reg <= 1'b1;
-        ant_reg <= {ANT_W{1'b0}};
-      end else if (seq_active_reg) begin
-        seq_active_reg <= !seq_last;
-        ant_reg <= ant_reg + 1'b1;
-      end
-      if (in_keep) begin
-        if (s_ch_eos) begin
-          pair_second_reg <= 1'b0;
-          pair_odd_reg <= 1'b0;
-        end else if (in_pair) begin
-          pair_second_reg <= !pair_second_reg;
-          if (pair_second_reg) begin
-            pair_odd_reg <= !pair_odd_reg;
-          end
-        end
-      end
-      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, in_accept} - {{(LEVEL_W - 1) {1'b0}}, out_written};
-    end
-  end
-
-  // beat held while its antennas pass the mac, antenna 0 at the bottom
-  reg [NA*RE_W-1:0] hold_y_reg;
-  reg [NA*RE_W-1:0] hold_h_a_reg;
-  reg [NA*RE_W-1:0] hold_h_b_reg;
-  reg [NA*6-1:0] hold_cross_shift_reg;
-  reg [NA*6-1:0] hold_energy_shift_reg;
-  reg [BEAT_W-1:0] hold_beat_reg;
-
-  always @(posedge clk) begin
-    if (in_keep) begin
-      hold_y_reg <= s_ch_y;
-      hold_h_a_reg <= in_h_a;
-      hold_h_b_reg <= in_h_b;
-      hold_cross_shift_reg <= in_cross_shift;
-      hold_energy_shift_reg <= in_energy_shift;
-      hold_beat_reg <= {
-        in_xe,
-        in_ge,
-        pair_second_reg,
-        in_pair,
-        in_zero,
-        s_ch_noise,
-        s_ch_left,
-        s_ch_eos,
-        s_ch_last,
-        s_ch_tag,
-        s_ch_sc
-      };
-    end else if (seq_active_reg) begin
-      hold_y_reg <= hold_y_reg >> RE_W;
-      hold_h_a_reg <= hold_h_a_reg >> RE_W;
-      hold_h_b_reg <= hold_h_b_reg >> RE_W;
-      hold_cross_shift_reg <= hold_cross_shift_reg >> 6;
-      hold_energy_shift_reg <= hold_energy_shift_reg >> 6;
-    end
-  end
-
-  // complex mac over the antennas
+  // antenna sequencer and complex mac
   wire beat_valid;
   wire [2*ACC_W-1:0] beat_c1;
   wire [2*ACC_W-1:0] beat_c2;
   wire [ACC_W-1:0] beat_g;
+  wire beat_pair;
+  wire beat_second;
+  wire signed [6:0] beat_xe;
+  wire signed [6:0] beat_ge;
+  wire [SIDE_W-1:0] beat_side;
 
-  mqr_eq_mac #(
-      .ACC_W(ACC_W)
-  ) u_mac (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (flush),
-      .item_valid  (seq_active_reg),
-      .item_first  (ant_reg == {ANT_W{1'b0}}),
-      .item_last   (seq_last),
-      .y           (hold_y_reg[RE_W-1:0]),
-      .h_a         (hold_h_a_reg[RE_W-1:0]),
-      .h_b         (hold_h_b_reg[RE_W-1:0]),
-      .cross_shift (hold_cross_shift_reg[5:0]),
-      .energy_shift(hold_energy_shift_reg[5:0]),
-      .beat_valid  (beat_valid),
-      .c1          (beat_c1),
-      .c2          (beat_c2),
-      .g           (beat_g)
+  mqr_eq_sfbc_seq #(
+      .NUM_ANTENNAS(NUM_ANTENNAS),
+      .ACC_W       (ACC_W),
+      .SIDE_W      (SIDE_W)
+  ) u_sfbc_seq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush),
+      .in_keep    (in_keep),
+      .in_eos     (s_ch_eos),
+      .in_zero    (in_zero),
+      .in_pair    (in_pair),
+      .in_fstd    (in_fstd),
+      .in_y       (s_ch_y),
+      .in_y_exp   (s_ch_y_exp),
+      .in_h       (s_ch_h),
+      .in_h_exp   (s_ch_h_exp),
+      .in_side    (in_side),
+      .seq_free   (seq_free),
+      .seq_active (seq_active),
+      .beat_valid (beat_valid),
+      .beat_c1    (beat_c1),
+      .beat_c2    (beat_c2),
+      .beat_g     (beat_g),
+      .beat_pair  (beat_pair),
+      .beat_second(beat_second),
+      .beat_xe    (beat_xe),
+      .beat_ge    (beat_ge),
+      .beat_side  (beat_side)
   );
-
-  reg [BEAT_W-1:0] beat_pipe_reg[0:MAC_DELAY-1];
-  integer k;
-
-  always @(posedge clk) begin
-    if (seq_active_reg && seq_last) begin
-      beat_pipe_reg[0] <= hold_beat_reg;
-    end
-    for (k = 1; k < MAC_DELAY; k = k + 1) begin
-      beat_pipe_reg[k] <= beat_pipe_reg[k-1];
-    end
-  end
-
-  wire [BEAT_W-1:0] beat_flags = beat_pipe_reg[MAC_DELAY-1];
 
   // sfbc pairs
   wire item_valid;
@@ -377,14 +175,14 @@ module mqr_equalizer #(
       .rst_n      (rst_n),
       .clear      (flush),
       .beat_valid (beat_valid),
-      .beat_pair  (beat_flags[SIDE_W]),
-      .beat_second(beat_flags[SIDE_W+1]),
+      .beat_pair  (beat_pair),
+      .beat_second(beat_second),
       .beat_c1    (beat_c1),
       .beat_c2    (beat_c2),
       .beat_g     (beat_g),
-      .beat_xe    (beat_flags[SIDE_W+9+:7]),
-      .beat_ge    (beat_flags[SIDE_W+2+:7]),
-      .beat_side  (beat_flags[SIDE_W-1:0]),
+      .beat_xe    (beat_xe),
+      .beat_ge    (beat_ge),
+      .beat_side  (beat_side),
       .item_valid (item_valid),
       .item_n     (item_n),
       .item_xn    (item_xn),
@@ -420,100 +218,39 @@ module mqr_equalizer #(
       .out_side  (scaled_side)
   );
 
-  // mmse beat held while its items pass the precoder
-  reg [NA*RE_W-1:0] mhold_y_reg;
-  reg [NA*NP*RE_W-1:0] mhold_h_reg;
-  reg [NA*EXP_W-1:0] mhold_h_exp_reg;
-  reg [NA*EXP_W-1:0] mhold_y_exp_reg;
-  reg [`MQR_PRECODE_ADDR_W-2:0] mhold_address_reg;
-  reg [RE_INFO_W-15:0] mhold_info_reg;
+  // mmse items
+  wire mmse_item_valid;
+  wire [`MQR_PRECODE_ADDR_W-1:0] mmse_item_address;
+  wire [`MQR_MAX_PORTS*RE_W-1:0] mmse_item_h;
+  wire [ITEM_W-1:0] mmse_item_side;
 
-  always @(posedge clk) begin
-    if (in_keep_mmse) begin
-      mhold_y_reg <= s_ch_y;
-      mhold_h_reg <= s_ch_h;
-      mhold_h_exp_reg <= s_ch_h_exp;
-      mhold_y_exp_reg <= s_ch_y_exp;
-      mhold_address_reg <= in_address;
-      mhold_info_reg <= {s_ch_left, s_ch_eos, s_ch_last, s_ch_tag, s_ch_sc, s_ch_noise, in_layers};
-    end
-  end
+  mqr_eq_mmse_seq #(
+      .NUM_ANTENNAS(NUM_ANTENNAS),
+      .SIDE_W      (OUT_SIDE_W)
+  ) u_mmse_seq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (flush),
+      .in_keep      (in_keep_mmse),
+      .in_restart   (in_accept && s_ch_eos),
+      .in_open_loop (in_open_loop),
+      .in_four_ports(in_fstd),
+      .in_layers    (in_layers),
+      .in_pmi       (`MQR_CTX_PMI(in_ctx)),
+      .in_y         (s_ch_y),
+      .in_y_exp     (s_ch_y_exp),
+      .in_h         (s_ch_h),
+      .in_h_exp     (s_ch_h_exp),
+      .in_noise     (s_ch_noise),
+      .in_side      (in_side[OUT_SIDE_W-1:0]),
+      .seq_free     (mseq_free),
+      .item_valid   (mmse_item_valid),
+      .item_address (mmse_item_address),
+      .item_h       (mmse_item_h),
+      .item_side    (mmse_item_side)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      mseq_active_reg <= 1'b0;
-      mseq_wide_reg <= 1'b0;
-      mseq_count_reg <= {MSEQ_W{1'b0}};
-      mmse_inflight_reg <= {LEVEL_W{1'b0}};
-    end else begin
-      if (in_keep_mmse) begin
-        mseq_active_reg <= 1'b1;
-        mseq_wide_reg   <= in_wide;
-        mseq_count_reg  <= {MSEQ_W{1'b0}};
-      end else if (mseq_active_reg) begin
-        mseq_active_reg <= !mseq_period_end;
-        mseq_count_reg  <= mseq_count_reg + 1'b1;
-      end
-      mmse_inflight_reg <= mmse_inflight_reg + {{(LEVEL_W - 1) {1'b0}}, in_keep_mmse} -
-          {{(LEVEL_W - 1) {1'b0}}, mmse_written};
-    end
-  end
-
-  // items, two per antenna (layer pairs) for three or four layers
-  wire [MSEQ_W-1:0] mmse_item_last_count = mseq_wide_reg ? LAST_ITEM_WIDE : LAST_ITEM_NARROW;
-  wire mmse_item_valid = mseq_active_reg && (mseq_count_reg <= mmse_item_last_count);
-  wire [1:0] mmse_item_ant = mseq_wide_reg ? mseq_count_reg[2:1] : mseq_count_reg[1:0];
-  wire mmse_item_half = mseq_wide_reg && mseq_count_reg[0];
-  wire [ANT_W-1:0] mmse_item_ant_index = mmse_item_ant[ANT_W-1:0];
-  // beat exponents from the held words, away from the input ports
-  reg signed [6:0] mmse_xe;
-  reg signed [6:0] mmse_ge;
-  reg signed [6:0] mmse_cross_exp[0:MAX_ANT-1];
-  reg signed [6:0] mmse_energy_exp[0:MAX_ANT-1];
-  reg signed [7:0] mmse_exp_diff;
-  reg [5:0] mmse_cross_shift;
-  reg [5:0] mmse_energy_shift;
-
-  always @(*) begin
-    for (a = 0; a < MAX_ANT; a = a + 1) begin
-      if (a < NA) begin
-        mmse_cross_exp[a] =
-            $signed({mhold_h_exp_reg[a*EXP_W+EXP_W-1], mhold_h_exp_reg[a*EXP_W+:EXP_W]}) +
-            $signed({mhold_y_exp_reg[a*EXP_W+EXP_W-1], mhold_y_exp_reg[a*EXP_W+:EXP_W]});
-        mmse_energy_exp[a] = $signed({mhold_h_exp_reg[a*EXP_W+:EXP_W], 1'b0});
-      end else begin
-        mmse_cross_exp[a]  = EXP_FLOOR;
-        mmse_energy_exp[a] = EXP_FLOOR;
-      end
-    end
-    mmse_xe = exp_max(exp_max(mmse_cross_exp[0], mmse_cross_exp[1]),
-                      exp_max(mmse_cross_exp[2], mmse_cross_exp[3]));
-    mmse_ge = exp_max(
-      exp_max(
-        mmse_energy_exp[0], mmse_energy_exp[1]
-      ),
-      exp_max(
-        mmse_energy_exp[2], mmse_energy_exp[3])
-    );
-    mmse_exp_diff = mmse_xe - mmse_cross_exp[mmse_item_ant];
-    mmse_cross_shift = (mmse_exp_diff > 8'sd63) ? 6'd63 : mmse_exp_diff[5:0];
-    mmse_exp_diff = mmse_ge - mmse_energy_exp[mmse_item_ant];
-    mmse_energy_shift = (mmse_exp_diff > 8'sd63) ? 6'd63 : mmse_exp_diff[5:0];
-  end
-
-  wire [ITEM_W-1:0] mmse_item_side = {
-    mhold_info_reg[RE_INFO_W-15:`MQR_LAYER_W+`MQR_NOISE_W],
-    mmse_ge,
-    mmse_xe,
-    mhold_info_reg[`MQR_LAYER_W+`MQR_NOISE_W-1:0],
-    mmse_energy_shift,
-    mmse_cross_shift,
-    mhold_y_reg[mmse_item_ant_index*RE_W+:RE_W],
-    mmse_item_half,
-    (mseq_count_reg == mmse_item_last_count),
-    (mmse_item_ant == 2'd0)
-  };
-
+  // effective channel
   wire heff_valid;
   wire [2*`MQR_HEFF_RE_W-1:0] heff;
   wire [ITEM_W-1:0] heff_side;
@@ -525,8 +262,8 @@ module mqr_equalizer #(
       .rst_n       (rst_n),
       .clear       (flush),
       .item_valid  (mmse_item_valid),
-      .item_address({mhold_address_reg, mmse_item_half}),
-      .item_h      (mhold_h_reg[mmse_item_ant_index*NP*RE_W+:NP*RE_W]),
+      .item_address(mmse_item_address),
+      .item_h      (mmse_item_h),
       .item_side   (mmse_item_side),
       .heff_valid  (heff_valid),
       .heff        (heff),
@@ -612,85 +349,42 @@ module mqr_equalizer #(
       .m_side      (solve_side)
   );
 
-  assign mmse_written = solve_valid;
-
   // output fifo, both paths
-  wire fifo_in_ready;
-  wire [OUT_W-1:0] fifo_out;
-  wire fifo_in_valid = scaled_valid || solve_valid;
-  wire [OUT_W-1:0] fifo_in_data;
+  wire [OUT_SIDE_W-1:0] out_side;
 
-  assign out_written = fifo_in_valid;
-
-  generate
-    if (MAX_LAYERS > 1) begin : g_fifo_in
-      assign fifo_in_data = solve_valid ? {solve_sinr, solve_sym, solve_side} : {
-        {(MAX_LAYERS - 1) * `MQR_SINR_W{1'b0}},
-        scaled_sinr,
-        {(MAX_LAYERS - 1) * SYM_W{1'b0}},
-        scaled_sym,
-        scaled_side[OUT_SIDE_W-1:0]
-      };
-    end else begin : g_fifo_in_single
-      assign fifo_in_data = solve_valid ? {solve_sinr, solve_sym, solve_side} :
-          {scaled_sinr, scaled_sym, scaled_side[OUT_SIDE_W-1:0]};
-    end
-  endgenerate
-
-  // symbols and the rest in two arrays, each within the size kept in flops
-  localparam integer FIFO_SYM_W = MAX_LAYERS * SYM_W;
-  localparam integer FIFO_REST_W = OUT_W - FIFO_SYM_W;
-
-  wire [FIFO_REST_W-1:0] fifo_rest_out;
-  wire [FIFO_SYM_W-1:0] fifo_sym_out;
-  wire fifo_sym_in_ready;
-  wire fifo_sym_out_valid;
-  wire [LEVEL_W-1:0] fifo_sym_level;
-
-  mqr_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(FIFO_REST_W)
-  ) u_out_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (1'b0),
-      .s_valid(fifo_in_valid),
-      .s_ready(fifo_in_ready),
-      .s_data ({fifo_in_data[OUT_W-1-:MAX_LAYERS*`MQR_SINR_W], fifo_in_data[OUT_SIDE_W-1:0]}),
-      .m_valid(m_eq_valid),
-      .m_ready(m_eq_ready),
-      .m_data (fifo_rest_out),
-      .level  (fifo_level)
+  mqr_eq_order #(
+      .MAX_LAYERS(MAX_LAYERS),
+      .SIDE_W    (OUT_SIDE_W)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (flush),
+      .in_mmse   (in_mmse),
+      .in_accept (in_accept),
+      .sfbc_free (seq_free),
+      .mmse_free (mseq_free),
+      .in_grant  (in_grant),
+      .pending   (order_pending),
+      .sfbc_valid(scaled_valid),
+      .sfbc_sym  (scaled_sym),
+      .sfbc_sinr (scaled_sinr),
+      .sfbc_side (scaled_side[OUT_SIDE_W-1:0]),
+      .mmse_valid(solve_valid),
+      .mmse_sym  (solve_sym),
+      .mmse_sinr (solve_sinr),
+      .mmse_side (solve_side),
+      .m_valid   (m_eq_valid),
+      .m_ready   (m_eq_ready),
+      .m_sym     (m_eq_sym),
+      .m_sinr    (m_eq_sinr),
+      .m_side    (out_side)
   );
 
-  mqr_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(FIFO_SYM_W)
-  ) u_sym_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (1'b0),
-      .s_valid(fifo_in_valid),
-      .s_ready(fifo_sym_in_ready),
-      .s_data (fifo_in_data[OUT_SIDE_W+:FIFO_SYM_W]),
-      .m_valid(fifo_sym_out_valid),
-      .m_ready(m_eq_ready),
-      .m_data (fifo_sym_out),
-      .level  (fifo_sym_level)
-  );
-
-  assign fifo_out = {
-    fifo_rest_out[FIFO_REST_W-1:OUT_SIDE_W], fifo_sym_out, fifo_rest_out[OUT_SIDE_W-1:0]
-  };
-
-  assign m_eq_sc = fifo_out[SIDE_SC_LSB+:`MQR_SC_W];
-  assign m_eq_tag = fifo_out[SIDE_TAG_LSB+:`MQR_TAG_W];
-  assign m_eq_last = fifo_out[SIDE_LAST_LSB];
-  assign m_eq_eos = fifo_out[SIDE_EOS_LSB];
-  assign m_eq_left = fifo_out[SIDE_LEFT_LSB+:`MQR_RE_LEFT_W];
-
-  assign m_eq_sym = fifo_out[OUT_SIDE_W+:MAX_LAYERS*SYM_W];
-  assign m_eq_sinr = fifo_out[OUT_SIDE_W+MAX_LAYERS*SYM_W+:MAX_LAYERS*`MQR_SINR_W];
+  assign m_eq_sc   = out_side[SIDE_SC_LSB+:`MQR_SC_W];
+  assign m_eq_tag  = out_side[SIDE_TAG_LSB+:`MQR_TAG_W];
+  assign m_eq_last = out_side[SIDE_LAST_LSB];
+  assign m_eq_eos  = out_side[SIDE_EOS_LSB];
+  assign m_eq_left = out_side[SIDE_LEFT_LSB+:`MQR_RE_LEFT_W];
 
   wire [`MQR_SINR_W-1:0] out_sinr0 = m_eq_sinr[0+:`MQR_SINR_W];
 
@@ -719,6 +413,6 @@ module mqr_equalizer #(
 
   assign eq_meas_valid = meas_valid_reg;
   assign eq_meas_sinr = meas_sinr_reg;
-  assign eq_busy = seq_active_reg || (inflight_reg != {LEVEL_W{1'b0}}) || m_eq_valid;
+  assign eq_busy = seq_active || order_pending || m_eq_valid;
 
 endmodule

@@ -23,6 +23,22 @@ MMSE solver (see the unit section Equalizer: spatial multiplexing) factors the
 matrix and returns the unbiased layer symbols with their SINR. Both paths
 write into one output FIFO, in the order their REs were accepted.
 
+The unit is built from these modules:
+
+===================== ===========================================================
+module                contents
+===================== ===========================================================
+``mqr_equalizer``     input decode, epoch and drain, subframe SINR sum
+``mqr_eq_sfbc_seq``   antenna sequencer of MRC and SFBC beats, port pair, MAC
+``mqr_eq_pair``       pair stage
+``mqr_eq_scale``      output stage of MRC and SFBC
+``mqr_eq_mmse_seq``   MMSE item sequencer, open-loop precoder counters
+``mqr_eq_precode``    precoding stage
+``mqr_eq_gram``       Gram stage
+``mqr_eq_solve``      MMSE solver
+``mqr_eq_order``      turns of the two paths, beats in flight, output FIFO
+===================== ===========================================================
+
 Ports
 -----
 

@@ -4,6 +4,7 @@ mqr_ctrl_checker.sv
 mqr_ctrl_queue_checker.sv
 mqr_demapper_checker.sv
 mqr_equalizer_checker.sv
+mqr_eq_order_checker.sv
 mqr_eq_solve_checker.sv
 mqr_fft_bf_checker.sv
 mqr_fft_checker.sv
