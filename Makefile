@@ -4,11 +4,16 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test test-verilator coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test test-suite test-verilator coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
-check: lint elab test formal mutants
+# .ci/run starts every target of check at once. The runs of test share one
+# pool of slots, and the mutants and proofs run beside it. Coverage runs the
+# suite again under Verilator at two to three times the processor time, which
+# would take check past the CI's time limit, so it runs outside check
+check: test mutants formal lint elab
+check: MUTANT_JOBS = 3
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -21,9 +26,16 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB) --top mqr_rx_$* -F rtl/mqr_rx_$*.f
 
-test:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" dv/run_tests.sh
-	$(MAKE) search-ci
+# runs wait for a free slot of the pool, the longest first, and a Verilator run
+# counts as four times its cycles
+POOL_SLOTS ?= $(JOBS)
+POOL = POOL_DIR=$(abspath $(BUILD_DIR))/pool POOL_SLOTS=$(POOL_SLOTS)
+POOL_RUN = $(POOL) POOL_COMMAND="$(SIM_RUN)" SIM_RUN=$(CURDIR)/dv/job_pool.sh
+
+test: test-suite search-ci
+
+test-suite:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=64 $(POOL_RUN) dv/run_tests.sh
 
 SEARCH_JOBS ?= 8
 
@@ -31,7 +43,8 @@ search:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/search JOBS=$(SEARCH_JOBS) SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
 
 search-ci:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell" JOBS=7 SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell" JOBS=7 \
+	    $(POOL_RUN) dv/search/run_search.sh
 
 # every test of the suite by default
 VERILATOR_TESTS ?=
@@ -42,10 +55,9 @@ test-verilator:
 	$(if $(VERILATOR_TESTS),,VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models \
 	    $(MAKE) search-ci SIM_RUN=$(CURDIR)/dv/verilator.sh BUILD_DIR=$(abspath $(BUILD_DIR))/verilator)
 
-COVERAGE_JOBS ?= $(JOBS)
-
 coverage:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(COVERAGE_JOBS) dv/coverage.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=64 $(POOL) POOL_COMMAND=$(CURDIR)/dv/verilator.sh POOL_WEIGHT=4 \
+	    COVERAGE_SIM=$(CURDIR)/dv/job_pool.sh dv/coverage.sh
 
 # each proof fails on a counterexample, an error or its time limit
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
@@ -57,8 +69,10 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	cd dv/formal && TMPDIR=/tmp sby -f -d $(abspath $(BUILD_DIR))/formal/$* $*.sby >$(abspath $(BUILD_DIR))/formal/$*.log; \
 	    status=$$?; grep -E "summary: (engine|failed)|DONE" $(abspath $(BUILD_DIR))/formal/$*.log; exit $$status
 
+MUTANT_JOBS ?= $(JOBS)
+
 mutants:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
 
 mutants-prove:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/mutants/prove.sh

@@ -111,7 +111,8 @@ run_row() {
         echo "build error, log $out/$id.build.log" >"$out/$id.result"
         return
     fi
-    verdict=$(run_test "$copy" "$test" "$out/$id.log")
+    # the first error ends the run, because any error already fails it
+    verdict=$(SIM_STOP_AFTER_ERRORS=1 run_test "$copy" "$test" "$out/$id.log")
     case $verdict in
     fail) echo "killed${note:+ ($note)}" >"$out/$id.result" ;;
     pass) echo "survived${note:+ ($note)}, log $out/$id.log" >"$out/$id.result" ;;
@@ -127,12 +128,14 @@ needed=$(echo "$rows" | awk -F'\t' -v units=" $units_run " -v only="$only" \
     'index(units, " " $2 " ") && (only == "  " || index(only, " " $1 " ")) { print $9 }' | sort -u)
 for test in $needed; do
     (
+        start=$SECONDS
         fresh_copy "$out/base_$test"
         if build_ok "$out/base_$test" "$test" "$out/base_$test.build.log"; then
             run_test "$out/base_$test" "$test" "$out/base_$test.log" >"$out/base_$test.result"
         else
             echo "build error" >"$out/base_$test.result"
         fi
+        echo "$((SECONDS - start))" >"$out/base_$test.time"
     ) &
 done
 wait
@@ -149,6 +152,12 @@ if [ "$baseline_bad" = 1 ]; then
     exit 1
 fi
 
+# rows whose test ran longest on the unmodified sources start first
+sorted=$(while IFS= read -r row; do
+    test=$(echo "$row" | cut -f9)
+    printf '%s\t%s\n' "$(cat "$out/base_$test.time" 2>/dev/null || echo 0)" "$row"
+done <<<"$rows" | sort -t$'\t' -k1,1rn -s | cut -f2-)
+
 running=0
 while IFS=$'\t' read -r id unit file line class operator old new test status; do
     [ -z "$id" ] && continue
@@ -161,7 +170,7 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
         wait -n
         running=$((running - 1))
     fi
-done <<<"$rows"
+done <<<"$sorted"
 wait
 
 killed=0
