@@ -646,40 +646,63 @@ with its reason. The generated constant tables are excluded as a group.
 Cover points
 ~~~~~~~~~~~~
 
-The module ``mqr_coverage`` (``dv/tb/mqr_coverage.sv``) is bound to
-``mqr_rx`` in the top-level and search testbenches. Each bin is a counter,
-because Verilator reports no covergroup coverage, and every bin prints a
-line ``COVER point.bin hits`` at the end of a run. The coverage script adds
-the bins of all runs.
+The cover points of the test plan are SystemVerilog covergroups in the module
+``mqr_coverage`` (``dv/tb/mqr_coverage.sv``), which is bound to ``mqr_rx`` in
+the top-level and search testbenches. Verilator writes every bin into the
+coverage data of the run, next to the line and branch points.
+``dv/coverage_report.py`` adds each bin over all runs by its name (covergroup,
+coverpoint or cross, bin), so a bin can be hit by either build. Every bin
+must be hit at least once. Ignore bins are listed and not required. An
+illegal bin stops the run in which it is hit, and a hit illegal bin in the
+merged data fails the target as well. The log of each run ends with the
+coverage of each covergroup in that run. That figure is for information only,
+and Verilator and the simulator weight its bins differently.
 
-=============== ================================================================
-point           bins
-=============== ================================================================
-``mode``        every LLR beat by transmission scheme, CRS ports and modulation:
-                single port with one port, SFBC with two and SFBC-FSTD with
-                four, each with QPSK, 16QAM, 64QAM and 256QAM (12 bins)
-``crs_edge``    a CRS RE on the lowest and on the highest subcarrier of the band,
-                from the CRS shift of 3GPP TS 36.211, section 6.10.1.2
-``slip``        a window slip later or earlier that lands on symbol 1 to 6, on
-                symbol 7 or on symbol 8 to 13 (from the tag's slip field), and a
-                slip that lands on symbol 0 (from ``trk_slip``)
-``descriptor``  each subframe request classified against a copy of the
-                descriptor queue built from the register writes: head matches,
-                a late entry dropped, head ahead, and an empty queue
-``llr_stall``   length of each stall on ``m_axis_llr``: 1, 2 to 7, 8 to 255 and
-                256 cycles or more
-``drain``       the write that clears ``INPUT_EN``, with LLRs of the carrier in
-                the demapper or on the output, while receiving otherwise, and
-                while not receiving
-``reset``       ``rst_n`` asserted with LLRs in the demapper or on the output,
-                with only other units busy, and during a search
-``search``      ``sss_done`` with and without a cell found, and an instant lost
-                at the PSS searcher (``pss_overrun``)
-=============== ================================================================
+================= ========================= ==================================================
+covergroup        sampled at                bins
+================= ========================= ==================================================
+``mode_cg``       every LLR beat of a       the nine modes (``SCHEME``, ``PORTS`` and
+                  demapper lane             ``LAYERS``) of one or two layers, crossed with the
+                                            modulation of the beat (36 bins): single port,
+                                            SFBC, SFBC-FSTD, closed loop on two and on four
+                                            ports with one or two layers, and open loop on two
+                                            and on four ports with two layers
+``wide_mode_cg``  the same, three and four  closed and open loop on four ports with three and
+                  layers                    four layers, crossed with the modulation (16 bins)
+``crs_edge_cg``   every CRS RE              a CRS on the lowest and on the highest subcarrier
+                                            of the band, from the CRS shift of 3GPP TS 36.211,
+                                            section 6.10.1.2
+``slip_cg``       first sample of a symbol  earlier and later slips crossed with the symbol
+                  on antenna 0              whose window they move: 0, 1 to 6, 7 and 8 to 13
+``descriptor_cg`` each subframe request     head matches, a late entry dropped, head ahead,
+                                            empty queue
+``llr_stall_cg``  end of a stall on         1, 2 to 7, 8 to 255 and 256 cycles or more
+                  ``m_axis_llr``
+``drain_cg``      the write that clears     LLRs of the carrier in the demapper or on the
+                  ``INPUT_EN``              output, receiving otherwise, not receiving
+``reset_cg``      ``rst_n`` asserted        LLRs in the demapper or on the output, only other
+                                            units busy, a search busy
+``search_cg``     ``sss_done`` and          a cell found, no cell found, an instant lost at
+                  ``pss_overrun``           the PSS searcher
+================= ========================= ==================================================
 
-The copy of the descriptor queue takes a push at its write response, so a
-push that lands within a cycle or two of a subframe request can be
-classified against the queue as it was before the push.
+The modulation of a beat is ``MOD1`` on the layers of codeword 1 (3GPP TS
+36.211, section 6.3.3.2) and ``MOD0`` otherwise. Every combination of scheme,
+ports and layers that a push refuses is an illegal bin of ``mode_cg``
+(interface specification, section Validation). Three and four layers are
+illegal there as well, because the large build samples them into
+``wide_mode_cg``, which only a build of more than two layers constructs, and
+the small build refuses them.
+
+A slip onto symbols 1 to 13 takes its direction from the change of the tag's
+slip sum. That sum restarts at the subframe boundary, so a slip onto symbol 0
+takes its direction from the sign of ``trk_timing`` at the first sample of
+symbol 0, which is the timing state left by the close that slipped (tracking
+specification, section Loops). It counts only when the previous symbol on
+antenna 0 was the last symbol of the previous subframe, and a state of
+exactly 0 is not counted. The copy of the descriptor queue takes a push at
+its write response, so a push that lands within a cycle or two of a subframe
+request can be classified against the queue as it was before the push.
 
 ``ahead_stall`` (small build) covers the head-ahead descriptor, the long
 output stalls and the drain before reception. It drains a carrier whose

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# line and branch coverage of rtl/ and the cover points, over every test of the
-# suite under Verilator: the tests of dv/run_tests.sh and the search cases of
-# search-ci; prints the table of dv/coverage_report.py
+# line and branch coverage of rtl/ and the covergroup bins, over every test of
+# the suite under Verilator: the tests of dv/run_tests.sh and the search cases
+# of search-ci; prints the tables of dv/coverage_report.py
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -11,7 +11,7 @@ start=$(date +%s)
 
 rm -rf "$out/tb" "$out/search" "$out/annotated" "$out/merged.dat"
 mkdir -p "$out"
-export VERILATOR_DIR=${VERILATOR_DIR:-${BUILD_DIR:-$root/build}/verilator_models} SIM_RUN=$root/dv/verilator.sh
+export VERILATOR_DIR=${VERILATOR_DIR:-${BUILD_DIR:-$root/build}/verilator_models} SIM_RUN=${COVERAGE_SIM:-$root/dv/verilator.sh}
 
 # the search runs of search-ci
 search_seeds="1 2 3"
@@ -21,7 +21,7 @@ search_runs=$(for seed in $search_seeds; do echo "trial_$seed"; done
 
 # both runners share the job count, a quarter of it for the search cases
 search_jobs=$(((jobs + 3) / 4))
-TESTS= BUILD_DIR=$out/tb JOBS=$((jobs - search_jobs > 0 ? jobs - search_jobs : 1)) SIM_TB=$root/dv/verilator.sh \
+TESTS= BUILD_DIR=$out/tb JOBS=$((jobs - search_jobs > 0 ? jobs - search_jobs : 1)) SIM_TB=${COVERAGE_SIM:-$root/dv/verilator.sh} \
     "$root/dv/run_tests.sh" >"$out/tests.txt" 2>&1 &
 tests=$!
 BUILD_DIR=$out/search SEEDS="$search_seeds" CASES="$search_cases" JOBS=$search_jobs \
@@ -52,10 +52,17 @@ done
 verilator_coverage --write "$out/merged.dat" "${data[@]}" || status=1
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" >/dev/null || status=1
 
-# every top-level test and search run binds the cover points
-mapfile -t logs < <(awk 'NF == 4 && ($2 == "small" || $2 == "large") { print $1 }' "$root/dv/run_tests.sh" |
-    sed "s|.*|$out/tb/&.log|"
-    echo "$search_runs" | sed "s|.*|$out/search/&.log|")
-python3 "$root/dv/coverage_report.py" "$out/merged.dat" "$root/dv/coverage_waivers.txt" "${logs[@]}" || status=1
+# every top-level test and search run binds the covergroups
+mapfile -t bound < <(awk 'NF == 4 && ($2 == "small" || $2 == "large") { print $1 }' "$root/dv/run_tests.sh" |
+    sed "s|.*|$out/tb/&.dat|"
+    echo "$search_runs" | sed "s|.*|$out/search/&.dat|")
+for run in "${bound[@]}"; do
+    if [ -s "$run" ] && ! grep -qa "covergroup" "$run"; then
+        echo "ERROR $run holds no covergroup bins"
+        status=1
+    fi
+done
+python3 "$root/dv/coverage_report.py" "$out/merged.dat" "$root/dv/coverage_waivers.txt" \
+    "$root/dv/tb/mqr_coverage.sv" || status=1
 echo "coverage run took $(($(date +%s) - start)) s, annotated sources in $out/annotated"
 exit "$status"

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ per unit, and the cover points of the tests.
+"""Line and branch coverage of rtl/ per unit, and the covergroup bins of the tests.
 
-usage: coverage_report.py MERGED.dat WAIVERS LOG...
-Exits non-zero below the target, on an unhit cover bin, on a line it cannot
-parse, or when a file of rtl/ or a cover section is missing.
+usage: coverage_report.py MERGED.dat WAIVERS COVERAGE_MODULE
+Exits non-zero below the target, on an unhit bin, on a hit illegal bin, on a
+line it cannot parse, when a file of rtl/ has no point, or when a covergroup
+of the coverage module left no bins in the data.
 """
 import collections
 import os
@@ -54,9 +55,12 @@ def read_waivers(path, problems):
 
 
 def read_points(path, root, problems):
-    """(file, kind, line, column, comment) -> hits, summed over instances"""
+    """line and branch points of rtl/, (file, kind, line, column, comment) -> hits
+    summed over instances, and covergroup bins, name -> [type, hits] summed over
+    every model that wrote them"""
     points = collections.Counter()
     spans = {}
+    bins = {}
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             if text.startswith("#") or not text.strip():
@@ -66,6 +70,21 @@ def read_points(path, root, problems):
                 fail(problems, f"{path}:{number}: cannot parse")
                 continue
             fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if part)
+            hits = int(match.group(2))
+
+            # the small and large models, and the search model, name the same
+            # source by different paths, so a bin is known by its name alone
+            if fields.get("t") == "covergroup":
+                if "h" not in fields:
+                    fail(problems, f"{path}:{number}: covergroup bin without a name")
+                    continue
+                kind = fields.get("bin_type", "bin")
+                entry = bins.setdefault(fields["h"], [kind, 0])
+                if entry[0] != kind:
+                    fail(problems, f"{fields['h']}: a {entry[0]} in one model and a {kind} in another")
+                entry[1] += hits
+                continue
+
             try:
                 name = os.path.relpath(os.path.realpath(fields["f"]), root)
                 kind = fields["t"]
@@ -75,9 +94,14 @@ def read_points(path, root, problems):
                 continue
             if not name.startswith("rtl/") or kind not in ("line", "branch"):
                 continue
-            points[key] += int(match.group(2))
+            points[key] += hits
             spans[key] = fields.get("S", fields["l"])
-    return points, spans
+    return points, spans, bins
+
+
+def declared_covergroups(path):
+    with open(path) as handle:
+        return re.findall(r"^\s*covergroup\s+(\w+)", handle.read(), re.MULTILINE)
 
 
 def span_lines(span):
@@ -87,11 +111,11 @@ def span_lines(span):
 
 
 def main():
-    merged, waiver_path, logs = sys.argv[1], sys.argv[2], sys.argv[3:]
+    merged, waiver_path, module_path = sys.argv[1:4]
     root = os.path.realpath(os.path.join(os.path.dirname(__file__), ".."))
     problems = []
     waived_files, waived_lines = read_waivers(waiver_path, problems)
-    points, spans = read_points(merged, root, problems)
+    points, spans, bins = read_points(merged, root, problems)
 
     # a line counts once, hit when any point that spans it was hit
     line_hit = {}
@@ -151,30 +175,32 @@ def main():
     if line_total < TARGET or branch_total < TARGET:
         fail(problems, f"line or branch coverage below {TARGET:.0f} %")
 
-    # cover bins summed over the tests that bind the coverage module
-    bins = collections.Counter()
-    sections = 0
-    for log in logs:
-        if not os.path.isfile(log):
-            fail(problems, f"{log}: no such log")
-            continue
-        with open(log, errors="replace") as handle:
-            found = False
-            for text in handle:
-                match = re.match(r"^COVER (\S+) (\d+)$", text.strip())
-                if match:
-                    bins[match.group(1)] += int(match.group(2))
-                    found = True
-            sections += found
-            if not found:
-                fail(problems, f"{log}: no cover points in the log")
-    if sections == 0:
-        fail(problems, "no log holds the cover points")
-    print(f"cover points, summed over {sections} runs:")
+    # covergroup bins; ignore and illegal bins are listed but not required
+    groups = declared_covergroups(module_path)
+    if not groups:
+        fail(problems, f"{module_path}: no covergroup declared")
+    for group in groups:
+        if not any(name.split(".")[0] == group for name in bins):
+            fail(problems, f"covergroup {group} left no bins in the coverage data")
+    for name in bins:
+        if name.split(".")[0] not in groups:
+            fail(problems, f"bin {name} belongs to no covergroup of {os.path.relpath(module_path, root)}")
+    required = [name for name in bins if bins[name][0] == "bin"]
+    hit = sum(1 for name in required if bins[name][1] > 0)
+    print(f"covergroup bins, summed over every run: {hit} of {len(required)} hit")
+    for group in groups:
+        names = [name for name in required if name.split(".")[0] == group]
+        print(f"  {group:<18} {sum(1 for name in names if bins[name][1] > 0):>4} of {len(names):<4} hit")
     for name in sorted(bins):
-        print(f"  {name:<34} {bins[name]:>10}")
-        if bins[name] == 0:
-            fail(problems, f"cover bin {name} was never hit")
+        kind, hits = bins[name]
+        note = "" if kind == "bin" else f" ({kind})"
+        print(f"  {name:<58} {hits:>10}{note}")
+        if kind == "bin" and hits == 0:
+            fail(problems, f"bin {name} was never hit")
+        elif kind == "illegal" and hits > 0:
+            fail(problems, f"illegal bin {name} was hit")
+        elif kind not in ("bin", "ignore", "illegal"):
+            fail(problems, f"bin {name} is of type {kind}, which the report does not judge")
 
     print(f"coverage: {'FAIL' if problems else 'PASS'}, {len(problems)} problems")
     return 1 if problems else 0

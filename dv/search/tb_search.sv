@@ -122,7 +122,8 @@ module tb_search;
 
   bind mqr_rx mqr_coverage #(
       .NUM_CARRIERS(NUM_CARRIERS),
-      .NUM_ANTENNAS(NUM_ANTENNAS)
+      .NUM_ANTENNAS(NUM_ANTENNAS),
+      .MAX_LAYERS  (MAX_LAYERS)
   ) u_coverage (.*);
 
   mqr_tb_axil #(

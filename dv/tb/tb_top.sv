@@ -136,7 +136,8 @@ module tb;
 
   bind mqr_rx mqr_coverage #(
       .NUM_CARRIERS(NUM_CARRIERS),
-      .NUM_ANTENNAS(NUM_ANTENNAS)
+      .NUM_ANTENNAS(NUM_ANTENNAS),
+      .MAX_LAYERS  (MAX_LAYERS)
   ) u_coverage (.*);
 
   // transceiver, one driver per carrier
