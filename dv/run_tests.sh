@@ -53,6 +53,10 @@ drift_neg_multipath small 43  3000000
 drain            small 20  3800000
 port_change      small 16  2600000
 large_basic      large 31  2500000
+large_mmse_ol3   large 93  1400000
+slip_later       small 90  2000000
+slip_earlier     small 91  2000000
+drain_quiet      small 92  2400000
 unscheduled      small 14  3800000
 crs_edge_high    small 18  1800000
 crs_edge_low     small 17  1800000

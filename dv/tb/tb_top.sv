@@ -1281,6 +1281,7 @@ module tb;
 `include "tests_cover.svh"
 `include "tests_trk.svh"
 `include "tests_mmse.svh"
+`include "tests_cover2.svh"
 
   initial begin
     direct_read = 0;
@@ -1372,6 +1373,7 @@ module tb;
       "overflow": fork test_overflow(); start_streams(); join
       "search_lock": fork test_search_lock(); start_streams(); join
       "ahead_stall": fork test_ahead_stall(); start_streams(); join
+      "slip_later", "slip_earlier", "drain_quiet", "large_mmse_ol3": fork run_cover2(test_name); start_streams(); join
       "reset_fft": fork test_reset_mid("fft"); start_streams(); join
       "reset_llr_hold": fork test_reset_mid("llr"); start_streams(); join
       "drain_fft", "drain_llr_hold", "large_drain_fft", "large_drain_hold": begin
