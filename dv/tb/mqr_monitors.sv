@@ -507,6 +507,25 @@ module mqr_monitors
                                    $sformatf("%0h", got));
   endfunction
 
+  // MON_CHECK counts and compares as check() does, but formats the text only
+  // on a mismatch, to keep string formatting out of the per-beat path. It
+  // expands to an if without else, so it must not be the then-branch of an
+  // if that has an else
+  string differ_expected;
+  string differ_got;
+
+  function automatic bit differs(input int unit, input logic [191:0] expected,
+                                 input logic [191:0] got);
+    checks[unit]++;
+    if (expected === got) return 0;
+    differ_expected = $sformatf("%0h", expected);
+    differ_got = $sformatf("%0h", got);
+    return 1;
+  endfunction
+
+`define MON_CHECK(unit, txn, what, expected, got) \
+    if (differs(unit, expected, got)) mismatch(unit, txn, what, differ_expected, differ_got)
+
   function automatic void fail(input int unit, input longint txn, input string what);
     checks[unit]++;
     mismatch(unit, txn, what, "-", "-");
@@ -767,10 +786,10 @@ module mqr_monitors
       return;
     end
     sample = fe_expect[lane].pop_front();
-    check(U_FE, transactions[U_FE], $sformatf("lane %0d fill", lane), sample.fill, fe_fill);
-    check(U_FE, transactions[U_FE], $sformatf("lane %0d data", lane), sample.data[31:0], fe_data);
-    check(U_FE, transactions[U_FE], $sformatf("lane %0d time", lane), sample.stamp[`MQR_COUNT_W-1:0],
-          fe_time);
+    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d fill", lane), sample.fill, fe_fill);
+    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d data", lane), sample.data[31:0], fe_data);
+    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d time", lane), sample.stamp[`MQR_COUNT_W-1:0],
+               fe_time);
   endtask
 
   task automatic srch_check();
@@ -783,10 +802,10 @@ module mqr_monitors
       return;
     end
     sample = srch_expect[ant].pop_front();
-    check(U_FE, transactions[U_FE], $sformatf("srch antenna %0d data", ant), sample.data[31:0],
-          srch_data);
-    check(U_FE, transactions[U_FE], $sformatf("srch antenna %0d time", ant),
-          sample.stamp[`MQR_COUNT_W-1:0], srch_time);
+    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("srch antenna %0d data", ant), sample.data[31:0],
+               srch_data);
+    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("srch antenna %0d time", ant),
+               sample.stamp[`MQR_COUNT_W-1:0], srch_time);
   endtask
 
   always @(posedge clk) begin
@@ -957,9 +976,9 @@ module mqr_monitors
                       sext(64'(`MQR_TAG_SLIP(trk_last_tag[c])), `MQR_TAG_SLIP_W));
           distance = int'((stamp_ts(start) - stamp_ts(trk_last_start[c]) + 64'd314572800) %
                           64'd314572800);
-          check(U_TRK, transactions[U_TRK], $sformatf(
-                "sf %0d sym %0d window start after sym %0d, in Ts", tag_sf(td_tag),
-                tag_sym(td_tag), tag_sym(trk_last_tag[c])), expected[31:0], distance[31:0]);
+          `MON_CHECK(U_TRK, transactions[U_TRK], $sformatf(
+                     "sf %0d sym %0d window start after sym %0d, in Ts", tag_sf(td_tag),
+                     tag_sym(td_tag), tag_sym(trk_last_tag[c])), expected[31:0], distance[31:0]);
         end
         ref_check_window(c, td_tag, start);
         trk_last_tag[c] = td_tag;
@@ -976,9 +995,9 @@ module mqr_monitors
       trk_pos[lane] = -2;
       return;
     end
-    check(U_TRK, transactions[U_TRK], $sformatf("lane %0d sf %0d sym %0d sample %0d", lane,
-                                                tag_sf(td_tag), tag_sym(td_tag), trk_n[lane]),
-          trk_value[lane][index % TRK_DEPTH][31:0], td_data);
+    `MON_CHECK(U_TRK, transactions[U_TRK], $sformatf("lane %0d sf %0d sym %0d sample %0d", lane,
+                                                     tag_sf(td_tag), tag_sym(td_tag), trk_n[lane]),
+               trk_value[lane][index % TRK_DEPTH][31:0], td_data);
   endtask
 
   always @(posedge clk) begin
@@ -1099,9 +1118,9 @@ module mqr_monitors
         fail(U_FFT, transactions[U_FFT], "token on bin with no matching token accepted on td");
         return;
       end
-      check(U_FFT, transactions[U_FFT], "token tag", tag_without_exp(token.tag), bin_tag);
-      check(U_FFT, transactions[U_FFT], "token flags first, last, index", 0,
-            {bin_first, bin_last, bin_index});
+      `MON_CHECK(U_FFT, transactions[U_FFT], "token tag", tag_without_exp(token.tag), bin_tag);
+      `MON_CHECK(U_FFT, transactions[U_FFT], "token flags first, last, index", 0,
+                 {bin_first, bin_last, bin_index});
       for (int a = 0; a < NA; a++) begin
         for (int i = 0; i < fft_pending[carrier*NA+a].size(); i++) begin
           mon_fft_symbol pending;
@@ -1154,14 +1173,14 @@ module mqr_monitors
     begin
       int k;
       k = bit_reverse(fft_q, tag_nsize(fft_tag) + 7);
-      check(U_FFT, transactions[U_FFT], $sformatf("bin %0d index", fft_q), k, bin_index);
-      check(U_FFT, transactions[U_FFT], $sformatf("bin %0d data", k),
-            re_pack(fft_out_re[k], fft_out_im[k]), bin_data);
-      check(U_FFT, transactions[U_FFT], $sformatf("bin %0d tag and exponent", k), fft_tag, bin_tag);
-      check(U_FFT, transactions[U_FFT], $sformatf("bin %0d first, last", k),
-            {fft_q == 0, fft_q == fft_n - 1}, {bin_first, bin_last});
-      check(U_FFT, transactions[U_FFT], $sformatf("bin %0d saturation pulse", k),
-            fft_q == fft_n - 1 && fft_sat_model, fft_sat[carrier]);
+      `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d index", fft_q), k, bin_index);
+      `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d data", k),
+                 re_pack(fft_out_re[k], fft_out_im[k]), bin_data);
+      `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d tag and exponent", k), fft_tag, bin_tag);
+      `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d first, last", k),
+                 {fft_q == 0, fft_q == fft_n - 1}, {bin_first, bin_last});
+      `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d saturation pulse", k),
+                 fft_q == fft_n - 1 && fft_sat_model, fft_sat[carrier]);
       fft_q++;
       if (fft_q == fft_n) fft_active = 0;
     end
@@ -1290,11 +1309,11 @@ module mqr_monitors
       return;
     end
     beat = rb_crs_expect.pop_front();
-    check(U_RB, transactions[U_RB], $sformatf("crs sym %0d m %0d data", tag_sym(beat.tag), beat.idx),
-          beat.data, crs_data);
-    check(U_RB, transactions[U_RB], "crs port, index, last", {beat.port, beat.idx, beat.last},
-          {int'(crs_port), int'(crs_idx), crs_last});
-    check(U_RB, transactions[U_RB], "crs tag", beat.tag, crs_tag);
+    `MON_CHECK(U_RB, transactions[U_RB], $sformatf("crs sym %0d m %0d data", tag_sym(beat.tag), beat.idx),
+               beat.data, crs_data);
+    `MON_CHECK(U_RB, transactions[U_RB], "crs port, index, last", {beat.port, beat.idx, beat.last},
+               {int'(crs_port), int'(crs_idx), crs_last});
+    `MON_CHECK(U_RB, transactions[U_RB], "crs tag", beat.tag, crs_tag);
   endtask
 
   task automatic rb_list(input mon_rb_symbol symbol);
@@ -1347,9 +1366,9 @@ module mqr_monitors
              "token on re ahead of sf %0d sym %0d", tag_sf(symbol.tag), tag_sym(symbol.tag)));
         return;
       end
-      check(U_RB, transactions[U_RB], "token tag", symbol.tag, tag);
-      check(U_RB, transactions[U_RB], "token fields", 0,
-            {re_sc[c*`MQR_SC_W+:`MQR_SC_W], re_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W], re_last[c]});
+      `MON_CHECK(U_RB, transactions[U_RB], "token tag", symbol.tag, tag);
+      `MON_CHECK(U_RB, transactions[U_RB], "token fields", 0,
+                 {re_sc[c*`MQR_SC_W+:`MQR_SC_W], re_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W], re_last[c]});
       void'(rb_symbols[c].pop_front());
       return;
     end
@@ -1371,24 +1390,24 @@ module mqr_monitors
       logic [`MQR_MAX_PORTS*`MQR_EST_SLOT_W-1:0] slots;
       sc = symbol.sc_list[symbol.pos];
       total = symbol.sc_list.size();
-      check(U_RB, transactions[U_RB], "tag", symbol.tag, tag);
-      check(U_RB, transactions[U_RB], $sformatf("sym %0d sc", tag_sym(symbol.tag)), sc,
-            re_sc[c*`MQR_SC_W+:`MQR_SC_W]);
+      `MON_CHECK(U_RB, transactions[U_RB], "tag", symbol.tag, tag);
+      `MON_CHECK(U_RB, transactions[U_RB], $sformatf("sym %0d sc", tag_sym(symbol.tag)), sc,
+                 re_sc[c*`MQR_SC_W+:`MQR_SC_W]);
       for (int a = 0; a < NA; a++) begin
-        check(U_RB, transactions[U_RB], $sformatf("sym %0d sc %0d antenna %0d data",
-                                                  tag_sym(symbol.tag), sc, a),
-              symbol.re[a][sc], re_data[(c*NA+a)*`MQR_RE_W+:`MQR_RE_W]);
-        check(U_RB, transactions[U_RB], $sformatf("antenna %0d exponent", a),
-              symbol.exp[a][`MQR_EXP_W-1:0], re_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]);
+        `MON_CHECK(U_RB, transactions[U_RB], $sformatf("sym %0d sc %0d antenna %0d data",
+                                                       tag_sym(symbol.tag), sc, a),
+                   symbol.re[a][sc], re_data[(c*NA+a)*`MQR_RE_W+:`MQR_RE_W]);
+        `MON_CHECK(U_RB, transactions[U_RB], $sformatf("antenna %0d exponent", a),
+                   symbol.exp[a][`MQR_EXP_W-1:0], re_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]);
       end
-      check(U_RB, transactions[U_RB], "left, last", {total - symbol.pos - 1, symbol.pos == total - 1},
-            {int'(re_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]), re_last[c]});
+      `MON_CHECK(U_RB, transactions[U_RB], "left, last", {total - symbol.pos - 1, symbol.pos == total - 1},
+                 {int'(re_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]), re_last[c]});
       slots = '0;
       for (int p = 0; p < ports_of(symbol.ctx); p++)
         slots[p*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W] =
             mqr_dpi_est_slot(p, tag_ctx(symbol.tag), tag_cpext(symbol.tag), tag_sym(symbol.tag));
-      check(U_RB, transactions[U_RB], "est_slot", slots,
-            re_est_slot[c*`MQR_MAX_PORTS*`MQR_EST_SLOT_W+:`MQR_MAX_PORTS*`MQR_EST_SLOT_W]);
+      `MON_CHECK(U_RB, transactions[U_RB], "est_slot", slots,
+                 re_est_slot[c*`MQR_MAX_PORTS*`MQR_EST_SLOT_W+:`MQR_MAX_PORTS*`MQR_EST_SLOT_W]);
       symbol.pos++;
       if (symbol.pos == total) void'(rb_symbols[c].pop_front());
     end
@@ -1504,11 +1523,11 @@ module mqr_monitors
     symbol = crs_symbols[c].pop_front();
     slot = mqr_dpi_est_slot(2 * symbol.group, tag_ctx(symbol.tag), tag_cpext(symbol.tag),
                             tag_sym(symbol.tag));
-    check(U_CRS, transactions[U_CRS], "est_done sym, ctx, slot",
-          {tag_sym(symbol.tag), tag_ctx(symbol.tag), slot},
-          {int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]),
-           int'(est_done_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]),
-           int'(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W])});
+    `MON_CHECK(U_CRS, transactions[U_CRS], "est_done sym, ctx, slot",
+               {tag_sym(symbol.tag), tag_ctx(symbol.tag), slot},
+               {int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]),
+                int'(est_done_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]),
+                int'(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W])});
 
     for (int a = 0; a < NA; a++)
       for (int p = 2 * symbol.group; p < 2 * symbol.group + 2; p++)
@@ -1529,16 +1548,16 @@ module mqr_monitors
     end
 
     if (symbol.group == 0) begin
-      check(U_CRS, transactions[U_CRS], "crs_stat_valid, crs_meas_valid", 2'b11,
-            {crs_stat_valid[c], crs_meas_valid[c]});
-      check(U_CRS, transactions[U_CRS], "crs_stat_tag", symbol.tag,
-            crs_stat_tag[c*`MQR_TAG_W+:`MQR_TAG_W]);
-      check(U_CRS, transactions[U_CRS], "crs_stat_freq", {freq_im[19:0], freq_re[19:0]},
-            crs_stat_freq[c*40+:40]);
-      check(U_CRS, transactions[U_CRS], "crs_stat_time", {time_im[19:0], time_re[19:0]},
-            crs_stat_time[c*40+:40]);
-      check(U_CRS, transactions[U_CRS], "crs_meas_rsrp", rsrp[31:0], crs_meas_rsrp[c*32+:32]);
-      check(U_CRS, transactions[U_CRS], "crs_meas_rssi", rssi[31:0], crs_meas_rssi[c*32+:32]);
+      `MON_CHECK(U_CRS, transactions[U_CRS], "crs_stat_valid, crs_meas_valid", 2'b11,
+                 {crs_stat_valid[c], crs_meas_valid[c]});
+      `MON_CHECK(U_CRS, transactions[U_CRS], "crs_stat_tag", symbol.tag,
+                 crs_stat_tag[c*`MQR_TAG_W+:`MQR_TAG_W]);
+      `MON_CHECK(U_CRS, transactions[U_CRS], "crs_stat_freq", {freq_im[19:0], freq_re[19:0]},
+                 crs_stat_freq[c*40+:40]);
+      `MON_CHECK(U_CRS, transactions[U_CRS], "crs_stat_time", {time_im[19:0], time_re[19:0]},
+                 crs_stat_time[c*40+:40]);
+      `MON_CHECK(U_CRS, transactions[U_CRS], "crs_meas_rsrp", rsrp[31:0], crs_meas_rsrp[c*32+:32]);
+      `MON_CHECK(U_CRS, transactions[U_CRS], "crs_meas_rssi", rssi[31:0], crs_meas_rssi[c*32+:32]);
     end
   endtask
 
@@ -1560,12 +1579,12 @@ module mqr_monitors
 
     if (!enabled[U_CRS] || !est_model_valid[c][port][slot]) return;
     transactions[U_CRS]++;
-    check(U_CRS, transactions[U_CRS], $sformatf("estimate port %0d slot %0d m %0d", port, slot, m),
-          est_model[c][port][slot][m], est_rd_data[c*NA*`MQR_RE_W+:NA*`MQR_RE_W]);
-    check(U_CRS, transactions[U_CRS], $sformatf("estimate exponent port %0d slot %0d", port, slot),
-          est_model_exp[c][port][slot], est_rd_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W]);
-    check(U_CRS, transactions[U_CRS], $sformatf("noise port %0d slot %0d", port, slot),
-          est_model_noise[c][port][slot], est_rd_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]);
+    `MON_CHECK(U_CRS, transactions[U_CRS], $sformatf("estimate port %0d slot %0d m %0d", port, slot, m),
+               est_model[c][port][slot][m], est_rd_data[c*NA*`MQR_RE_W+:NA*`MQR_RE_W]);
+    `MON_CHECK(U_CRS, transactions[U_CRS], $sformatf("estimate exponent port %0d slot %0d", port, slot),
+               est_model_exp[c][port][slot], est_rd_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W]);
+    `MON_CHECK(U_CRS, transactions[U_CRS], $sformatf("noise port %0d slot %0d", port, slot),
+               est_model_noise[c][port][slot], est_rd_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]);
   endtask
 
   always @(posedge clk) begin
@@ -1656,16 +1675,16 @@ module mqr_monitors
       return;
     end
     beat = ip_pending[c].pop_front();
-    check(U_IP, transactions[U_IP], "tag", beat.tag, tag);
-    check(U_IP, transactions[U_IP], "eos", beat.eos, ch_eos[c]);
+    `MON_CHECK(U_IP, transactions[U_IP], "tag", beat.tag, tag);
+    `MON_CHECK(U_IP, transactions[U_IP], "eos", beat.eos, ch_eos[c]);
     if (beat.eos) return;
-    check(U_IP, transactions[U_IP], "sc, last, left", {beat.sc, beat.last, beat.left},
-          {int'(ch_sc[c*`MQR_SC_W+:`MQR_SC_W]), ch_last[c],
-           int'(ch_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W])});
-    check(U_IP, transactions[U_IP], "y", beat.data[NA*`MQR_RE_W-1:0],
-          ch_y[c*NA*`MQR_RE_W+:NA*`MQR_RE_W]);
-    check(U_IP, transactions[U_IP], "y exponent", beat.exp[NA*`MQR_EXP_W-1:0],
-          ch_y_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W]);
+    `MON_CHECK(U_IP, transactions[U_IP], "sc, last, left", {beat.sc, beat.last, beat.left},
+               {int'(ch_sc[c*`MQR_SC_W+:`MQR_SC_W]), ch_last[c],
+                int'(ch_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W])});
+    `MON_CHECK(U_IP, transactions[U_IP], "y", beat.data[NA*`MQR_RE_W-1:0],
+               ch_y[c*NA*`MQR_RE_W+:NA*`MQR_RE_W]);
+    `MON_CHECK(U_IP, transactions[U_IP], "y exponent", beat.exp[NA*`MQR_EXP_W-1:0],
+               ch_y_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W]);
 
     ctx = ctx_of(c, tag_ctx(beat.tag));
     ports = ports_of(ctx);
@@ -1717,16 +1736,16 @@ module mqr_monitors
                    $time, transactions[U_IP], tag_sym(beat.tag), beat.sc, a, p, h0_re[a*4+p],
                    h0_im[a*4+p], h1_re[a*4+p], h1_im[a*4+p], exp[a*4+p]);
     for (int a = 0; a < NA; a++) begin
-      check(U_IP, transactions[U_IP], $sformatf("sc %0d antenna %0d h exponent", beat.sc, a),
-            out_exp[a][`MQR_EXP_W-1:0], ch_h_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]);
+      `MON_CHECK(U_IP, transactions[U_IP], $sformatf("sc %0d antenna %0d h exponent", beat.sc, a),
+                 out_exp[a][`MQR_EXP_W-1:0], ch_h_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]);
       for (int p = 0; p < `MQR_MAX_PORTS; p++)
-        check(U_IP, transactions[U_IP], $sformatf("sc %0d antenna %0d port %0d h", beat.sc, a, p),
-              re_pack(out_re[a*4+p], out_im[a*4+p]),
-              ch_h[((c*NA+a)*`MQR_MAX_PORTS+p)*`MQR_RE_W+:`MQR_RE_W]);
+        `MON_CHECK(U_IP, transactions[U_IP], $sformatf("sc %0d antenna %0d port %0d h", beat.sc, a, p),
+                   re_pack(out_re[a*4+p], out_im[a*4+p]),
+                   ch_h[((c*NA+a)*`MQR_MAX_PORTS+p)*`MQR_RE_W+:`MQR_RE_W]);
     end
-    check(U_IP, transactions[U_IP], "noise",
-          est_seen_noise[c][0][int'(beat.est_slot[`MQR_EST_SLOT_W-1:0])],
-          ch_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]);
+    `MON_CHECK(U_IP, transactions[U_IP], "noise",
+               est_seen_noise[c][0][int'(beat.est_slot[`MQR_EST_SLOT_W-1:0])],
+               ch_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]);
   endtask
 
   always @(posedge clk) begin
@@ -1913,21 +1932,21 @@ module mqr_monitors
                                              beat.x_re[l][`MQR_EQ_W-1:0]};
       sinrs[l*`MQR_SINR_W+:`MQR_SINR_W] = beat.sinr[l][`MQR_SINR_W-1:0];
     end
-    check(U_EQ, transactions[U_EQ], "tag", beat.tag, tag);
-    check(U_EQ, transactions[U_EQ], "eos", beat.eos, eq_eos[c]);
+    `MON_CHECK(U_EQ, transactions[U_EQ], "tag", beat.tag, tag);
+    `MON_CHECK(U_EQ, transactions[U_EQ], "eos", beat.eos, eq_eos[c]);
     if (beat.eos) begin
       eq_sinr_report[c].push_back(eq_sinr_sum[c]);
       eq_sinr_sum[c] = 0;
       return;
     end
-    check(U_EQ, transactions[U_EQ], "sc, last, left", {beat.sc, beat.last, beat.left},
-          {int'(eq_sc[c*`MQR_SC_W+:`MQR_SC_W]), eq_last[c],
-           int'(eq_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W])});
-    check(U_EQ, transactions[U_EQ], $sformatf("sym %0d sc %0d layer symbols", tag_sym(beat.tag),
-                                              beat.sc), symbols,
-          eq_sym[c*MAX_LAYERS*2*`MQR_EQ_W+:MAX_LAYERS*2*`MQR_EQ_W]);
-    check(U_EQ, transactions[U_EQ], $sformatf("sym %0d sc %0d sinr", tag_sym(beat.tag), beat.sc),
-          sinrs, eq_sinr[c*MAX_LAYERS*`MQR_SINR_W+:MAX_LAYERS*`MQR_SINR_W]);
+    `MON_CHECK(U_EQ, transactions[U_EQ], "sc, last, left", {beat.sc, beat.last, beat.left},
+               {int'(eq_sc[c*`MQR_SC_W+:`MQR_SC_W]), eq_last[c],
+                int'(eq_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W])});
+    `MON_CHECK(U_EQ, transactions[U_EQ], $sformatf("sym %0d sc %0d layer symbols", tag_sym(beat.tag),
+                                                   beat.sc), symbols,
+               eq_sym[c*MAX_LAYERS*2*`MQR_EQ_W+:MAX_LAYERS*2*`MQR_EQ_W]);
+    `MON_CHECK(U_EQ, transactions[U_EQ], $sformatf("sym %0d sc %0d sinr", tag_sym(beat.tag), beat.sc),
+               sinrs, eq_sinr[c*MAX_LAYERS*`MQR_SINR_W+:MAX_LAYERS*`MQR_SINR_W]);
     eq_sinr_sum[c] += beat.sinr[0];
     if (eq_sinr_sum[c] > 64'hffffffff) eq_sinr_sum[c] = 64'hffffffff;
   endtask
@@ -1954,8 +1973,8 @@ module mqr_monitors
           if (eq_sinr_report[c].size() == 0)
             fail(U_EQ, transactions[U_EQ], "eq_meas_valid with no token before it");
           else
-            check(U_EQ, transactions[U_EQ], "subframe sinr sum", eq_sinr_report[c].pop_front(),
-                  eq_meas_sinr[c*32+:32]);
+            `MON_CHECK(U_EQ, transactions[U_EQ], "subframe sinr sum", eq_sinr_report[c].pop_front(),
+                       eq_meas_sinr[c*32+:32]);
         end
         if (ch_valid[c] && ch_ready[c]) eq_take_ch(c);
         if (eq_valid[c] && eq_ready[c]) eq_check(c);
@@ -2029,18 +2048,18 @@ module mqr_monitors
     end
     beat = dm_expect[c].pop_front();
     dm_epoch[c].push_back(beat.epoch);
-    check(U_DM, transactions[U_DM], "eos, ctx", {beat.eos, beat.ctx},
-          {dm_eos[c], int'(dm_ctx[c*`MQR_CTX_W+:`MQR_CTX_W])});
+    `MON_CHECK(U_DM, transactions[U_DM], "eos, ctx", {beat.eos, beat.ctx},
+               {dm_eos[c], int'(dm_ctx[c*`MQR_CTX_W+:`MQR_CTX_W])});
     if (beat.eos) return;
-    check(U_DM, transactions[U_DM], $sformatf(
-          "user %0h data of symbol (%0d, %0d), sinr %0d, modulation %0d", beat.user, beat.x_i,
-          beat.x_q, beat.sinr, beat.mod), beat.data, dm_data[c*64+:64]);
-    check(U_DM, transactions[U_DM], "keep, last, group_last, user",
-          {beat.keep, beat.last, beat.group_last, beat.user},
-          {dm_keep[c*8+:8], dm_last[c], dm_group_last[c],
-           dm_user[c*`MQR_LLR_USER_W+:`MQR_LLR_USER_W]});
-    check(U_DM, transactions[U_DM], "left", beat.left,
-          int'(dm_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]));
+    `MON_CHECK(U_DM, transactions[U_DM], $sformatf(
+               "user %0h data of symbol (%0d, %0d), sinr %0d, modulation %0d", beat.user, beat.x_i,
+               beat.x_q, beat.sinr, beat.mod), beat.data, dm_data[c*64+:64]);
+    `MON_CHECK(U_DM, transactions[U_DM], "keep, last, group_last, user",
+               {beat.keep, beat.last, beat.group_last, beat.user},
+               {dm_keep[c*8+:8], dm_last[c], dm_group_last[c],
+                dm_user[c*`MQR_LLR_USER_W+:`MQR_LLR_USER_W]});
+    `MON_CHECK(U_DM, transactions[U_DM], "left", beat.left,
+               int'(dm_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]));
   endtask
 
   // arbiter: llr beats of every lane in, m_axis_llr out
@@ -2081,8 +2100,8 @@ module mqr_monitors
     epoch = dm_epoch[c].size() > 0 ? dm_epoch[c].pop_front() : int'(cfg_epoch[c]);
     if (dm_eos[c]) begin
       transactions[U_ARB]++;
-      check(U_ARB, transactions[U_ARB], "arb_ctx_free with the token", {1'b1, dm_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]},
-            {arb_ctx_free[c], arb_ctx_free_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]});
+      `MON_CHECK(U_ARB, transactions[U_ARB], "arb_ctx_free with the token", {1'b1, dm_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]},
+                 {arb_ctx_free[c], arb_ctx_free_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]});
       begin
         int held;
         held = 0;
@@ -2143,10 +2162,10 @@ module mqr_monitors
       return;
     end
     beat = arb_queue[c].pop_front();
-    check(U_ARB, transactions[U_ARB], $sformatf("user %0h data", beat.user), beat.data,
-          m_axis_llr_tdata);
-    check(U_ARB, transactions[U_ARB], "keep, last, user", {beat.keep, beat.last, beat.user},
-          {m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser});
+    `MON_CHECK(U_ARB, transactions[U_ARB], $sformatf("user %0h data", beat.user), beat.data,
+               m_axis_llr_tdata);
+    `MON_CHECK(U_ARB, transactions[U_ARB], "keep, last, user", {beat.keep, beat.last, beat.user},
+               {m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser});
     arb_out_open = !beat.group_last;
     arb_out_carrier = c;
   endtask
@@ -2226,12 +2245,19 @@ module mqr_monitors
             dm_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]};
   endfunction
 
-  function automatic void stream_rule(input string name, input bit held, input bit valid,
+  function automatic string stream_name(input string kind, input int c);
+    return c < 0 ? kind : $sformatf("%s[%0d]", kind, c);
+  endfunction
+
+  // a carrier below zero names a stream that has none
+  function automatic void stream_rule(input string kind, input int c, input bit held, input bit valid,
                                       input logic [191:0] earlier, input logic [191:0] current);
     if (!held) return;
     transactions[U_STREAM]++;
-    check(U_STREAM, transactions[U_STREAM], {name, " valid held"}, 1, valid);
-    if (valid) check(U_STREAM, transactions[U_STREAM], {name, " payload held"}, earlier, current);
+    `MON_CHECK(U_STREAM, transactions[U_STREAM], {stream_name(kind, c), " valid held"}, 1, valid);
+    if (valid)
+      `MON_CHECK(U_STREAM, transactions[U_STREAM], {stream_name(kind, c), " payload held"}, earlier,
+                 current);
   endfunction
 
   always @(posedge clk) begin
@@ -2244,15 +2270,15 @@ module mqr_monitors
       llr_hold <= 0;
     end else begin
       if (enabled[U_STREAM]) begin
-        stream_rule("td", td_hold, td_valid, 192'(td_payload),
+        stream_rule("td", -1, td_hold, td_valid, 192'(td_payload),
                     192'({td_lane, td_data, td_first, td_last, td_eos, td_tag}));
         for (int c = 0; c < NC; c++) begin
-          stream_rule($sformatf("re[%0d]", c), re_hold[c], re_valid[c], re_payload[c], re_word(c));
-          stream_rule($sformatf("ch[%0d]", c), ch_hold[c], ch_valid[c], ch_payload[c], ch_word(c));
-          stream_rule($sformatf("eq[%0d]", c), eq_hold[c], eq_valid[c], eq_payload[c], eq_word(c));
-          stream_rule($sformatf("dm[%0d]", c), dm_hold[c], dm_valid[c], dm_payload[c], dm_word(c));
+          stream_rule("re", c, re_hold[c], re_valid[c], re_payload[c], re_word(c));
+          stream_rule("ch", c, ch_hold[c], ch_valid[c], ch_payload[c], ch_word(c));
+          stream_rule("eq", c, eq_hold[c], eq_valid[c], eq_payload[c], eq_word(c));
+          stream_rule("dm", c, dm_hold[c], dm_valid[c], dm_payload[c], dm_word(c));
         end
-        stream_rule("m_axis_llr", llr_hold, m_axis_llr_tvalid, 192'(llr_payload),
+        stream_rule("m_axis_llr", -1, llr_hold, m_axis_llr_tvalid, 192'(llr_payload),
                     192'({m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser}));
       end
       td_hold <= td_valid && !td_ready;
