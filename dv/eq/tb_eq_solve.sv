@@ -262,7 +262,6 @@ module tb_eq_solve;
     e.issued = cycle + 1;
     pending.push_back(e);
     @(posedge clk);
-    s_valid <= 1'b0;
   endtask
 
   initial begin
@@ -275,12 +274,18 @@ module tb_eq_solve;
       for (int c = 0; c < CASES; c++) begin
         issue(seed, kind);
         seed++;
-        // back to back for the first half of each kind, then random gaps
+        // back to back for the first half of each kind, then random gaps.
+        // s_valid is cleared only ahead of a gap, because Verilator 5.052
+        // keeps the first of two non-blocking writes in one time step here
         if (c >= CASES / 2) begin
-          repeat ($urandom_range(0, 8)) @(posedge clk);
+          int gap;
+          gap = $urandom_range(0, 8);
+          if (gap > 0) s_valid <= 1'b0;
+          repeat (gap) @(posedge clk);
         end
       end
     end
+    s_valid <= 1'b0;
     repeat (LATENCY + 10) @(posedge clk);
     if (pending.size() != 0) begin
       $display("FAIL %0d REs without a result", pending.size());

@@ -1,5 +1,6 @@
 +define+MQR_BUILD_LARGE
 -I../../rtl
+-I../tb
 -y ../../rtl
 +libext+.v
 ../../rtl/mqr_rx_large.v

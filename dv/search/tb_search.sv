@@ -149,7 +149,9 @@ module tb_search;
       .rdata  (rdata),
       .rresp  (rresp),
       .rvalid (rvalid),
-      .rready (rready)
+      .rready (rready),
+      .bus_bready(bready),
+      .bus_rready(rready)
   );
 
   // trial settings

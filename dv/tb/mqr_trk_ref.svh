@@ -93,7 +93,10 @@
   int ref_rt[NC];
   int ref_tm[NC];
   int ref_timing_ref[NC];
-  int ref_have_timing_ref[NC];
+  // kept public, because without it release 5.052 of Verilator made this
+  // array a local of the clocked block below and cleared it every cycle, so
+  // the model's loop took a new reference at every update and never slipped
+  int ref_have_timing_ref[NC]  /* verilator public_flat_rw */;
   int ref_freq[NC];
   bit ref_pend[NC];
   int ref_pend_sf[NC];
