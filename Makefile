@@ -89,10 +89,12 @@ pnr:
 
 GL_TEST ?= basic_sfbc 12 2500000
 
+# the reset check runs in the simulator from X, and the test under Verilator,
+# because the simulator takes hours on the netlist
 gl:
 	$(GL_SYNTH) $(BUILD_DIR)/gl/synth $(JOBS) rtl/mqr_rx_small.f
 	$(GL_SIM) $(BUILD_DIR)/gl/synth/mqr_rx_small.v $(BUILD_DIR)/gl reset
-	$(GL_SIM) $(BUILD_DIR)/gl/synth/mqr_rx_small.v $(BUILD_DIR)/gl test $(GL_TEST)
+	VERILATOR_JOBS=$(JOBS) dv/gl/gl_verilator.sh $(BUILD_DIR)/gl/synth/mqr_rx_small.v $(BUILD_DIR)/gl/verilator $(GL_TEST)
 
 BUDGET_CFO ?= 0
 BUDGET_WORD_ERROR ?= 0

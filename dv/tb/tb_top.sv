@@ -132,13 +132,13 @@ module tb;
   bind mqr_sss_detect mqr_sss_monitor #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_sss_monitor (.*);
-`endif
 
   bind mqr_rx mqr_coverage #(
       .NUM_CARRIERS(NUM_CARRIERS),
       .NUM_ANTENNAS(NUM_ANTENNAS),
       .MAX_LAYERS  (MAX_LAYERS)
   ) u_coverage (.*);
+`endif
 
   // transceiver, one driver per carrier
   mqr_tb_rx_driver #(
@@ -1223,6 +1223,8 @@ module tb;
         fail($sformatf("%s monitor: %0d mismatches", dut.u_rx.u_monitors.unit_name[u],
                        dut.u_rx.u_monitors.mismatches[u]));
     end
+`else
+    $display("unit monitors, SSS comparison and cover points not built without MQR_MONITORS, not checked");
 `endif
   endtask
 

@@ -55,6 +55,7 @@
       reg_write(carrier_base(c) + REG_BACKOFF, flat_backoff_of[seq]);
   endtask
 
+`ifdef MQR_MONITORS
   always @(posedge clk) begin
     if (check_points && dut.u_rx.eq_valid[0] && dut.u_rx.eq_ready[0] && !dut.u_rx.eq_eos[0]) begin
       real got_i, got_q, error_i, error_q, error;
@@ -88,6 +89,7 @@
       end
     end
   end
+`endif
 
   // every port count and modulation at a band edge, the backoff turning over the given four
   task automatic test_flat_points(int cell_id, int backoffs[4]);
@@ -113,6 +115,9 @@
   function automatic void report_flat_points();
     int symbols = 0;
     int symbols_over = 0;
+`ifndef MQR_MONITORS
+    fail("equalized points are read inside the receiver and were not checked without MQR_MONITORS");
+`endif
     foreach (flat_sf_worst[seq])
       $display("equalized points: %s: %0d checked, worst error %.3f LSB", flat_label[seq], flat_sf_points[seq],
                flat_sf_worst[seq]);

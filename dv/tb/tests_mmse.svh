@@ -156,6 +156,7 @@
   longint sm_llr_full[int];
 
   // second-largest layer SINR and the sum of the biases of every RE
+`ifdef MQR_MONITORS
   always @(posedge clk) begin
     logic [`MQR_TAG_W-1:0] tag;
     int seq, key;
@@ -195,6 +196,7 @@
           if (second > sm_rank_worst[key]) sm_rank_worst[key] = second;
         end
   end
+`endif
 
   // LLR magnitudes per subframe, and how many reach the limit of 127
   always @(posedge clk) begin
@@ -242,6 +244,9 @@
       for (int s = 2; s < plan[c].size(); s++) plan[c][s].check_signs = 0;
     end
     sm_watch_rank = 1;
+`ifndef MQR_MONITORS
+    fail("layer SINRs are read inside the receiver and were not checked without MQR_MONITORS");
+`endif
     sm_run(CHANNEL_RANK_ONE, MMSE_SNR_DB, 203, 1);
     for (int c = 0; c < NC; c++) begin
       int key = c * 16 + 1;
@@ -292,6 +297,7 @@
     endcase
   endfunction
 
+`ifdef MQR_MONITORS
   always @(posedge clk) begin
     logic [`MQR_TAG_W-1:0] tag;
     int seq, sym, sc, key, index, group_sym, group_sc, layers, bits, nbits, base, q, layer_bits;
@@ -340,6 +346,7 @@
           sm_points_checked[key] = index + 1;
         end
   end
+`endif
 
   task automatic test_mmse_flat_points();
     sm_entry_t list[$];
@@ -355,6 +362,9 @@
         sm_points_worst[c * 16 + s] = 0.0;
       end
     sm_check_points = 1;
+`ifndef MQR_MONITORS
+    fail("equalized points are read inside the receiver and were not checked without MQR_MONITORS");
+`endif
     sm_run(CHANNEL_UNITARY, NO_NOISE, 0, 9);
     for (int c = 0; c < NC; c++)
       for (int s = 1; s < plan[c].size(); s++) begin

@@ -4,6 +4,7 @@
   always @(posedge clk) begin
     for (int c = 0; c < NC; c++) begin
       if (!quiet[c]) continue;
+`ifdef MQR_MONITORS
       if (dut.u_rx.fe_valid === 1'b1 && dut.u_rx.fe_lane / NA == c) fail($sformatf("fe beat of quiet carrier %0d", c));
       if (dut.u_rx.td_valid === 1'b1 && dut.u_rx.td_lane / NA == c) fail($sformatf("td beat of quiet carrier %0d", c));
       if (dut.u_rx.bin_valid === 1'b1 && dut.u_rx.bin_tag[`MQR_TAG_CARRIER_LSB] == c)
@@ -14,15 +15,25 @@
       if (dut.u_rx.ch_valid[c] === 1'b1) fail($sformatf("ch beat of quiet carrier %0d", c));
       if (dut.u_rx.eq_valid[c] === 1'b1) fail($sformatf("eq beat of quiet carrier %0d", c));
       if (dut.u_rx.dm_valid[c] === 1'b1) fail($sformatf("dm beat of quiet carrier %0d", c));
+`endif
       if (m_axis_llr_tvalid === 1'b1 && m_axis_llr_tuser[`MQR_LLR_USER_CARRIER_LSB] == c)
         fail($sformatf("LLR beat of quiet carrier %0d", c));
     end
   end
 
+  // without the monitors a quiet carrier is checked at the LLR port only
+`ifndef MQR_MONITORS
+  initial begin
+    wait (quiet != '0);
+    $display("quiet carriers: internal stream beats not checked without MQR_MONITORS, LLR port checked");
+  end
+`endif
+
   // bins of the symbol on the FFT output
   int bins_open[NC];
   int bins_size[NC];
 
+`ifdef MQR_MONITORS
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NC; c++) bins_open[c] = 0;
@@ -44,6 +55,7 @@
       end
     end
   end
+`endif
 
   // LLR beats after a drain
   bit [1:0] log_beats = '0;
@@ -297,12 +309,16 @@
   // an FFT symbol part way out, or a two-layer group held after its first beat
   task automatic wait_situation(int c, string situation);
     if (situation == "fft") begin
+`ifdef MQR_MONITORS
       do @(posedge clk);
       while (!(dut.u_rx.bin_valid === 1'b1 && dut.u_rx.bin_first === 1'b1 && dut.u_rx.bin_eos !== 1'b1 &&
                dut.u_rx.bin_tag[`MQR_TAG_CARRIER_LSB] == c));
       wait_cycles(100 + $urandom_range(1500));
       if (bins_open[c] == 0) fail($sformatf("carrier %0d: no FFT symbol in progress", c));
       $display("carrier %0d: %0d of %0d bins out at cycle %0d", c, bins_open[c], bins_size[c], cycle);
+`else
+      fail("an FFT symbol in progress is found inside the receiver, which needs MQR_MONITORS");
+`endif
     end else begin
       forever begin
         @(negedge clk);

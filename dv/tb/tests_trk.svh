@@ -8,7 +8,11 @@
     initialize();
     fork
       begin
+`ifdef MQR_MONITORS
         wait (dut.u_rx.cfg_rx_en[0] === 1'b1);
+`else
+        fail("the start of reception is read inside the receiver, which needs MQR_MONITORS");
+`endif
         drv_burst(0, 4);
         for (int s = 2; s <= 3; s++) begin
           wait_position(0, longint'(s) * spsf - 2);
