@@ -639,8 +639,9 @@ The target is 90 % of the lines and 90 % of the branches. The target fails
 below either figure, when a test fails under Verilator, when a run of the
 suite left no counts, when a file of ``rtl/`` has no point and no exclusion, when an exclusion names a line
 without a point, when a line of the coverage data or of the exclusions
-cannot be parsed, and when a cover bin was never hit or a test log holds no
-cover points. Exclusions are listed in ``dv/coverage_waivers.txt``, each
+cannot be parsed, when a covergroup bin was never hit or an illegal bin was
+hit, and when a run of the testbenches that bind the cover points left no
+covergroup bins. Exclusions are listed in ``dv/coverage_waivers.txt``, each
 with its reason. The generated constant tables are excluded as a group.
 
 Cover points
