@@ -735,10 +735,12 @@ clocked expression so that the proof tool reads it. The same checkers are
 bound in every simulation, where they run as ordinary concurrent assertions.
 The ownership rule of the contexts also runs in simulation as a sequence, in
 which a granted context is not granted again up to and including the cycle
-that frees it or idles the carrier. The lane reader proof also reads a
-checker of invariants that is not bound in simulation. A task passes only
-when every property holds. A counterexample, an induction step that fails,
-an error or the time limit of 20 minutes fails the target.
+that frees it or idles the carrier. The lane reader proofs also read two
+checkers of invariants that are not bound in simulation. Their invariants are
+immediate assertions, so that an induction step of depth 1 sees them in the
+cycle they describe. A task passes only when every property holds. A
+counterexample, an induction step that fails, an error or the time limit of
+20 minutes fails the target.
 
 ================ ============================== ===============================================
 task             unit, size and method          properties
@@ -773,6 +775,16 @@ task             unit, size and method          properties
                                                 before; while the sink is ready a symbol being
                                                 read issues a group at least every 24 cycles
                                                 (every 112 cycles at 20 MHz in simulation)
+``re_count``     the same unit and size,        the invariants of the RE count: every counted
+                 unbounded (k-induction of      ring entry holds the number of data REs that
+                 depth 1, ``smtbmc``)           the RE classification gives for its tag and
+                                                context, only the entry being counted is not
+                                                counted, the count in progress holds the sum
+                                                of the blocks it has passed, and the symbol
+                                                being read has been counted
+``re_order``     the same unit and size,        the order and progress rules of
+                 unbounded (k-induction of      ``re_bounded``
+                 depth 1, ``smtbmc``)
 ================ ============================== ===============================================
 
 The proofs constrain their inputs as the units around them behave. The queue
@@ -792,23 +804,41 @@ read only while its entry is in the ring, each queue's pointers agree with
 its level, the output queue and the beat in flight never exceed its depth,
 and every queued beat has the last flag exactly when no group is left.
 
-The order and progress rules were not closed unbounded. They need the RE
-count of every ring entry to equal what the RE classification gives for its
-tag and context, and the count in progress and the symbol being read to hold
-that sum less what they have passed on. With those count invariants taken as
-given, and invariants for the subcarrier order of the queued masks and beats
-and a stage-by-stage bound on the wait, k-induction of depth 3 proved both
-rules, under a cell ID, CP length and duplex mode that do not change and
-first bins at least 8 cycles apart. The count invariants themselves were left
-undecided after more than 10 minutes of Yices and of Boolector, so the order
-and progress rules run only to 20 cycles (``re_bounded``). An ``abc pdr`` run
-of every rule, with the outputs that no rule reads removed, was stopped
-undecided after 7 minutes, as earlier runs at one and two antennas were
-within 10 to 20 minutes.
+``re_count`` and ``re_order`` constrain the lane reader further. The first
+bins of two symbols are at least 8 cycles apart, because a symbol at 1.4 MHz
+has 128 bins and the FFT delivers at most one per cycle. The context fields
+that the reader reads, the duplex mode and the cell shift equal their values
+of the cycle before, in every cycle. The cell shift is cut from its register
+for this, since it follows a cell ID that does not change while the carrier
+runs. The outputs of the estimate guard are cut free, because the guard only
+holds back slot credits. ``re_order`` also cuts the RE count free and takes
+the invariants that ``re_count`` proves, those of
+``mqr_rb_lane_reader_proof_checker`` included, as given. ``re_count`` reads
+nothing that ``re_order`` proves.
+
+The invariants of both tasks are in ``mqr_rb_lane_reader_order_checker``.
+While a symbol is read, the groups it has left equal the data REs of its
+current resource block, of the masks queued and of the blocks the mask
+producer has not reached, each mask being the classification of its block.
+Queued masks are in ascending block order and follow the current block.
+When no symbol is read, nothing is left in these stages. The last beat
+taken, the queued beats after those that a clear left behind, and the beat
+in flight form a chain in which each beat after an open one has one group
+fewer left and a higher subcarrier. The end of the chain is open exactly
+when the symbol being read has issued a beat, and then it holds the reader's
+count and a subcarrier below the next one to be read. The cycles until the
+next beat, while the sink stays ready, are bounded by the stage of the
+symbol (at most 10), and the wait counter plus that bound never exceeds 24.
+
+``make formal-re_count`` took 666 s and ``make formal-re_order`` 404 s of
+processor time. ``re_bounded`` still checks every rule to 20 cycles from
+reset, with the reader's own estimate guard and count and without the
+further constraints above, and ``make formal-re_bounded`` took 179 s.
 
 Ordering of whole symbols through the RE buffer and the number of data REs
-of each symbol are not proved. They are checked in simulation by the RE
-buffer monitor against the model. While it was written, the arbiter proof found two faults of the
+of each symbol are not proved. The count invariants tie the count to the
+design's own RE classification, not to the specification. Both are checked
+in simulation by the RE buffer monitor against the model. While it was written, the arbiter proof found two faults of the
 design: a group that took its lane before its first beat moved, and a first
 beat that waited in the skid register when a drain landed. Both are fixed
 (Design review).

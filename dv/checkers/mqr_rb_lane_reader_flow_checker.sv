@@ -78,11 +78,20 @@ module mqr_rb_lane_reader_flow_checker #(
   end
   for (genvar c = 0; c < `MQR_NUM_CTX; c++) begin : g_ctx
     wire [`MQR_CTX_FIELD_W-1:0] ctx_fields = ctx_table[c*`MQR_CTX_FIELD_W+:`MQR_CTX_FIELD_W];
+    wire [`MQR_SYM_W+`MQR_PORTS_W+`MQR_CTX_CFI_W+`MQR_NRB_MAX-1:0] ctx_read = {
+      `MQR_CTX_NSYM(ctx_fields), `MQR_CTX_PORTS(ctx_fields), `MQR_CTX_CFI(ctx_fields), `MQR_CTX_RB(ctx_fields)
+    };
     m_bandwidth: assume property (@(posedge clk) `MQR_CTX_BW(ctx_fields) == `MQR_BW_1M4);
+    m_context: assume property (@(posedge clk) !started || ctx_read == $past(ctx_read));
   end
   m_ant: assume property (@(posedge clk) !ev_valid || ev_ant < `MQR_ANT_W'(NA));
-  m_banks: assume property (@(posedge clk) !started || !wr_hit || !$past(wr_hit) || wr_bank != $past(wr_bank));
-  m_context: assume property (@(posedge clk) !started || ctx_table == $past(ctx_table));
+  logic hit_prev;
+  logic bank_prev;
+  always_ff @(posedge clk) begin
+    hit_prev  <= wr_hit;
+    bank_prev <= wr_bank;
+  end
+  m_banks: assume property (@(posedge clk) !started || !wr_hit || !hit_prev || wr_bank != bank_prev);
   m_enable: assume property (@(posedge clk) !started || cfg_input_en == $past(cfg_input_en));
 `endif
 

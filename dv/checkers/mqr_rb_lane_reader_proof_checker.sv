@@ -40,38 +40,38 @@ module mqr_rb_lane_reader_proof_checker #(
   wire [3:0] ring_used = alloc_seq_reg - rd_seq_reg;
 
   // slots and ring entries
-  i_held :
-  assert property (@(posedge clk) !rst_n || (held_reg <= 4'd8 && env_unwritten <= 5'd8));
-  i_slots :
-  assert property (@(posedge clk) !rst_n || (5'(held_reg) == env_unwritten + 5'(ring_used) && ring_used <= 4'd8));
-  i_write_seq :
-  assert property (@(posedge clk) !rst_n || wr_seq_reg + 4'(env_open) == alloc_seq_reg);
-  i_active :
-  assert property (@(posedge clk) !rst_n || !rd_active_reg || ring_used != 4'd0);
+  always_comb i_held : assert (!rst_n || (held_reg <= 4'd8 && env_unwritten <= 5'd8));
+  always_comb
+    i_slots :
+    assert (!rst_n || (5'(held_reg) == env_unwritten + 5'(ring_used) && ring_used <= 4'd8));
+  always_comb i_write_seq : assert (!rst_n || wr_seq_reg + 4'(env_open) == alloc_seq_reg);
+  always_comb i_active : assert (!rst_n || !rd_active_reg || ring_used != 4'd0);
 
   // queue pointers
-  i_out_ptr :
-  assert property (@(posedge clk) !rst_n || (out_level <= 3'd4 && out_wr_ptr == out_rd_ptr + out_level[1:0]));
-  i_mask_ptr :
-  assert property (@(posedge clk) !rst_n || (mask_level <= 3'd4 && mask_wr_ptr == mask_rd_ptr + mask_level[1:0]));
-  i_token_ptr :
-  assert property (@(posedge clk) !rst_n || (token_level <= 3'd4 && token_wr_ptr == token_rd_ptr + token_level[1:0]));
+  always_comb
+    i_out_ptr : assert (!rst_n || (out_level <= 3'd4 && out_wr_ptr == out_rd_ptr + out_level[1:0]));
+  always_comb
+    i_mask_ptr :
+    assert (!rst_n || (mask_level <= 3'd4 && mask_wr_ptr == mask_rd_ptr + mask_level[1:0]));
+  always_comb
+    i_token_ptr :
+    assert (!rst_n || (token_level <= 3'd4 && token_wr_ptr == token_rd_ptr + token_level[1:0]));
 
   // output credits
-  i_credit :
-  assert property (@(posedge clk) !rst_n || 4'(out_level) + 4'(issued_reg) <= 4'd4);
+  always_comb i_credit : assert (!rst_n || 4'(out_level) + 4'(issued_reg) <= 4'd4);
 
   // last flag of the beats in flight
-  i_issued_last :
-  assert property (@(posedge clk) !rst_n || !issued_reg || issued_last_reg == (issued_left_reg == '0));
+  always_comb
+    i_issued_last : assert (!rst_n || !issued_reg || issued_last_reg == (issued_left_reg == '0));
   logic [3:0][OUT_W-1:0] out_mem;
   assign out_mem = {out_mem3, out_mem2, out_mem1, out_mem0};
   for (genvar i = 0; i < 4; i++) begin : g_out
     wire [1:0] position = 2'(i) - out_rd_ptr;
     wire queued = {1'b0, position} < out_level;
     wire [OUT_W-1:0] beat = out_mem[i];
-    i_out_last :
-    assert property (@(posedge clk) !rst_n || !queued || beat[OUT_EOS] ||
+    always_comb
+      i_out_last :
+      assert (!rst_n || !queued || beat[OUT_EOS] ||
         beat[OUT_LAST] == (beat[OUT_LEFT_LSB+:`MQR_RE_LEFT_W] == '0));
   end
 
