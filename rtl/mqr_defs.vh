@@ -7,6 +7,7 @@
 `define MQR_BIN_W 18
 `define MQR_RE_W 36
 `define MQR_EXP_W 6
+`define MQR_BEAT_EXP_W 7
 `define MQR_EQ_W 16
 `define MQR_EQ_FRAC 9
 `define MQR_SINR_W 16

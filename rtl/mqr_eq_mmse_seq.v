@@ -40,9 +40,7 @@ module mqr_eq_mmse_seq #(
   localparam [COUNT_W-1:0] LAST_ITEM_NARROW = ITEMS_NARROW_INT[COUNT_W-1:0];
   localparam [COUNT_W-1:0] LAST_ITEM_WIDE = ITEMS_WIDE_INT[COUNT_W-1:0];
   localparam integer MAX_ANT = `MQR_MAX_ANTENNAS;
-  localparam signed [6:0] EXP_FLOOR = -7'sd64;
 
-  integer a;
 
   // open-loop precoder index, d = i mod layers and k = floor(i / layers) mod 4
   reg [1:0] cdd_d_reg;
@@ -117,38 +115,29 @@ module mqr_eq_mmse_seq #(
   wire [ANT_W-1:0] item_ant_index = item_ant[ANT_W-1:0];
 
   // beat exponents from the held words, away from the input ports
-  function automatic signed [6:0] exp_max;
-    input signed [6:0] x;
-    input signed [6:0] y;
-    begin
-      exp_max = (y > x) ? y : x;
-    end
-  endfunction
-
-  reg signed [6:0] xe;
-  reg signed [6:0] ge;
-  reg signed [6:0] cross_exp[0:MAX_ANT-1];
-  reg signed [6:0] energy_exp[0:MAX_ANT-1];
+  wire signed [6:0] xe;
+  wire signed [6:0] ge;
+  wire [MAX_ANT*`MQR_BEAT_EXP_W-1:0] cross_exp;
+  wire [MAX_ANT*`MQR_BEAT_EXP_W-1:0] energy_exp;
   reg signed [7:0] exp_diff;
   reg [5:0] cross_shift;
   reg [5:0] energy_shift;
 
+  mqr_eq_beat_exp #(
+      .NUM_ANTENNAS(NA)
+  ) u_exp (
+      .h_exp     (hold_h_exp_reg),
+      .y_exp     (hold_y_exp_reg),
+      .cross_exp (cross_exp),
+      .energy_exp(energy_exp),
+      .cross_max (xe),
+      .energy_max(ge)
+  );
+
   always @(*) begin
-    for (a = 0; a < MAX_ANT; a = a + 1) begin
-      if (a < NA) begin
-        cross_exp[a] = $signed({hold_h_exp_reg[a*EXP_W+EXP_W-1], hold_h_exp_reg[a*EXP_W+:EXP_W]}) +
-            $signed({hold_y_exp_reg[a*EXP_W+EXP_W-1], hold_y_exp_reg[a*EXP_W+:EXP_W]});
-        energy_exp[a] = $signed({hold_h_exp_reg[a*EXP_W+:EXP_W], 1'b0});
-      end else begin
-        cross_exp[a]  = EXP_FLOOR;
-        energy_exp[a] = EXP_FLOOR;
-      end
-    end
-    xe = exp_max(exp_max(cross_exp[0], cross_exp[1]), exp_max(cross_exp[2], cross_exp[3]));
-    ge = exp_max(exp_max(energy_exp[0], energy_exp[1]), exp_max(energy_exp[2], energy_exp[3]));
-    exp_diff = xe - cross_exp[item_ant];
+    exp_diff = xe - $signed(cross_exp[item_ant*`MQR_BEAT_EXP_W+:`MQR_BEAT_EXP_W]);
     cross_shift = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
-    exp_diff = ge - energy_exp[item_ant];
+    exp_diff = ge - $signed(energy_exp[item_ant*`MQR_BEAT_EXP_W+:`MQR_BEAT_EXP_W]);
     energy_shift = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
   end
 

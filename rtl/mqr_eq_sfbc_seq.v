@@ -43,7 +43,6 @@ module mqr_eq_sfbc_seq #(
   localparam integer MAC_DELAY = 4;
   localparam integer BEAT_W = SIDE_W + 2 + 14;
   localparam integer MAX_ANT = `MQR_MAX_ANTENNAS;
-  localparam signed [6:0] EXP_FLOOR = -7'sd64;
 
   integer a;
 
@@ -70,40 +69,30 @@ module mqr_eq_sfbc_seq #(
   end
 
   // beat exponents
-  function automatic signed [6:0] exp_max;
-    input signed [6:0] x;
-    input signed [6:0] y;
-    begin
-      exp_max = (y > x) ? y : x;
-    end
-  endfunction
-
-  reg signed [6:0] xe;
-  reg signed [6:0] ge;
-  reg signed [6:0] cross_exp[0:MAX_ANT-1];
-  reg signed [6:0] energy_exp[0:MAX_ANT-1];
+  wire signed [6:0] xe;
+  wire signed [6:0] ge;
+  wire [MAX_ANT*`MQR_BEAT_EXP_W-1:0] cross_exp;
+  wire [MAX_ANT*`MQR_BEAT_EXP_W-1:0] energy_exp;
   reg [NA*6-1:0] cross_shift;
   reg [NA*6-1:0] energy_shift;
   reg signed [7:0] exp_diff;
 
-  // the maxima as a tree of two levels, absent antennas at the lowest exponent
+  mqr_eq_beat_exp #(
+      .NUM_ANTENNAS(NA)
+  ) u_exp (
+      .h_exp     (in_h_exp),
+      .y_exp     (in_y_exp),
+      .cross_exp (cross_exp),
+      .energy_exp(energy_exp),
+      .cross_max (xe),
+      .energy_max(ge)
+  );
+
   always @(*) begin
-    for (a = 0; a < MAX_ANT; a = a + 1) begin
-      if (a < NA) begin
-        cross_exp[a] = $signed({in_h_exp[a*EXP_W+EXP_W-1], in_h_exp[a*EXP_W+:EXP_W]}) +
-            $signed({in_y_exp[a*EXP_W+EXP_W-1], in_y_exp[a*EXP_W+:EXP_W]});
-        energy_exp[a] = $signed({in_h_exp[a*EXP_W+:EXP_W], 1'b0});
-      end else begin
-        cross_exp[a]  = EXP_FLOOR;
-        energy_exp[a] = EXP_FLOOR;
-      end
-    end
-    xe = exp_max(exp_max(cross_exp[0], cross_exp[1]), exp_max(cross_exp[2], cross_exp[3]));
-    ge = exp_max(exp_max(energy_exp[0], energy_exp[1]), exp_max(energy_exp[2], energy_exp[3]));
     for (a = 0; a < NA; a = a + 1) begin
-      exp_diff = xe - cross_exp[a];
+      exp_diff = xe - $signed(cross_exp[a*`MQR_BEAT_EXP_W+:`MQR_BEAT_EXP_W]);
       cross_shift[a*6+:6] = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
-      exp_diff = ge - energy_exp[a];
+      exp_diff = ge - $signed(energy_exp[a*`MQR_BEAT_EXP_W+:`MQR_BEAT_EXP_W]);
       energy_shift[a*6+:6] = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
     end
   end

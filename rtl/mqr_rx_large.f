@@ -36,6 +36,7 @@ mqr_eq_solve_col.v
 mqr_eq_solve_subst.v
 mqr_eq_solve_scale.v
 mqr_eq_solve.v
+mqr_eq_beat_exp.v
 mqr_eq_sfbc_seq.v
 mqr_eq_mmse_seq.v
 mqr_eq_order.v
