@@ -266,11 +266,22 @@ mmse_flat_points  both    closed and open loop, every layer count of the build, 
                           one LSB of its transmitted point
 mmse_latency      large   both carriers aligned, four ports, four layers of 256QAM on both
                           codewords, the latency of every subframe printed
+mmse_ol3          large   open loop on four ports with three layers, 16QAM on codeword 0 in
+                          one subframe and on codeword 1 in the other, over the unitary profile
+                          at 30 dB SNR
+slip_later        small   sample clock 80 ppm slow on a flat channel at 40 dB, the timing loop
+                          proportional only (``LOOP_GAIN`` 0xF062), 12 central RBs, so that
+                          later slips land on symbols 10, 3, 7 and 0; ``TRK_SLIPS`` equal to
+                          the model's slips and their sum within one sample of the drift
+slip_earlier      small   the same 80 ppm fast, with earlier slips
+drain_quiet       small   a drain during an empty-allocation subframe with no LLR in flight;
+                          ``CTRL``, ``EPOCH``, an empty queue, ``IDLE`` with every context free,
+                          its interrupt and a FIFO peak of 0, then reception again
 ================= ======= ======================================================================
 
 The spatial-multiplexing tests run on the small build under their own name
-and on the large build with the prefix ``large_`` (mmse_latency only on the
-large build). Each subframe uses two codewords of different modulations
+and on the large build with the prefix ``large_`` (mmse_latency and mmse_ol3
+only on the large build). Each subframe uses two codewords of different modulations
 wherever it has two layers, and the subframes of a test cover QPSK to
 256QAM. On the large build carrier 1 takes the subframe list from its middle
 on with every modulation one step higher (in mmse_cl4 also every PMI 7
@@ -715,16 +726,23 @@ usual checks of the LLR sink apply throughout. The search case ``no_cell``
 covers a search that ends without a cell, and the burst of ``overflow``
 loses search instants at the PSS searcher.
 
-A complete run of ``make coverage`` has not been made on this release, so
-no line or branch figure is given here, and the target is not part of
-``make check``. Translating a top-level testbench takes about a minute of
-processor time. The generated C++ is compiled in many small files at
-``-O1``, because Verilator otherwise joins it into a few large files per
-build job, and at ``-O2`` the small build's model then took about 45 minutes
-of processor time. A model now builds in 4 to 5 minutes on four jobs, and
-runs ``basic_single`` and ``large_basic`` 3 to 5 times slower than the
-simulator, so the whole suite under Verilator is expected to take well
-over the time of CI.
+A complete run of ``make coverage`` has not been made on this release, and
+the target is not part of ``make check``. A small-build model takes about
+1,100 s of processor time to build and runs ``basic_single`` in about 115 s,
+against about 77 s in the simulator, and the large build runs
+``large_basic`` in about 380 s against 174 s. Over the cycle counts of the
+suite that gives about 32,500 s of processor time for the whole suite with
+its model builds, which with the rest of ``make check`` would take it to
+90 to 130 minutes on 8 cores. A profile of the small model puts two thirds
+of the time in the clocked logic, which Verilator evaluates in every cycle.
+The one compiler setting measured, ``-O2`` on the FFT testbench, cut its
+run by 10 % and added 36 % to its build.
+
+A partial figure merges the runs made under Verilator on this release: 14
+top-level tests, the nine unit testbenches (the two FFT benches before the
+FFT's last twiddle register stage) and the search case ``no_cell``. It is 98.1 % of lines and 95.2 % of branches, and every unit
+but the SSS detector (81.7 % and 70.6 %) is above 90 %. The SSS detector
+needs the search runs that find a cell, which were not among them.
 
 Formal proofs
 -------------

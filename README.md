@@ -76,15 +76,18 @@ PSS correlator, the MMSE solver and the Gram accumulator, the top-level tests
 of `dv/run_tests.sh` with the unit-boundary monitors against the C model, and
 three search trials and four directed search cases with the PSS candidates
 and the SSS detector compared against the model), `formal` (the SymbiYosys tasks of `dv/formal`) and
-`mutants` (each of the 30 mutant rows against its catching test). On a
-clean clone on 8 cores, `.ci/run` took about 35 minutes.
+`mutants` (each of the 30 mutant rows against its catching test). The runs
+of `test` share one pool of slots, the longest first, and `.ci/run` starts
+every target of `check` at once. On a clean clone on 8 cores, `.ci/run`
+took 1,702 s (about 28 minutes).
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage, `make test-verilator` runs it under Verilator without
 coverage, `make search` measures the search target, `make synth`
 synthesizes the large build, `make synth-equalizer` the equalizer alone,
 `make pnr` lays out the small build, `make gl`
-runs the synthesized small build in the simulator, `make budget` prints the
+checks the synthesized small build (the reset from X in the simulator, one
+top-level test under Verilator), `make budget` prints the
 error budget of the equalized points on the C model, and `make
 mutants-prove` proves the equivalent mutant rows. The commands that name the
 simulator, the synthesis tool, the router and the equivalence checker are in
@@ -109,9 +112,9 @@ the specification's limit.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 9,967 cycles worst over the top-level tests (`flat_points`, `flat_backoff`) | `make test` |
-| latency, large build, two aligned carriers | 30,720 cycles | 25,285 cycles worst over the large-build tests without spatial multiplexing (`large_drift_neg_flat`, `large_drift_neg_multipath`) | `make test` |
-| latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 30,140 cycles worst subframe (`large_mmse_latency`) | `make test` |
+| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 10,964 cycles worst over the top-level tests (`mmse_flat_points`, `mmse_cl4`, `mmse_port_change`), 9,972 without spatial multiplexing (`flat_points`, `flat_backoff`) | `make test` |
+| latency, large build, two aligned carriers | 30,720 cycles | 25,289 cycles worst over the large-build tests without spatial multiplexing (`large_drift_neg_flat`, `large_drift_neg_multipath`) | `make test` |
+| latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 30,143 cycles worst subframe (`large_mmse_latency`), 30,147 worst over every large-build spatial-multiplexing test (`large_mmse_flat_points`) | `make test` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
 | equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.880 (`flat_points`), 0.977 (`flat_backoff`), 0.977 over every layer of one to two layers (`mmse_flat_points`), 1.039 with three and four layers (`large_mmse_flat_points`, missed) | `make test` |
@@ -119,21 +122,24 @@ the specification's limit.
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
 | window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in all 8 drift tests | `make test` |
-| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its order and progress rules (20 cycles from reset) | proved | proved | `make formal` |
+| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count | proved | proved | `make formal` |
+| line and branch coverage of `rtl/` under Verilator | 90 % each | 98.1 % of lines, 95.2 % of branches over a partial run (14 top-level tests, the unit testbenches, one search case); SSS detector 81.7 % and 70.6 % | `make coverage` (partial, see below) |
 | deliberate one-line RTL faults (30 rows) caught | all, at most two waived | 24 caught, 3 proved equivalent by eqy and one (m04) by induction from reset, 2 waived (see below) | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), +5 ps by the layout estimate (PSS accumulator), 790,097 cells, before the spatial-multiplexing path | `make synth` |
-| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +63.9 ps by the timing report, +11 ps by the layout estimate (Gram accumulator), 501,765 cells | `make synth-equalizer` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +48.4 ps by the timing report (CRS estimator noise sum), +140.9 ps by the layout estimate (Gram accumulator), 1,706,371 cells | `make synth` |
+| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | −30.0 ps by the timing report (Gram stage), +8 ps by the layout estimate, 501,661 cells (missed, see below) | `make synth-equalizer` |
+| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | −60.1 ps by the timing report (MMSE solver, rounding of L), +6.0 ps by the layout estimate, 550,666 cells (missed, see below) | `make gl` (its synthesis step) |
 | layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 10 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL | `make pnr` |
 
 The search, synthesis and layout figures come from runs outside the
 per-landing CI. The search figure was taken on an earlier state of the
 search path, which this release does not change (see `doc/verification.rst`,
-section Search measurement). The synthesis figure came from the final RTL of
-this release, and the layout figures from the RTL while it was changing, as
-the known issues say.
+section Search measurement). The synthesis figures came from the RTL of this
+release before the equalizer's beat exponents moved into a module of their
+own, which leaves the logic the same, and the layout figures from the RTL of
+an earlier session while it was changing, as the known issues say.
 
 `make pnr` lays out the small build unit by unit, because the synthesized
-small build is 408,375 cells. Each of the twelve unit instances of the top is
+small build is 550,666 cells. Each of the twelve unit instances of the top is
 run at full size and with the small build's parameters (`syn/pnr_units.txt`),
 from one flow config (`syn/config.mk`) and one SDC (`syn/mqr_rx.sdc`). No
 unit is reduced.
@@ -154,33 +160,58 @@ without failing it.
   with a 12 µm halo. The other ten units pass. The layout figures came from
   the RTL of this session while it was changing, and the FFT, tracking,
   interpolator, equalizer and demapper changed after some of their runs.
-- The gate-level run of `basic_sfbc` on the synthesized small build was not
-  completed: the simulator runs the netlist at about 200 cycles per second of
-  processor time, so 2.5 million cycles take hours. The reset check from X
-  passes. The testbench's include files read internal signals, so a netlist
-  run of the top-level tests needs them behind `MQR_MONITORS` first.
-- `make coverage` is not part of `make check` and has not run to its end.
-  Verilator now translates the small build's testbench in about 72 s of
-  processor time, after the AXI4-Lite model of the testbench was moved into
-  one process per channel, and builds a top-level model in 4 to 5 minutes
-  on four jobs at `-O1`, but it runs `basic_single` and `large_basic` 3 to
-  5 times slower than the simulator, so the whole suite does not fit CI. No
-  line or branch figure of the whole suite exists. Over 13 small-build runs (no large-build or search
-  run) the figure was 96.7 % of lines and 93.4 % of branches, with the
-  arbiter at 71.0 % and 50.0 % and the SSS detector at 81.1 % and 68.7 %.
-- `timing_slip` passes in the simulator and fails under Verilator (seed 23):
-  the tracking reference in the testbench misses the window slip there and
-  reports 403 mismatches of the timing word from cycle 921,319 on. The cause
-  is not found, so the two simulators do not yet agree on the whole suite,
-  and the rest of the suite has not been run under Verilator.
-- `make check` took about 35 minutes on a clean clone on 8 cores, over the
-  30 minutes aimed at. The spatial-multiplexing tests added about 60
-  processor-minutes to `make test`, and the mutant runs share the cores with
-  it.
-- The RE buffer's order and progress rules are proved only 20 cycles deep
-  from reset. Their unbounded proofs need invariants of the RE counts that
-  stayed undecided after more than 10 minutes. The slot, queue and last-beat
-  rules are proved unbounded.
+- The gate-level test of the synthesized small build has not completed. The
+  simulator runs the 550,222-cell netlist at about 200 cycles per second of
+  processor time (about two hours for `basic_sfbc`), and its two-state modes
+  were slower. `make gl` therefore runs the test under Verilator, whose
+  build of the netlist had not finished translating after about 40 minutes
+  of processor time on a loaded machine. The reset check from X passes on
+  that netlist, which was synthesized before the FFT's last twiddle stage
+  and the equalizer's module split. The testbench now keeps its internal
+  reads behind `MQR_MONITORS`; without it the tests check the LLR port,
+  counters and registers but not LLR values against the model, and a check
+  that needs an internal signal fails or says in the log that it did not
+  run.
+- `make coverage` is not part of `make check`, and no run of the whole suite
+  under Verilator has been made. Verilator runs the top-level tests 1.5 to
+  2.2 times slower than the simulator in processor time and builds each
+  top-level model in about 1,100 s, so the whole suite with its builds takes
+  about 32,500 s of processor time, which would take `make check` to 90 to
+  130 minutes on 8 cores, against CI's limit of 120. The partial figure
+  (98.1 % of lines, 95.2 % of branches) covers 14 top-level tests, the unit
+  testbenches and one search case. The SSS detector stands at 81.7 % and
+  70.6 % there, because no search run that finds a cell was among them. The
+  cover points are covergroups judged from the merged data, and the four new
+  tests `slip_later`, `slip_earlier`, `drain_quiet` and `large_mmse_ol3` hit
+  the bins that no earlier test reached (seen in the simulator), but their
+  figure over the whole suite under Verilator does not exist yet.
+- Of the suite, 14 top-level tests, every unit testbench and one search case
+  have run under Verilator and agree with the simulator. The three
+  differences found were testbench faults and are fixed: Verilator 5.052
+  made a tracking-reference array a local of its clocked block (the cause of
+  the `timing_slip` mismatch), it drops the second of two non-blocking
+  writes to one variable in one time step from a suspended process (the
+  solver bench), and the search bench left two bus handshake inputs open,
+  which hid two of its checks in the simulator. Two tasks of
+  `tests_reset.svh` (`direct_write_word`, `enable_after_drain`) have the
+  same shape as the second fault; `drain_sweep` passes under Verilator with
+  them, and `search_reset` and `search_drain` were not run there.
+- `drain`, `large_drain` and `large_reset` aim at LLRs in flight but reach
+  that state only on some seeds, because they drain or reset a cycle or a
+  write after any beat. On their fixed seeds `large_drain` meets a carrier
+  that is still receiving and `large_reset` a busy pipeline. The in-flight
+  states are hit by `drain_llr_hold` and `reset_llr_hold`.
+- `make check` is bound by processor time, and its longest single job is
+  the proof `re_count`, which took 1,524 s of wall time (724 s of processor
+  time) in the last CI run against its limit of 2,400 s. On a machine with
+  fewer cores it may reach that limit.
+- The RE buffer's count invariants are proved against the design's own RE
+  classification, which is checked against the model only in simulation.
+  Its progress rule bounds the gaps between beats of a symbol being read,
+  not the time from a complete symbol to its first beat, and ordering of
+  whole symbols through the buffer is not proved. The proofs take one
+  antenna, 1.4 MHz contexts and contexts that do not change, and the two
+  unbounded tasks each take 7 to 11 minutes of processor time.
 - `large_mmse_flat_points`: 4 of 205,336 REs land 1.003 to 1.039 LSB from
   the transmitted point (limit 1 LSB), all in symbol 7 in open loop on four
   ports with three or four layers. The equalizer and demapper agree bit for
@@ -195,10 +226,8 @@ without failing it.
   although a lane needs one every four or eight cycles. It has 347,051 cells
   per lane in the large build, and its multipliers are not shared across the
   cycles of an RE.
-- The latency of the large build with four layers of 256QAM on both carriers
-  is 30,140 cycles against 30,720, a margin of 580 cycles.
-- `rtl/mqr_equalizer.v` holds about 625 lines of logic, past the split the
-  style asks for at about 600.
+- The latency of the large build with spatial multiplexing on both carriers
+  reaches 30,147 cycles against 30,720, a margin of 573 cycles.
 - The two- and four-port codebooks and the PMI mapping were written from the
   standard without its text at hand. The transmitter and the C model were
   written separately and agree entry for entry with the RTL's table, which
@@ -225,10 +254,17 @@ without failing it.
 - The flat-channel bound holds with little margin (0.977 LSB worst). On one
   of eleven transmitter seed bases tried on the model, the transmitter's own
   4-port signal clipped at 16 bits and one RE landed 1.96 LSB off.
-- Timing margin is thin: +5 ps by the layout estimate on the large build,
-  and the equalizer alone has +11 ps by the layout estimate. The large build
-  has not been synthesized whole since the spatial-multiplexing path went in. Between synthesis runs on
-  nearly the same RTL single paths moved by up to about 150 ps.
+- Synthesis timing at 307.2 MHz is met by the large build (+48.4 ps) but
+  missed by the small build (−60.1 ps, 20 endpoints, at the rounding shift
+  of the MMSE solver's L column, whose shift register drives 74 inputs) and
+  by the equalizer synthesized alone (−30.0 ps inside the Gram stage, where
+  synthesis joined the per-term operand registers into one with a fan-out
+  of 70). Both pass the layout estimate. Between runs on nearly the same
+  RTL single paths move by up to about 150 ps: the module split of the
+  equalizer took its own run from +63.9 to −30.0 ps, and keeping the Gram
+  stage's operand copies apart made it −130 ps, so that change was not
+  kept. The small build missed by 3.8 ps at the FFT's twiddle sum before
+  that sum got a register stage of its own.
 - Two mutant rows are waived and survive their tests: m09 (RE buffer: the
   guard's group of extended-CP CRS symbols, which no test reaches until
   extended CP is received) and m32 (equalizer: a fault that adds −1 to a
