@@ -135,8 +135,8 @@ per-landing CI. The search figure was taken on an earlier state of the
 search path, which this release does not change (see `doc/verification.rst`,
 section Search measurement). The synthesis figures came from the RTL of this
 release before the equalizer's beat exponents moved into a module of their
-own, which leaves the logic the same, and the layout figures from the RTL of
-an earlier session while it was changing, as the known issues say.
+own, which leaves the logic the same, and the layout figures from an
+earlier state of the RTL while it was changing, as the known issues say.
 
 `make pnr` lays out the small build unit by unit, because the synthesized
 small build is 550,666 cells. Each of the twelve unit instances of the top is
@@ -158,7 +158,7 @@ without failing it.
   8,000 on the CRS estimator after three floorplans, so neither is routed
   clean or timed. The tracking unit, with two such macros, routes clean only
   with a 12 µm halo. The other ten units pass. The layout figures came from
-  the RTL of this session while it was changing, and the FFT, tracking,
+  an earlier state of the RTL while it was changing, and the FFT, tracking,
   interpolator, equalizer and demapper changed after some of their runs.
 - The gate-level test of the synthesized small build has not completed. The
   simulator runs the 550,222-cell netlist at about 200 cycles per second of
