@@ -186,7 +186,10 @@ without failing it.
   the bins that no earlier test reached (seen in the simulator), but their
   figure over the whole suite under Verilator does not exist yet.
 - Of the suite, 14 top-level tests, every unit testbench and one search case
-  have run under Verilator and agree with the simulator. The three
+  have run under Verilator. Eleven of those tests pass outright, and three
+  (`mmse_cl2`, `crs_edge_high`, `late_descriptor`) pass by their own verdict
+  but hit the FFT twiddle checker, whose bind in the sources of those models
+  predated its move to the twiddle multiplier's new register stage. The three
   differences found were testbench faults and are fixed: Verilator 5.052
   made a tracking-reference array a local of its clocked block (the cause of
   the `timing_slip` mismatch), it drops the second of two non-blocking
