@@ -3,12 +3,12 @@
 module mqr_eq_beat_exp #(
     parameter integer NUM_ANTENNAS = 4
 ) (
-    input  wire        [          NUM_ANTENNAS*`MQR_EXP_W-1:0] h_exp,
-    input  wire        [          NUM_ANTENNAS*`MQR_EXP_W-1:0] y_exp,
-    output wire        [`MQR_MAX_ANTENNAS*`MQR_BEAT_EXP_W-1:0] cross_exp,
-    output wire        [`MQR_MAX_ANTENNAS*`MQR_BEAT_EXP_W-1:0] energy_exp,
-    output wire signed [                  `MQR_BEAT_EXP_W-1:0] cross_max,
-    output wire signed [                  `MQR_BEAT_EXP_W-1:0] energy_max
+    input  wire        [NUM_ANTENNAS*`MQR_EXP_W-1:0] h_exp,
+    input  wire        [NUM_ANTENNAS*`MQR_EXP_W-1:0] y_exp,
+    output reg         [    `MQR_MAX_ANTENNAS*6-1:0] cross_shift,
+    output reg         [    `MQR_MAX_ANTENNAS*6-1:0] energy_shift,
+    output wire signed [        `MQR_BEAT_EXP_W-1:0] cross_max,
+    output wire signed [        `MQR_BEAT_EXP_W-1:0] energy_max
 );
 
   localparam integer NA = NUM_ANTENNAS;
@@ -52,13 +52,16 @@ module mqr_eq_beat_exp #(
       exp_max(energy_term[0], energy_term[1]), exp_max(energy_term[2], energy_term[3])
   );
 
-  genvar g;
+  // shift of each antenna to the maximum, at most 63
+  reg signed [BEAT_EXP_W:0] exp_diff;
 
-  generate
-    for (g = 0; g < MAX_ANT; g = g + 1) begin : g_out
-      assign cross_exp[g*BEAT_EXP_W+:BEAT_EXP_W]  = cross_term[g];
-      assign energy_exp[g*BEAT_EXP_W+:BEAT_EXP_W] = energy_term[g];
+  always @(*) begin
+    for (a = 0; a < MAX_ANT; a = a + 1) begin
+      exp_diff = cross_max - cross_term[a];
+      cross_shift[a*6+:6] = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
+      exp_diff = energy_max - energy_term[a];
+      energy_shift[a*6+:6] = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
     end
-  endgenerate
+  end
 
 endmodule

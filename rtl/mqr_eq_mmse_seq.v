@@ -117,29 +117,21 @@ module mqr_eq_mmse_seq #(
   // beat exponents from the held words, away from the input ports
   wire signed [6:0] xe;
   wire signed [6:0] ge;
-  wire [MAX_ANT*`MQR_BEAT_EXP_W-1:0] cross_exp;
-  wire [MAX_ANT*`MQR_BEAT_EXP_W-1:0] energy_exp;
-  reg signed [7:0] exp_diff;
-  reg [5:0] cross_shift;
-  reg [5:0] energy_shift;
+  wire [MAX_ANT*6-1:0] cross_shift_all;
+  wire [MAX_ANT*6-1:0] energy_shift_all;
+  wire [5:0] cross_shift = cross_shift_all[item_ant*6+:6];
+  wire [5:0] energy_shift = energy_shift_all[item_ant*6+:6];
 
   mqr_eq_beat_exp #(
       .NUM_ANTENNAS(NA)
   ) u_exp (
-      .h_exp     (hold_h_exp_reg),
-      .y_exp     (hold_y_exp_reg),
-      .cross_exp (cross_exp),
-      .energy_exp(energy_exp),
-      .cross_max (xe),
-      .energy_max(ge)
+      .h_exp       (hold_h_exp_reg),
+      .y_exp       (hold_y_exp_reg),
+      .cross_max   (xe),
+      .energy_max  (ge),
+      .cross_shift (cross_shift_all),
+      .energy_shift(energy_shift_all)
   );
-
-  always @(*) begin
-    exp_diff = xe - $signed(cross_exp[item_ant*`MQR_BEAT_EXP_W+:`MQR_BEAT_EXP_W]);
-    cross_shift = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
-    exp_diff = ge - $signed(energy_exp[item_ant*`MQR_BEAT_EXP_W+:`MQR_BEAT_EXP_W]);
-    energy_shift = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
-  end
 
   assign item_valid = active_reg && (count_reg <= last_count);
   assign item_address = {hold_address_reg, item_half};

@@ -71,31 +71,21 @@ module mqr_eq_sfbc_seq #(
   // beat exponents
   wire signed [6:0] xe;
   wire signed [6:0] ge;
-  wire [MAX_ANT*`MQR_BEAT_EXP_W-1:0] cross_exp;
-  wire [MAX_ANT*`MQR_BEAT_EXP_W-1:0] energy_exp;
-  reg [NA*6-1:0] cross_shift;
-  reg [NA*6-1:0] energy_shift;
-  reg signed [7:0] exp_diff;
+  wire [MAX_ANT*6-1:0] cross_shift_all;
+  wire [MAX_ANT*6-1:0] energy_shift_all;
+  wire [NA*6-1:0] cross_shift = cross_shift_all[NA*6-1:0];
+  wire [NA*6-1:0] energy_shift = energy_shift_all[NA*6-1:0];
 
   mqr_eq_beat_exp #(
       .NUM_ANTENNAS(NA)
   ) u_exp (
-      .h_exp     (in_h_exp),
-      .y_exp     (in_y_exp),
-      .cross_exp (cross_exp),
-      .energy_exp(energy_exp),
-      .cross_max (xe),
-      .energy_max(ge)
+      .h_exp       (in_h_exp),
+      .y_exp       (in_y_exp),
+      .cross_max   (xe),
+      .energy_max  (ge),
+      .cross_shift (cross_shift_all),
+      .energy_shift(energy_shift_all)
   );
-
-  always @(*) begin
-    for (a = 0; a < NA; a = a + 1) begin
-      exp_diff = xe - $signed(cross_exp[a*`MQR_BEAT_EXP_W+:`MQR_BEAT_EXP_W]);
-      cross_shift[a*6+:6] = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
-      exp_diff = ge - $signed(energy_exp[a*`MQR_BEAT_EXP_W+:`MQR_BEAT_EXP_W]);
-      energy_shift[a*6+:6] = (exp_diff > 8'sd63) ? 6'd63 : exp_diff[5:0];
-    end
-  end
 
   // channels of the two ports used
   reg [NA*RE_W-1:0] h_a;

@@ -33,7 +33,7 @@ module                contents
 ``mqr_eq_pair``       pair stage
 ``mqr_eq_scale``      output stage of MRC and SFBC
 ``mqr_eq_mmse_seq``   MMSE item sequencer, open-loop precoder counters
-``mqr_eq_beat_exp``   exponents of a beat and their maxima, for both sequencers
+``mqr_eq_beat_exp``   exponent maxima of a beat and each antenna's shift to them
 ``mqr_eq_precode``    precoding stage
 ``mqr_eq_gram``       Gram stage
 ``mqr_eq_solve``      MMSE solver
