@@ -500,17 +500,9 @@ module mqr_monitors
     end
   endfunction
 
-  function automatic void check(input int unit, input longint txn, input string what,
-                                input logic [191:0] expected, input logic [191:0] got);
-    checks[unit]++;
-    if (expected !== got) mismatch(unit, txn, what, $sformatf("%0h", expected),
-                                   $sformatf("%0h", got));
-  endfunction
-
-  // MON_CHECK counts and compares as check() does, but formats the text only
-  // on a mismatch, to keep string formatting out of the per-beat path. It
-  // expands to an if without else, so it must not be the then-branch of an
-  // if that has an else
+  // MON_CHECK formats the text of a check only on a mismatch, to keep string
+  // formatting out of the per-beat path. It expands to an if without else, so
+  // it must not be the then-branch of an if that has an else
   string differ_expected;
   string differ_got;
 
@@ -525,6 +517,11 @@ module mqr_monitors
 
 `define MON_CHECK(unit, txn, what, expected, got) \
     if (differs(unit, expected, got)) mismatch(unit, txn, what, differ_expected, differ_got)
+
+  function automatic void check(input int unit, input longint txn, input string what,
+                                input logic [191:0] expected, input logic [191:0] got);
+    `MON_CHECK(unit, txn, what, expected, got);
+  endfunction
 
   function automatic void fail(input int unit, input longint txn, input string what);
     checks[unit]++;
