@@ -473,6 +473,16 @@ module tb;
       fail($sformatf("carrier %0d: %0d expected beats never arrived", c, decoder.pending(c)));
   endtask
 
+  // STATUS every poll cycles until the carrier reads idle, at most a subframe
+  task automatic wait_idle(int c, int poll, string what, output int status);
+    longint start = cycle;
+    do begin
+      wait_cycles(poll);
+      reg_read(carrier_base(c) + REG_STATUS, status);
+    end while (!status[0] && cycle - start < SUBFRAME_CYCLES);
+    if (!status[0]) fail({"carrier never became idle ", what});
+  endtask
+
   task automatic bring_up(int c, output longint base_index);
     enable_input(c, base_index);
     reg_write(carrier_base(c) + REG_FRAME_OFFSET, frame_offset_of(c, base_index));
@@ -947,15 +957,8 @@ module tb;
     reg_read(carrier_base(c) + REG_STATUS, value);
     if (value[1] != 1'b1) fail($sformatf("EPOCH not toggled by the drain, STATUS 0x%08x", value));
     if (value[6:4] != 0) fail($sformatf("queue not emptied by the drain, STATUS 0x%08x", value));
-    begin
-      longint start = cycle;
-      do begin
-        wait_cycles(500);
-        reg_read(carrier_base(c) + REG_STATUS, value);
-      end while (!value[0] && cycle - start < SUBFRAME_CYCLES);
-      if (!value[0]) fail("carrier never became idle after the drain");
-      if (value[11:8] != 0) fail($sformatf("contexts still in use when idle, STATUS 0x%08x", value));
-    end
+    wait_idle(c, 500, "after the drain", value);
+    if (value[11:8] != 0) fail($sformatf("contexts still in use when idle, STATUS 0x%08x", value));
     check_lanes(c, 0, "after the drain");
     void'(decoder.flush(c));
     wait_cycles(1000);

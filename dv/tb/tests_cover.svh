@@ -19,14 +19,7 @@
     wait_cycles(2000);
     drv_allow_stall(0, 1);
     reg_write(carrier_base(0) + REG_CTRL, 0);
-    begin
-      longint start = cycle;
-      do begin
-        wait_cycles(200);
-        reg_read(carrier_base(0) + REG_STATUS, value);
-      end while (!value[0] && cycle - start < SUBFRAME_CYCLES);
-      if (!value[0]) fail("carrier never became idle after the drain before reception");
-    end
+    wait_idle(0, 200, "after the drain before reception", value);
     bring_up(0, base_index);
     start_seq = next_seq(0);
     if (start_seq > 4)

@@ -92,15 +92,8 @@
     reg_read(carrier_base(0) + REG_STATUS, value);
     if (value[1] == epoch) fail($sformatf("EPOCH not toggled by the drain, STATUS 0x%08x", value));
     if (value[6:4] != 0) fail($sformatf("queue not emptied by the drain, STATUS 0x%08x", value));
-    begin
-      longint start = cycle;
-      do begin
-        wait_cycles(500);
-        reg_read(carrier_base(0) + REG_STATUS, value);
-      end while (!value[0] && cycle - start < SUBFRAME_CYCLES);
-      if (!value[0]) fail("carrier never became idle after the drain");
-      if (value[11:8] != 0) fail($sformatf("contexts still in use when idle, STATUS 0x%08x", value));
-    end
+    wait_idle(0, 500, "after the drain", value);
+    if (value[11:8] != 0) fail($sformatf("contexts still in use when idle, STATUS 0x%08x", value));
     check_lanes(0, 0, "after the drain");
     wait_cycles(1000);
     if (irq_events[irq_carrier_bit(0, IRQ_IDLE)] == 0) fail("IDLE interrupt not raised by the drain");
