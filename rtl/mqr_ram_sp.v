@@ -1,6 +1,9 @@
 module mqr_ram_sp #(
     parameter integer DEPTH = 256,
-    parameter integer WIDTH = 32
+    parameter integer WIDTH = 32,
+    // 0 picks by size; 1 to 7 force 2048x39, 256x32, 128x64, 256x256,
+    // 256x128, 256x64 and 64x256
+    parameter integer MACRO = 0
 ) (
     input  wire                     clk,
     input  wire                     en,
@@ -14,9 +17,13 @@ module mqr_ram_sp #(
   localparam integer BITS = DEPTH * WIDTH;
 
   // macro choice: deep arrays on 2048x39, mid on 256x32, shallow on 128x64
-  localparam integer MACRO_KIND = (BITS <= 4096) ? 0 : (DEPTH > 256) ? 1 : (DEPTH > 128) ? 2 : 3;
-  localparam integer MACRO_DEPTH = (MACRO_KIND == 1) ? 2048 : (MACRO_KIND == 2) ? 256 : 128;
-  localparam integer MACRO_WIDTH = (MACRO_KIND == 1) ? 39 : (MACRO_KIND == 2) ? 32 : 64;
+  localparam integer AUTO_KIND = (BITS <= 4096) ? 0 : (DEPTH > 256) ? 1 : (DEPTH > 128) ? 2 : 3;
+  localparam integer MACRO_KIND = (MACRO != 0) ? MACRO : AUTO_KIND;
+  localparam integer MACRO_DEPTH = (MACRO_KIND == 1) ? 2048 : (MACRO_KIND == 3) ? 128 : (MACRO_KIND == 7) ? 64 : 256;
+  localparam integer MACRO_WIDTH = (MACRO_KIND == 1) ? 39 :
+                                   (MACRO_KIND == 2) ? 32 :
+                                   (MACRO_KIND == 4 || MACRO_KIND == 7) ? 256 :
+                                   (MACRO_KIND == 5) ? 128 : 64;
   localparam integer MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam integer COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -39,10 +46,10 @@ module mqr_ram_sp #(
       assign rdata = rdata_reg;
     end else begin : g_macros
       wire [ROWS*COLS*MACRO_WIDTH-1:0] row_rdata;
-      wire [          COLS*MACRO_WIDTH-1:0] wdata_padded;
-      wire [                    ROW_W-1:0] row_sel;
-      wire [             MACRO_ADDR_W-1:0] macro_addr;
-      reg  [                    ROW_W-1:0] row_sel_reg;
+      wire [     COLS*MACRO_WIDTH-1:0] wdata_padded;
+      wire [                ROW_W-1:0] row_sel;
+      wire [         MACRO_ADDR_W-1:0] macro_addr;
+      reg  [                ROW_W-1:0] row_sel_reg;
 
       assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
       if (ADDR_W < MACRO_ADDR_W) begin : g_addr_pad
@@ -80,6 +87,42 @@ module mqr_ram_sp #(
             );
           end else if (MACRO_KIND == 2) begin : g_256x32
             fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wd),
+                .rd_out (macro_rd)
+            );
+          end else if (MACRO_KIND == 4) begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wd),
+                .rd_out (macro_rd)
+            );
+          end else if (MACRO_KIND == 5) begin : g_256x128
+            fakeram_256x128 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wd),
+                .rd_out (macro_rd)
+            );
+          end else if (MACRO_KIND == 6) begin : g_256x64
+            fakeram_256x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wd),
+                .rd_out (macro_rd)
+            );
+          end else if (MACRO_KIND == 7) begin : g_64x256
+            fakeram7_64x256 u_macro (
                 .clk    (clk),
                 .ce_in  (row_en),
                 .we_in  (we),

@@ -3,3 +3,7 @@ fakeram7_256x32.v
 fakeram7_128x64.v
 fakeregfile_128x64.v
 fakeregfile_32x46.v
+fakeram7_256x256.v
+fakeram_256x128.v
+fakeram_256x64.v
+fakeram7_64x256.v
