@@ -223,3 +223,78 @@ not pass yet, and is in the README's list of known issues.
        7.2.4 of 3GPP TS 36.213 gives it. The table, the model and the
        transmitter follow it.
      - top level: ``mmse_cl2``, ``mmse_flat_points``, ``mmse_port_change``
+
+Review of the second-release work
+---------------------------------
+
+The folded solver, time interpolation, the throughput and accuracy
+measurements and the memory organization for layout were reviewed against
+the specification as built, in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - Two aligned carriers, four layers, 256QAM and a 10 % ready drop.
+       Carrier 0's end-of-subframe token reaches the FFT ahead of carrier 1's
+       four symbol-13 antennas, and as an item of size 1 after a 2,048-point
+       symbol the size rule holds the pipeline about 2,047 idle cycles, so
+       carrier 1's last bin leaves near T + 20,400 instead of T + 18,350.
+     - high
+     - Tokens stay out of the size rule of the FFT scheduler.
+     - ``large_mmse_latency`` with its tail breakdown, which lists every FFT
+       item's start, tokens included
+   * - Time interpolation, one port, CFI 1. Data symbols 1 to 3 wait for CRS
+       symbol 4 and refer to its estimate slot. A guard that counts such a
+       reference keeps symbol 4 from being taken, so it is never estimated,
+       the sample buffers fill and every lane of both carriers overflows in
+       about 320 cycles. The same happens at symbol 8 with four ports.
+     - high
+     - A reference blocks an estimate slot only when it names the slot's older
+       occupant, compared by context and symbol. A data symbol's reference to
+       a later CRS symbol of its own subframe never blocks it. Each slot has an
+       estimate-done flag.
+     - top level: the RE buffer's directed gating tests at CRS symbols 4 and
+       8 with every slot busy and at a subframe boundary; the RE buffer's
+       proofs at its ports
+   * - A folded solver whose latency rises past about 105 cycles for two
+       layers (225 for four) lets the equalizer's 32-beat output FIFO credit
+       hold the lane to about 4.9 cycles per RE, and the four-layer lane to
+       9.1, which breaks the latency limit. A two-layer RE four cycles after a
+       four-layer one overtakes it when the latency depends on the layer
+       count.
+     - medium-high
+     - The solver has one fixed latency per build for every layer count,
+       under a stated ceiling, and the output FIFO and its credit cover every
+       RE in flight.
+     - the equalizer's RE rate at its ports for one to four layers on both
+       builds' parameters; a layer-change case in the solver bench
+   * - Accuracy at 25 dB SNR leaves the datapath 7 % of the floating-point
+       model's error power. At the top of the FFT window the CRS estimates
+       saturate on REs about 5.5 dB above the symbol rms, which fading reaches
+       on a few percent of CRS REs, and interpolation spreads each over about
+       11 subcarriers and several symbols, so the figure moves with input
+       level, P_A and seed.
+     - medium-high
+     - The accuracy run states its level, P_A, P_B and seeds, runs at the top
+       and at the bottom of the FFT window, reports saturated estimates and
+       ``FFT_SAT``, and gives four-port figures for interpolated and
+       extrapolated symbols apart. A miss at the top level is mended in the
+       datapath.
+     - ``make accuracy`` at both levels
+   * - The CRS estimate store on one single-port macro with alternating read
+       and write cycles gives the interpolator a read latency of 3 or 4 cycles
+       by phase, and with time interpolation it reads two CRS symbols per
+       port (8 reads per 6 REs in clusters), so a lane at 4 cycles per RE
+       falls to about 4.3.
+     - medium
+     - The store is banked by port group and estimate slot. A bank is written
+       only between its CRS symbol's take and its estimate-done pulse and read
+       only after it, so the read keeps one per cycle at a fixed latency, and
+       a port's two time neighbours sit in different banks.
+     - the interpolator's rate at its ports with four ports; ``make pnr`` of
+       the CRS estimator
