@@ -36,11 +36,16 @@ module mqr_fft_bf #(
   localparam integer ROUND_VALUE = (SHIFT > 0) ? (1 << (SHIFT - 1)) : 0;
   localparam signed [SUM_W-1:0] ROUND = ROUND_VALUE[SUM_W-1:0];
   localparam signed [DATA_W-1:0] DATA_MIN = {1'b1, {(DATA_W - 1) {1'b0}}};
+  // a token is kept in the line under a size code that no symbol uses, which
+  // also makes it active in every later stage
+  localparam [`MQR_NSIZE_W-1:0] NSIZE_TOKEN = {`MQR_NSIZE_W{1'b1}};
 
-  // stage mode from the sample at the input
+  // stage mode from the sample at the input; a token of an active size goes
+  // through the line like a fill sample, so it keeps its place behind the
+  // item it follows
   wire [3:0] log_size = {1'b0, in_nsize} + 4'd7;
-  wire in_active = in_valid && !in_eos && (log_size > LOG_DELAY_CODE);
-  wire butterfly = in_active && in_pos[LOG_DELAY];
+  wire in_active = in_valid && (log_size > LOG_DELAY_CODE);
+  wire butterfly = in_active && !in_eos && in_pos[LOG_DELAY];
   wire bypass = in_valid && !in_active;
 
   // delay line
@@ -63,6 +68,7 @@ module mqr_fft_bf #(
   wire                             held_clip = line_out[LINE_W-2];
   wire        [`MQR_BIN_IDX_W-1:0] held_pos = line_out[2*DATA_W+`MQR_NSIZE_W+:`MQR_BIN_IDX_W];
   wire        [  `MQR_NSIZE_W-1:0] held_nsize = line_out[2*DATA_W+:`MQR_NSIZE_W];
+  wire                             held_eos = (held_nsize == NSIZE_TOKEN);
   wire signed [        DATA_W-1:0] held_im = line_out[DATA_W+:DATA_W];
   wire signed [        DATA_W-1:0] held_re = line_out[0+:DATA_W];
 
@@ -116,12 +122,15 @@ module mqr_fft_bf #(
   wire signed [DATA_W-1:0] diff_re_line = {{(DATA_W - OUT_W) {diff_re_out[OUT_W-1]}}, diff_re_out};
   wire signed [DATA_W-1:0] diff_im_line = {{(DATA_W - OUT_W) {diff_im_out[OUT_W-1]}}, diff_im_out};
 
-  // line write: differences in butterfly, the input otherwise, and tokens never
+  // line write: differences in butterfly, the input otherwise
   wire signed [DATA_W-1:0] line_write_re = butterfly ? diff_re_line : in_re;
   wire signed [DATA_W-1:0] line_write_im = butterfly ? diff_im_line : in_im;
   wire line_write_clip = butterfly ? diff_clip : in_clip;
+  wire [`MQR_NSIZE_W-1:0] line_write_nsize = in_eos ? NSIZE_TOKEN : in_nsize;
 
-  assign line_in = {in_active, line_write_clip, in_pos, in_nsize, line_write_im, line_write_re};
+  assign line_in = {
+    in_active, line_write_clip, in_pos, line_write_nsize, line_write_im, line_write_re
+  };
 
   // output register
   reg                             out_valid_reg;
@@ -158,7 +167,7 @@ module mqr_fft_bf #(
       out_re_reg    <= sum_re_sat[OUT_W-1:0];
       out_im_reg    <= sum_im_sat[OUT_W-1:0];
     end else begin
-      out_eos_reg   <= 1'b0;
+      out_eos_reg   <= held_eos;
       out_pos_reg   <= held_pos;
       out_nsize_reg <= held_nsize;
       out_clip_reg  <= held_clip;

@@ -141,8 +141,12 @@ module mqr_fft_sched #(
   reg [`MQR_FFT_SHIFT_W-1:0] cand_shift_reg;
   reg [`MQR_TAG_W-1:0] cand_tag_reg;
 
+  // a token takes the size of the item started before it, so that it
+  // trails that item through the delay lines instead of draining them
+  reg [`MQR_NSIZE_W-1:0] last_nsize_reg;
+
   wire oldest_token = (oldest_index >= SYMBOLS_CODE);
-  wire [`MQR_NSIZE_W-1:0] oldest_nsize = `MQR_TAG_NSIZE(oldest_tag);
+  wire [`MQR_NSIZE_W-1:0] oldest_nsize = oldest_token ? last_nsize_reg : `MQR_TAG_NSIZE(oldest_tag);
   wire [SYMBOL_W-1:0] oldest_symbol = oldest_token ? {SYMBOL_W{1'b0}} : oldest_index[SYMBOL_W-1:0];
 
   always @(posedge clk) begin
@@ -157,12 +161,12 @@ module mqr_fft_sched #(
 
   always @(posedge clk) begin
     cand_token_reg <= oldest_token;
-    cand_lane_reg <= oldest_symbol[SYMBOL_W-1:1];
-    cand_half_reg <= oldest_symbol[0];
+    cand_lane_reg  <= oldest_symbol[SYMBOL_W-1:1];
+    cand_half_reg  <= oldest_symbol[0];
     cand_nsize_reg <= oldest_nsize;
-    cand_size_reg  <= oldest_token ? {{(SIZE_W - 1) {1'b0}}, 1'b1} : ({{(SIZE_W - 8) {1'b0}}, 8'd128} << oldest_nsize);
+    cand_size_reg  <= {{(SIZE_W - 8) {1'b0}}, 8'd128} << oldest_nsize;
     cand_shift_reg <= oldest_shift;
-    cand_tag_reg <= oldest_tag;
+    cand_tag_reg   <= oldest_tag;
   end
 
   // start rule: the input is free and the output of the last item ends in time
@@ -174,16 +178,23 @@ module mqr_fft_sched #(
   wire size_ok = (input_wait_reg == {WAIT_W{1'b0}}) && (output_wait_reg < {1'b0, cand_size_reg});
   wire commit = cand_valid_reg && still_eligible && size_ok && !commit_prev_reg;
 
+  // waits after the committed item
+  wire [WAIT_W-1:0] commit_input_wait = cand_token_reg ? {WAIT_W{1'b0}} : {1'b0, cand_size_reg} - 1'b1;
+  wire [WAIT_W-1:0] commit_output_wait = cand_token_reg ? {1'b0, cand_size_reg} - 1'b1 :
+      {cand_size_reg, 1'b0} - {{(WAIT_W - 2) {1'b0}}, 2'd2};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       input_wait_reg  <= {WAIT_W{1'b0}};
       output_wait_reg <= {WAIT_W{1'b0}};
       commit_prev_reg <= 1'b0;
+      last_nsize_reg  <= `MQR_NSIZE_128;
     end else begin
       commit_prev_reg <= commit;
       if (commit) begin
-        input_wait_reg  <= {1'b0, cand_size_reg} - 1'b1;
-        output_wait_reg <= {cand_size_reg, 1'b0} - {{(WAIT_W - 2) {1'b0}}, 2'd2};
+        input_wait_reg  <= commit_input_wait;
+        output_wait_reg <= commit_output_wait;
+        last_nsize_reg  <= cand_nsize_reg;
       end else begin
         if (input_wait_reg != {WAIT_W{1'b0}}) begin
           input_wait_reg <= input_wait_reg - 1'b1;
@@ -278,14 +289,14 @@ module mqr_fft_sched #(
 
   always @(posedge clk) begin
     if (commit) begin
-      read_eos_reg   <= cand_token_reg;
-      read_lane_reg  <= cand_lane_reg;
-      read_half_reg  <= cand_half_reg;
-      read_pos_reg   <= {`MQR_BIN_IDX_W{1'b0}};
-      read_end_reg   <= cand_size_reg[`MQR_BIN_IDX_W-1:0] - 1'b1;
+      read_eos_reg <= cand_token_reg;
+      read_lane_reg <= cand_lane_reg;
+      read_half_reg <= cand_half_reg;
+      read_pos_reg <= {`MQR_BIN_IDX_W{1'b0}};
+      read_end_reg   <= cand_token_reg ? {`MQR_BIN_IDX_W{1'b0}} : cand_size_reg[`MQR_BIN_IDX_W-1:0] - 1'b1;
       read_nsize_reg <= cand_nsize_reg;
       read_shift_reg <= cand_shift_reg;
-      start_tag_reg  <= (cand_tag_reg & ~EXP_MASK) | start_exp_field;
+      start_tag_reg <= (cand_tag_reg & ~EXP_MASK) | start_exp_field;
     end else if (read_valid_reg) begin
       read_pos_reg <= read_pos_reg + 1'b1;
     end

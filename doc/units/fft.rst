@@ -266,8 +266,7 @@ Size changes
 
 A symbol of size N occupies the pipeline input for N cycles and its bins
 leave over N cycles, after a latency that grows by one cycle for every
-point of size. A token occupies one input cycle and one output cycle and
-counts as size 1. After an item of size Na started in cycle t, an item of
+point of size. After a symbol of size Na started in cycle t, an item of
 size Nb may start no earlier than
 
     t + Na + max(0, Na − Nb)
@@ -277,12 +276,24 @@ smaller size the pipeline idles for the difference of the sizes. The rule
 keeps the outputs of successive items in order without overlap, which also
 keeps every stage free of collisions.
 
+A token takes the size Na of the item started before it (128 after reset).
+It occupies one input cycle and one output cycle, and it passes every stage
+like one more sample of that item, so a token started right after a symbol
+leaves in the cycle after the symbol's last bin. After a token started in
+cycle t, an item of size Nb may start no earlier than
+
+    t + 1 + max(0, Na − Nb)
+
+and the scheduler commits no two items in adjacent cycles, so a token costs
+the input two cycles.
+
 End-of-subframe tokens
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The token of a carrier passes the pipeline as an item of size 1, so it leaves
-on ``m_bin`` after every bin of the carrier's symbols that completed before
-it arrived, and before the bins of any of its later symbols. On ``m_bin`` it
+The token of a carrier passes the pipeline as an item of its own (section
+Size changes), so it leaves on ``m_bin`` after every bin of the carrier's
+symbols that completed before it arrived, and before the bins of any of its
+later symbols. On ``m_bin`` it
 is one beat with ``m_bin_valid`` and ``m_bin_eos`` high, ``m_bin_first`` and
 ``m_bin_last`` low, ``m_bin_index`` zero and the token's tag with the ``exp``
 field cleared. While a token of a carrier waits, a second token of that
@@ -433,7 +444,8 @@ the q-th bin of the symbol has ``m_bin_index`` k = r(q). ``m_bin_first``
 marks q = 0 and ``m_bin_last`` marks q = N − 1. ``m_bin_tag`` is the tag of
 the symbol with ``exp`` set to e. With t the cycle in which
 ``fft_slot_take`` pulses for the symbol, its q-th bin is on ``m_bin`` in cycle
-t + N + 44 + q. A token leaves 45 cycles after it is started. Every output of
+t + N + 44 + q. A token that takes the size Na leaves Na + 44 cycles after
+it is started. Every output of
 the unit, ``fft_slot_take`` included, is a register output.
 
 Pipeline
@@ -512,8 +524,9 @@ delay line, D ≥ 32  D × 64           ``mqr_ram_2p``             6
 =================== ================ ========================== ===============
 
 A delay-line word holds the real and imaginary parts (2 × 24 bits), the
-saturation flag, the stream position, the size code and a valid bit. Tokens never enter a delay
-line. The wrapper keeps the lines of D = 32 and 64 in flops and maps the
+saturation flag, the stream position, the size code and a valid bit. A token
+is written into the line of every stage with D < Na under the size code 7,
+which no symbol uses, and counts as active in every later stage. The wrapper keeps the lines of D = 32 and 64 in flops and maps the
 others onto register-file macros.
 
 Checks
@@ -529,7 +542,8 @@ last bin and for that bin's carrier, and that ``ctx_rb_count`` of a
 symbol's context equals the number of set bits of its RB bitmap when the
 first sample of the symbol is accepted. ``mqr_fft_bf_checker`` asserts in every
 butterfly stage that a bypassed sample never meets a full delay line (the
-size rule), that each butterfly pairs the samples D apart of one block, that
+size rule), that a token in a delay line never meets a butterfly, that each
+butterfly pairs the samples D apart of one block, that
 a sum leaving its width is replaced by the saturated value and flagged, and
 that a flag of an operand is kept. ``mqr_fft_tw_checker`` asserts the same
 saturation and flag for the twiddle products.

@@ -13,6 +13,7 @@ module mqr_fft_bf_checker #(
     input logic                      bypass,
     input logic                      butterfly,
     input logic                      held_valid,
+    input logic                      held_eos,
     input logic [`MQR_BIN_IDX_W-1:0] held_pos,
     input logic [`MQR_BIN_IDX_W-1:0] in_pos,
     input logic                      held_clip,
@@ -43,6 +44,10 @@ module mqr_fft_bf_checker #(
   // the size rule keeps a bypassed sample clear of the line
   a_no_collision :
   assert property (bypass |-> !held_valid);
+
+  // a token in the line leaves in a fill cycle, never as a partner
+  a_token_kept :
+  assert property (butterfly |-> !held_eos);
 
   // the partner of a butterfly is the sample D earlier in the same block
   a_partner :
@@ -77,6 +82,7 @@ bind mqr_fft_bf mqr_fft_bf_checker #(
     .bypass    (bypass),
     .butterfly (butterfly),
     .held_valid(held_valid),
+    .held_eos  (held_eos),
     .held_pos  (held_pos),
     .in_pos    (in_pos),
     .held_clip (held_clip),
