@@ -12,6 +12,9 @@ module mqr_fft_delay #(
   localparam integer COUNT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer LAST = DEPTH - 1;
   localparam [COUNT_W-1:0] LAST_COUNT = LAST[COUNT_W-1:0];
+  // arrays up to this size are flops in the wrappers
+  localparam integer FLOP_BITS = 4096;
+  localparam integer MACRO_256X128 = 5;
 
   // the line holds no reset, so its output counts only after DEPTH writes
   reg [COUNT_W-1:0] count_reg;
@@ -34,7 +37,63 @@ module mqr_fft_delay #(
   assign primed = primed_reg;
 
   generate
-    if (DEPTH >= 32) begin : g_ram
+    if (DEPTH * WIDTH > FLOP_BITS) begin : g_pairs
+      // one single-port ram of sample pairs: a pair is written in even cycles
+      // and read in odd ones, so the port serves both. the read leads the write
+      // by two pairs, which with the three registers of the read keeps the
+      // delay at DEPTH
+      localparam integer PAIR_DEPTH = DEPTH / 2;
+      localparam integer PAIR_ADDR_W = $clog2(PAIR_DEPTH);
+      localparam [PAIR_ADDR_W-1:0] READ_LEAD = 2;
+
+      wire                   odd = count_reg[0];
+      wire [PAIR_ADDR_W-1:0] pair_index = count_reg[COUNT_W-1:1];
+
+      reg                    ram_write_reg;
+      reg  [PAIR_ADDR_W-1:0] ram_addr_reg;
+      reg  [      WIDTH-1:0] first_reg;
+      reg  [    2*WIDTH-1:0] write_pair_reg;
+      reg  [    2*WIDTH-1:0] read_pair_reg;
+      reg  [      WIDTH-1:0] out_reg;
+      wire [    2*WIDTH-1:0] ram_data;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ram_write_reg <= 1'b0;
+          ram_addr_reg  <= {PAIR_ADDR_W{1'b0}};
+        end else begin
+          ram_write_reg <= odd;
+          ram_addr_reg  <= odd ? pair_index : pair_index + READ_LEAD;
+        end
+      end
+
+      // pair assembly and split
+      always @(posedge clk) begin
+        if (odd) begin
+          write_pair_reg <= {in_data, first_reg};
+          out_reg        <= read_pair_reg[0+:WIDTH];
+        end else begin
+          first_reg     <= in_data;
+          read_pair_reg <= ram_data;
+          out_reg       <= read_pair_reg[WIDTH+:WIDTH];
+        end
+      end
+
+      mqr_ram_sp #(
+          .DEPTH(PAIR_DEPTH),
+          .WIDTH(2 * WIDTH),
+          .MACRO(MACRO_256X128)
+      ) u_line (
+          .clk  (clk),
+          .en   (1'b1),
+          .we   (ram_write_reg),
+          .addr (ram_addr_reg),
+          .wdata(write_pair_reg),
+          .rdata(ram_data)
+      );
+
+      assign out_data = out_reg;
+    end else if (DEPTH >= 32) begin : g_ram
       localparam integer ADDR_W = $clog2(DEPTH);
 
       // write and read data are registered, so that the butterfly sums run

@@ -454,14 +454,12 @@ Pipeline
 The read-out of a symbol takes three register stages: the RAM read, the lane
 and bank select, and the normalization shift. The pipeline then has one
 butterfly stage per value of D, and a complex multiplier after each stage
-with d odd. A butterfly stage keeps its D values in a delay line: D of 32
-and up is a one-write one-read RAM, smaller D is a shift register. The
+with d odd. A butterfly stage keeps its D values in a delay line (section
+Memories). The
 stream position and size of each sample travel with it through the delay
 lines, so each stage chooses fill, butterfly or bypass from the sample at its
 input and no global counter is needed. A stage with D ≥ N is bypassed and
-adds one register. A RAM delay line registers its write data and its read
-data, so the butterfly sums and their saturation run from register to
-register, and its read address leads far enough to keep the delay at D. The
+adds one register. The
 stage that feeds a stage with trivial rotation decodes the rotation from the
 stream position one cycle early and passes it on in a register. A multiplier
 takes six register stages: twiddle index, table, quadrant, products,
@@ -477,9 +475,6 @@ so that every twiddle register drives a single multiplier.
 The throughput at 20 MHz in the large build is 8 lanes × 14,336 useful
 samples per 0.5 ms slot, 75% of the pipeline. The scheduler adds no idle
 cycle between symbols of one size.
-
-After reset, a delay line counts its output as empty until it has been
-written D times, because its RAM holds no reset.
 
 The power of a symbol is summed in three register stages beside the sample
 write: the two squares of the 16-bit components, the sum into the lane's
@@ -516,23 +511,47 @@ module                    contents
 Memories
 --------
 
-=================== ================ ========================== ===============
-memory              size             wrapper                    count (large)
-=================== ================ ========================== ===============
-sample bank         2048 × 32        ``mqr_ram_sp``             2 per lane (16)
-delay line, D ≥ 32  D × 64           ``mqr_ram_2p``             6
-=================== ================ ========================== ===============
+Every memory of the unit is single-port. The sample banks are described in
+section Sample buffers. A delay line of D ≥ 128 is one RAM of D/2 words,
+each holding two consecutive entries of the line. The two entries of a pair
+are gathered in a register, and the pair is written in the next even cycle
+of the line's free-running counter. Pairs are read in the odd cycles, two
+pairs ahead of the one being written, and the two entries of a read pair
+leave in the two cycles that follow its capture. The port therefore does
+one write and one read in every two cycles, and no access can conflict. The
+write data, the read pair and the output entry are registers, so the
+butterfly sums and their saturation run from register to register. Lines of
+D = 32 and 64 are flops behind ``mqr_ram_2p`` and the lines of D ≤ 16 are
+shift registers. The latency of the pipeline is the same for either
+organization, because every line delays its input by exactly D cycles.
 
-A delay-line word holds the real and imaginary parts (2 × 24 bits), the
-saturation flag, the stream position, the size code and a valid bit. A token
-is written into the line of every stage with D < Na under the size code 7,
-which no symbol uses, and counts as active in every later stage. The wrapper keeps the lines of D = 32 and 64 in flops and maps the
-others onto register-file macros.
+====================== =========== ============ ================== ==========================
+memory                 words       word bits    macro              count per build
+====================== =========== ============ ================== ==========================
+sample bank            2048        32           2048 × 39          2 per lane (4 small,
+                                                                   16 large)
+delay line, D = 1024   512         128          256 × 128          2 (two rows)
+delay line, D = 512    256         128          256 × 128          1
+delay line, D = 256    128         128          256 × 128          1 (half used)
+delay line, D = 128    64          128          256 × 128          1 (a quarter used)
+delay line, D = 32, 64 D           64           flops              2
+====================== =========== ============ ================== ==========================
+
+The small build therefore holds 9 macros and the large build 21. All of
+them are reached through ``mqr_ram_sp``, which places the macro named by its
+``MACRO`` parameter.
+
+A delay-line entry holds the real and imaginary parts (2 × 24 bits), the
+saturation flag, the stream position, the size code and a valid bit, 64 bits
+in all. A token is written into the line of every stage with D < Na under
+the size code 7, which no symbol uses, and counts as active in every later
+stage. After reset, a delay line counts its output as empty until it has
+been written D times, because its RAM holds no reset.
 
 Checks
 ------
 
-Three bound checkers carry the assertions. ``mqr_fft_checker`` asserts that a
+Four bound checkers carry the assertions. ``mqr_fft_checker`` asserts that a
 queued sample is written in the cycle after it was queued, that
 ``fft_slot_take`` is one-hot and only follows a high ``rb_slot_free``, that a
 symbol ends exactly at its size, that of two valid entries exactly one is the
@@ -546,7 +565,9 @@ size rule), that a token in a delay line never meets a butterfly, that each
 butterfly pairs the samples D apart of one block, that
 a sum leaving its width is replaced by the saturated value and flagged, and
 that a flag of an operand is kept. ``mqr_fft_tw_checker`` asserts the same
-saturation and flag for the twiddle products.
+saturation and flag for the twiddle products. ``mqr_fft_delay_checker``
+asserts that every delay line, once it has been written D times, returns
+each entry exactly D cycles after it was written.
 
 Testbench
 ---------

@@ -8,6 +8,7 @@ mqr_eq_order_checker.sv
 mqr_eq_solve_checker.sv
 mqr_fft_bf_checker.sv
 mqr_fft_checker.sv
+mqr_fft_delay_checker.sv
 mqr_fft_tw_checker.sv
 mqr_frontend_checker.sv
 mqr_interp_checker.sv

@@ -24,6 +24,8 @@ stale_kept@mqr_fft_sched.v@(entry_valid_reg & ~entry_fresh)@{ENTRIES{1'b0}}
 bank_conflict@mqr_fft_buffer.v@wire sample_direct = sample_take && !beat_bank_busy;@wire sample_direct = sample_take;
 age_not_kept@mqr_fft_sched.v@older_reg[i] | (arrive & {ENTRIES{entry_valid_reg[i]}})@older_reg[i]
 control_region_sparse@mqr_fft_occupancy.v@if (count_control_reg) begin@if (1'b0) begin
+pair_read_late@mqr_fft_delay.v@[PAIR_ADDR_W-1:0] READ_LEAD = 2;@[PAIR_ADDR_W-1:0] READ_LEAD = 1;
+token_wait_dropped@mqr_fft_sched.v@cand_token_reg ? {1'b0, cand_size_reg} - 1'b1 :@cand_token_reg ? {WAIT_W{1'b0}} :
 "
 
 killed=0

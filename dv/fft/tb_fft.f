@@ -4,6 +4,7 @@
 ../macros/fakeram7_256x32.v
 ../macros/fakeregfile_128x64.v
 ../macros/fakeregfile_32x46.v
+../macros/fakeram_256x128.v
 ../../rtl/mqr_ram_sp.v
 ../../rtl/mqr_ram_2p.v
 ../../rtl/mqr_fifo.v
@@ -19,5 +20,6 @@
 ../../rtl/mqr_fft.v
 ../checkers/mqr_fft_checker.sv
 ../checkers/mqr_fft_bf_checker.sv
+../checkers/mqr_fft_delay_checker.sv
 ../checkers/mqr_fft_tw_checker.sv
 tb_fft.sv
