@@ -440,7 +440,9 @@ Output stream
 -------------
 
 The bins of a symbol leave one per cycle for N cycles, in bit-reversed order:
-the q-th bin of the symbol has ``m_bin_index`` k = r(q). ``m_bin_first``
+the q-th bin of the symbol has ``m_bin_index`` k = r(q). Bit 0 of q is the
+top bit of k, so consecutive bins alternate between the lower half
+(k < N/2) and the upper half of the spectrum. ``m_bin_first``
 marks q = 0 and ``m_bin_last`` marks q = N − 1. ``m_bin_tag`` is the tag of
 the symbol with ``exp`` set to e. With t the cycle in which
 ``fft_slot_take`` pulses for the symbol, its q-th bin is on ``m_bin`` in cycle

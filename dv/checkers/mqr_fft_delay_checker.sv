@@ -13,9 +13,22 @@ module mqr_fft_delay_checker #(
   endclocking
   default disable iff (!rst_n);
 
+  // reference line: the last DEPTH inputs, oldest at the write index
+  logic        [WIDTH-1:0] shadow      [DEPTH];
+  int unsigned             write_index;
+
+  always_ff @(posedge clk) begin
+    shadow[write_index] <= in_data;
+    if (!rst_n) begin
+      write_index <= 0;
+    end else begin
+      write_index <= (write_index + 1) % DEPTH;
+    end
+  end
+
   // the line returns every word exactly DEPTH cycles later, whatever its ram
   a_delay :
-  assert property (primed |-> out_data === $past(in_data, DEPTH));
+  assert property (primed |-> out_data === shadow[write_index % DEPTH]);
 
 endmodule
 
