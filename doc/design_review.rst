@@ -223,3 +223,14 @@ not pass yet, and is in the README's list of known issues.
        7.2.4 of 3GPP TS 36.213 gives it. The table, the model and the
        transmitter follow it.
      - top level: ``mmse_cl2``, ``mmse_flat_points``, ``mmse_port_change``
+   * - Two aligned carriers with four layers and 256QAM: the end-of-subframe
+       token of carrier 0 reached the FFT ahead of the last four symbols of
+       carrier 1. As an item of size 1 after a 2048-point symbol, the size
+       rule held the pipeline idle for 2,047 cycles, so the last bin of
+       carrier 1 left about 2,050 cycles late.
+     - medium
+     - A token takes the size of the item started before it and passes the
+       delay lines like one more sample of that item. It costs the input two
+       cycles and delays no later item.
+     - top level: ``large_mmse_latency`` (worst latency 30,143 cycles before
+       the fix, 28,097 after), ``fft_unit`` (token order)
