@@ -457,13 +457,12 @@ The read-out of a symbol takes three register stages: the RAM read, the lane
 and bank select, and the normalization shift. The pipeline then has one
 butterfly stage per value of D, and a complex multiplier after each stage
 with d odd. A butterfly stage keeps its D values in a delay line (section
-Memories). The
-stream position and size of each sample travel with it through the delay
-lines, so each stage chooses fill, butterfly or bypass from the sample at its
-input and no global counter is needed. A stage with D ≥ N is bypassed and
-adds one register. The
-stage that feeds a stage with trivial rotation decodes the rotation from the
-stream position one cycle early and passes it on in a register. A multiplier
+Memories). The stream position and size of each sample travel with it
+through the delay lines, so each stage chooses fill, butterfly or bypass
+from the sample at its input and no global counter is needed. A stage with
+D ≥ N is bypassed and adds one register. The stage that feeds a stage with
+trivial rotation decodes the rotation from the stream position one cycle
+early and passes it on in a register. A multiplier
 takes six register stages: twiddle index, table, quadrant, products,
 partial sums and sum. The table output is registered, and each product is
 registered as two partial products, of the upper 9 and the lower 9 bits of
@@ -505,7 +504,8 @@ module                    contents
                           read-out counter, ``fft_slot_take``
 ``mqr_fft_pipe``          the chain of butterfly and multiplier stages
 ``mqr_fft_bf``            one radix-2 butterfly stage with its delay line
-``mqr_fft_delay``         delay line of one stage, RAM or shift register
+``mqr_fft_delay``         delay line of one stage: RAM of entry pairs, flops or
+                          shift register
 ``mqr_fft_tw``            one twiddle multiplier
 ``mqr_fft_twiddle_rom``   the generated quarter-wave table
 ========================= ========================================================
@@ -524,8 +524,8 @@ one write and one read in every two cycles, and no access can conflict. The
 write data, the read pair and the output entry are registers, so the
 butterfly sums and their saturation run from register to register. Lines of
 D = 32 and 64 are flops behind ``mqr_ram_2p`` and the lines of D ≤ 16 are
-shift registers. The latency of the pipeline is the same for either
-organization, because every line delays its input by exactly D cycles.
+shift registers. Every line delays its input by exactly D cycles, whatever
+holds it.
 
 ====================== =========== ============ ================== ==========================
 memory                 words       word bits    macro              count per build
@@ -539,9 +539,10 @@ delay line, D = 128    64          128          256 × 128          1 (a quarter
 delay line, D = 32, 64 D           64           flops              2
 ====================== =========== ============ ================== ==========================
 
-The small build therefore holds 9 macros and the large build 21. All of
-them are reached through ``mqr_ram_sp``, which places the macro named by its
-``MACRO`` parameter.
+The small build therefore holds 9 macros and the large build 21, all behind
+``mqr_ram_sp``. The delay lines name the 256 × 128 macro through its
+``MACRO`` parameter, and the sample banks take the 2048 × 39 macro that the
+wrapper picks by size.
 
 A delay-line entry holds the real and imaginary parts (2 × 24 bits), the
 saturation flag, the stream position, the size code and a valid bit, 64 bits
