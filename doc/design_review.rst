@@ -245,9 +245,11 @@ the specification as built, in the same way.
        symbol the size rule holds the pipeline about 2,047 idle cycles, so
        carrier 1's last bin leaves near T + 20,400 instead of T + 18,350.
      - high
-     - Tokens stay out of the size rule of the FFT scheduler.
-     - ``large_mmse_latency`` with its tail breakdown, which lists every FFT
-       item's start, tokens included
+     - A token takes the size of the item started before it and passes the
+       delay lines like one more sample of that item. It costs the input two
+       cycles and delays no later item.
+     - top level: ``large_mmse_latency`` (worst latency 30,143 cycles before
+       the fix, 28,097 after), ``fft_unit`` (token order)
    * - Time interpolation, one port, CFI 1. Data symbols 1 to 3 wait for CRS
        symbol 4 and refer to its estimate slot. A guard that counts such a
        reference keeps symbol 4 from being taken, so it is never estimated,

@@ -266,8 +266,7 @@ Size changes
 
 A symbol of size N occupies the pipeline input for N cycles and its bins
 leave over N cycles, after a latency that grows by one cycle for every
-point of size. A token occupies one input cycle and one output cycle and
-counts as size 1. After an item of size Na started in cycle t, an item of
+point of size. After a symbol of size Na started in cycle t, an item of
 size Nb may start no earlier than
 
     t + Na + max(0, Na − Nb)
@@ -277,12 +276,24 @@ smaller size the pipeline idles for the difference of the sizes. The rule
 keeps the outputs of successive items in order without overlap, which also
 keeps every stage free of collisions.
 
+A token takes the size Na of the item started before it (128 after reset).
+It occupies one input cycle and one output cycle, and it passes every stage
+like one more sample of that item, so a token started right after a symbol
+leaves in the cycle after the symbol's last bin. After a token started in
+cycle t, an item of size Nb may start no earlier than
+
+    t + 1 + max(0, Na − Nb)
+
+and the scheduler commits no two items in adjacent cycles, so a token costs
+the input two cycles.
+
 End-of-subframe tokens
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The token of a carrier passes the pipeline as an item of size 1, so it leaves
-on ``m_bin`` after every bin of the carrier's symbols that completed before
-it arrived, and before the bins of any of its later symbols. On ``m_bin`` it
+The token of a carrier passes the pipeline as an item of its own (section
+Size changes), so it leaves on ``m_bin`` after every bin of the carrier's
+symbols that completed before it arrived, and before the bins of any of its
+later symbols. On ``m_bin`` it
 is one beat with ``m_bin_valid`` and ``m_bin_eos`` high, ``m_bin_first`` and
 ``m_bin_last`` low, ``m_bin_index`` zero and the token's tag with the ``exp``
 field cleared. While a token of a carrier waits, a second token of that
@@ -429,11 +440,14 @@ Output stream
 -------------
 
 The bins of a symbol leave one per cycle for N cycles, in bit-reversed order:
-the q-th bin of the symbol has ``m_bin_index`` k = r(q). ``m_bin_first``
+the q-th bin of the symbol has ``m_bin_index`` k = r(q). Bit 0 of q is the
+top bit of k, so consecutive bins alternate between the lower half
+(k < N/2) and the upper half of the spectrum. ``m_bin_first``
 marks q = 0 and ``m_bin_last`` marks q = N − 1. ``m_bin_tag`` is the tag of
 the symbol with ``exp`` set to e. With t the cycle in which
 ``fft_slot_take`` pulses for the symbol, its q-th bin is on ``m_bin`` in cycle
-t + N + 44 + q. A token leaves 45 cycles after it is started. Every output of
+t + N + 44 + q. A token that takes the size Na leaves Na + 44 cycles after
+it is started. Every output of
 the unit, ``fft_slot_take`` included, is a register output.
 
 Pipeline
@@ -442,16 +456,13 @@ Pipeline
 The read-out of a symbol takes three register stages: the RAM read, the lane
 and bank select, and the normalization shift. The pipeline then has one
 butterfly stage per value of D, and a complex multiplier after each stage
-with d odd. A butterfly stage keeps its D values in a delay line: D of 32
-and up is a one-write one-read RAM, smaller D is a shift register. The
-stream position and size of each sample travel with it through the delay
-lines, so each stage chooses fill, butterfly or bypass from the sample at its
-input and no global counter is needed. A stage with D ≥ N is bypassed and
-adds one register. A RAM delay line registers its write data and its read
-data, so the butterfly sums and their saturation run from register to
-register, and its read address leads far enough to keep the delay at D. The
-stage that feeds a stage with trivial rotation decodes the rotation from the
-stream position one cycle early and passes it on in a register. A multiplier
+with d odd. A butterfly stage keeps its D values in a delay line (section
+Memories). The stream position and size of each sample travel with it
+through the delay lines, so each stage chooses fill, butterfly or bypass
+from the sample at its input and no global counter is needed. A stage with
+D ≥ N is bypassed and adds one register. The stage that feeds a stage with
+trivial rotation decodes the rotation from the stream position one cycle
+early and passes it on in a register. A multiplier
 takes six register stages: twiddle index, table, quadrant, products,
 partial sums and sum. The table output is registered, and each product is
 registered as two partial products, of the upper 9 and the lower 9 bits of
@@ -465,9 +476,6 @@ so that every twiddle register drives a single multiplier.
 The throughput at 20 MHz in the large build is 8 lanes × 14,336 useful
 samples per 0.5 ms slot, 75% of the pipeline. The scheduler adds no idle
 cycle between symbols of one size.
-
-After reset, a delay line counts its output as empty until it has been
-written D times, because its RAM holds no reset.
 
 The power of a symbol is summed in three register stages beside the sample
 write: the two squares of the 16-bit components, the sum into the lane's
@@ -496,7 +504,8 @@ module                    contents
                           read-out counter, ``fft_slot_take``
 ``mqr_fft_pipe``          the chain of butterfly and multiplier stages
 ``mqr_fft_bf``            one radix-2 butterfly stage with its delay line
-``mqr_fft_delay``         delay line of one stage, RAM or shift register
+``mqr_fft_delay``         delay line of one stage: RAM of entry pairs, flops or
+                          shift register
 ``mqr_fft_tw``            one twiddle multiplier
 ``mqr_fft_twiddle_rom``   the generated quarter-wave table
 ========================= ========================================================
@@ -504,22 +513,48 @@ module                    contents
 Memories
 --------
 
-=================== ================ ========================== ===============
-memory              size             wrapper                    count (large)
-=================== ================ ========================== ===============
-sample bank         2048 × 32        ``mqr_ram_sp``             2 per lane (16)
-delay line, D ≥ 32  D × 64           ``mqr_ram_2p``             6
-=================== ================ ========================== ===============
+Every memory of the unit is single-port. The sample banks are described in
+section Sample buffers. A delay line of D ≥ 128 is one RAM of D/2 words,
+each holding two consecutive entries of the line. The two entries of a pair
+are gathered in a register, and the pair is written in the next even cycle
+of the line's free-running counter. Pairs are read in the odd cycles, two
+pairs ahead of the one being written, and the two entries of a read pair
+leave in the two cycles that follow its capture. The port therefore does
+one write and one read in every two cycles, and no access can conflict. The
+write data, the read pair and the output entry are registers, so the
+butterfly sums and their saturation run from register to register. Lines of
+D = 32 and 64 are flops behind ``mqr_ram_2p`` and the lines of D ≤ 16 are
+shift registers. Every line delays its input by exactly D cycles, whatever
+holds it.
 
-A delay-line word holds the real and imaginary parts (2 × 24 bits), the
-saturation flag, the stream position, the size code and a valid bit. Tokens never enter a delay
-line. The wrapper keeps the lines of D = 32 and 64 in flops and maps the
-others onto register-file macros.
+====================== =========== ============ ================== ==========================
+memory                 words       word bits    macro              count per build
+====================== =========== ============ ================== ==========================
+sample bank            2048        32           2048 × 39          2 per lane (4 small,
+                                                                   16 large)
+delay line, D = 1024   512         128          256 × 128          2 (two rows)
+delay line, D = 512    256         128          256 × 128          1
+delay line, D = 256    128         128          256 × 128          1 (half used)
+delay line, D = 128    64          128          256 × 128          1 (a quarter used)
+delay line, D = 32, 64 D           64           flops              2
+====================== =========== ============ ================== ==========================
+
+The small build therefore holds 9 macros and the large build 21, all behind
+``mqr_ram_sp``. The delay lines name the 256 × 128 macro through its
+``MACRO`` parameter, and the sample banks take the 2048 × 39 macro that the
+wrapper picks by size.
+
+A delay-line entry holds the real and imaginary parts (2 × 24 bits), the
+saturation flag, the stream position, the size code and a valid bit, 64 bits
+in all. A token is written into the line of every stage with D < Na under
+the size code 7, which no symbol uses, and counts as active in every later
+stage. After reset, a delay line counts its output as empty until it has
+been written D times, because its RAM holds no reset.
 
 Checks
 ------
 
-Three bound checkers carry the assertions. ``mqr_fft_checker`` asserts that a
+Four bound checkers carry the assertions. ``mqr_fft_checker`` asserts that a
 queued sample is written in the cycle after it was queued, that
 ``fft_slot_take`` is one-hot and only follows a high ``rb_slot_free``, that a
 symbol ends exactly at its size, that of two valid entries exactly one is the
@@ -529,10 +564,13 @@ last bin and for that bin's carrier, and that ``ctx_rb_count`` of a
 symbol's context equals the number of set bits of its RB bitmap when the
 first sample of the symbol is accepted. ``mqr_fft_bf_checker`` asserts in every
 butterfly stage that a bypassed sample never meets a full delay line (the
-size rule), that each butterfly pairs the samples D apart of one block, that
+size rule), that a token in a delay line never meets a butterfly, that each
+butterfly pairs the samples D apart of one block, that
 a sum leaving its width is replaced by the saturated value and flagged, and
 that a flag of an operand is kept. ``mqr_fft_tw_checker`` asserts the same
-saturation and flag for the twiddle products.
+saturation and flag for the twiddle products. ``mqr_fft_delay_checker``
+asserts that every delay line, once it has been written D times, returns
+each entry exactly D cycles after it was written.
 
 Testbench
 ---------
