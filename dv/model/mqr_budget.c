@@ -256,23 +256,36 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
         out->beat.y_exp[rx] = chain.re_exp[sym][rx];
     }
     for (p = 0; p < plan->ports; p++) {
-        int source = mqr_model_interp_crs_symbol(p, 0, sym);
-        int k0 = mqr_model_interp_k0(p, plan->cell_id, 0, sym);
-        int m, t, d;
+        mqr_interp_taps_t *taps = &in.taps[p];
+        int t;
 
-        mqr_model_interp_bracket(NRB, k0, sc, &m, &t, &d);
+        mqr_model_interp_taps(p / 2, 0, SYMBOLS, 0, sym, MQR_INTERP_EXTRAPOLATE, taps);
         for (rx = 0; rx < RX; rx++) {
-            cplx h0 = chain.h[source][rx][p][m], h1 = chain.h[source][rx][p][m + 1];
-            double w = (double)t / d;
+            out->h[rx][p].re = 0.0;
+            out->h[rx][p].im = 0.0;
+        }
+        for (t = 0; t < taps->count; t++) {
+            int source = taps->sym[t];
+            int k0 = mqr_model_interp_k0(p, plan->cell_id, 0, source);
+            /* exact time weight of the tap */
+            double tau = taps->count == 1 ? 1.0 : (double)(sym - taps->sym[0]) / (taps->sym[1] - taps->sym[0]);
+            double c = taps->count == 1 ? 1.0 : t ? tau : 1.0 - tau;
+            int m, tt, d;
 
-            in.exp[rx][p] = chain.re_exp[source][rx];
-            in.h0_re[rx][p] = chain.h_fix[source][rx][p][m][0];
-            in.h0_im[rx][p] = chain.h_fix[source][rx][p][m][1];
-            in.h1_re[rx][p] = chain.h_fix[source][rx][p][m + 1][0];
-            in.h1_im[rx][p] = chain.h_fix[source][rx][p][m + 1][1];
-            /* the estimates are root two times the channel */
-            out->h[rx][p].re = alpha * ((1.0 - w) * h0.re + w * h1.re) / sqrt(2.0);
-            out->h[rx][p].im = alpha * ((1.0 - w) * h0.im + w * h1.im) / sqrt(2.0);
+            mqr_model_interp_bracket(NRB, k0, sc, &m, &tt, &d);
+            for (rx = 0; rx < RX; rx++) {
+                cplx h0 = chain.h[source][rx][p][m], h1 = chain.h[source][rx][p][m + 1];
+                double w = (double)tt / d;
+
+                in.exp[rx][p][t] = chain.re_exp[source][rx];
+                in.h0_re[rx][p][t] = chain.h_fix[source][rx][p][m][0];
+                in.h0_im[rx][p][t] = chain.h_fix[source][rx][p][m][1];
+                in.h1_re[rx][p][t] = chain.h_fix[source][rx][p][m + 1][0];
+                in.h1_im[rx][p][t] = chain.h_fix[source][rx][p][m + 1][1];
+                /* the estimates are root two times the channel */
+                out->h[rx][p].re += c * alpha * ((1.0 - w) * h0.re + w * h1.re) / sqrt(2.0);
+                out->h[rx][p].im += c * alpha * ((1.0 - w) * h0.im + w * h1.im) / sqrt(2.0);
+            }
         }
     }
     if (is_fixed(STAGE_INTERP)) {

@@ -120,17 +120,30 @@ void mqr_model_crs_stats(const mqr_crs_symbol_t *symbol, const mqr_crs_symbol_t 
                          int32_t *time_im);
 
 /* interpolator */
+#define MQR_INTERP_EXTRAPOLATE 0
+/* one tap after the last crs symbol of a group, for the comparison of the two rules only */
+#define MQR_INTERP_HOLD 1
+
+/* time taps of a port group for one data symbol: crs symbol, weight b (65536 is one),
+   ordinal among the group's crs symbols and estimate slot */
+typedef struct {
+    int count;
+    int sym[2], b[2], ordinal[2], slot[2];
+} mqr_interp_taps_t;
+
 typedef struct {
     int sc, sym, cpext, cell_id, bw, ports_code, scheme, pa, pb;
-    int exp[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
-    int32_t h0_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h0_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
-    int32_t h1_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h1_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
+    mqr_interp_taps_t taps[MQR_MODEL_PORTS];
+    /* per antenna, port and tap: exponent, estimates of crs m and m + 1 of the tap's bracket */
+    int exp[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
+    int32_t h0_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h0_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
+    int32_t h1_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h1_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
 } mqr_interp_in_t;
 
 typedef struct {
-    int m[MQR_MODEL_PORTS];
-    int w1[MQR_MODEL_PORTS];
-    int32_t a0[MQR_MODEL_PORTS], a1[MQR_MODEL_PORTS];
+    int m[MQR_MODEL_PORTS][2];
+    int w1[MQR_MODEL_PORTS][2];
+    int32_t a0[MQR_MODEL_PORTS][2], a1[MQR_MODEL_PORTS][2];
     int h_exp[MQR_MODEL_ANTENNAS];
     int32_t h_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
 } mqr_interp_out_t;
@@ -141,7 +154,11 @@ void mqr_model_interp_bracket(int nrb, int k0, int sc, int *m_out, int *t_out, i
 int mqr_model_interp_weight(int t, int d);
 int mqr_model_interp_amplitude(int pa, int pb, int ports_code, int scheme, int crs_symbol);
 int mqr_model_interp_is_crs_symbol(int ports_code, int cpext, int sym);
-/* h0 and h1 are the estimates of crs m and m + 1, with m from mqr_model_interp_bracket */
+/* nsym is the context's number of downlink symbols; returns the tap count */
+int mqr_model_interp_taps(int group, int cpext, int nsym, int ctx_number, int sym, int rule,
+                          mqr_interp_taps_t *taps);
+/* taps from mqr_model_interp_taps; the bracket of tap t comes from its own crs symbol
+   (mqr_model_interp_k0 of taps.sym[t]) */
 void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_out_t *out);
 
 /* equalizer */

@@ -226,24 +226,40 @@ void mqr_dpi_crs_done(int carrier, int num_antennas, int nrb, int ports_code, in
     memset(symbol, 0, sizeof *symbol);
 }
 
-int mqr_dpi_interp_m(int port, int cell_id, int cpext, int sym, int bw, int sc)
+/* tap t of the group in bits 8t+7:8t of sym and slot, its weight in b[t]; returns the tap count */
+int mqr_dpi_interp_taps(int group, int cpext, int nsym, int ctx_number, int sym, int *tap_sym, int *tap_slot,
+                        int *b0, int *b1)
+{
+    mqr_interp_taps_t taps;
+    int count = mqr_model_interp_taps(group, cpext, nsym, ctx_number, sym, MQR_INTERP_EXTRAPOLATE, &taps);
+
+    *tap_sym = taps.sym[0] | (taps.sym[1] << 8);
+    *tap_slot = taps.slot[0] | (taps.slot[1] << 8);
+    *b0 = taps.b[0];
+    *b1 = taps.b[1];
+    return count;
+}
+
+/* lower crs index of the bracket of a port's tap, from the tap's crs symbol */
+int mqr_dpi_interp_m(int port, int cell_id, int cpext, int tap_sym, int bw, int sc)
 {
     int m, t, d;
 
-    mqr_model_interp_bracket(mqr_model_nrb(bw), mqr_model_interp_k0(port, cell_id, cpext, sym), sc,
+    mqr_model_interp_bracket(mqr_model_nrb(bw), mqr_model_interp_k0(port, cell_id, cpext, tap_sym), sc,
                              &m, &t, &d);
     return m;
 }
 
-/* per (antenna, port) arrays are indexed antenna * 4 + port */
-void mqr_dpi_interp(int num_antennas, int sc, int sym, int cpext, int cell_id, int bw,
-                    int ports_code, int scheme, int pa, int pb, const int *exp, const int *h0_re,
-                    const int *h0_im, const int *h1_re, const int *h1_im, int *out_re, int *out_im,
-                    int *out_exp)
+/* per (antenna, port, tap) arrays are indexed antenna * 8 + port * 2 + tap, and the
+   per (antenna, port) outputs antenna * 4 + port */
+void mqr_dpi_interp(int num_antennas, int sc, int sym, int cpext, int cell_id, int bw, int nsym,
+                    int ctx_number, int ports_code, int scheme, int pa, int pb, const int *exp,
+                    const int *h0_re, const int *h0_im, const int *h1_re, const int *h1_im, int *out_re,
+                    int *out_im, int *out_exp)
 {
     mqr_interp_in_t in;
     mqr_interp_out_t out;
-    int a, p;
+    int a, p, t;
 
     memset(&in, 0, sizeof in);
     in.sc = sc;
@@ -255,15 +271,19 @@ void mqr_dpi_interp(int num_antennas, int sc, int sym, int cpext, int cell_id, i
     in.scheme = scheme;
     in.pa = pa;
     in.pb = pb;
-    for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
-        for (p = 0; p < MQR_MODEL_PORTS; p++) {
-            in.exp[a][p] = exp[a * 4 + p];
-            in.h0_re[a][p] = h0_re[a * 4 + p];
-            in.h0_im[a][p] = h0_im[a * 4 + p];
-            in.h1_re[a][p] = h1_re[a * 4 + p];
-            in.h1_im[a][p] = h1_im[a * 4 + p];
-        }
-    }
+    for (p = 0; p < MQR_MODEL_PORTS; p++)
+        mqr_model_interp_taps(p / 2, cpext, nsym, ctx_number, sym, MQR_INTERP_EXTRAPOLATE, &in.taps[p]);
+    for (a = 0; a < MQR_MODEL_ANTENNAS; a++)
+        for (p = 0; p < MQR_MODEL_PORTS; p++)
+            for (t = 0; t < 2; t++) {
+                int i = a * 8 + p * 2 + t;
+
+                in.exp[a][p][t] = exp[i];
+                in.h0_re[a][p][t] = h0_re[i];
+                in.h0_im[a][p][t] = h0_im[i];
+                in.h1_re[a][p][t] = h1_re[i];
+                in.h1_im[a][p][t] = h1_im[i];
+            }
     mqr_model_interp(&in, num_antennas, &out);
     for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
         out_exp[a] = a < num_antennas ? out.h_exp[a] : 0;

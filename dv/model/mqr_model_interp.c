@@ -136,55 +136,149 @@ int mqr_model_interp_is_crs_symbol(int ports_code, int cpext, int sym)
     return l == 0 || l == l4 || (mqr_model_ports(ports_code) == 4 && l == 1);
 }
 
+/* crs symbols of a port group in the subframe, below nsym; returns their count */
+static int group_positions(int group, int cpext, int nsym, int *positions)
+{
+    static const int group0[2][4] = {{0, 4, 7, 11}, {0, 3, 6, 9}};
+    static const int group1[2][2] = {{1, 8}, {1, 7}};
+    const int *list = group ? group1[cpext ? 1 : 0] : group0[cpext ? 1 : 0];
+    int size = group ? 2 : 4;
+    int n = 0, i;
+
+    for (i = 0; i < size; i++)
+        if (list[i] < nsym)
+            positions[n++] = list[i];
+    return n;
+}
+
+/* round(65536 * num / den) for num >= 0 or below, den > 0; no value falls on a half */
+static int time_weight(int num, int den)
+{
+    return (int)floor_div(2 * 65536 * (int64_t)num + den, 2 * (int64_t)den);
+}
+
+int mqr_model_interp_taps(int group, int cpext, int nsym, int ctx_number, int sym, int rule,
+                          mqr_interp_taps_t *taps)
+{
+    int positions[4];
+    int n = group_positions(group, cpext, nsym, positions);
+    int first = -1, i;
+
+    taps->count = 1;
+    taps->sym[0] = n > 0 ? positions[0] : (group ? 1 : 0);
+    taps->b[0] = 65536;
+    taps->ordinal[0] = 0;
+    taps->sym[1] = 0;
+    taps->b[1] = 0;
+    taps->ordinal[1] = 0;
+
+    for (i = 0; i < n; i++)
+        if (positions[i] == sym) {
+            taps->sym[0] = sym;
+            taps->ordinal[0] = i;
+            first = -2;
+        }
+    if (first == -1) {
+        for (i = 0; i + 1 < n; i++)
+            if (positions[i] < sym && sym < positions[i + 1])
+                first = i;
+        if (first < 0 && n >= 2 && sym > positions[n - 1]) {
+            if (rule == MQR_INTERP_HOLD) {
+                taps->sym[0] = positions[n - 1];
+                taps->ordinal[0] = n - 1;
+            } else {
+                first = n - 2;
+            }
+        }
+        if (first >= 0) {
+            int span = positions[first + 1] - positions[first];
+
+            taps->count = 2;
+            taps->sym[0] = positions[first];
+            taps->sym[1] = positions[first + 1];
+            taps->ordinal[0] = first;
+            taps->ordinal[1] = first + 1;
+            taps->b[1] = time_weight(sym - positions[first], span);
+            taps->b[0] = 65536 - taps->b[1];
+        }
+    }
+    for (i = 0; i < 2; i++)
+        taps->slot[i] = taps->ordinal[i] + (group ? 2 * (ctx_number % 2) : 0);
+    return taps->count;
+}
+
+/* v >>> s for an exact v, 0 or -1 from a shift of 63 on */
+static int64_t align(int64_t v, int s)
+{
+    return v >> (s > 63 ? 63 : s);
+}
+
 void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_out_t *out)
 {
     int nrb = mqr_model_nrb(in->bw);
     int ports = mqr_model_ports(in->ports_code);
     int crs_symbol = mqr_model_interp_is_crs_symbol(in->ports_code, in->cpext, in->sym);
     int alpha = mqr_model_interp_amplitude(in->pa, in->pb, in->ports_code, in->scheme, crs_symbol);
-    int32_t a0[MQR_MODEL_PORTS] = {0}, a1[MQR_MODEL_PORTS] = {0};
-    int a, p;
+    int64_t weight_sum[MQR_MODEL_PORTS] = {0};
+    int a, p, t;
 
     for (p = 0; p < MQR_MODEL_PORTS; p++) {
-        out->m[p] = -1;
-        if (p < ports) {
-            int k0 = mqr_model_interp_k0(p, in->cell_id, in->cpext, in->sym);
-            int t, d;
+        for (t = 0; t < 2; t++) {
+            out->m[p][t] = -1;
+            out->w1[p][t] = 0;
+            out->a0[p][t] = 0;
+            out->a1[p][t] = 0;
+        }
+        if (p >= ports)
+            continue;
+        for (t = 0; t < in->taps[p].count; t++) {
+            int k0 = mqr_model_interp_k0(p, in->cell_id, in->cpext, in->taps[p].sym[t]);
+            int32_t alpha_t = (int32_t)(((int64_t)alpha * in->taps[p].b[t] + 32768) >> 16);
+            int32_t a0, a1;
+            int tt, d;
 
-            mqr_model_interp_bracket(nrb, k0, in->sc, &out->m[p], &t, &d);
-            out->w1[p] = mqr_model_interp_weight(t, d);
-            a0[p] = (int32_t)(((int64_t)alpha * (65536 - out->w1[p]) + 8192) >> 14);
-            a1[p] = (int32_t)(((int64_t)alpha * out->w1[p] + 8192) >> 14);
+            mqr_model_interp_bracket(nrb, k0, in->sc, &out->m[p][t], &tt, &d);
+            out->w1[p][t] = mqr_model_interp_weight(tt, d);
+            a0 = (int32_t)(((int64_t)alpha_t * (65536 - out->w1[p][t]) + 8192) >> 14);
+            a1 = (int32_t)(((int64_t)alpha_t * out->w1[p][t] + 8192) >> 14);
+            weight_sum[p] += llabs((long long)a0) + llabs((long long)a1);
             /* the estimates are root two times the channel; 18 fraction bits */
-            out->a0[p] = (int32_t)(((int64_t)a0[p] * 92682 + 16384) >> 15);
-            out->a1[p] = (int32_t)(((int64_t)a1[p] * 92682 + 16384) >> 15);
+            out->a0[p][t] = (int32_t)(((int64_t)a0 * 92682 + 16384) >> 15);
+            out->a1[p][t] = (int32_t)(((int64_t)a1 * 92682 + 16384) >> 15);
         }
     }
 
     for (a = 0; a < num_antennas; a++) {
+        int e_port[MQR_MODEL_PORTS] = {0};
         int e_max = -1000, x_max = -1000, e_out;
 
         /* exponent of the antenna from the estimate magnitudes and the weight sizes */
         for (p = 0; p < ports; p++) {
-            int64_t sum = llabs((long long)a0[p]) + llabs((long long)a1[p]);
-            int64_t bits = magnitude(in->h0_re[a][p]) | magnitude(in->h0_im[a][p]) |
-                           magnitude(in->h1_re[a][p]) | magnitude(in->h1_im[a][p]);
-            int g = sum <= 65536 ? 0 : sum <= 131072 ? 1 : sum <= 262144 ? 2 : 3;
+            int64_t sum = weight_sum[p];
+            int64_t bits = 0;
+            int g = sum <= 65536 ? 0 : sum <= 131072 ? 1 : sum <= 262144 ? 2 : sum <= 524288 ? 3 : 4;
             int l = 0;
 
+            e_port[p] = -1000;
+            for (t = 0; t < in->taps[p].count; t++) {
+                bits |= magnitude(in->h0_re[a][p][t]) | magnitude(in->h0_im[a][p][t]) |
+                        magnitude(in->h1_re[a][p][t]) | magnitude(in->h1_im[a][p][t]);
+                if (in->exp[a][p][t] > e_port[p])
+                    e_port[p] = in->exp[a][p][t];
+            }
             while (bits >> (l + 1))
                 l++;
-            if (in->exp[a][p] > e_max)
-                e_max = in->exp[a][p];
-            if (in->exp[a][p] + l + g > x_max)
-                x_max = in->exp[a][p] + l + g;
+            if (e_port[p] > e_max)
+                e_max = e_port[p];
+            if (e_port[p] + l + g > x_max)
+                x_max = e_port[p] + l + g;
         }
         e_out = x_max - 16 < -32 ? -32 : x_max - 16;
         if (e_out > e_max + 2)
             e_out = e_max + 2;
         out->h_exp[a] = e_out;
         for (p = 0; p < MQR_MODEL_PORTS; p++) {
-            int64_t vr, vi;
+            int64_t vr = 0, vi = 0;
             int k;
 
             if (p >= ports) {
@@ -192,9 +286,15 @@ void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_ou
                 out->h_im[a][p] = 0;
                 continue;
             }
-            vr = (int64_t)out->a0[p] * in->h0_re[a][p] + (int64_t)out->a1[p] * in->h1_re[a][p];
-            vi = (int64_t)out->a0[p] * in->h0_im[a][p] + (int64_t)out->a1[p] * in->h1_im[a][p];
-            k = e_out + 18 - in->exp[a][p];
+            for (t = 0; t < in->taps[p].count; t++) {
+                int s = e_port[p] - in->exp[a][p][t];
+                int64_t tr = (int64_t)out->a0[p][t] * in->h0_re[a][p][t] + (int64_t)out->a1[p][t] * in->h1_re[a][p][t];
+                int64_t ti = (int64_t)out->a0[p][t] * in->h0_im[a][p][t] + (int64_t)out->a1[p][t] * in->h1_im[a][p][t];
+
+                vr += align(tr, s);
+                vi += align(ti, s);
+            }
+            k = e_out + 18 - e_port[p];
             out->h_re[a][p] = round_shift(vr, k);
             out->h_im[a][p] = round_shift(vi, k);
         }

@@ -1,6 +1,7 @@
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "mqr_model.h"
 
@@ -1290,9 +1291,117 @@ static int check_mmse_chain(void)
     return failures;
 }
 
+/* time taps of every data symbol against the tabulated weights, and one two-tap value worked out by hand */
+static int check_interp_taps(void)
+{
+    /* b1 of the later tap per symbol, 0 where the symbol has one tap */
+    static const int normal0[14] = {0, 16384, 32768, 49152, 0, 21845, 43691, 0, 16384, 32768, 49152, 0, 81920, 98304};
+    static const int normal1[14] = {0, 0, 9362, 18725, 28087, 37449, 46811, 56174, 0, 74898, 84261, 93623, 102985, 112347};
+    static const int extended0[12] = {0, 21845, 43691, 0, 21845, 43691, 0, 21845, 43691, 0, 87381, 109227};
+    static const int extended1[12] = {0, 0, 10923, 21845, 32768, 43691, 54613, 0, 76459, 87381, 98304, 109227};
+    const int *tables[2][2] = {{normal0, normal1}, {extended0, extended1}};
+    mqr_interp_taps_t taps;
+    mqr_interp_in_t in;
+    mqr_interp_out_t out;
+    int failures = 0, cpext, group, sym, ctx;
+
+    for (cpext = 0; cpext < 2; cpext++)
+        for (group = 0; group < 2; group++)
+            for (ctx = 0; ctx < 4; ctx++)
+                for (sym = 1; sym < (cpext ? 12 : 14); sym++) {
+                    int want = tables[cpext][group][sym];
+                    int count = mqr_model_interp_taps(group, cpext, cpext ? 12 : 14, ctx, sym, MQR_INTERP_EXTRAPOLATE,
+                                                      &taps);
+                    int base = group ? 2 * (ctx % 2) : 0;
+                    int bad = count != (want ? 2 : 1);
+
+                    if (want) {
+                        /* the taps bracket the symbol, or are the last two crs symbols */
+                        bad |= taps.b[1] != want || taps.b[0] != 65536 - want || taps.sym[0] >= taps.sym[1] ||
+                               taps.slot[0] != base + taps.ordinal[0] || taps.slot[1] != base + taps.ordinal[1] ||
+                               taps.ordinal[1] != taps.ordinal[0] + 1;
+                        bad |= want < 65536 ? !(taps.sym[0] < sym && sym < taps.sym[1]) : sym <= taps.sym[1];
+                    } else {
+                        int is_crs = group ? (sym == 1 || sym == (cpext ? 7 : 8)) : sym % (cpext ? 6 : 7) == 0 ||
+                                     sym % (cpext ? 6 : 7) == (cpext ? 3 : 4);
+                        bad |= taps.b[0] != 65536 || (is_crs ? taps.sym[0] != sym : taps.sym[0] != 1);
+                        bad |= taps.slot[0] != base + taps.ordinal[0];
+                    }
+                    if (bad) {
+                        printf("interp taps: cpext %d group %d ctx %d sym %d: %d taps, sym %d %d, b %d %d, slot %d %d\n",
+                               cpext, group, ctx, sym, count, taps.sym[0], taps.sym[1], taps.b[0], taps.b[1],
+                               taps.slot[0], taps.slot[1]);
+                        failures++;
+                    }
+                }
+
+    /* a shorter downlink part: group 0 has 0, 4 and 7, and symbol 8 extrapolates from 4 and 7 */
+    mqr_model_interp_taps(0, 0, 9, 1, 8, MQR_INTERP_EXTRAPOLATE, &taps);
+    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 87381 || taps.slot[1] != 2) {
+        printf("interp taps: nsym 9, sym 8: %d taps, sym %d %d, b1 %d\n", taps.count, taps.sym[0], taps.sym[1],
+               taps.b[1]);
+        failures++;
+    }
+    /* eleven symbols leave 0, 4 and 7 to group 0, so symbol 10 extrapolates to twice the span */
+    mqr_model_interp_taps(0, 0, 11, 0, 10, MQR_INTERP_EXTRAPOLATE, &taps);
+    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 131072 || taps.b[0] != -65536) {
+        printf("interp taps: nsym 11, sym 10: %d taps, sym %d %d, b %d %d\n", taps.count, taps.sym[0], taps.sym[1],
+               taps.b[0], taps.b[1]);
+        failures++;
+    }
+    /* the hold rule keeps the last crs symbol alone */
+    mqr_model_interp_taps(1, 0, 14, 3, 12, MQR_INTERP_HOLD, &taps);
+    if (taps.count != 1 || taps.sym[0] != 8 || taps.b[0] != 65536 || taps.slot[0] != 3) {
+        printf("interp taps: hold, group 1 sym 12: %d taps, sym %d, slot %d\n", taps.count, taps.sym[0],
+               taps.slot[0]);
+        failures++;
+    }
+
+    /*
+     * sym 12, one port, 1.4 MHz, cell 0, P_A 1 dB (alpha 18383): taps 7 and 11 with b = -16384
+     * and 81920, alpha_t = round(-4595.75) = -4596 and round(22978.75) = 22979. sc 2 lies at
+     * t = 2 above CRS 0 of symbol 7 (k0 0, w1 21845) and at t = -1 below CRS 0 of symbol 11
+     * (k0 3, w1 -10923): a = (-12256, -6128) and (107236, -15320), S = 140940, so g = 2;
+     * a' = (-34665, -17333) and (303310, -43332). With E = -2 the first tap is shifted by one:
+     * v = (-55464600 >>> 1) + 788600400 = 760868100 for I and (100529400 >>> 1) + 121322600 =
+     * 171587300 for Q. L = 11 (3000), X = 11, ch_h_exp = -5, k = 15: h = (23220, 5236),
+     * against 725.612 and 163.635 exactly.
+     */
+    memset(&in, 0, sizeof in);
+    in.sc = 2;
+    in.sym = 12;
+    in.bw = 0;
+    in.ports_code = 0;
+    in.scheme = MQR_SCHEME_SINGLE;
+    in.pa = 5;
+    in.pb = 0;
+    mqr_model_interp_taps(0, 0, 14, 0, 12, MQR_INTERP_EXTRAPOLATE, &in.taps[0]);
+    in.exp[0][0][0] = -3;
+    in.h0_re[0][0][0] = 1000;
+    in.h0_im[0][0][0] = -2000;
+    in.h1_re[0][0][0] = 1200;
+    in.h1_im[0][0][0] = -1800;
+    in.exp[0][0][1] = -2;
+    in.h0_re[0][0][1] = 3000;
+    in.h0_im[0][0][1] = 500;
+    in.h1_re[0][0][1] = 2800;
+    in.h1_im[0][0][1] = 700;
+    mqr_model_interp(&in, 1, &out);
+    if (out.a0[0][0] != -34665 || out.a1[0][0] != -17333 || out.a0[0][1] != 303310 || out.a1[0][1] != -43332 ||
+        out.m[0][0] != 0 || out.m[0][1] != 0 || out.h_exp[0] != -5 || out.h_re[0][0] != 23220 ||
+        out.h_im[0][0] != 5236) {
+        printf("interp two taps: a' (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (-34665, -17333) "
+               "(303310, -43332), -5, (23220, 5236)\n",
+               out.a0[0][0], out.a1[0][0], out.a0[0][1], out.a1[0][1], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
+        failures++;
+    }
+    printf("interp taps: %d failures\n", failures);
+    return failures;
+}
+
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_pss() + check_tables() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_sparse() + check_levels() + check_pss() + check_tables() + check_interp_taps() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +

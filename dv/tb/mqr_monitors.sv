@@ -396,11 +396,22 @@ module mqr_monitors
     output int rsrp,
     output int rssi
   );
+  import "DPI-C" function int mqr_dpi_interp_taps(
+    input int group,
+    input int cpext,
+    input int nsym,
+    input int ctx_number,
+    input int sym,
+    output int tap_sym,
+    output int tap_slot,
+    output int b0,
+    output int b1
+  );
   import "DPI-C" function int mqr_dpi_interp_m(
     input int port,
     input int cell_id,
     input int cpext,
-    input int sym,
+    input int tap_sym,
     input int bw,
     input int sc
   );
@@ -411,15 +422,17 @@ module mqr_monitors
     input int cpext,
     input int cell_id,
     input int bw,
+    input int nsym,
+    input int ctx_number,
     input int ports_code,
     input int scheme,
     input int pa,
     input int pb,
-    input int exp[16],
-    input int h0_re[16],
-    input int h0_im[16],
-    input int h1_re[16],
-    input int h1_im[16],
+    input int exp[32],
+    input int h0_re[32],
+    input int h0_im[32],
+    input int h1_re[32],
+    input int h1_im[32],
     output int out_re[16],
     output int out_im[16],
     output int out_exp[4]
@@ -1652,15 +1665,17 @@ module mqr_monitors
     logic [`MQR_TAG_W-1:0] tag;
     logic [`MQR_CTX_FIELD_W-1:0] ctx;
     int ports;
-    int exp[16];
-    int h0_re[16];
-    int h0_im[16];
-    int h1_re[16];
-    int h1_im[16];
+    int exp[32];
+    int h0_re[32];
+    int h0_im[32];
+    int h1_re[32];
+    int h1_im[32];
     int out_re[16];
     int out_im[16];
     int out_exp[4];
     int cell_id;
+    int nsym;
+    int noise_slot;
     bit missing;
     tag = ch_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
     if (stale(c, tag_epoch(tag))) return;
@@ -1685,53 +1700,70 @@ module mqr_monitors
 
     ctx = ctx_of(c, tag_ctx(beat.tag));
     ports = ports_of(ctx);
+    nsym = int'(`MQR_CTX_NSYM(ctx));
     cell_id = int'(cfg_cell_id[c*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]);
     missing = 0;
-    for (int i = 0; i < 16; i++) begin
+    noise_slot = 0;
+    for (int i = 0; i < 32; i++) begin
       exp[i] = 0;
       h0_re[i] = 0;
       h0_im[i] = 0;
       h1_re[i] = 0;
       h1_im[i] = 0;
     end
+
+    // taps of each port by the time rule, and the bracket of each tap from its own crs symbol
     for (int p = 0; p < ports; p++) begin
-      int slot;
-      int m;
-      slot = int'(beat.est_slot[p*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W]);
-      m = mqr_dpi_interp_m(p, cell_id, tag_cpext(beat.tag), tag_sym(beat.tag),
-                           int'(`MQR_CTX_BW(ctx)), beat.sc);
-      if (m < 0 || m + 1 >= 200 || !est_seen_valid[c][p][slot][m] ||
-          !est_seen_valid[c][p][slot][m+1]) begin
-        missing = 1;
-        fail(U_IP, transactions[U_IP], $sformatf(
-             "sc %0d port %0d slot %0d: estimates m %0d and %0d were never read", beat.sc, p,
-             slot, m, m + 1));
-      end else begin
-        for (int a = 0; a < NA; a++) begin
-          logic [`MQR_RE_W-1:0] lower;
-          logic [`MQR_RE_W-1:0] upper;
-          lower = est_seen[c][p][slot][m][a*`MQR_RE_W+:`MQR_RE_W];
-          upper = est_seen[c][p][slot][m+1][a*`MQR_RE_W+:`MQR_RE_W];
-          exp[a*4+p] = sext(64'(est_seen_exp[c][p][slot][a*`MQR_EXP_W+:`MQR_EXP_W]), `MQR_EXP_W);
-          h0_re[a*4+p] = re_i(lower);
-          h0_im[a*4+p] = re_q(lower);
-          h1_re[a*4+p] = re_i(upper);
-          h1_im[a*4+p] = re_q(upper);
+      int taps;
+      int tap_sym;
+      int tap_slot;
+      int b0;
+      int b1;
+      taps = mqr_dpi_interp_taps(p / 2, tag_cpext(beat.tag), nsym, tag_ctx(beat.tag), tag_sym(beat.tag),
+                                 tap_sym, tap_slot, b0, b1);
+      if (p == 0) noise_slot = tap_slot & 'hFF;
+      for (int t = 0; t < taps; t++) begin
+        int slot;
+        int m;
+        slot = (tap_slot >> (8 * t)) & 'hFF;
+        m = mqr_dpi_interp_m(p, cell_id, tag_cpext(beat.tag), (tap_sym >> (8 * t)) & 'hFF,
+                             int'(`MQR_CTX_BW(ctx)), beat.sc);
+        if (m < 0 || m + 1 >= 200 || !est_seen_valid[c][p][slot][m] ||
+            !est_seen_valid[c][p][slot][m+1]) begin
+          missing = 1;
+          fail(U_IP, transactions[U_IP], $sformatf(
+               "sym %0d sc %0d port %0d tap %0d slot %0d: estimates m %0d and %0d were never read",
+               tag_sym(beat.tag), beat.sc, p, t, slot, m, m + 1));
+        end else begin
+          for (int a = 0; a < NA; a++) begin
+            logic [`MQR_RE_W-1:0] lower;
+            logic [`MQR_RE_W-1:0] upper;
+            int i;
+            i = a * 8 + p * 2 + t;
+            lower = est_seen[c][p][slot][m][a*`MQR_RE_W+:`MQR_RE_W];
+            upper = est_seen[c][p][slot][m+1][a*`MQR_RE_W+:`MQR_RE_W];
+            exp[i] = sext(64'(est_seen_exp[c][p][slot][a*`MQR_EXP_W+:`MQR_EXP_W]), `MQR_EXP_W);
+            h0_re[i] = re_i(lower);
+            h0_im[i] = re_q(lower);
+            h1_re[i] = re_i(upper);
+            h1_im[i] = re_q(upper);
+          end
         end
       end
     end
     if (missing) return;
 
     mqr_dpi_interp(NA, beat.sc, tag_sym(beat.tag), tag_cpext(beat.tag), cell_id,
-                   int'(`MQR_CTX_BW(ctx)), int'(`MQR_CTX_PORTS(ctx)), int'(`MQR_CTX_SCHEME(ctx)),
-                   int'(`MQR_CTX_PA(ctx)), int'(`MQR_CTX_PB(ctx)), exp, h0_re, h0_im, h1_re, h1_im,
-                   out_re, out_im, out_exp);
+                   int'(`MQR_CTX_BW(ctx)), nsym, tag_ctx(beat.tag), int'(`MQR_CTX_PORTS(ctx)),
+                   int'(`MQR_CTX_SCHEME(ctx)), int'(`MQR_CTX_PA(ctx)), int'(`MQR_CTX_PB(ctx)), exp, h0_re,
+                   h0_im, h1_re, h1_im, out_re, out_im, out_exp);
     if (debug)
       for (int a = 0; a < NA; a++)
         for (int p = 0; p < ports; p++)
-          $display("%0t interp txn %0d sym %0d sc %0d antenna %0d port %0d: estimates (%0d, %0d) and (%0d, %0d), exponent %0d",
-                   $time, transactions[U_IP], tag_sym(beat.tag), beat.sc, a, p, h0_re[a*4+p],
-                   h0_im[a*4+p], h1_re[a*4+p], h1_im[a*4+p], exp[a*4+p]);
+          for (int t = 0; t < 2; t++)
+            $display("%0t interp txn %0d sym %0d sc %0d antenna %0d port %0d tap %0d: estimates (%0d, %0d) and (%0d, %0d), exponent %0d",
+                     $time, transactions[U_IP], tag_sym(beat.tag), beat.sc, a, p, t, h0_re[a*8+p*2+t],
+                     h0_im[a*8+p*2+t], h1_re[a*8+p*2+t], h1_im[a*8+p*2+t], exp[a*8+p*2+t]);
     for (int a = 0; a < NA; a++) begin
       `MON_CHECK(U_IP, transactions[U_IP], $sformatf("sc %0d antenna %0d h exponent", beat.sc, a),
                  out_exp[a][`MQR_EXP_W-1:0], ch_h_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]);
@@ -1740,8 +1772,7 @@ module mqr_monitors
                    re_pack(out_re[a*4+p], out_im[a*4+p]),
                    ch_h[((c*NA+a)*`MQR_MAX_PORTS+p)*`MQR_RE_W+:`MQR_RE_W]);
     end
-    `MON_CHECK(U_IP, transactions[U_IP], "noise",
-               est_seen_noise[c][0][int'(beat.est_slot[`MQR_EST_SLOT_W-1:0])],
+    `MON_CHECK(U_IP, transactions[U_IP], "noise", est_seen_noise[c][0][noise_slot],
                ch_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]);
   endtask
 
