@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test test-suite test-verilator coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test test-suite test-verilator coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget time-rule $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -106,6 +106,14 @@ budget:
 	$(BUILD_DIR)/budget/mqr_budget $(BUDGET_CFO) $(BUDGET_WORD_ERROR) \
 	    >$(BUILD_DIR)/budget/budget_$(BUDGET_CFO)_$(BUDGET_WORD_ERROR).txt
 	cat $(BUILD_DIR)/budget/budget_$(BUDGET_CFO)_$(BUDGET_WORD_ERROR).txt
+
+# channel estimate error after the last CRS symbol, hold against extrapolation
+time-rule:
+	mkdir -p $(BUILD_DIR)/time_rule
+	gcc -std=c99 -O2 -Wall -Idv/model -Idv/tx -o $(BUILD_DIR)/time_rule/mqr_time_rule dv/model/mqr_time_rule.c \
+	    $(filter-out %selftest.c,$(wildcard dv/model/mqr_model_*.c)) dv/tx/mqr_tx.c dv/tx/mqr_tx_phy.c -lm
+	$(BUILD_DIR)/time_rule/mqr_time_rule >$(BUILD_DIR)/time_rule/time_rule.txt; \
+	    status=$$?; cat $(BUILD_DIR)/time_rule/time_rule.txt; exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -105,6 +105,11 @@ const char *mqr_tx_error(const mqr_tx *tx)
 static const int profile_delay[7] = {0, 2, 6, 12, 24, 48, 80};
 static const double profile_power_db[7] = {0.0, -1.0, -2.0, -3.0, -8.0, -17.2, -20.8};
 
+static int fading(const mqr_tx *tx)
+{
+    return tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH || tx->channel.profile == MQR_TX_CHANNEL_FLAT_FADING;
+}
+
 static void build_channel(mqr_tx *tx)
 {
     int r, p, t, m;
@@ -118,7 +123,7 @@ static void build_channel(mqr_tx *tx)
         for (p = 0; p < MQR_TX_MAX_PORTS; p++)
             for (t = 0; t < tx->num_taps; t++) {
                 fading_tap *tap = &tx->taps[r][p][t];
-                if (tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH) {
+                if (fading(tx)) {
                     tap->delay = profile_delay[t];
                     tap->amplitude = sqrt(pow(10.0, profile_power_db[t] / 10.0) / total / SINUSOIDS);
                     for (m = 0; m < SINUSOIDS; m++) {
@@ -140,28 +145,34 @@ static void build_channel(mqr_tx *tx)
             }
 }
 
-static void update_gains(mqr_tx *tx, int64_t n)
+/* gain of one tap at channel sample n */
+static cplx tap_gain(const mqr_tx *tx, const fading_tap *tap, int64_t n)
 {
     double time = (double)n / 30.72e6 * (2048.0 / tx->fft_size);
-    int r, p, t, m;
+    cplx g = {0.0, 0.0};
+    int m;
+
+    if (fading(tx)) {
+        for (m = 0; m < SINUSOIDS; m++) {
+            double phase = 2.0 * M_PI * tx->channel.doppler_hz * tap->doppler_cos[m] * time + tap->phase[m];
+            g.re += tap->amplitude * cos(phase);
+            g.im += tap->amplitude * sin(phase);
+        }
+    } else {
+        g.re = cos(tap->phase[0]);
+        g.im = sin(tap->phase[0]);
+    }
+    return g;
+}
+
+static void update_gains(mqr_tx *tx, int64_t n)
+{
+    int r, p, t;
 
     for (r = 0; r < tx->num_rx; r++)
         for (p = 0; p < MQR_TX_MAX_PORTS; p++)
-            for (t = 0; t < tx->num_taps; t++) {
-                fading_tap *tap = &tx->taps[r][p][t];
-                cplx g = {0.0, 0.0};
-                if (tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH) {
-                    for (m = 0; m < SINUSOIDS; m++) {
-                        double phase = 2.0 * M_PI * tx->channel.doppler_hz * tap->doppler_cos[m] * time + tap->phase[m];
-                        g.re += tap->amplitude * cos(phase);
-                        g.im += tap->amplitude * sin(phase);
-                    }
-                } else {
-                    g.re = cos(tap->phase[0]);
-                    g.im = sin(tap->phase[0]);
-                }
-                tx->gain[r][p][t] = g;
-            }
+            for (t = 0; t < tx->num_taps; t++)
+                tx->gain[r][p][t] = tap_gain(tx, &tx->taps[r][p][t], n);
 }
 
 static void build_resampler(mqr_tx *tx)
@@ -245,6 +256,11 @@ void mqr_tx_set_channel(mqr_tx *tx, const mqr_tx_channel *channel)
 int mqr_tx_samples_per_subframe(const mqr_tx *tx)
 {
     return tx->samples_per_subframe;
+}
+
+double mqr_tx_scale(const mqr_tx *tx)
+{
+    return tx->scale;
 }
 
 void mqr_tx_exact(const mqr_tx *tx, int rx, double *re, double *im)
@@ -573,6 +589,53 @@ void mqr_tx_record_release(mqr_tx *tx, int seq)
     tx->records[seq].released = 1;
 }
 
+/*
+ * channel of one port at one receive antenna over the useful part of a symbol, as a receiver
+ * sees it whose window and subcarriers keep the nominal timing of the stream: the tap gains
+ * averaged over the window as the channel applied them (one value per FADE_UPDATE samples),
+ * the tap delays, and the delay the drift has added at the window centre. The carrier offset
+ * is left out, as tracking removes it.
+ */
+void mqr_tx_true_channel(const mqr_tx *tx, int seq, int sym, int rx, int port, double *re, double *im)
+{
+    int nslot = mqr_tx_symbols_per_slot(tx->cp_ext);
+    int64_t start = (int64_t)seq * tx->samples_per_subframe;
+    double stretch = 1.0 + tx->channel.drift_ppm * 1e-6;
+    double drift;
+    cplx mean[MAX_TAPS];
+    int i, t, sc;
+
+    for (i = 0; i < sym; i++)
+        start += mqr_tx_cp_length(tx->fft_size, tx->cp_ext, i % nslot) + tx->fft_size;
+    start += mqr_tx_cp_length(tx->fft_size, tx->cp_ext, sym % nslot);
+    drift = (stretch - 1.0) * ((double)start + tx->fft_size / 2.0);
+
+    for (t = 0; t < tx->num_taps; t++) {
+        mean[t].re = 0.0;
+        mean[t].im = 0.0;
+        for (i = 0; i < tx->fft_size; i++) {
+            int64_t n = (int64_t)floor((double)(start + i) * stretch);
+            cplx g = tap_gain(tx, &tx->taps[rx][port][t], fading(tx) ? n - n % FADE_UPDATE : n);
+
+            mean[t].re += g.re / tx->fft_size;
+            mean[t].im += g.im / tx->fft_size;
+        }
+    }
+    for (sc = 0; sc < tx->nsc; sc++) {
+        int k = sc < 6 * tx->nrb ? sc - 6 * tx->nrb : sc - 6 * tx->nrb + 1;
+        cplx h = {0.0, 0.0};
+
+        for (t = 0; t < tx->num_taps; t++) {
+            double angle = 2.0 * M_PI * k * (drift - tx->taps[rx][port][t].delay) / tx->fft_size;
+
+            h.re += mean[t].re * cos(angle) - mean[t].im * sin(angle);
+            h.im += mean[t].re * sin(angle) + mean[t].im * cos(angle);
+        }
+        re[sc] = h.re;
+        im[sc] = h.im;
+    }
+}
+
 /* time signal */
 
 static void idle_subframe(mqr_tx *tx)
@@ -656,7 +719,7 @@ static void channel_sample(mqr_tx *tx)
     transmit_sample(tx, x);
     for (p = 0; p < MQR_TX_MAX_PORTS; p++)
         tx->tx_hist[p][n % HISTORY] = x[p];
-    if (n % FADE_UPDATE == 0 && tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH)
+    if (n % FADE_UPDATE == 0 && fading(tx))
         update_gains(tx, n);
 
     for (r = 0; r < tx->num_rx; r++) {

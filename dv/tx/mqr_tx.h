@@ -23,6 +23,7 @@ extern "C" {
 #define MQR_TX_CHANNEL_MULTIPATH 1
 #define MQR_TX_CHANNEL_RANK_ONE 2   /* flat, every receive antenna sees the same port gains */
 #define MQR_TX_CHANNEL_UNITARY 3    /* flat, rows and columns of a scaled DFT matrix */
+#define MQR_TX_CHANNEL_FLAT_FADING 4 /* one tap fading at the Doppler frequency */
 
 /* codes as in the descriptor */
 #define MQR_TX_SCHEME_SINGLE 0
@@ -76,6 +77,10 @@ int mqr_tx_step(mqr_tx *tx, uint32_t *samples);
 /* the last sample of one antenna before its rounding to 16 bits */
 void mqr_tx_exact(const mqr_tx *tx, int rx, double *re, double *im);
 int64_t mqr_tx_position(const mqr_tx *tx);
+/* the sample value of a unit-power channel output */
+double mqr_tx_scale(const mqr_tx *tx);
+/* channel of a port at a receive antenna on every subcarrier of a pushed subframe's symbol */
+void mqr_tx_true_channel(const mqr_tx *tx, int seq, int sym, int rx, int port, double *re, double *im);
 int mqr_tx_samples_per_subframe(const mqr_tx *tx);
 
 /* records of a pushed subframe */
