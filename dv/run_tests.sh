@@ -39,6 +39,10 @@ large_mmse_cl2          large 74  3200000
 large_mmse_ol           large 75  3200000
 large_mmse_multipath    large 76  3200000
 large_mmse_latency      large 77  2500000
+large_doppler_flat      large 94  2800000
+large_doppler_multipath large 95  2800000
+gating_1port            small 96  3500000
+gating_4port            small 97  3500000
 mmse_flat_points        small 78  4000000
 mmse_port_change        small 79  4000000
 mmse_rank_one           small 80  3200000

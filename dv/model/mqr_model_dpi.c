@@ -294,6 +294,55 @@ void mqr_dpi_interp(int num_antennas, int sc, int sym, int cpext, int cell_id, i
     }
 }
 
+/* the same inputs with one tap per port, the most recent crs symbol of its group at or before sym */
+void mqr_dpi_interp_recent(int num_antennas, int sc, int sym, int cpext, int cell_id, int bw, int nsym,
+                           int ctx_number, int ports_code, int scheme, int pa, int pb, const int *exp,
+                           const int *h0_re, const int *h0_im, const int *h1_re, const int *h1_im,
+                           int *out_re, int *out_im, int *out_exp)
+{
+    mqr_interp_in_t in;
+    mqr_interp_out_t out;
+    int a, p;
+
+    memset(&in, 0, sizeof in);
+    in.sc = sc;
+    in.sym = sym;
+    in.cpext = cpext;
+    in.cell_id = cell_id;
+    in.bw = bw;
+    in.ports_code = ports_code;
+    in.scheme = scheme;
+    in.pa = pa;
+    in.pb = pb;
+    for (p = 0; p < MQR_MODEL_PORTS; p++) {
+        mqr_interp_taps_t taps;
+        int recent;
+
+        mqr_model_interp_taps(p / 2, cpext, nsym, ctx_number, sym, MQR_INTERP_EXTRAPOLATE, &taps);
+        recent = taps.count == 2 && taps.sym[1] <= sym;
+        in.taps[p].count = 1;
+        in.taps[p].sym[0] = taps.sym[recent];
+        in.taps[p].b[0] = 65536;
+        for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
+            int i = a * 8 + p * 2 + recent;
+
+            in.exp[a][p][0] = exp[i];
+            in.h0_re[a][p][0] = h0_re[i];
+            in.h0_im[a][p][0] = h0_im[i];
+            in.h1_re[a][p][0] = h1_re[i];
+            in.h1_im[a][p][0] = h1_im[i];
+        }
+    }
+    mqr_model_interp(&in, num_antennas, &out);
+    for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
+        out_exp[a] = a < num_antennas ? out.h_exp[a] : 0;
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            out_re[a * 4 + p] = a < num_antennas ? out.h_re[a][p] : 0;
+            out_im[a * 4 + p] = a < num_antennas ? out.h_im[a][p] : 0;
+        }
+    }
+}
+
 int mqr_dpi_eq_mode(int scheme, int ports_code)
 {
     return mqr_model_eq_mode(scheme, ports_code);

@@ -114,6 +114,24 @@ package mqr_monitors_pkg;
   // sss monitor totals, read by the search testbench for its verdict
   bit sss_monitor_on;
   int sss_compared;
+
+  // channel of every RE as sent and as the most recent CRS symbol alone gives it, for the
+  // accuracy tests; kind per port: 0 a CRS symbol of the group, 1 between two, 2 after the last
+  typedef struct {
+    int c;
+    int sf;
+    int sym;
+    int sc;
+    int kind[4];
+    int got_re[16];
+    int got_im[16];
+    int got_exp[4];
+    int recent_re[16];
+    int recent_im[16];
+    int recent_exp[4];
+  } ip_accuracy_t;
+  bit ip_accuracy_on = 0;
+  ip_accuracy_t ip_accuracy[$];
   int sss_mismatched;
 
 endpackage
@@ -406,6 +424,28 @@ module mqr_monitors
     output int tap_slot,
     output int b0,
     output int b1
+  );
+  import "DPI-C" function void mqr_dpi_interp_recent(
+    input int num_antennas,
+    input int sc,
+    input int sym,
+    input int cpext,
+    input int cell_id,
+    input int bw,
+    input int nsym,
+    input int ctx_number,
+    input int ports_code,
+    input int scheme,
+    input int pa,
+    input int pb,
+    input int exp[32],
+    input int h0_re[32],
+    input int h0_im[32],
+    input int h1_re[32],
+    input int h1_im[32],
+    output int out_re[16],
+    output int out_im[16],
+    output int out_exp[4]
   );
   import "DPI-C" function int mqr_dpi_interp_m(
     input int port,
@@ -1641,6 +1681,7 @@ module mqr_monitors
 
   mon_re_beat ip_pending[NC][$];
 
+
   task automatic ip_take_re(input int c);
     mon_re_beat beat;
     logic [`MQR_TAG_W-1:0] tag;
@@ -1774,6 +1815,37 @@ module mqr_monitors
     end
     `MON_CHECK(U_IP, transactions[U_IP], "noise", est_seen_noise[c][0][noise_slot],
                ch_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]);
+      if (ip_accuracy_on) begin
+      ip_accuracy_t record;
+      record.c = c;
+      record.sf = tag_sf(beat.tag);
+      record.sym = tag_sym(beat.tag);
+      record.sc = beat.sc;
+      mqr_dpi_interp_recent(NA, beat.sc, tag_sym(beat.tag), tag_cpext(beat.tag), cell_id,
+                            int'(`MQR_CTX_BW(ctx)), nsym, tag_ctx(beat.tag), int'(`MQR_CTX_PORTS(ctx)),
+                            int'(`MQR_CTX_SCHEME(ctx)), int'(`MQR_CTX_PA(ctx)), int'(`MQR_CTX_PB(ctx)), exp,
+                            h0_re, h0_im, h1_re, h1_im, record.recent_re, record.recent_im, record.recent_exp);
+      for (int p = 0; p < 4; p++) begin
+        int tap_sym;
+        int tap_slot;
+        int b0;
+        int b1;
+        int taps;
+        taps = mqr_dpi_interp_taps(p / 2, tag_cpext(beat.tag), nsym, tag_ctx(beat.tag), tag_sym(beat.tag),
+                                   tap_sym, tap_slot, b0, b1);
+        record.kind[p] = taps == 1 ? 0 : b1 < 65536 ? 1 : 2;
+      end
+      for (int a = 0; a < 4; a++) begin
+        record.got_exp[a] = a < NA ? sext(64'(ch_h_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]), `MQR_EXP_W) : 0;
+        for (int p = 0; p < 4; p++) begin
+          logic [`MQR_RE_W-1:0] h;
+          h = a < NA ? ch_h[((c*NA+a)*`MQR_MAX_PORTS+p)*`MQR_RE_W+:`MQR_RE_W] : '0;
+          record.got_re[a*4+p] = re_i(h);
+          record.got_im[a*4+p] = re_q(h);
+        end
+      end
+      ip_accuracy.push_back(record);
+    end
   endtask
 
   always @(posedge clk) begin

@@ -21,9 +21,13 @@ package mqr_tb_pkg;
                                                output int nbits);
   import "DPI-C" function int mqr_tx_dpi_sf(input chandle tx, input int seq);
   import "DPI-C" function void mqr_tx_dpi_release(input chandle tx, input int seq);
+  import "DPI-C" function void mqr_tx_dpi_true_channel(input chandle tx, input int seq, input int sym, input int rx,
+                                                       input int port, input int sc, output real re,
+                                                       output real im);
 
   localparam int CHANNEL_FLAT = 0;
   localparam int CHANNEL_MULTIPATH = 1;
+  localparam int CHANNEL_FLAT_FADING = 4;
   localparam real NO_NOISE = 200.0;
 
   localparam int SUBFRAME_CYCLES = 307200;

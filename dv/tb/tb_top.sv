@@ -219,6 +219,7 @@ module tb;
   int peak_seen[L];
   bit isr_enable = 1;
   bit check_signs_default = 1;
+  bit check_latency = 1;
   real ber_limit[4];
   event search_done;
 
@@ -1198,7 +1199,7 @@ module tb;
         if (last_input < 0) fail($sformatf("carrier %0d subframe %0d: no last input sample recorded", c, seq));
         else begin
           if (latency > worst) worst = latency;
-          if (latency > LATENCY_LIMIT)
+          if (check_latency && latency > LATENCY_LIMIT)
             fail($sformatf("carrier %0d subframe %0d: last LLR %0d cycles after its last input sample, limit %0d",
                            c, seq, latency, LATENCY_LIMIT));
         end
@@ -1285,6 +1286,7 @@ module tb;
 `include "tests_drift.svh"
 `include "tests_cover.svh"
 `include "tests_trk.svh"
+`include "tests_interp.svh"
 `include "tests_mmse.svh"
 `include "tests_cover2.svh"
 
@@ -1394,6 +1396,13 @@ module tb;
           "large_mmse_cl2", "large_mmse_cl4", "large_mmse_ol", "large_mmse_multipath", "large_mmse_port_change",
           "large_mmse_rank_one", "large_mmse_flat_points", "large_mmse_latency":
       fork run_mmse(test_name); start_streams(); join
+      "large_doppler_flat", "large_doppler_multipath": begin
+        if (NC != 2) fail($sformatf("%s runs on the large build only", test_name));
+        else if (test_name == "large_doppler_flat") fork test_doppler(CHANNEL_FLAT_FADING); start_streams(); join
+        else fork test_doppler(CHANNEL_MULTIPATH); start_streams(); join
+      end
+      "gating_1port": fork test_gating(1); start_streams(); join
+      "gating_4port": fork test_gating(4); start_streams(); join
       default: fail($sformatf("no test named %s", test_name));
     endcase
 

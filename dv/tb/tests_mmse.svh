@@ -383,6 +383,8 @@
   task automatic test_mmse_latency();
     sm_entry_t list[$];
     longint worst = 0;
+    int worst_c = 0;
+    int worst_seq = 0;
     list = {sm(4, 2, 4, 0, 3, 3), sm(4, 2, 4, 14, 3, 3), sm(4, 3, 4, 0, 3, 3), sm(4, 2, 4, 6, 3, 3)};
     decoder.drop_percent = 10;
     sm_plans(list, 0);
@@ -391,6 +393,8 @@
         plan[c][s].mod0 = 3;
         plan[c][s].mod1 = 3;
       end
+    latency_trace = 1;
+    trace_start = cycle + 1;
     sm_run(CHANNEL_UNITARY, MMSE_SNR_DB, 17, 4);
     for (int c = 0; c < NC; c++) begin
       if (decoder.completed[c].size() != plan[c].size() - 1)
@@ -400,12 +404,17 @@
         int seq = decoder.completed[c][i];
         longint latency = decoder.last_llr_cycle[c][seq] - drv_last_sample(c, seq);
         $display("latency: %s: last LLR %0d cycles after the last input sample", sm_label(c, seq), latency);
-        if (latency > worst) worst = latency;
+        if (latency > worst) begin
+          worst = latency;
+          worst_c = c;
+          worst_seq = seq;
+        end
         if (latency > LATENCY_LIMIT)
           fail($sformatf("%s: latency %0d cycles, limit %0d", sm_label(c, seq), latency, LATENCY_LIMIT));
       end
     end
     $display("latency: worst %0d cycles, limit %0d", worst, LATENCY_LIMIT);
+    if (worst_seq > 0) latency_breakdown(worst_c, worst_seq);
   endtask
 
   task automatic run_mmse(string name);

@@ -105,6 +105,43 @@ int mqr_tx_dpi_sf(void *handle, int seq)
     return mqr_tx_record_sf((mqr_tx *)handle, seq);
 }
 
+/* the true channel of one RE; the channel of a whole symbol is kept per transmitter */
+#define TRUE_CHANNEL_CACHE 2
+
+typedef struct {
+    const void *handle;
+    int seq, sym;
+    double re[MQR_TX_MAX_RX][MQR_TX_MAX_PORTS][12 * MQR_TX_NRB_MAX];
+    double im[MQR_TX_MAX_RX][MQR_TX_MAX_PORTS][12 * MQR_TX_NRB_MAX];
+} true_channel_t;
+
+void mqr_tx_dpi_true_channel(void *handle, int seq, int sym, int rx, int port, int sc, double *re, double *im)
+{
+    static true_channel_t cache[TRUE_CHANNEL_CACHE];
+    static int next;
+    true_channel_t *entry = NULL;
+    int i, r, p;
+
+    for (i = 0; i < TRUE_CHANNEL_CACHE; i++)
+        if (cache[i].handle == handle)
+            entry = &cache[i];
+    if (!entry) {
+        entry = &cache[next];
+        next = (next + 1) % TRUE_CHANNEL_CACHE;
+        entry->handle = handle;
+        entry->seq = -1;
+    }
+    if (entry->seq != seq || entry->sym != sym) {
+        for (r = 0; r < MQR_TX_MAX_RX; r++)
+            for (p = 0; p < MQR_TX_MAX_PORTS; p++)
+                mqr_tx_true_channel((const mqr_tx *)handle, seq, sym, r, p, entry->re[r][p], entry->im[r][p]);
+        entry->seq = seq;
+        entry->sym = sym;
+    }
+    *re = entry->re[rx & 3][port & 3][sc];
+    *im = entry->im[rx & 3][port & 3][sc];
+}
+
 void mqr_tx_dpi_release(void *handle, int seq)
 {
     mqr_tx_record_release((mqr_tx *)handle, seq);

@@ -1,0 +1,303 @@
+  // time interpolation: channel accuracy at 300 Hz Doppler, RE-buffer gating
+  // with every slot busy, and the tail of the latency test
+
+  // stream events seen inside the receiver, for the tests below
+  longint last_bin_first[NC];
+  logic [`MQR_TAG_W-1:0] last_bin_tag[NC];
+  logic [`MQR_TAG_W-1:0] last_re_tag[NC];
+  bit latency_trace = 0;
+  longint trace_start;
+
+  typedef struct {
+    longint cycle;
+    int c;
+    int ant;
+    int sf;
+    int sym;
+    bit token;
+    bit last;
+  } bin_event_t;
+
+  typedef struct {
+    longint first;
+    longint last;
+  } span_t;
+
+  bin_event_t bin_events[$];
+  span_t re_spans[NC][int];
+  int wait_re[NC][$];
+  int wait_dm[NC][$];
+  int wait_llr[$];
+
+`ifdef MQR_MONITORS
+  always @(posedge clk) begin
+    logic [`MQR_TAG_W-1:0] tag;
+    tag = dut.u_rx.u_monitors.bin_tag;
+    if (dut.u_rx.u_monitors.bin_valid === 1'b1) begin
+      int c = int'(`MQR_TAG_CARRIER(tag));
+      if ((dut.u_rx.u_monitors.bin_first || dut.u_rx.u_monitors.bin_eos) && `MQR_TAG_ANT(tag) == 0 && c < NC) begin
+        last_bin_first[c] = cycle;
+        last_bin_tag[c] = tag;
+      end
+      if (latency_trace && (dut.u_rx.u_monitors.bin_first || dut.u_rx.u_monitors.bin_eos ||
+                            dut.u_rx.u_monitors.bin_last)) begin
+        bin_event_t e;
+        e.cycle = cycle;
+        e.c = c;
+        e.ant = int'(`MQR_TAG_ANT(tag));
+        e.sf = int'(`MQR_TAG_SF(tag));
+        e.sym = int'(`MQR_TAG_SYM(tag));
+        e.token = dut.u_rx.u_monitors.bin_eos;
+        e.last = dut.u_rx.u_monitors.bin_last;
+        bin_events.push_back(e);
+      end
+    end
+    for (int c = 0; c < NC; c++) begin
+      bit re_take = dut.u_rx.u_monitors.re_valid[c] && dut.u_rx.u_monitors.re_ready[c];
+      tag = dut.u_rx.u_monitors.re_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
+      if (re_take && !dut.u_rx.u_monitors.re_eos[c]) begin
+        int key = int'(`MQR_TAG_SF(tag)) * 16 + int'(`MQR_TAG_SYM(tag));
+        last_re_tag[c] = tag;
+        if (latency_trace) begin
+          if (!re_spans[c].exists(key)) re_spans[c][key].first = cycle;
+          re_spans[c][key].last = cycle;
+        end
+      end
+      if (latency_trace) begin
+        int before_re = wait_re[c].size() ? wait_re[c][$] : 0;
+        int before_dm = wait_dm[c].size() ? wait_dm[c][$] : 0;
+        wait_re[c].push_back(before_re + int'(dut.u_rx.u_monitors.re_valid[c] && !dut.u_rx.u_monitors.re_ready[c]));
+        wait_dm[c].push_back(before_dm + int'(dut.u_rx.u_monitors.dm_valid[c] && !dut.u_rx.u_monitors.dm_ready[c]));
+      end
+    end
+    if (latency_trace)
+      wait_llr.push_back((wait_llr.size() ? wait_llr[$] : 0) + int'(m_axis_llr_tvalid && !m_axis_llr_tready));
+  end
+`endif
+
+  // accuracy sums per carrier, port group, kind (CRS symbol, between two, after the last) and
+  // estimate (0 the receiver's, 1 the most recent CRS symbol alone): |e|^2, Re(e t*) and |t|^2
+  real acc_ee[2][2][3][2];
+  real acc_et[2][2][3][2];
+  real acc_tt[2][2][3][2];
+  longint acc_count[2][2][3][2];
+  int acc_recent_differs;
+
+  task automatic accuracy_take(mqr_monitors_pkg::ip_accuracy_t r);
+    int seq = (r.sf - first_sf[r.c] + 10) % 10;
+    for (int a = 0; a < NA; a++)
+      for (int p = 0; p < 4; p++) begin
+        real t_re;
+        real t_im;
+        int g = p / 2;
+        int k = r.kind[p];
+        real e_re[2];
+        real e_im[2];
+        if (p >= plan[r.c][seq].ports) continue;
+        mqr_tx_dpi_true_channel(tx[r.c], seq, r.sym, a, p, r.sc, t_re, t_im);
+        e_re[0] = real'(r.got_re[a*4+p]) * (2.0 ** r.got_exp[a]);
+        e_im[0] = real'(r.got_im[a*4+p]) * (2.0 ** r.got_exp[a]);
+        e_re[1] = real'(r.recent_re[a*4+p]) * (2.0 ** r.recent_exp[a]);
+        e_im[1] = real'(r.recent_im[a*4+p]) * (2.0 ** r.recent_exp[a]);
+        if (k == 0 && (e_re[0] != e_re[1] || e_im[0] != e_im[1])) acc_recent_differs++;
+        for (int e = 0; e < 2; e++) begin
+          acc_ee[r.c][g][k][e] += e_re[e] * e_re[e] + e_im[e] * e_im[e];
+          acc_et[r.c][g][k][e] += e_re[e] * t_re + e_im[e] * t_im;
+          acc_tt[r.c][g][k][e] += t_re * t_re + t_im * t_im;
+          acc_count[r.c][g][k][e]++;
+        end
+      end
+  endtask
+
+`ifdef MQR_MONITORS
+  always @(posedge clk)
+    while (mqr_monitors_pkg::ip_accuracy.size() > 0) accuracy_take(mqr_monitors_pkg::ip_accuracy.pop_front());
+`endif
+
+  // error of estimate e of a carrier's group over the given kinds, after the real receive gain
+  // fitted on the REs of CRS symbols, relative to the channel power, in dB
+  function automatic real accuracy_db(int c, int g, int kind_first, int kind_last, int e, real gain);
+    real error = 0.0;
+    real power = 0.0;
+    for (int k = kind_first; k <= kind_last; k++) begin
+      error += acc_ee[c][g][k][e] - 2.0 * gain * acc_et[c][g][k][e] + gain * gain * acc_tt[c][g][k][e];
+      power += gain * gain * acc_tt[c][g][k][e];
+    end
+    if (power <= 0.0 || error <= 0.0) return 0.0;
+    return 10.0 * $log10(error / power);
+  endfunction
+
+  // 300 Hz of Doppler, 4 ports: the interpolated channel must be nearer the transmitter's
+  // true channel than the most recent CRS symbol alone, in each port group
+  task automatic test_doppler(int profile);
+    int last_seq = 4;
+    for (int c = 0; c < NC; c++) begin
+      plan[c].push_back(idle_plan(4));
+      for (int i = 0; i < last_seq; i++) plan[c].push_back(sf_plan(4, 1, 1, all_rbs()));
+      open_transmitter(c, 61 + 7 * c, 3, profile, 300.0, 300.0 - 200.0 * c, 0.0, 40.0);
+    end
+`ifdef MQR_MONITORS
+    mqr_monitors_pkg::ip_accuracy_on = 1;
+`else
+    fail("the interpolated channel is read inside the receiver and was not compared without MQR_MONITORS");
+`endif
+    initialize();
+    for (int c = 0; c < NC; c++) start_carrier(c, 1, last_seq);
+    wait fork;
+
+    if (acc_recent_differs != 0)
+      fail($sformatf("%0d REs of CRS symbols where the one-tap estimate differs from the interpolated one",
+                     acc_recent_differs));
+    for (int c = 0; c < NC; c++) begin
+      int value;
+      real et = 0.0;
+      real tt = 0.0;
+      real gain;
+      check_carrier(c, "after the run");
+      // the true channel takes the nominal window, which a slip would move
+      read_counter(c, REG_TRK_SLIPS, value);
+      if (value != 0) fail($sformatf("carrier %0d: %0d window slips, the comparison assumes none", c, value));
+      for (int g = 0; g < 2; g++) begin
+        et += acc_et[c][g][0][0];
+        tt += acc_tt[c][g][0][0];
+      end
+      if (tt <= 0.0 || et <= 0.0) begin
+        fail($sformatf("carrier %0d: no RE of a CRS symbol compared", c));
+        continue;
+      end
+      gain = et / tt;
+      $display("doppler: carrier %0d: receive gain %.4e, CRS symbols %.2f dB over %0d channel values", c, gain,
+               accuracy_db(c, 0, 0, 0, 0, gain), acc_count[c][0][0][0] + acc_count[c][1][0][0]);
+      for (int g = 0; g < 2; g++) begin
+        real interpolated = accuracy_db(c, g, 1, 2, 0, gain);
+        real recent = accuracy_db(c, g, 1, 2, 1, gain);
+        if (acc_count[c][g][1][0] == 0 || acc_count[c][g][2][0] == 0) begin
+          fail($sformatf("carrier %0d group %0d: no RE between or after its CRS symbols compared", c, g));
+          continue;
+        end
+        $display("doppler: carrier %0d group %0d: between CRS symbols %.2f dB (most recent alone %.2f dB), after the last %.2f dB (%.2f dB), together %.2f dB (%.2f dB)",
+                 c, g, accuracy_db(c, g, 1, 1, 0, gain), accuracy_db(c, g, 1, 1, 1, gain),
+                 accuracy_db(c, g, 2, 2, 0, gain), accuracy_db(c, g, 2, 2, 1, gain), interpolated, recent);
+        if (interpolated >= recent)
+          fail($sformatf("carrier %0d group %0d: interpolated channel error %.2f dB, not below the %.2f dB of the most recent CRS symbol",
+                         c, g, interpolated, recent));
+      end
+    end
+  endtask
+
+  // LLR sink stalls that back the lane up until the RE buffer is full. Each stall starts
+  // when the lane takes the first RE of a trigger symbol of the subframe before a boundary,
+  // and ends once the FFT has committed no symbol of the carrier for longer than a symbol
+  // (the buffer has no free slot). The first symbol that the FFT commits after the stall
+  // is the one that waited outside the full buffer.
+  localparam int GATING_GAP = 26000;
+
+  task automatic gating_stall(int c, int seq, int trigger_sym, output int held_sf, output int held_sym);
+    int prev_sf = (first_sf[c] + seq - 1) % 10;
+    longint start;
+    longint quiet;
+    logic [`MQR_TAG_W-1:0] stuck;
+    held_sf = -1;
+    held_sym = -1;
+`ifdef MQR_MONITORS
+    forever begin
+      logic [`MQR_TAG_W-1:0] tag;
+      @(posedge clk);
+      tag = dut.u_rx.u_monitors.re_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
+      if (dut.u_rx.u_monitors.re_valid[c] && dut.u_rx.u_monitors.re_ready[c] && `MQR_TAG_SF(tag) == prev_sf &&
+          `MQR_TAG_SYM(tag) == trigger_sym)
+        break;
+    end
+    decoder.hold_ready_low = 1 << 30;
+    start = cycle;
+    while (cycle - last_bin_first[c] < GATING_GAP && cycle - start < 2 * SUBFRAME_CYCLES) @(posedge clk);
+    decoder.hold_ready_low = 0;
+    stuck = last_re_tag[c];
+    quiet = cycle - last_bin_first[c];
+    if (quiet < GATING_GAP) begin
+      fail($sformatf("carrier %0d: the FFT kept committing symbols through a %0d-cycle stall", c, cycle - start));
+      return;
+    end
+    while (cycle - last_bin_first[c] >= GATING_GAP && cycle - start < 3 * SUBFRAME_CYCLES) @(posedge clk);
+    held_sf = int'(`MQR_TAG_SF(last_bin_tag[c]));
+    held_sym = int'(`MQR_TAG_SYM(last_bin_tag[c]));
+    $display("gating: stall from sf %0d sym %0d for %0d cycles: lane stopped in sf %0d sym %0d, the FFT held sf %0d sym %0d",
+             prev_sf, trigger_sym, cycle - start, int'(`MQR_TAG_SF(stuck)), int'(`MQR_TAG_SYM(stuck)), held_sf,
+             held_sym);
+`else
+    fail("the RE buffer's state is read inside the receiver and the stall was not placed without MQR_MONITORS");
+`endif
+  endtask
+
+  // 1 port: CRS symbol 4 outside a full buffer that holds the previous subframe's last
+  // symbols; 4 ports: symbols 7 and 8, with data symbols 2 to 7 waiting for CRS symbol 8
+  task automatic test_gating(int ports);
+    int triggers[$];
+    int hits = 0;
+    int last_seq;
+    triggers = ports == 1 ? '{8, 9, 10, 11} : '{12, 13, 13, 13};
+    last_seq = triggers.size() + 2;
+    check_latency = 0;
+    plan[0].push_back(idle_plan(ports));
+    for (int i = 1; i <= last_seq; i++) plan[0].push_back(sf_plan(ports, ports == 1 ? 0 : 1, i % 4, all_rbs()));
+    open_transmitter(0, 91 + ports, 2, CHANNEL_MULTIPATH, 5.0, 300.0, 0.0, 40.0);
+    initialize();
+    start_carrier(0, 1, last_seq);
+    foreach (triggers[i]) begin
+      int held_sf;
+      int held_sym;
+      int new_sf = (first_sf[0] + i + 2) % 10;
+      gating_stall(0, i + 2, triggers[i], held_sf, held_sym);
+      if (held_sf == new_sf && (ports == 1 ? held_sym == 4 : (held_sym == 7 || held_sym == 8))) hits++;
+    end
+    wait fork;
+    check_carrier(0, "after the run");
+    $display("gating: %0d of %0d stalls left the intended CRS symbol outside a full buffer", hits, triggers.size());
+    if (hits == 0)
+      fail($sformatf("no stall left %s outside a full RE buffer", ports == 1 ? "CRS symbol 4" : "symbol 7 or 8"));
+  endtask
+
+  // the tail of the worst subframe of the latency test, relative to its last input sample
+  task automatic latency_breakdown(int worst_c, int worst_seq);
+    longint t = drv_last_sample(worst_c, worst_seq);
+    int sf = (first_sf[worst_c] + worst_seq) % 10;
+    longint done = decoder.last_llr_cycle[worst_c][worst_seq];
+    longint t_index = t - trace_start;
+    longint done_index = done - trace_start;
+    $display("tail: carrier %0d subframe %0d (sf %0d), last input sample at cycle %0d (T), last LLR at T + %0d",
+             worst_c, worst_seq, sf, t, done - t);
+    foreach (bin_events[i]) begin
+      bin_event_t e = bin_events[i];
+      if (e.sf != sf || e.token || !(e.sym == 8 || e.sym == 11 || e.sym == 13)) continue;
+      $display("tail: bin: carrier %0d antenna %0d sym %0d %s bin at T %s %0d", e.c, e.ant, e.sym,
+               e.last ? "last" : "first", e.cycle >= t ? "+" : "-", e.cycle >= t ? e.cycle - t : t - e.cycle);
+    end
+    foreach (bin_events[i]) begin
+      bin_event_t e = bin_events[i];
+      if (e.last || e.cycle < t - 2 * 22080 || e.cycle > done) continue;
+      if (e.token)
+        $display("tail: FFT item: T %s %0d carrier %0d token of sf %0d", e.cycle >= t ? "+" : "-",
+                 e.cycle >= t ? e.cycle - t : t - e.cycle, e.c, e.sf);
+      else
+        $display("tail: FFT item: T %s %0d carrier %0d antenna %0d sf %0d sym %0d", e.cycle >= t ? "+" : "-",
+                 e.cycle >= t ? e.cycle - t : t - e.cycle, e.c, e.ant, e.sf, e.sym);
+    end
+    for (int c = 0; c < NC; c++)
+      for (int s = 8; s < 14; s++) begin
+        int key = sf * 16 + s;
+        if (!re_spans[c].exists(key)) continue;
+        $display("tail: re: carrier %0d sym %0d first RE T %s %0d, last RE T + %0d", c, s,
+                 re_spans[c][key].first >= t ? "+" : "-",
+                 re_spans[c][key].first >= t ? re_spans[c][key].first - t : t - re_spans[c][key].first,
+                 re_spans[c][key].last - t);
+      end
+    if (t_index >= 0 && done_index < wait_llr.size()) begin
+      for (int c = 0; c < NC; c++)
+        $display("tail: carrier %0d from T to the last LLR: re stream held by its ready %0d cycles, demapper held by the arbiter %0d cycles",
+                 c, wait_re[c][done_index] - wait_re[c][t_index], wait_dm[c][done_index] - wait_dm[c][t_index]);
+      $display("tail: LLR port held by the sink %0d cycles from T to the last LLR",
+               wait_llr[done_index] - wait_llr[t_index]);
+    end else begin
+      fail("the cycle trace does not cover the worst subframe's tail");
+    end
+  endtask
