@@ -5,15 +5,16 @@ Each carrier lane has one interpolator (``mqr_interp``). It takes the data REs
 of the ``re`` stream in subcarrier order, reads the LS estimates of the CRS
 estimator, and puts every RE on the ``ch`` stream together with the channel of
 every (antenna, port) pair at its subcarrier. The channel is interpolated
-linearly in frequency between the two CRS of the port that bracket the RE, and
-is taken in time from the most recent CRS symbol of the port in the same
-subframe. It is scaled by the PDSCH-to-CRS amplitude ratio of the data symbol,
-so the equalizer sees the channel of the data RE itself.
+linearly in frequency between the two CRS of the port that bracket the RE, in
+each of up to two CRS symbols of the port (the taps), and linearly in time
+between the taps. It is scaled by the PDSCH-to-CRS amplitude ratio of the data
+symbol, so the equalizer sees the channel of the data RE itself.
 
-The unit holds the two bracketing estimates of every port in registers and
-reads a CRS estimate only when the RE walk passes it. Every CRS estimate that
-a symbol needs is therefore read once per data symbol, and an RE costs one
-cycle unless it needs reads beyond its first.
+The unit holds the two bracketing estimates of every port and tap in
+registers and reads a CRS estimate only when the RE walk passes it. Every
+CRS estimate that a symbol needs is therefore read once per data symbol, and
+an RE costs one cycle of the read stage unless it needs reads beyond its
+first.
 
 Ports
 -----
@@ -36,8 +37,10 @@ port                       dir    description
 ``ip_busy``                out    the unit holds work of the carrier
 ========================== ====== =================================================
 
-The context fields used are the bandwidth, the CRS port count, the transmission
-scheme, P_A and P_B. The tag fields used are ctx, epoch, sym and cpext.
+The context fields used are the bandwidth, the CRS port count, the number of
+downlink symbols (``NSYM``), the transmission scheme, P_A and P_B. The tag
+fields used are ctx, epoch, sym and cpext. The estimate slots are derived from
+the tag, so ``s_re_est_slot`` is not used.
 
 Number formats
 --------------
@@ -46,37 +49,94 @@ An estimate is 18-bit two's complement I (bits 17:0) and Q (bits 35:18), and
 ``H·2^e`` is the channel gain, where ``e`` is the estimate exponent returned
 with it. The unit assumes that the exponent of a port's estimates is the same
 for every index m of a CRS symbol and antenna, and that it lies in -32 to 29.
-The noise word is passed through unchanged.
+The two taps of a port generally have different exponents. The noise word is
+passed through unchanged.
 
 In the rules below, ``x >>> s`` is an arithmetic right shift (floor),
 ``round(v)`` is the nearest integer with halves rounded up, and ``sat18`` clamps
 to -131072 to 131071. Every sum is exact.
 
-CRS positions
--------------
+Taps
+----
 
-The CRS positions follow 3GPP TS 36.211, section 6.10.1. For a data RE of
-symbol ``sym`` of the subframe, the unit derives for each port p the symbol
-of the most recent CRS of that port in the subframe and its frequency shift
-``v``. With L = 7 symbols per slot for normal CP and 6 for extended CP, the
-slot is ``s = (sym >= L)`` and the symbol in the slot is ``l = sym - L·s``.
-The second CRS symbol of ports 0 and 1 in a slot is ``l4`` = 4 for normal CP
-and 3 for extended CP.
+The CRS symbols of a port group in the subframe are, for group 0 (ports 0 and
+1) and group 1 (ports 2 and 3):
 
-==== ============================================= ===================================
-port most recent CRS symbol                        v
-==== ============================================= ===================================
-0    ``l4`` of slot s if ``l >= l4``, else 0 of s   3 in symbol ``l4``, else 0
-1    as port 0                                     0 in symbol ``l4``, else 3
-2    1 of slot s if ``l >= 1``, else 1 of slot 0   ``3·slot``
-3    as port 2                                     ``3 + 3·slot`` modulo 6
-==== ============================================= ===================================
+======= ================ ================
+group   normal CP        extended CP
+======= ================ ================
+0       0, 4, 7, 11      0, 3, 6, 9
+1       1, 8             1, 7
+======= ================ ================
 
-Here ``slot`` is the slot that holds the CRS symbol (s, or 0 in the second
-case). The first subcarrier offset of port p is ``k0 = (v + cell_id mod 6)
-mod 6``, and CRS m of the port sits at subcarrier ``c(m) = 6m + k0``, m = 0 to
-``M - 1`` with ``M = 2·NRB``. The estimate slot of each port is taken from
-``s_re_est_slot`` of the RE. The bandwidth code gives NRB = 6, 15, 25, 50, 75
+Only the positions below ``NSYM`` of the symbol's context are kept. Written
+in order, they are p_0 < p_1 < ... < p_(n-1), and i is the ordinal of p_i.
+For data symbol ``sym`` of the subframe, every port of the group uses one or
+two taps:
+
+===================================== ========================= =========================
+case                                  taps                      tau
+===================================== ========================= =========================
+``sym = p_i``                         p_i                       none, b = 65536
+``p_i < sym < p_(i+1)``               p_i and p_(i+1)           (sym - p_i) / (p_(i+1) - p_i)
+``sym > p_(n-1)`` and n >= 2          p_(n-2) and p_(n-1)       (sym - p_(n-2)) / (p_(n-1) - p_(n-2))
+n = 1, or ``sym < p_0``               p_0                       none, b = 65536
+===================================== ========================= =========================
+
+The third case is a linear extrapolation from the last two CRS symbols of
+the group, and the fourth a hold. With two taps, the weight of the later tap
+is ``b1 = round(65536·tau)`` (no value falls on a half), and that of the
+earlier tap is ``b0 = 65536 - b1``, which is negative when extrapolating.
+With every position kept, b1 is:
+
+======= ====== ============================================================
+CP      group  b1 for sym, two-tap symbols only
+======= ====== ============================================================
+normal  0      1 to 3 and 8 to 10: 16384, 32768, 49152. 5 and 6: 21845,
+               43691. 12 and 13: 81920, 98304
+normal  1      2 to 7: 9362, 18725, 28087, 37449, 46811, 56174. 9 to 13:
+               74898, 84261, 93623, 102985, 112347
+ext.    0      1 and 2, 4 and 5, 7 and 8: 21845, 43691. 10 and 11: 87381,
+               109227
+ext.    1      2 to 6: 10923, 21845, 32768, 43691, 54613. 8 to 11: 76459,
+               87381, 98304, 109227
+======= ====== ============================================================
+
+A shorter downlink part follows the same rule. For example, with normal CP
+and ``NSYM`` = 9, group 0 keeps 0, 4 and 7, and symbol 8 takes taps 4 and 7
+with b1 = 87381. Interpolation never crosses a subframe boundary. The table
+is generated by ``rtl/gen/mqr_ip_tables.py``.
+
+Tap p_i is read from estimate slot i for group 0 and from slot
+``i + 2·(ctx mod 2)`` for group 1, which is the slot that the CRS estimator
+wrote it to.
+
+Extrapolation is used after the last CRS symbol rather than a hold, because a
+timing drift or a residual CFO turns the phase linearly in time, which
+extrapolation follows. At high Doppler the channel also decorrelates over the
+five symbols after symbol 8, which group 1 otherwise sees as a constant.
+
+Frequency shift
+---------------
+
+With L = 7 symbols per slot for normal CP and 6 for extended CP, the slot of
+a symbol is ``s = (sym >= L)`` and its symbol in the slot is
+``l = sym - L·s``. The second CRS symbol of ports 0 and 1 in a slot is
+``l4`` = 4 for normal CP and 3 for extended CP. The CRS positions follow 3GPP TS 36.211, section 6.10.1, so the
+frequency shift ``v`` of a tap depends only on the parity of its ordinal i:
+
+==== ============== ==============
+port v, i even      v, i odd
+==== ============== ==============
+0    0              3
+1    3              0
+2    0              3
+3    3              0
+==== ============== ==============
+
+The first subcarrier offset of port p in tap t is ``k0 = (v + cell_id mod 6)
+mod 6``, and CRS m of the tap sits at subcarrier ``c(m) = 6m + k0``, m = 0 to
+``M - 1`` with ``M = 2·NRB``. The bandwidth code gives NRB = 6, 15, 25, 50, 75
 and 100 for codes 0 to 5. Codes 6 and 7 are refused by the control unit and
 are treated as 100 here. A port count code of 3 is treated as one port.
 
@@ -85,8 +145,8 @@ Bracket and distance
 
 Subcarrier ``sc`` counts used subcarriers and skips DC, so subcarriers
 ``half - 1`` and ``half`` (``half = 6·NRB``) lie two bins apart. For each active
-port the unit finds the lower CRS index ``m`` and the distance ``t`` in bins from
-CRS m to the RE:
+port and each of its taps, the unit finds from the tap's own ``k0`` the lower
+CRS index ``m`` and the distance ``t`` in bins from CRS m to the RE:
 
 1. ``q = (sc·2731) >> 14`` (equal to ``floor(sc/6)`` for every sc below 2048)
    and ``r = sc - 6q``.
@@ -99,7 +159,9 @@ CRS m to the RE:
 5. If ``m = NRB - 1`` the bracket spans DC and its length is ``d = 7``, and
    ``t = t + 1`` when ``sc >= half``. Every other bracket has ``d = 6``.
 
-The estimates used are those of CRS m and m + 1 of the port.
+The estimates used are those of CRS m and m + 1 of the port in the tap's CRS
+symbol. The two taps of a port have different shifts whenever their
+ordinals differ in parity, so their brackets differ.
 
 Weights and amplitude ratio
 ---------------------------
@@ -151,28 +213,38 @@ P_A  g   1     4/5   3/5   2/5   5/4   1     3/4   1/2
 7    2   32729 29274 25352 20700 36592 32729 28344 23143
 ==== === ===== ===== ===== ===== ===== ===== ===== =====
 
-The weights of the port are then ``a0 = (α·w0 + 8192) >>> 14`` and
-``a1 = (α·w1 + 8192) >>> 14``, 20-bit signed with 16 fraction bits. Because
-the estimates are √2 times the channel (see the CRS estimator), they are
+The amplitude of tap t of the port is ``α_t = (α·b_t + 2^15) >>> 16``,
+17-bit signed, so ``α_t = α`` exactly when ``b_t = 65536``. The frequency
+weights of the tap are then ``a_t0 = (α_t·w0 + 8192) >>> 14`` and
+``a_t1 = (α_t·w1 + 8192) >>> 14``, 20-bit signed with 16 fraction bits
+(``|a| <= 460016``), with w0 and w1 of the tap's own bracket. Because the
+estimates are √2 times the channel (see the CRS estimator), the weights are
 scaled by 1/√2 and kept with 18 fraction bits:
-``a0' = (a0·92682 + 2^14) >>> 15`` and ``a1' = (a1·92682 + 2^14) >>> 15``,
-22-bit signed, with 92682 = round(2^17/√2). The extra two fraction bits keep
-the error of ``a0' + a1'`` below 2^-18 of the amplitude, where 16 would let
-it reach 2^-16 (0.07 LSB on the outer 256QAM points). The
-amplitude absorbs the 1/√2 of the transmit-diversity precoder as well, so the
-equalizer models a data RE as the plain product of this channel and the
-unit-power symbol. Time interpolation will enter as a third factor of ``a0``
-and ``a1``, so the datapath below does not change with it.
+``a_t0' = (a_t0·92682 + 2^14) >>> 15`` and
+``a_t1' = (a_t1·92682 + 2^14) >>> 15``, 22-bit signed, with
+92682 = round(2^17/√2). The extra two fraction bits keep the error of
+``a_t0' + a_t1'`` below 2^-18 of the amplitude, where 16 would let it reach
+2^-16 (0.07 LSB on the outer 256QAM points). The amplitude absorbs the 1/√2
+of the transmit-diversity precoder as well, so the equalizer models a data
+RE as the plain product of this channel and the unit-power symbol.
 
 Channel value
 -------------
 
-For antenna a and active port p, with ``H0`` and ``H1`` the estimates of CRS m
-and m + 1 and ``e_p = e(a, p)`` their exponent, I and Q are first formed
-exactly:
+For antenna a, active port p and tap t, with ``H_t0`` and ``H_t1`` the
+estimates of CRS m and m + 1 of the tap and ``e_t`` their exponent, I and Q
+are first formed exactly per tap:
 
-``v = a0'·H0 + a1'·H1`` (41-bit signed, with 18 fraction bits below the LSB
-of ``H``)
+``v_t = a_t0'·H_t0 + a_t1'·H_t1`` (41-bit signed, with 18 fraction bits below
+the LSB of ``H``)
+
+The taps are aligned to the larger exponent, ``E_ap = max over the port's
+taps of e_t``, and summed:
+
+``v = sum over taps of (v_t >>> (E_ap - e_t))``
+
+The shift is a floor, so a shift of 41 or more leaves 0 or -1. With one tap,
+``E_ap = e_0`` and ``v = v_0``.
 
 The ports of one antenna share one exponent, chosen per RE from the size of
 the estimates and of the weights, so that the values keep 15 to 17
@@ -180,90 +252,101 @@ significant bits whatever the level of the estimates:
 
 1. ``L_p`` is the position of the leading one of the OR of the one's
    complement magnitudes (``x`` for ``x >= 0``, ``-x - 1`` otherwise, below
-   2^17) of the four components of ``H0`` and ``H1``, and 0 when that OR is
-   0 or 1.
-2. ``g_p`` is 0 when ``|a0| + |a1| <= 2^16``, 1 when it is at most 2^17, 2
-   when it is at most 2^18, and 3 otherwise (the largest weight sum, 5.96 ·
-   2^16, is an extrapolation with an amplitude of 2.23). It is taken from the
-   weights before the scaling, which only lowers them:
-   ``|a0'| + |a1'| <= 4·(|a0| + |a1|)`` in units of 2^-18.
-3. ``E = max over active p of e_p`` and ``X = max over active p of
-   (e_p + L_p + g_p)``.
+   2^17) of every component of every estimate that the port uses on the
+   antenna (four per tap), and 0 when that OR is 0 or 1.
+2. ``g_p`` is taken from ``S``, the sum over the port's taps of
+   ``|a_t0| + |a_t1|``. It is 0 when ``S <= 2^16``, 1 when ``S <= 2^17``, 2
+   when ``S <= 2^18``, 3 when ``S <= 2^19`` and 4 otherwise (the largest
+   ``S``, about 14.5 · 2^16, is a time extrapolation at a band edge with an
+   amplitude of 2.23). It is taken from the weights before the
+   scaling, which only lowers them: ``|a'| <= 4·|a|`` in units of 2^-18.
+3. ``E = max over active p of E_ap`` and ``X = max over active p of
+   (E_ap + L_p + g_p)``.
 4. ``ch_h_exp[a] = min(E + 2, max(X - 16, -32))``.
-5. Each value is rounded with ``k = ch_h_exp[a] + 18 - e_p``:
+5. Each value is rounded with ``k = ch_h_exp[a] + 18 - E_ap``:
    ``h = sat18((v + 2^(k-1)) >>> k)``, and ``h = 0`` for k of 41 and
    above (k is at least 2).
 
-Because ``|v| <= (|a0'| + |a1'|) · 2^(L_p+1) <= 2^(18 + g_p + L_p + 1)`` and
-``k >= L_p + g_p + 2``, ``|h| <= 2^17``: saturation takes at most one LSB off the
-largest positive value, unless ``ch_h_exp[a]`` is held at ``E + 2`` (the
-exponent rule of a fixed 18-bit shift), which can happen only for estimates
-near full scale. The rounding is the only one between the estimates and the
-channel value. On a flat channel with an amplitude of 1 (g = 0) the largest
-component of an antenna lies between 2^15.5 and 2^16.5, where the former fixed
-shift (``(a0·H0 + a1·H1 + 2^17) >>> 18`` with exponent ``e + 2``) left a
-typical value near 2^7 and added an error of about 10 LSB rms at the
-equalizer output of a noiseless 20 MHz subframe. Inactive ports (p at or
-above the port count) carry zero.
+Because ``|v| <= S' · 2^(L_p+1) <= 2^(18 + g_p + L_p + 1)``, with ``S'`` the
+sum of the scaled weights, and ``k >= L_p + g_p + 2``, ``|h| <= 2^17``:
+saturation takes at most one LSB off the largest positive value, unless
+``ch_h_exp[a]`` is held at ``E + 2`` (the exponent rule of a fixed 18-bit
+shift), which can happen only for estimates near full scale. The alignment
+shift and this rounding are the only roundings between the estimates and the
+channel value. A data symbol that is itself a CRS symbol of the port's group
+uses one tap, so its channel value is that of frequency interpolation alone.
+On a flat channel with an amplitude of 1 (g = 0) the largest component of an
+antenna lies between 2^15.5 and 2^16.5, where the former fixed shift
+(``(a0·H0 + a1·H1 + 2^17) >>> 18`` with exponent ``e + 2``) left a typical
+value near 2^7 and added an error of about 10 LSB rms at the equalizer
+output of a noiseless 20 MHz subframe. Inactive ports (p at or above the
+port count) carry zero.
 
-``ch_noise`` is the noise word returned with the last read of port 0 for the
-symbol, which is the noise of port 0's CRS symbol. ``ch_y``, ``ch_y_exp``,
-``sc``, ``tag``, ``last``, ``left`` and ``eos`` are those of the RE. The channel
-fields of a token beat are zero.
+``ch_noise`` is the noise word of port 0's first tap, which is its earlier
+CRS symbol, or its only one. ``ch_y``, ``ch_y_exp``, ``sc``, ``tag``,
+``last``, ``left`` and ``eos`` are those of the RE. The channel fields of a
+token beat are zero.
 
 Read schedule
 -------------
 
-The brackets of all ports are empty at reset, after an epoch change, and after
-a beat with ``last`` or ``eos``. For each RE the unit issues the reads below in
-port order, one per cycle, with the port's estimate slot:
+The brackets of all ports and taps are empty at reset, after an epoch
+change, and after a beat with ``last`` or ``eos``. For each RE the unit
+issues the reads below, one per cycle, in the order port 0 tap 0, port 0
+tap 1, port 1 tap 0 and so on, each with the tap's estimate slot:
 
 ========================================== ===================================
-state of the port's bracket (base b)       reads
+state of the tap's bracket (base b)        reads
 ========================================== ===================================
 empty, or m is neither b nor b + 1         m, then m + 1
 m = b + 1                                  m + 1 (the old upper moves down)
 m = b                                      none
 ========================================== ===================================
 
-An RE with n reads occupies the read stage for max(1, n) cycles. At the first
-RE of a symbol with four ports this is eight cycles.
+An RE with n reads occupies the read stage for max(1, n) cycles. The first
+RE of a symbol with four ports and two taps needs 16 reads. Inside a fully
+allocated symbol, the brackets of the two taps of a port move at
+subcarriers three apart, so with four ports and two taps four of every six
+REs need no read and the other two need four each.
 
 Flow control, drain and latency
 -------------------------------
 
-A beat is accepted only when the output FIFO (four beats) has room for it
-and for every beat already in the pipeline, so the datapath after the read
-stage never stalls. A beat whose tag epoch differs from ``cfg_epoch``, or any
-beat while ``cfg_input_en`` is low, is accepted and dropped. When the epoch
-changes, the brackets are emptied and beats still in the pipeline are dropped
-before the FIFO. Beats already in the FIFO go out and are dropped downstream,
-so a beat on ``m_ch`` is never withdrawn. ``ip_busy`` is high while any beat
-is in the pipeline or the FIFO.
+The datapath after the read stage never stalls. An RE leaves the read stage
+only when the output FIFO (four beats) has room for it and for every beat
+already past the read stage, and the stages before it hold their beats
+otherwise. A beat whose tag epoch differs from ``cfg_epoch``, or any beat
+while ``cfg_input_en`` is low, is accepted and dropped. When the epoch
+changes, the brackets are emptied and beats still in the pipeline are
+dropped before the FIFO. Beats already in the FIFO go out and are dropped
+downstream, so a beat on ``m_ch`` is never withdrawn. ``ip_busy`` is high
+while any beat is in the pipeline or the FIFO. The input has a skid buffer,
+so ``s_re_ready`` comes from a register.
 
-The estimates read for an RE are in its bracket registers four cycles after
-its last read (the three-cycle read latency of the estimate read port and the
-bracket register), so the weights ``a0`` and ``a1`` are computed in two
-stages (the partial products α·w[18:10] and α·w[9:0], then their sum with
-the rounding) and wait in the pipeline until then. On the way, ``g_p`` is
-formed in the stage after the sum, together with the product ``a·92682``,
-and the rounding to ``a'`` takes the next stage. The rounded weights are
-registered beside the multipliers of each antenna, once for the real and
-once for the imaginary products, to keep the fan-out of a weight register
-low. In the cycle the estimates are in place, the products ``a0'·H0`` and
-``a1'·H1`` are registered, and so are, per port, ``e_p + L_p + g_p`` and
-the largest active ``e_p``. In the next cycle the products are summed to
-``v`` and, in parallel, ``ch_h_exp`` and the shifts ``k`` are formed and
-registered. The rounding
-of ``v`` by ``k`` (done as ``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit
+The tap amplitudes ``α_t`` are formed before the read stage, the product
+``α·b_t`` in one stage and its rounding in the next. The estimates read for
+an RE are in its bracket registers four cycles after its last read (the
+three-cycle read latency of the estimate read port and the bracket
+register), so the weights ``a_t0`` and ``a_t1`` are computed in two stages
+(the partial products of ``α_t`` with the high and low bits of w, then their
+sum with the rounding) and wait in the pipeline until then. On the way, the
+per-tap sums ``|a_t0| + |a_t1|`` and the products ``a·92682`` are formed in
+the stage after the sum, and ``g_p`` and the rounding to ``a'`` take the
+next stage. The rounded weights are registered beside the multipliers of
+each antenna, once for the real and once for the imaginary products, to
+keep the fan-out of a weight register low. In the cycle the estimates are in
+place, the products of each tap are registered, and so are, per port,
+``E_ap``, the alignment shifts ``E_ap - e_t``, ``E_ap + L_p + g_p`` and the
+largest active ``E_ap``. In the next cycle the products are summed to
+``v_t`` and, in parallel, ``ch_h_exp`` and the shifts ``k`` are formed. The
+taps are aligned and summed to ``v`` in the cycle after, and the rounding of
+``v`` by ``k`` (done as ``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit
 increment, the saturation being decided on ``v >>> (k-1)``) feeds the
-output FIFO in the cycle after, so the channel value takes no more cycles
-than the fixed shift it replaces. Reads of the next RE are
-issued while earlier reads are in flight, and take effect in issue order.
+output FIFO in the last cycle. Reads of the next RE are issued while earlier
+reads are in flight, and take effect in issue order.
 
 From the cycle a beat is accepted to the cycle it can appear on ``m_ch`` the
-latency is 12 cycles plus one for every read beyond the first. Because at most
-four beats are in flight, the unit sustains four REs every thirteen cycles
-(one RE per 3.25 cycles) when ``m_ch_ready`` stays high, against the four
-cycles per RE of the equalizer. The input has a skid buffer, so
-``s_re_ready`` comes from a register.
+latency is 13 cycles plus one for every read beyond the first. Because the
+FIFO credit is held only from the read stage on, a read stage busy with the
+reads of one RE does not hold the credits of the REs behind it. The lane
+needs one RE every four cycles, with any port count and two taps.
