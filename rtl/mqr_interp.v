@@ -46,6 +46,9 @@ module mqr_interp #(
 
   localparam integer NA = NUM_ANTENNAS;
   localparam integer NP = `MQR_MAX_PORTS;
+  localparam integer NUM_TAPS = 2;
+  localparam integer NB = NP * NUM_TAPS;
+  localparam integer NUM_GROUPS = 2;
   localparam integer RE_W = `MQR_RE_W;
   localparam integer EXP_W = `MQR_EXP_W;
   localparam integer CRS_W = `MQR_CRS_IDX_W;
@@ -54,13 +57,13 @@ module mqr_interp #(
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
   localparam integer FIFO_DEPTH = 4;
   localparam integer LEVEL_W = $clog2(FIFO_DEPTH + 1);
-  localparam integer WEIGHT_W = 20;
+  localparam integer B_W = 19;
+  localparam integer ALPHA_W = 18;
+  localparam integer ALPHA_B_W = ALPHA_W + B_W;
+  localparam integer WEIGHT_W = 21;
   // the weights after the scaling by 1 / root two, 18 fraction bits
   localparam integer SCALED_W = WEIGHT_W + 2;
-  // alpha * w is formed as two partial products of alpha (17 bits with its
-  // zero sign bit) and the weight w (19 bits signed): alpha * w[18:10]
-  // (signed) and alpha * w[9:0] (unsigned), 26 bits each
-  localparam integer PART_W = 26;
+  localparam integer GAIN_W = 3;
 
   // beat sideband carried through the pipeline
   localparam integer SIDE_W = NA * RE_W + NA * EXP_W + `MQR_SC_W + `MQR_TAG_W + 2 + `MQR_RE_LEFT_W;
@@ -82,8 +85,9 @@ module mqr_interp #(
   reg epoch_reg;
   wire flush = (epoch_reg != cfg_epoch);
 
-  // input skid, so that s_re_ready comes from a register
-  localparam integer IN_W = SIDE_W + NP * SLOT_W;
+  // input skid, so that s_re_ready comes from a register; the estimate
+  // slots are derived from the tag
+  localparam integer IN_W = SIDE_W;
 
   wire in_valid;
   wire in_ready;
@@ -97,16 +101,13 @@ module mqr_interp #(
       .clear(1'b0),
       .s_valid(s_re_valid),
       .s_ready(s_re_ready),
-      .s_data({
-        s_re_est_slot, s_re_left, s_re_eos, s_re_last, s_re_tag, s_re_sc, s_re_exp, s_re_data
-      }),
+      .s_data({s_re_left, s_re_eos, s_re_last, s_re_tag, s_re_sc, s_re_exp, s_re_data}),
       .m_valid(in_valid),
       .m_ready(in_ready),
       .m_data(in_beat)
   );
 
-  wire [SIDE_W-1:0] in_side = in_beat[SIDE_W-1:0];
-  wire [NP*SLOT_W-1:0] in_est_slot = in_beat[SIDE_W+:NP*SLOT_W];
+  wire [SIDE_W-1:0] in_side = in_beat;
   wire [`MQR_TAG_W-1:0] in_tag = in_side[SIDE_TAG_LSB+:`MQR_TAG_W];
   wire in_eos = in_side[SIDE_EOS_LSB];
   wire in_stale = !cfg_input_en || (`MQR_TAG_EPOCH(in_tag) != cfg_epoch);
@@ -119,8 +120,10 @@ module mqr_interp #(
     end
   end
 
-  // cell-id shift, cell_id mod 6 from base-4 digits of cell_id / 2
+  // cell-id shift, cell_id mod 6 from base-4 digits of cell_id / 2, and
+  // the shift three subcarriers on
   reg [2:0] vshift_reg;
+  reg [2:0] vshift3_reg;
   wire [7:0] half_id = cfg_cell_id[8:1];
   wire [3:0] digit_sum = {2'b00, half_id[1:0]} + {2'b00, half_id[3:2]} + {2'b00, half_id[5:4]} + {2'b00, half_id[7:6]};
   reg [1:0] half_id_mod3;
@@ -133,17 +136,22 @@ module mqr_interp #(
     endcase
   end
 
+  wire [2:0] vshift = {half_id_mod3, cfg_cell_id[0]};
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      vshift_reg <= 3'd0;
+      vshift_reg  <= 3'd0;
+      vshift3_reg <= 3'd3;
     end else begin
-      vshift_reg <= {half_id_mod3, cfg_cell_id[0]};
+      vshift_reg  <= vshift;
+      vshift3_reg <= (vshift >= 3'd3) ? vshift - 3'd3 : vshift + 3'd3;
     end
   end
 
   // input decode
   wire [CTX_W-1:0] in_ctx = ctx_table[`MQR_TAG_CTX(in_tag)*CTX_W+:CTX_W];
   wire [`MQR_SYM_W-1:0] in_sym = `MQR_TAG_SYM(in_tag);
+  wire [`MQR_SYM_W-1:0] in_nsym = `MQR_CTX_NSYM(in_ctx);
   wire in_cpext = `MQR_TAG_CPEXT(in_tag);
   wire [`MQR_PORTS_W-1:0] in_ports = `MQR_CTX_PORTS(in_ctx);
   wire in_four = (in_ports == `MQR_PORTS_4);
@@ -159,29 +167,19 @@ module mqr_interp #(
   } : {1'b1,
   `MQR_CTX_PB(in_ctx)
   };
-  wire in_second_crs = (in_l >= in_l4);
-  wire in_crs_slot_23 = (in_l >= 4'd1) && in_slot;
 
-  reg [NP*3-1:0] in_k0;
-  reg [3:0] v;
-  reg [3:0] k0_sum;
+  // ordinal of the last crs symbol of each group below nsym
+  wire [1:0] in_last0 = in_cpext ?
+      {1'b0, in_nsym > 4'd3} + {1'b0, in_nsym > 4'd6} + {1'b0, in_nsym > 4'd9} :
+      {1'b0, in_nsym > 4'd4} + {1'b0, in_nsym > 4'd7} + {1'b0, in_nsym > 4'd11};
+  wire [1:0] in_last1 = {1'b0, in_nsym > (in_cpext ? 4'd7 : 4'd8)};
+
   reg [NP-1:0] in_active;
   reg [6:0] in_nrb_m1;
   reg [CRS_W-1:0] in_m_last;
   reg [9:0] in_half;
 
   always @(*) begin
-    for (p = 0; p < NP; p = p + 1) begin
-      case (p)
-        0: v = in_second_crs ? 4'd3 : 4'd0;
-        1: v = in_second_crs ? 4'd0 : 4'd3;
-        2: v = in_crs_slot_23 ? 4'd3 : 4'd0;
-        default: v = in_crs_slot_23 ? 4'd0 : 4'd3;
-      endcase
-      k0_sum = v + {1'b0, vshift_reg};
-      in_k0[p*3+:3] = (k0_sum >= 4'd6) ? k0_sum[2:0] - 3'd6 : k0_sum[2:0];
-    end
-
     if (in_eos) begin
       in_active = 4'b0000;
     end else if (in_four) begin
@@ -239,6 +237,7 @@ module mqr_interp #(
   reg s3_valid_reg;
   reg s4_valid_reg;
   reg s5_valid_reg;
+  reg s6_valid_reg;
 
   reg [SIDE_W-1:0] p0_side_reg;
   reg [SIDE_W-1:0] p1_side_reg;
@@ -250,11 +249,8 @@ module mqr_interp #(
   reg [SIDE_W-1:0] s3_side_reg;
   reg [SIDE_W-1:0] s4_side_reg;
   reg [SIDE_W-1:0] s5_side_reg;
+  reg [SIDE_W-1:0] s6_side_reg;
 
-  reg [NP*SLOT_W-1:0] p0_slot_reg;
-  reg [NP*SLOT_W-1:0] p1_slot_reg;
-  reg [NP*SLOT_W-1:0] p2_slot_reg;
-  reg [NP*SLOT_W-1:0] f_slot_reg;
   reg [NP-1:0] p0_active_reg;
   reg [NP-1:0] p1_active_reg;
   reg [NP-1:0] p2_active_reg;
@@ -263,11 +259,15 @@ module mqr_interp #(
   reg [NP-1:0] s1_active_reg;
   reg [NP-1:0] s2_active_reg;
   reg [NP-1:0] s3_active_reg;
+  reg [NUM_GROUPS-1:0] p1_two_reg;
+  reg [NUM_GROUPS-1:0] p2_two_reg;
+  reg [NUM_GROUPS-1:0] f_two_reg;
+  reg [NUM_GROUPS-1:0] s0_two_reg;
+  reg [NUM_GROUPS-1:0] s1_two_reg;
+  reg [NUM_GROUPS-1:0] s2_two_reg;
+  reg [NUM_GROUPS-1:0] s3_two_reg;
   reg [6:0] p0_alpha_sel_reg;
-  reg [6:0] p1_alpha_sel_reg;
-  reg [6:0] p2_alpha_sel_reg;
-  reg [NP*3-1:0] p0_k0_reg;
-  reg [NP*3-1:0] p1_k0_reg;
+  reg [NUM_GROUPS*2-1:0] p0_last_reg;
   reg [6:0] p0_nrb_m1_reg;
   reg [6:0] p1_nrb_m1_reg;
   reg [CRS_W-1:0] p0_m_last_reg;
@@ -275,26 +275,27 @@ module mqr_interp #(
   reg [9:0] p0_half_reg;
   reg [9:0] p1_half_reg;
   reg [8:0] p1_q_reg;
-  reg [NP*CRS_W-1:0] p2_m_reg;
-  reg [NP*5-1:0] p2_t_reg;
-  reg [NP-1:0] p2_d7_reg;
-  reg [NP*CRS_W-1:0] f_m_reg;
-  reg [NP*18-1:0] f_w1_reg;
-  reg [15:0] f_alpha_reg;
-  reg [NP*PART_W-1:0] s0_p0_hi_reg;
-  reg [NP*PART_W-1:0] s0_p0_lo_reg;
-  reg [NP*PART_W-1:0] s0_p1_hi_reg;
-  reg [NP*PART_W-1:0] s0_p1_lo_reg;
-  reg [NP*WEIGHT_W-1:0] s1_a0_reg;
-  reg [NP*WEIGHT_W-1:0] s1_a1_reg;
-  reg [NP*(WEIGHT_W+18)-1:0] s2_q0_reg;
-  reg [NP*(WEIGHT_W+18)-1:0] s2_q1_reg;
-  reg [NP*2-1:0] s2_gain_reg;
-  reg [NP*2-1:0] s3_gain_reg;
+  reg [15:0] p1_alpha_reg;
+  reg [NUM_GROUPS*NUM_TAPS*B_W-1:0] p1_b_reg;
+  reg [NB-1:0] p1_used_reg;
+  reg [NB-1:0] p2_used_reg;
+  reg [NB-1:0] f_used_reg;
+  reg [NB*SLOT_W-1:0] p1_slot_reg;
+  reg [NB*SLOT_W-1:0] p2_slot_reg;
+  reg [NB*SLOT_W-1:0] f_slot_reg;
+  reg [NB*3-1:0] p1_k0_reg;
+  reg [NUM_GROUPS*NUM_TAPS*ALPHA_B_W-1:0] p2_alpha_b_reg;
+  reg [NB*CRS_W-1:0] p2_m_reg;
+  reg [NB*5-1:0] p2_t_reg;
+  reg [NB-1:0] p2_d7_reg;
+  reg [NB*CRS_W-1:0] f_m_reg;
+  reg [NB*18-1:0] f_w1_reg;
+  reg [NUM_GROUPS*NUM_TAPS*ALPHA_W-1:0] f_alpha_reg;
   reg [NOISE_W-1:0] s4_noise_reg;
   reg [NOISE_W-1:0] s5_noise_reg;
+  reg [NOISE_W-1:0] s6_noise_reg;
 
-  // credits for the output fifo
+  // credits for the output fifo, held from the read stage on
   reg [LEVEL_W-1:0] inflight_reg;
   wire [LEVEL_W-1:0] fifo_level;
   wire [LEVEL_W:0] committed = {1'b0, fifo_level} + {1'b0, inflight_reg};
@@ -306,27 +307,28 @@ module mqr_interp #(
   wire p2_ready = !p2_valid_reg || f_ready;
   wire p1_ready = !p1_valid_reg || p2_ready;
   wire p0_ready = !p0_valid_reg || p1_ready;
-  wire in_keep_ok = p0_ready && credit_ok;
 
-  assign in_ready = !flush && (in_stale || in_keep_ok);
+  assign in_ready = !flush && (in_stale || p0_ready);
 
   wire in_keep = in_valid && in_ready && !in_stale;
-  wire [NP*NA*RE_W-1:0] bracket_lower;
-  wire [NP*NA*RE_W-1:0] bracket_upper;
-  wire [NP*NA*EXP_W-1:0] bracket_exp;
+  wire [NB*NA*RE_W-1:0] bracket_lower;
+  wire [NB*NA*RE_W-1:0] bracket_upper;
+  wire [NB*NA*EXP_W-1:0] bracket_exp;
   wire [NOISE_W-1:0] bracket_noise;
 
   mqr_ip_fetch #(
-      .NUM_ANTENNAS(NA)
+      .NUM_ANTENNAS(NA),
+      .NUM_TAPS    (NUM_TAPS)
   ) u_fetch (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
       .f_valid     (f_valid_reg),
-      .f_active    (f_active_reg),
+      .f_used      (f_used_reg),
       .f_m         (f_m_reg),
       .f_slot      (f_slot_reg),
       .f_closes    (f_side_reg[SIDE_LAST_LSB] || f_side_reg[SIDE_EOS_LSB]),
+      .f_credit    (credit_ok),
       .f_move      (f_move),
       .est_rd_en   (est_rd_en),
       .est_rd_addr (est_rd_addr),
@@ -339,17 +341,41 @@ module mqr_interp #(
       .noise       (bracket_noise)
   );
 
-  // bracket location per port
+  // time taps of each group, and per port and tap the use, estimate slot
+  // and first crs offset
+  wire [`MQR_TAG_W-1:0] p0_tag = p0_side_reg[SIDE_TAG_LSB+:`MQR_TAG_W];
+  wire [NUM_GROUPS-1:0] tap_two;
+  wire [NUM_GROUPS*NUM_TAPS*B_W-1:0] tap_b;
+  wire [NB-1:0] tap_used;
+  wire [NB*SLOT_W-1:0] tap_slot;
+  wire [NB*3-1:0] tap_k0;
+
+  mqr_ip_taps u_taps (
+      .cp_ext      (`MQR_TAG_CPEXT(p0_tag)),
+      .sym         (`MQR_TAG_SYM(p0_tag)),
+      .ctx_low     (p0_tag[`MQR_TAG_CTX_LSB]),
+      .last_ordinal(p0_last_reg),
+      .active      (p0_active_reg),
+      .vshift      (vshift_reg),
+      .vshift3     (vshift3_reg),
+      .two_taps    (tap_two),
+      .b           (tap_b),
+      .used        (tap_used),
+      .slot        (tap_slot),
+      .k0          (tap_k0)
+  );
+
+  // bracket location per port and tap
   wire [ 8:0] p0_q;
   wire [22:0] sc_times = {12'd0, p0_side_reg[SIDE_SC_LSB+:`MQR_SC_W]} * 23'd2731;
   assign p0_q = sc_times[22:14];
 
-  wire [NP*CRS_W-1:0] locate_m;
-  wire [NP*5-1:0] locate_t;
-  wire [NP-1:0] locate_d7;
+  wire [NB*CRS_W-1:0] locate_m;
+  wire [NB*5-1:0] locate_t;
+  wire [NB-1:0] locate_d7;
 
   generate
-    for (gp = 0; gp < NP; gp = gp + 1) begin : g_locate
+    for (gp = 0; gp < NB; gp = gp + 1) begin : g_locate
       mqr_ip_locate u_locate (
           .sc    (p1_side_reg[SIDE_SC_LSB+:`MQR_SC_W]),
           .q     (p1_q_reg),
@@ -364,12 +390,12 @@ module mqr_interp #(
     end
   endgenerate
 
-  // weights and amplitude ratio
-  wire [NP*18-1:0] rom_w1;
+  // frequency weights and amplitude ratio
+  wire [NB*18-1:0] rom_w1;
   wire [15:0] rom_alpha;
 
   generate
-    for (gp = 0; gp < NP; gp = gp + 1) begin : g_weight
+    for (gp = 0; gp < NB; gp = gp + 1) begin : g_weight
       mqr_ip_weight_rom u_weight_rom (
           .d7(p2_d7_reg[gp]),
           .t (p2_t_reg[gp*5+:5]),
@@ -379,105 +405,54 @@ module mqr_interp #(
   endgenerate
 
   mqr_ip_power_rom u_power_rom (
-      .pa   (p2_alpha_sel_reg[6:4]),
-      .txd4 (p2_alpha_sel_reg[3]),
-      .rsel (p2_alpha_sel_reg[2:0]),
+      .pa   (p0_alpha_sel_reg[6:4]),
+      .txd4 (p0_alpha_sel_reg[3]),
+      .rsel (p0_alpha_sel_reg[2:0]),
       .alpha(rom_alpha)
   );
 
-  // the weights take two cycles: the partial products of alpha * w in stage
-  // s0, then their sum with the rounding, (alpha * w + 8192) >>> 14, and the
-  // port mask in stage s1; alpha * w = (alpha * w[18:10]) * 1024 + alpha * w[9:0]
-  reg [NP*PART_W-1:0] f_p0_hi;
-  reg [NP*PART_W-1:0] f_p0_lo;
-  reg [NP*PART_W-1:0] f_p1_hi;
-  reg [NP*PART_W-1:0] f_p1_lo;
-  reg [NP*WEIGHT_W-1:0] s0_a0;
-  reg [NP*WEIGHT_W-1:0] s0_a1;
-  reg signed [18:0] w0;
-  reg signed [18:0] w1;
-  reg signed [PART_W-1:0] part_hi0;
-  reg signed [PART_W-1:0] part_hi1;
-  reg signed [PART_W-1:0] part_lo0;
-  reg signed [PART_W-1:0] part_lo1;
-  reg signed [35:0] alpha_w0;
-  reg signed [35:0] alpha_w1;
+  // tap amplitudes: alpha * b in stage p2, (alpha * b + 2^15) >>> 16 in f
+  reg [NUM_GROUPS*NUM_TAPS*ALPHA_B_W-1:0] alpha_b;
+  reg [NUM_GROUPS*NUM_TAPS*ALPHA_W-1:0] alpha_tap;
+  reg signed [ALPHA_B_W-1:0] alpha_b_round;
 
   always @(*) begin
-    for (p = 0; p < NP; p = p + 1) begin
-      w1 = {f_w1_reg[p*18+17], f_w1_reg[p*18+:18]};
-      w0 = 19'sd65536 - w1;
-      part_hi0 = $signed({1'b0, f_alpha_reg}) * $signed(w0[18:10]);
-      part_hi1 = $signed({1'b0, f_alpha_reg}) * $signed(w1[18:10]);
-      part_lo0 = $signed({1'b0, f_alpha_reg}) * $signed({1'b0, w0[9:0]});
-      part_lo1 = $signed({1'b0, f_alpha_reg}) * $signed({1'b0, w1[9:0]});
-      f_p0_hi[p*PART_W+:PART_W] = part_hi0;
-      f_p1_hi[p*PART_W+:PART_W] = part_hi1;
-      f_p0_lo[p*PART_W+:PART_W] = part_lo0;
-      f_p1_lo[p*PART_W+:PART_W] = part_lo1;
+    for (p = 0; p < NUM_GROUPS * NUM_TAPS; p = p + 1) begin
+      alpha_b[p*ALPHA_B_W+:ALPHA_B_W] = $signed({1'b0, p1_alpha_reg}) *
+          $signed(p1_b_reg[p*B_W+:B_W]);
+      alpha_b_round = $signed(p2_alpha_b_reg[p*ALPHA_B_W+:ALPHA_B_W]) + 32768;
+      alpha_tap[p*ALPHA_W+:ALPHA_W] = alpha_b_round[16+:ALPHA_W];
     end
   end
 
-  always @(*) begin
-    for (p = 0; p < NP; p = p + 1) begin
-      // the high part is signed, the low part unsigned
-      alpha_w0 = $signed({s0_p0_hi_reg[p*PART_W+:PART_W], 10'd0}) +
-          $signed({10'd0, s0_p0_lo_reg[p*PART_W+:PART_W]}) + 36'sd8192;
-      alpha_w1 = $signed({s0_p1_hi_reg[p*PART_W+:PART_W], 10'd0}) +
-          $signed({10'd0, s0_p1_lo_reg[p*PART_W+:PART_W]}) + 36'sd8192;
-      if (s0_active_reg[p]) begin
-        s0_a0[p*WEIGHT_W+:WEIGHT_W] = alpha_w0[14+:WEIGHT_W];
-        s0_a1[p*WEIGHT_W+:WEIGHT_W] = alpha_w1[14+:WEIGHT_W];
-      end else begin
-        s0_a0[p*WEIGHT_W+:WEIGHT_W] = {WEIGHT_W{1'b0}};
-        s0_a1[p*WEIGHT_W+:WEIGHT_W] = {WEIGHT_W{1'b0}};
-      end
-    end
-  end
+  // each bracket takes the amplitude of its group and tap
+  wire [NB*ALPHA_W-1:0] f_bracket_alpha;
 
-  // gain class of each port's weights, from |a0| + |a1| before the scaling
-  // by 1 / root two: 0 up to 2^16, 1 up to 2^17, 2 up to 2^18, else 3 (see
-  // mqr_ip_align); then the weights are scaled by 1 / root two, because the
-  // estimates are root two times the channel, and kept with 18 fraction bits:
-  // product in stage s2, (a * 92682 + 2^14) >>> 15 in stage s3
-  localparam signed [17:0] INV_SQRT2 = 18'sd92682;
-  localparam integer Q_W = WEIGHT_W + 18;
-  reg [NP*2-1:0] s1_gain;
-  reg [WEIGHT_W-1:0] abs_a0;
-  reg [WEIGHT_W-1:0] abs_a1;
-  reg [WEIGHT_W:0] abs_sum;
-  reg [NP*Q_W-1:0] s1_q0;
-  reg [NP*Q_W-1:0] s1_q1;
-  reg [NP*SCALED_W-1:0] s2_a0;
-  reg [NP*SCALED_W-1:0] s2_a1;
-  reg signed [Q_W-1:0] q_round0;
-  reg signed [Q_W-1:0] q_round1;
-  integer gp_gain;
-
-  always @(*) begin
-    for (gp_gain = 0; gp_gain < NP; gp_gain = gp_gain + 1) begin
-      abs_a0 = s1_a0_reg[gp_gain*WEIGHT_W+WEIGHT_W-1] ? -s1_a0_reg[gp_gain*WEIGHT_W+:WEIGHT_W] :
-          s1_a0_reg[gp_gain*WEIGHT_W+:WEIGHT_W];
-      abs_a1 = s1_a1_reg[gp_gain*WEIGHT_W+WEIGHT_W-1] ? -s1_a1_reg[gp_gain*WEIGHT_W+:WEIGHT_W] :
-          s1_a1_reg[gp_gain*WEIGHT_W+:WEIGHT_W];
-      abs_sum = {1'b0, abs_a0} + {1'b0, abs_a1};
-      if (abs_sum <= 21'd65536) begin
-        s1_gain[gp_gain*2+:2] = 2'd0;
-      end else if (abs_sum <= 21'd131072) begin
-        s1_gain[gp_gain*2+:2] = 2'd1;
-      end else if (abs_sum <= 21'd262144) begin
-        s1_gain[gp_gain*2+:2] = 2'd2;
-      end else begin
-        s1_gain[gp_gain*2+:2] = 2'd3;
-      end
-      s1_q0[gp_gain*Q_W+:Q_W] = $signed(s1_a0_reg[gp_gain*WEIGHT_W+:WEIGHT_W]) * INV_SQRT2;
-      s1_q1[gp_gain*Q_W+:Q_W] = $signed(s1_a1_reg[gp_gain*WEIGHT_W+:WEIGHT_W]) * INV_SQRT2;
-      q_round0 = $signed(s2_q0_reg[gp_gain*Q_W+:Q_W]) + $signed({{(Q_W - 15) {1'b0}}, 1'b1, 14'd0});
-      q_round1 = $signed(s2_q1_reg[gp_gain*Q_W+:Q_W]) + $signed({{(Q_W - 15) {1'b0}}, 1'b1, 14'd0});
-      s2_a0[gp_gain*SCALED_W+:SCALED_W] = q_round0[15+:SCALED_W];
-      s2_a1[gp_gain*SCALED_W+:SCALED_W] = q_round1[15+:SCALED_W];
+  generate
+    for (gp = 0; gp < NB; gp = gp + 1) begin : g_alpha
+      assign f_bracket_alpha[gp*ALPHA_W+:ALPHA_W] = f_alpha_reg[((gp/(2*NUM_TAPS))*NUM_TAPS+gp%NUM_TAPS)*ALPHA_W+:ALPHA_W];
     end
-  end
+  endgenerate
+
+  wire [NB*SCALED_W-1:0] scaled_a0;
+  wire [NB*SCALED_W-1:0] scaled_a1;
+  wire [  NP*GAIN_W-1:0] s3_gain;
+
+  mqr_ip_weights #(
+      .NUM_TAPS(NUM_TAPS),
+      .ALPHA_W (ALPHA_W),
+      .WEIGHT_W(WEIGHT_W),
+      .SCALED_W(SCALED_W),
+      .GAIN_W  (GAIN_W)
+  ) u_weights (
+      .clk     (clk),
+      .used    (f_used_reg),
+      .alpha   (f_bracket_alpha),
+      .w1      (f_w1_reg),
+      .scaled0 (scaled_a0),
+      .scaled1 (scaled_a1),
+      .gain_reg(s3_gain)
+  );
 
   // pipeline valid bits
   always @(posedge clk) begin
@@ -492,6 +467,7 @@ module mqr_interp #(
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
       s5_valid_reg <= 1'b0;
+      s6_valid_reg <= 1'b0;
     end else begin
       if (p0_ready) begin
         p0_valid_reg <= in_keep;
@@ -511,6 +487,7 @@ module mqr_interp #(
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_valid_reg;
       s5_valid_reg <= s4_valid_reg;
+      s6_valid_reg <= s5_valid_reg;
     end
   end
 
@@ -518,7 +495,7 @@ module mqr_interp #(
     if (!rst_n || flush) begin
       inflight_reg <= {LEVEL_W{1'b0}};
     end else begin
-      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, in_keep} - {{(LEVEL_W - 1) {1'b0}}, s5_valid_reg};
+      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, s6_valid_reg};
     end
   end
 
@@ -526,20 +503,22 @@ module mqr_interp #(
   always @(posedge clk) begin
     if (p0_ready) begin
       p0_side_reg <= in_side;
-      p0_slot_reg <= in_est_slot;
       p0_active_reg <= in_active;
       p0_alpha_sel_reg <= {`MQR_CTX_PA(in_ctx), in_txd4, in_rsel};
-      p0_k0_reg <= in_k0;
+      p0_last_reg <= {in_last1, in_last0};
       p0_nrb_m1_reg <= in_nrb_m1;
       p0_m_last_reg <= in_m_last;
       p0_half_reg <= in_half;
     end
     if (p1_ready) begin
       p1_side_reg <= p0_side_reg;
-      p1_slot_reg <= p0_slot_reg;
       p1_active_reg <= p0_active_reg;
-      p1_alpha_sel_reg <= p0_alpha_sel_reg;
-      p1_k0_reg <= p0_k0_reg;
+      p1_two_reg <= tap_two;
+      p1_b_reg <= tap_b;
+      p1_alpha_reg <= rom_alpha;
+      p1_used_reg <= tap_used;
+      p1_slot_reg <= tap_slot;
+      p1_k0_reg <= tap_k0;
       p1_nrb_m1_reg <= p0_nrb_m1_reg;
       p1_m_last_reg <= p0_m_last_reg;
       p1_half_reg <= p0_half_reg;
@@ -547,69 +526,78 @@ module mqr_interp #(
     end
     if (p2_ready) begin
       p2_side_reg <= p1_side_reg;
-      p2_slot_reg <= p1_slot_reg;
       p2_active_reg <= p1_active_reg;
-      p2_alpha_sel_reg <= p1_alpha_sel_reg;
+      p2_two_reg <= p1_two_reg;
+      p2_used_reg <= p1_used_reg;
+      p2_slot_reg <= p1_slot_reg;
+      p2_alpha_b_reg <= alpha_b;
       p2_m_reg <= locate_m;
       p2_t_reg <= locate_t;
       p2_d7_reg <= locate_d7;
     end
     if (f_ready) begin
       f_side_reg <= p2_side_reg;
-      f_slot_reg <= p2_slot_reg;
       f_active_reg <= p2_active_reg;
+      f_two_reg <= p2_two_reg;
+      f_used_reg <= p2_used_reg;
+      f_slot_reg <= p2_slot_reg;
       f_m_reg <= p2_m_reg;
       f_w1_reg <= rom_w1;
-      f_alpha_reg <= rom_alpha;
+      f_alpha_reg <= alpha_tap;
     end
     s0_side_reg <= f_side_reg;
     s0_active_reg <= f_active_reg;
-    s0_p0_hi_reg <= f_p0_hi;
-    s0_p0_lo_reg <= f_p0_lo;
-    s0_p1_hi_reg <= f_p1_hi;
-    s0_p1_lo_reg <= f_p1_lo;
+    s0_two_reg <= f_two_reg;
     s1_side_reg <= s0_side_reg;
     s1_active_reg <= s0_active_reg;
-    s1_a0_reg <= s0_a0;
-    s1_a1_reg <= s0_a1;
-    // the bracket estimates of a beat are in place EST_RD_LATENCY + 1 = 4
-    // cycles after its last read, so the weights wait two more stages
+    s1_two_reg <= s0_two_reg;
     s2_side_reg <= s1_side_reg;
     s2_active_reg <= s1_active_reg;
-    s2_q0_reg <= s1_q0;
-    s2_q1_reg <= s1_q1;
-    s2_gain_reg <= s1_gain;
+    s2_two_reg <= s1_two_reg;
+    // the bracket estimates of a beat are in place EST_RD_LATENCY + 1 = 4
+    // cycles after its last read, which is stage s3
     s3_side_reg <= s2_side_reg;
     s3_active_reg <= s2_active_reg;
-    s3_gain_reg <= s2_gain_reg;
+    s3_two_reg <= s2_two_reg;
     s4_side_reg <= s3_side_reg;
     s4_noise_reg <= bracket_noise;
     s5_side_reg <= s4_side_reg;
     s5_noise_reg <= s4_noise_reg;
+    s6_side_reg <= s5_side_reg;
+    s6_noise_reg <= s5_noise_reg;
   end
 
   // channel values
-  localparam integer SUM_W = `MQR_BIN_W + SCALED_W + 1;
-  wire [NA*NP*2*SUM_W-1:0] s5_v;
+  localparam integer SUM_W = `MQR_BIN_W + SCALED_W + 2;
+  wire [NA*NP*2*SUM_W-1:0] s6_v;
   wire [NA*NP*5-1:0] s3_lead;
-  wire [NA*NP*RE_W-1:0] s5_h_aligned;
-  wire [  NA*EXP_W-1:0] s5_h_exp;
+  wire [NA*NP*RE_W-1:0] s6_h_aligned;
+  wire [NA*EXP_W-1:0] s6_h_exp;
 
   generate
     for (ga = 0; ga < NA; ga = ga + 1) begin : g_antenna
       wire [NP*EXP_W-1:0] port_exp;
       for (gp = 0; gp < NP; gp = gp + 1) begin : g_port
-        assign port_exp[gp*EXP_W+:EXP_W] = bracket_exp[(gp*NA+ga)*EXP_W+:EXP_W];
-        mqr_ip_mac #(
+        localparam integer B0 = gp * NUM_TAPS;
+        localparam integer B1 = gp * NUM_TAPS + 1;
+        mqr_ip_port #(
             .WEIGHT_W(SCALED_W)
-        ) u_mac (
-            .clk (clk),
-            .a0  (s2_a0[gp*SCALED_W+:SCALED_W]),
-            .a1  (s2_a1[gp*SCALED_W+:SCALED_W]),
-            .h0  (bracket_lower[(gp*NA+ga)*RE_W+:RE_W]),
-            .h1  (bracket_upper[(gp*NA+ga)*RE_W+:RE_W]),
-            .v   (s5_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W]),
-            .lead(s3_lead[(ga*NP+gp)*5+:5])
+        ) u_port (
+            .clk     (clk),
+            .two_taps(s3_two_reg[gp/2]),
+            .tap0_a0 (scaled_a0[B0*SCALED_W+:SCALED_W]),
+            .tap0_a1 (scaled_a1[B0*SCALED_W+:SCALED_W]),
+            .tap1_a0 (scaled_a0[B1*SCALED_W+:SCALED_W]),
+            .tap1_a1 (scaled_a1[B1*SCALED_W+:SCALED_W]),
+            .tap0_h0 (bracket_lower[(B0*NA+ga)*RE_W+:RE_W]),
+            .tap0_h1 (bracket_upper[(B0*NA+ga)*RE_W+:RE_W]),
+            .tap1_h0 (bracket_lower[(B1*NA+ga)*RE_W+:RE_W]),
+            .tap1_h1 (bracket_upper[(B1*NA+ga)*RE_W+:RE_W]),
+            .tap0_exp(bracket_exp[(B0*NA+ga)*EXP_W+:EXP_W]),
+            .tap1_exp(bracket_exp[(B1*NA+ga)*EXP_W+:EXP_W]),
+            .port_exp(port_exp[gp*EXP_W+:EXP_W]),
+            .lead    (s3_lead[(ga*NP+gp)*5+:5]),
+            .v       (s6_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W])
         );
       end
 
@@ -621,16 +609,16 @@ module mqr_interp #(
           .active (s3_active_reg),
           .exp_in (port_exp),
           .lead_in(s3_lead[ga*NP*5+:NP*5]),
-          .gain_in(s3_gain_reg),
-          .v_in   (s5_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
-          .h_out  (s5_h_aligned[ga*NP*RE_W+:NP*RE_W]),
-          .exp_out(s5_h_exp[ga*EXP_W+:EXP_W])
+          .gain_in(s3_gain),
+          .v_in   (s6_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
+          .h_out  (s6_h_aligned[ga*NP*RE_W+:NP*RE_W]),
+          .exp_out(s6_h_exp[ga*EXP_W+:EXP_W])
       );
     end
   endgenerate
 
   // output fifo
-  wire [OUT_W-1:0] fifo_in = {s5_noise_reg, s5_h_exp, s5_h_aligned, s5_side_reg};
+  wire [OUT_W-1:0] fifo_in = {s6_noise_reg, s6_h_exp, s6_h_aligned, s6_side_reg};
   wire [OUT_W-1:0] fifo_out;
   wire fifo_in_ready;
 
@@ -641,7 +629,7 @@ module mqr_interp #(
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (1'b0),
-      .s_valid(s5_valid_reg),
+      .s_valid(s6_valid_reg),
       .s_ready(fifo_in_ready),
       .s_data (fifo_in),
       .m_valid(m_ch_valid),
@@ -661,6 +649,8 @@ module mqr_interp #(
   assign m_ch_h_exp = fifo_out[SIDE_W+NA*NP*RE_W+:NA*EXP_W];
   assign m_ch_noise = fifo_out[SIDE_W+NA*NP*RE_W+NA*EXP_W+:NOISE_W];
 
-  assign ip_busy = in_valid || (inflight_reg != {LEVEL_W{1'b0}}) || m_ch_valid;
+  wire staged = p0_valid_reg || p1_valid_reg || p2_valid_reg || f_valid_reg;
+
+  assign ip_busy = in_valid || staged || (inflight_reg != {LEVEL_W{1'b0}}) || m_ch_valid;
 
 endmodule

@@ -8,7 +8,7 @@ module mqr_ip_align #(
     input wire [`MQR_MAX_PORTS-1:0] active,
     input wire [`MQR_MAX_PORTS*`MQR_EXP_W-1:0] exp_in,
     input wire [`MQR_MAX_PORTS*5-1:0] lead_in,
-    input wire [`MQR_MAX_PORTS*2-1:0] gain_in,
+    input wire [`MQR_MAX_PORTS*3-1:0] gain_in,
     input wire [`MQR_MAX_PORTS*2*SUM_W-1:0] v_in,
     output wire [`MQR_MAX_PORTS*`MQR_RE_W-1:0] h_out,
     output wire [`MQR_EXP_W-1:0] exp_out
@@ -38,8 +38,8 @@ module mqr_ip_align #(
     for (p = 0; p < NP; p = p + 1) begin
       e_port = $signed({{2{exp_in[p*EXP_W+EXP_W-1]}}, exp_in[p*EXP_W+:EXP_W]});
       // an inactive port never wins the maximum
-      x_next[p*8+:8] = active[p] ?
-          e_port + $signed({3'b000, lead_in[p*5+:5]}) + $signed({6'b000000, gain_in[p*2+:2]}) : -8'sd64;
+      x_next[p*8+:8] = active[p] ? e_port + $signed({3'b000, lead_in[p*5+:5]}) +
+          $signed({5'b00000, gain_in[p*3+:3]}) : -8'sd64;
       if (active[p] && (e_port > e_max)) begin
         e_max = e_port;
       end
@@ -88,13 +88,21 @@ module mqr_ip_align #(
     end
   end
 
+  reg [NP*SHIFT_W-1:0] shift_d_reg;
+  reg [EXP_W-1:0] exp_d_reg;
+  reg [NP-1:0] active_d_reg;
+
+  // one more cycle while the taps are aligned and summed
   always @(posedge clk) begin
-    shift_reg  <= shift_next;
-    exp_reg    <= e_out[EXP_W-1:0];
-    active_reg <= active1_reg;
+    shift_reg    <= shift_next;
+    exp_reg      <= e_out[EXP_W-1:0];
+    active_reg   <= active1_reg;
+    shift_d_reg  <= shift_reg;
+    exp_d_reg    <= exp_reg;
+    active_d_reg <= active_reg;
   end
 
-  // cycle 3: sat18((v + 2^(s-1)) >>> s) for s >= 1, formed as
+  // cycle 4: sat18((v + 2^(s-1)) >>> s) for s >= 1, formed as
   // ((v >>> (s - 1)) + 1) >>> 1 with the saturation decided on the shifted
   // value t, so that the increment is 19 bits wide; sat18(v) for s = 0
   function automatic [BIN_W-1:0] round_shift;
@@ -129,15 +137,17 @@ module mqr_ip_align #(
   genvar gp;
   generate
     for (gp = 0; gp < NP; gp = gp + 1) begin : g_port
-      wire [SHIFT_W-1:0] s = shift_reg[gp*SHIFT_W+:SHIFT_W];
+      wire [SHIFT_W-1:0] s = shift_d_reg[gp*SHIFT_W+:SHIFT_W];
       wire signed [SUM_W-1:0] v_i = v_in[gp*2*SUM_W+:SUM_W];
       wire signed [SUM_W-1:0] v_q = v_in[gp*2*SUM_W+SUM_W+:SUM_W];
       // inactive ports read stale estimates, so they are forced to zero here
-      assign h_out[gp*`MQR_RE_W+:BIN_W] = active_reg[gp] ? round_shift(v_i, s) : {BIN_W{1'b0}};
-      assign h_out[gp*`MQR_RE_W+BIN_W+:BIN_W] = active_reg[gp] ? round_shift(v_q, s) : {BIN_W{1'b0}};
+      assign h_out[gp*`MQR_RE_W+:BIN_W] = active_d_reg[gp] ? round_shift(v_i, s) : {BIN_W{1'b0}};
+      assign h_out[gp*`MQR_RE_W+BIN_W+:BIN_W] = active_d_reg[gp] ? round_shift(
+          v_q, s
+      ) : {BIN_W{1'b0}};
     end
   endgenerate
 
-  assign exp_out = exp_reg;
+  assign exp_out = exp_d_reg;
 
 endmodule

@@ -60,8 +60,12 @@ mqr_ip_align.v
 mqr_ip_fetch.v
 mqr_ip_locate.v
 mqr_ip_mac.v
+mqr_ip_port.v
 mqr_ip_power_rom.v
+mqr_ip_tap_rom.v
+mqr_ip_taps.v
 mqr_ip_weight_rom.v
+mqr_ip_weights.v
 mqr_llr_arbiter.v
 mqr_pss_accum.v
 mqr_pss_corr.v

@@ -24,11 +24,15 @@ module mqr_interp_checker #(
     input logic est_rd_en,
     input logic [`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W-1:0] est_rd_addr,
     input logic f_valid_reg,
+    input logic f_move,
+    input logic credit_ok,
+    input logic [`MQR_MAX_PORTS*2-1:0] f_used_reg,
+    input logic [`MQR_MAX_PORTS*2*`MQR_EST_SLOT_W-1:0] f_slot_reg,
     input logic rd_valid_reg,
     input logic rd_upper_reg,
-    input logic [`MQR_PORT_W-1:0] rd_port_reg,
+    input logic [2:0] rd_bracket_reg,
     input logic [NUM_ANTENNAS*`MQR_EXP_W-1:0] est_rd_exp,
-    input logic [`MQR_MAX_PORTS*NUM_ANTENNAS*`MQR_EXP_W-1:0] est_exp_reg,
+    input logic [`MQR_MAX_PORTS*2*NUM_ANTENNAS*`MQR_EXP_W-1:0] est_exp_reg,
     input logic ip_busy
 );
 
@@ -44,11 +48,13 @@ module mqr_interp_checker #(
       {m_ch_h, m_ch_sc, m_ch_tag, m_ch_last, m_ch_eos}
   ));
 
-  // credits keep the fifo from filling
+  // credits keep the fifo from filling, and are taken at the read stage
   fifo_no_overflow :
   assert property (s3_valid_reg |-> fifo_in_ready);
   credit_bound :
   assert property (int'(fifo_level) + int'(inflight_reg) <= FIFO_DEPTH);
+  move_needs_credit :
+  assert property (f_move |-> credit_ok);
 
   // nothing enters while the pipeline is flushed
   flush_blocks_input :
@@ -60,20 +66,36 @@ module mqr_interp_checker #(
   read_index_range :
   assert property (est_rd_en |-> est_rd_addr[`MQR_CRS_IDX_W-1:0] < 8'd200);
 
+  // a port's later tap is used only with its first, and the two taps of a
+  // port never share a slot
+  for (genvar p = 0; p < `MQR_MAX_PORTS; p++) begin : g_tap
+    later_tap_with_first :
+    assert property (f_valid_reg && f_used_reg[2*p+1] |-> f_used_reg[2*p]);
+    taps_differ :
+    assert property (f_valid_reg && f_used_reg[2*p+1] |->
+        f_slot_reg[2*p*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W] != f_slot_reg[(2*p+1)*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W]);
+    group0_slot_order :
+    assert property (f_valid_reg && f_used_reg[2*p+1] && (p < 2) |->
+        f_slot_reg[2*p*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W] + 1'b1 ==
+        f_slot_reg[(2*p+1)*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W]);
+  end
+
   // the estimator gives one exponent per crs symbol and antenna; the
   // rd_*_reg inputs are bound to the fetch stage's delay line at the read
   // latency of the estimate read port (u_fetch.rd_*_d3_reg), and
-  // s3_valid_reg to the last pipeline stage before the fifo (s5_valid_reg)
+  // s3_valid_reg to the last pipeline stage before the fifo (s6_valid_reg)
   upper_exp_matches :
   assert property (rd_valid_reg && rd_upper_reg |-> est_rd_exp ==
-      est_exp_reg[rd_port_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
+      est_exp_reg[rd_bracket_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
 
   // busy covers every held beat
   busy_covers :
-  assert property ((inflight_reg != '0) || m_ch_valid |-> ip_busy);
+  assert property ((inflight_reg != '0) || m_ch_valid || f_valid_reg |-> ip_busy);
 
   input_handshake :
   cover property (s_re_valid && s_re_ready);
+  two_taps_read :
+  cover property (est_rd_en && f_used_reg[1]);
 
 endmodule
 
@@ -81,30 +103,34 @@ bind mqr_interp mqr_interp_checker #(
     .NUM_ANTENNAS(NUM_ANTENNAS),
     .FIFO_DEPTH  (FIFO_DEPTH)
 ) u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (flush),
-    .s_re_valid   (s_re_valid),
-    .s_re_ready   (s_re_ready),
-    .in_ready     (in_ready),
-    .m_ch_valid   (m_ch_valid),
-    .m_ch_ready   (m_ch_ready),
-    .m_ch_h       (m_ch_h),
-    .m_ch_sc      (m_ch_sc),
-    .m_ch_tag     (m_ch_tag),
-    .m_ch_last    (m_ch_last),
-    .m_ch_eos     (m_ch_eos),
-    .s3_valid_reg (s5_valid_reg),
-    .fifo_in_ready(fifo_in_ready),
-    .fifo_level   (fifo_level),
-    .inflight_reg (inflight_reg),
-    .est_rd_en    (est_rd_en),
-    .est_rd_addr  (est_rd_addr),
-    .f_valid_reg  (f_valid_reg),
-    .rd_valid_reg (u_fetch.rd_valid_d3_reg),
-    .rd_upper_reg (u_fetch.rd_upper_d3_reg),
-    .rd_port_reg  (u_fetch.rd_port_d3_reg),
-    .est_rd_exp   (est_rd_exp),
-    .est_exp_reg  (u_fetch.est_exp_reg),
-    .ip_busy      (ip_busy)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .s_re_valid    (s_re_valid),
+    .s_re_ready    (s_re_ready),
+    .in_ready      (in_ready),
+    .m_ch_valid    (m_ch_valid),
+    .m_ch_ready    (m_ch_ready),
+    .m_ch_h        (m_ch_h),
+    .m_ch_sc       (m_ch_sc),
+    .m_ch_tag      (m_ch_tag),
+    .m_ch_last     (m_ch_last),
+    .m_ch_eos      (m_ch_eos),
+    .s3_valid_reg  (s6_valid_reg),
+    .fifo_in_ready (fifo_in_ready),
+    .fifo_level    (fifo_level),
+    .inflight_reg  (inflight_reg),
+    .est_rd_en     (est_rd_en),
+    .est_rd_addr   (est_rd_addr),
+    .f_valid_reg   (f_valid_reg),
+    .f_move        (f_move),
+    .credit_ok     (credit_ok),
+    .f_used_reg    (f_used_reg),
+    .f_slot_reg    (f_slot_reg),
+    .rd_valid_reg  (u_fetch.rd_valid_d3_reg),
+    .rd_upper_reg  (u_fetch.rd_upper_d3_reg),
+    .rd_bracket_reg(u_fetch.rd_bracket_d3_reg),
+    .est_rd_exp    (est_rd_exp),
+    .est_exp_reg   (u_fetch.est_exp_reg),
+    .ip_busy       (ip_busy)
 );

@@ -1,0 +1,105 @@
+`include "mqr_defs.vh"
+
+module mqr_ip_port #(
+    parameter integer WEIGHT_W = 22
+) (
+    input wire clk,
+
+    input wire two_taps,
+    input wire signed [WEIGHT_W-1:0] tap0_a0,
+    input wire signed [WEIGHT_W-1:0] tap0_a1,
+    input wire signed [WEIGHT_W-1:0] tap1_a0,
+    input wire signed [WEIGHT_W-1:0] tap1_a1,
+    input wire [`MQR_RE_W-1:0] tap0_h0,
+    input wire [`MQR_RE_W-1:0] tap0_h1,
+    input wire [`MQR_RE_W-1:0] tap1_h0,
+    input wire [`MQR_RE_W-1:0] tap1_h1,
+    input wire [`MQR_EXP_W-1:0] tap0_exp,
+    input wire [`MQR_EXP_W-1:0] tap1_exp,
+
+    output wire [`MQR_EXP_W-1:0] port_exp,
+    output wire [4:0] lead,
+    output wire [2*(`MQR_BIN_W+WEIGHT_W+2)-1:0] v
+);
+
+  localparam integer EXP_W = `MQR_EXP_W;
+  localparam integer TAP_W = `MQR_BIN_W + WEIGHT_W + 1;
+  localparam integer SUM_W = TAP_W + 1;
+  localparam integer SHIFT_W = 6;
+
+  wire [2*TAP_W-1:0] tap0_v;
+  wire [2*TAP_W-1:0] tap1_v;
+  wire [4:0] tap0_lead;
+  wire [4:0] tap1_lead;
+
+  mqr_ip_mac #(
+      .WEIGHT_W(WEIGHT_W)
+  ) u_tap0 (
+      .clk (clk),
+      .a0  (tap0_a0),
+      .a1  (tap0_a1),
+      .h0  (tap0_h0),
+      .h1  (tap0_h1),
+      .v   (tap0_v),
+      .lead(tap0_lead)
+  );
+
+  mqr_ip_mac #(
+      .WEIGHT_W(WEIGHT_W)
+  ) u_tap1 (
+      .clk (clk),
+      .a0  (tap1_a0),
+      .a1  (tap1_a1),
+      .h0  (tap1_h0),
+      .h1  (tap1_h1),
+      .v   (tap1_v),
+      .lead(tap1_lead)
+  );
+
+  // exponent of the port, and the shift of each tap to it
+  wire signed [EXP_W-1:0] exp0 = tap0_exp;
+  wire signed [EXP_W-1:0] exp1 = tap1_exp;
+  wire later_larger = two_taps && (exp1 > exp0);
+  wire signed [EXP_W-1:0] exp_max = later_larger ? exp1 : exp0;
+  wire [SHIFT_W-1:0] shift0 = later_larger ? exp1 - exp0 : {SHIFT_W{1'b0}};
+  wire [SHIFT_W-1:0] shift1 = (two_taps && !later_larger) ? exp0 - exp1 : {SHIFT_W{1'b0}};
+
+  assign port_exp = exp_max;
+
+  // the leading one of the or of both taps' magnitudes is the larger lead
+  assign lead = (two_taps && (tap1_lead > tap0_lead)) ? tap1_lead : tap0_lead;
+
+  // shifts wait for the tap sums, two cycles behind
+  reg [SHIFT_W-1:0] shift0_reg;
+  reg [SHIFT_W-1:0] shift1_reg;
+  reg [SHIFT_W-1:0] shift0_d_reg;
+  reg [SHIFT_W-1:0] shift1_d_reg;
+
+  always @(posedge clk) begin
+    shift0_reg   <= shift0;
+    shift1_reg   <= shift1;
+    shift0_d_reg <= shift0_reg;
+    shift1_d_reg <= shift1_reg;
+  end
+
+  // aligned sum; a shift past the width leaves the sign
+  wire signed [TAP_W-1:0] tap0_i = tap0_v[0+:TAP_W];
+  wire signed [TAP_W-1:0] tap0_q = tap0_v[TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] tap1_i = tap1_v[0+:TAP_W];
+  wire signed [TAP_W-1:0] tap1_q = tap1_v[TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] aligned0_i = tap0_i >>> shift0_d_reg;
+  wire signed [TAP_W-1:0] aligned0_q = tap0_q >>> shift0_d_reg;
+  wire signed [TAP_W-1:0] aligned1_i = tap1_i >>> shift1_d_reg;
+  wire signed [TAP_W-1:0] aligned1_q = tap1_q >>> shift1_d_reg;
+
+  reg signed  [SUM_W-1:0] v_i_reg;
+  reg signed  [SUM_W-1:0] v_q_reg;
+
+  always @(posedge clk) begin
+    v_i_reg <= aligned0_i + aligned1_i;
+    v_q_reg <= aligned0_q + aligned1_q;
+  end
+
+  assign v = {v_q_reg, v_i_reg};
+
+endmodule
