@@ -1,0 +1,376 @@
+`include "mqr_defs.vh"
+
+module tb_interp #(
+    parameter int NA = 4
+);
+
+  localparam int NP = `MQR_MAX_PORTS;
+  localparam int RE_W = `MQR_RE_W;
+  localparam int EXP_W = `MQR_EXP_W;
+  localparam int CTX_W = `MQR_CTX_FIELD_W;
+  localparam int ADDR_W = `MQR_PORT_W + `MQR_EST_SLOT_W + `MQR_CRS_IDX_W;
+  localparam int NRB = 100;
+  localparam int NSC = 12 * NRB;
+  localparam int NCRS = 2 * NRB;
+  localparam int EST_RD_LATENCY = 3;
+  localparam int BASE_LATENCY = 13;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  logic [`MQR_NUM_CTX*CTX_W-1:0] ctx_table;
+  logic s_re_valid;
+  wire s_re_ready;
+  logic [`MQR_SC_W-1:0] s_re_sc;
+  logic [`MQR_TAG_W-1:0] s_re_tag;
+  logic s_re_last;
+  logic [`MQR_RE_LEFT_W-1:0] s_re_left;
+
+  wire est_rd_en;
+  wire [ADDR_W-1:0] est_rd_addr;
+  logic [NA*RE_W-1:0] est_rd_data;
+  logic [NA*EXP_W-1:0] est_rd_exp;
+  logic [`MQR_NOISE_W-1:0] est_rd_noise;
+
+  wire m_ch_valid;
+  logic m_ch_ready;
+  wire [`MQR_SC_W-1:0] m_ch_sc;
+  wire [`MQR_TAG_W-1:0] m_ch_tag;
+  wire m_ch_last;
+  wire ip_busy;
+
+  mqr_interp #(
+      .NUM_ANTENNAS(NA)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_input_en (1'b1),
+      .cfg_epoch    (1'b0),
+      .cfg_cell_id  (9'd7),
+      .ctx_table    (ctx_table),
+      .s_re_valid   (s_re_valid),
+      .s_re_ready   (s_re_ready),
+      .s_re_data    ({NA{36'h0_0100_0100}}),
+      .s_re_exp     ({NA{6'd0}}),
+      .s_re_sc      (s_re_sc),
+      .s_re_tag     (s_re_tag),
+      .s_re_last    (s_re_last),
+      .s_re_eos     (1'b0),
+      .s_re_left    (s_re_left),
+      .s_re_est_slot({NP{2'd0}}),
+      .est_rd_en    (est_rd_en),
+      .est_rd_addr  (est_rd_addr),
+      .est_rd_data  (est_rd_data),
+      .est_rd_exp   (est_rd_exp),
+      .est_rd_noise (est_rd_noise),
+      .m_ch_valid   (m_ch_valid),
+      .m_ch_ready   (m_ch_ready),
+      .m_ch_y       (),
+      .m_ch_y_exp   (),
+      .m_ch_h       (),
+      .m_ch_h_exp   (),
+      .m_ch_noise   (),
+      .m_ch_sc      (m_ch_sc),
+      .m_ch_tag     (m_ch_tag),
+      .m_ch_last    (m_ch_last),
+      .m_ch_eos     (),
+      .m_ch_left    (),
+      .ip_busy      (ip_busy)
+  );
+
+  // estimate store: a value per address, three cycles after the read
+  logic [EST_RD_LATENCY-1:0] rd_valid_pipe;
+  logic [ADDR_W-1:0] rd_addr_pipe[EST_RD_LATENCY];
+
+  always @(posedge clk) begin
+    rd_valid_pipe   <= {rd_valid_pipe[EST_RD_LATENCY-2:0], est_rd_en};
+    rd_addr_pipe[0] <= est_rd_addr;
+    for (int i = 1; i < EST_RD_LATENCY; i++) begin
+      rd_addr_pipe[i] <= rd_addr_pipe[i-1];
+    end
+  end
+
+  always @(*) begin
+    logic [ADDR_W-1:0] addr;
+    addr = rd_addr_pipe[EST_RD_LATENCY-1];
+    for (int a = 0; a < NA; a++) begin
+      est_rd_data[a*RE_W+:RE_W]  = {18'(addr * 37 + a * 5), 18'(addr * 11 + a)};
+      est_rd_exp[a*EXP_W+:EXP_W] = EXP_W'(addr[ADDR_W-1:`MQR_CRS_IDX_W] % 7 - 3);
+    end
+    est_rd_noise = 16'(addr[ADDR_W-1:`MQR_CRS_IDX_W]);
+  end
+
+  // tap rule, written from the specification
+  function automatic int positions(input int group, input bit cp_ext, input int nsym,
+                                   output int p[4]);
+    int full  [4];
+    int size;
+    int n = 0;
+    if (group == 0 && cp_ext) begin
+      full = '{0, 3, 6, 9};
+    end else if (group == 0) begin
+      full = '{0, 4, 7, 11};
+    end else if (cp_ext) begin
+      full = '{1, 7, 0, 0};
+    end else begin
+      full = '{1, 8, 0, 0};
+    end
+    size = (group == 0) ? 4 : 2;
+    for (int i = 0; i < size; i++) begin
+      if (full[i] < nsym) begin
+        p[n] = full[i];
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // ordinals of the taps of a group for a data symbol
+  function automatic int tap_ordinals(input int group, input bit cp_ext, input int nsym,
+                                      input int sym, output int ordinal[2]);
+    int p [4];
+    int n;
+    n = positions(group, cp_ext, nsym, p);
+    for (int i = 0; i < n; i++) begin
+      if (p[i] == sym) begin
+        ordinal[0] = i;
+        return 1;
+      end
+    end
+    for (int i = 0; i + 1 < n; i++) begin
+      if (p[i] < sym && sym < p[i+1]) begin
+        ordinal = '{i, i + 1};
+        return 2;
+      end
+    end
+    if (n >= 2 && sym > p[n-1]) begin
+      ordinal = '{n - 2, n - 1};
+      return 2;
+    end
+    ordinal[0] = 0;
+    return 1;
+  endfunction
+
+  // reads seen per port, slot and m
+  int read_count  [NP][4][NCRS];
+  int reads_total;
+
+  always @(posedge clk) begin
+    if (rst_n && est_rd_en) begin
+      int port;
+      int slot;
+      int m;
+      port = int'(est_rd_addr[ADDR_W-1-:`MQR_PORT_W]);
+      slot = int'(est_rd_addr[`MQR_CRS_IDX_W+:`MQR_EST_SLOT_W]);
+      m = int'(est_rd_addr[`MQR_CRS_IDX_W-1:0]);
+      if (m < NCRS) begin
+        read_count[port][slot][m]++;
+      end
+      reads_total++;
+    end
+  end
+
+  // output order and timing
+  int cycle;
+  int out_count;
+  int first_out_cycle;
+  int last_out_cycle;
+  int accept_cycle;
+  int expected_sc[$];
+
+  int passed = 0;
+  int failed = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && m_ch_valid && m_ch_ready) begin
+      if (out_count == 0) begin
+        first_out_cycle = cycle;
+      end
+      last_out_cycle = cycle;
+      out_count++;
+      if (expected_sc.size() == 0) begin
+        $display("ERROR: ch beat without an re");
+        failed++;
+      end else if (int'(m_ch_sc) != expected_sc.pop_front()) begin
+        $display("ERROR: ch beat out of order, sc %0d", m_ch_sc);
+        failed++;
+      end
+    end
+    if (rst_n && s_re_valid && s_re_ready) begin
+      accept_cycle = cycle;
+    end
+  end
+
+  function automatic logic [CTX_W-1:0] context_word(input int ports_code, input int nsym);
+    logic [CTX_W-1:0] c;
+    c = '0;
+    c[`MQR_CTX_NSYM_LSB+:`MQR_SYM_W] = nsym[`MQR_SYM_W-1:0];
+    c[`MQR_CTX_BW_LSB+:3] = `MQR_BW_20M;
+    c[`MQR_CTX_PORTS_LSB+:`MQR_PORTS_W] = ports_code[`MQR_PORTS_W-1:0];
+    c[`MQR_CTX_PA_LSB+:3] = 3'd4;
+    return c;
+  endfunction
+
+  function automatic logic [`MQR_TAG_W-1:0] tag_word(input int ctx, input int sym,
+                                                     input bit cp_ext);
+    logic [`MQR_TAG_W-1:0] t;
+    t = '0;
+    t[`MQR_TAG_CTX_LSB+:`MQR_CTX_W] = ctx[`MQR_CTX_W-1:0];
+    t[`MQR_TAG_SYM_LSB+:`MQR_SYM_W] = sym[`MQR_SYM_W-1:0];
+    t[`MQR_TAG_CPEXT_LSB] = cp_ext;
+    return t;
+  endfunction
+
+  // sends sc first to last of one symbol back to back
+  task automatic send(input int ctx, input int sym, input bit cp_ext, input int first,
+                      input int last, input bit close = 1'b1);
+    for (int sc = first; sc <= last; sc++) begin
+      s_re_valid <= 1'b1;
+      s_re_sc <= `MQR_SC_W'(sc);
+      s_re_tag <= tag_word(ctx, sym, cp_ext);
+      s_re_last <= close && (sc == last);
+      s_re_left <= `MQR_RE_LEFT_W'(last - sc);
+      expected_sc.push_back(sc);
+      do begin
+        @(posedge clk);
+      end while (!s_re_ready);
+    end
+    s_re_valid <= 1'b0;
+    s_re_last  <= 1'b0;
+  endtask
+
+  task automatic drain();
+    do begin
+      @(posedge clk);
+    end while (ip_busy);
+  endtask
+
+  // one full symbol: every estimate of every tap read exactly once, nothing
+  // else read, and the rate against its limit
+  task automatic symbol_case(input string name, input int ports_code, input int nsym, input int ctx,
+                             input int sym, input bit cp_ext, input real limit);
+    int  ports;
+    int  ordinal [ 2];
+    int  count;
+    int  expected[NP] [4];
+    int  group;
+    int  slot;
+    bit  ok;
+    real rate;
+    ports = (ports_code == 2) ? 4 : (ports_code == 1) ? 2 : 1;
+    ctx_table[ctx*CTX_W+:CTX_W] = context_word(ports_code, nsym);
+    expected = '{default: 0};
+    for (int p = 0; p < ports; p++) begin
+      group = p / 2;
+      count = tap_ordinals(group, cp_ext, nsym, sym, ordinal);
+      for (int t = 0; t < count; t++) begin
+        slot = ordinal[t] + ((group == 1) ? 2 * (ctx % 2) : 0);
+        expected[p][slot] = 1;
+      end
+    end
+    read_count  = '{default: 0};
+    reads_total = 0;
+    out_count   = 0;
+    send(ctx, sym, cp_ext, 0, NSC - 1);
+    drain();
+    ok = 1'b1;
+    for (int p = 0; p < NP; p++) begin
+      for (int s = 0; s < 4; s++) begin
+        for (int m = 0; m < NCRS; m++) begin
+          if (read_count[p][s][m] != expected[p][s]) begin
+            if (ok) begin
+              $display("ERROR: %s: port %0d slot %0d m %0d read %0d times, expected %0d", name, p,
+                       s, m, read_count[p][s][m], expected[p][s]);
+            end
+            ok = 1'b0;
+          end
+        end
+      end
+    end
+    rate = real'(last_out_cycle - first_out_cycle) / real'(out_count - 1);
+    $display("%s: %0d REs, %0d reads, %.3f cycles per RE (limit %.3f)", name, out_count,
+             reads_total, rate, limit);
+    if (out_count != NSC || rate > limit) begin
+      ok = 1'b0;
+    end
+    if (ok) begin
+      passed++;
+    end else begin
+      $display("ERROR: %s failed", name);
+      failed++;
+    end
+  endtask
+
+  // the first re of a symbol, which reads both estimates of every tap, then
+  // one with no read of its own, each alone in the unit
+  task automatic latency_case(input int ports_code, input int taps);
+    int latency [2];
+    int expected[2];
+    expected = '{BASE_LATENCY + 2 * taps - 1, BASE_LATENCY};
+    ctx_table[0+:CTX_W] = context_word(ports_code, 14);
+    out_count = 0;
+    send(0, 2, 1'b0, 0, 0, 1'b0);
+    drain();
+    latency[0] = first_out_cycle - accept_cycle;
+    out_count  = 0;
+    send(0, 2, 1'b0, 1, 1);
+    drain();
+    latency[1] = first_out_cycle - accept_cycle;
+    $display(
+        "latency, %0d taps: %0d cycles for the first RE (specified %0d), %0d without a read (specified %0d)",
+        taps, latency[0], expected[0], latency[1], expected[1]);
+    if (latency == expected) begin
+      passed++;
+    end else begin
+      $display("ERROR: latency");
+      failed++;
+    end
+  endtask
+
+  initial begin
+    ctx_table  = '0;
+    s_re_valid = 1'b0;
+    s_re_sc    = '0;
+    s_re_tag   = '0;
+    s_re_last  = 1'b0;
+    s_re_left  = '0;
+    m_ch_ready = 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // rate limits: one RE every four cycles with four ports, and four REs
+    // every thirteen cycles with one and two ports
+    symbol_case("four ports, symbol 2", 2, 14, 0, 2, 1'b0, 4.0);
+    symbol_case("four ports, symbol 12, odd context", 2, 14, 1, 12, 1'b0, 4.0);
+    symbol_case("four ports, symbol 8", 2, 14, 2, 8, 1'b0, 4.0);
+    symbol_case("four ports, extended CP, symbol 10", 2, 12, 3, 10, 1'b1, 4.0);
+    symbol_case("two ports, symbol 5", 1, 14, 0, 5, 1'b0, 3.25);
+    symbol_case("two ports, NSYM 11, symbol 10", 1, 11, 1, 10, 1'b0, 3.25);
+    symbol_case("one port, symbol 2", 0, 14, 2, 2, 1'b0, 3.25);
+    symbol_case("one port, symbol 4", 0, 14, 3, 4, 1'b0, 3.25);
+    latency_case(0, 2);
+    latency_case(2, 8);
+
+    if (expected_sc.size() != 0) begin
+      $display("ERROR: %0d REs without a ch beat", expected_sc.size());
+      failed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_interp failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_interp: cycle watchdog");
+  end
+
+endmodule
