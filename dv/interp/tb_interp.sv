@@ -173,6 +173,13 @@ module tb_interp #(
     end
   end
 
+  // output stalls, when switched on
+  bit stall_on;
+
+  always @(posedge clk) begin
+    m_ch_ready <= !stall_on || ($urandom_range(0, 2) != 0);
+  end
+
   // output order and timing
   int cycle;
   int out_count;
@@ -338,7 +345,7 @@ module tb_interp #(
     s_re_tag   = '0;
     s_re_last  = 1'b0;
     s_re_left  = '0;
-    m_ch_ready = 1'b1;
+    stall_on   = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -353,6 +360,10 @@ module tb_interp #(
     symbol_case("two ports, NSYM 11, symbol 10", 1, 11, 1, 10, 1'b0, 3.25);
     symbol_case("one port, symbol 2", 0, 14, 2, 2, 1'b0, 3.25);
     symbol_case("one port, symbol 4", 0, 14, 3, 4, 1'b0, 3.25);
+    // the same with the output stalled a third of the time; no rate limit
+    stall_on = 1'b1;
+    symbol_case("four ports, symbol 3, output stalls", 2, 14, 1, 3, 1'b0, 1000.0);
+    stall_on = 1'b0;
     latency_case(0, 2);
     latency_case(2, 8);
 
