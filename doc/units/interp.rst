@@ -378,4 +378,7 @@ one port, symbol 4                    1       2.247            3.25
 The same testbench measures the latency of the first RE of a symbol, which
 reads every estimate of its brackets (16 cycles with one port and two taps,
 28 with four ports and two taps), and that of an RE without a read
-(13 cycles).
+(13 cycles). It also checks that every estimate of every tap is read exactly
+once per symbol and nothing else is read, and compares the channel values,
+exponents and noise word of every beat with the model over an estimate store
+whose magnitudes and exponents differ from slot to slot.

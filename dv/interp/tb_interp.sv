@@ -16,6 +16,37 @@ module tb_interp #(
   localparam int BASE_LATENCY = 13;
   localparam int WATCHDOG_CYCLES = 200000;
 
+  import "DPI-C" function int tb_interp_estimate(
+    input int addr,
+    input int antenna,
+    input int part
+  );
+  import "DPI-C" function int tb_interp_exponent(
+    input int addr,
+    input int antenna
+  );
+  import "DPI-C" function int tb_interp_noise(input int addr);
+  import "DPI-C" function void tb_interp_expected(
+    input int num_antennas,
+    input int sc,
+    input int sym,
+    input int cpext,
+    input int cell_id,
+    input int bw,
+    input int nsym,
+    input int ctx_number,
+    input int ports_code,
+    input int scheme,
+    input int pa,
+    input int pb,
+    output int h_re[16],
+    output int h_im[16],
+    output int h_exp[4],
+    output int noise
+  );
+
+  localparam int CELL_ID = 7;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -37,6 +68,9 @@ module tb_interp #(
 
   wire m_ch_valid;
   logic m_ch_ready;
+  wire [NA*NP*RE_W-1:0] m_ch_h;
+  wire [NA*EXP_W-1:0] m_ch_h_exp;
+  wire [`MQR_NOISE_W-1:0] m_ch_noise;
   wire [`MQR_SC_W-1:0] m_ch_sc;
   wire [`MQR_TAG_W-1:0] m_ch_tag;
   wire m_ch_last;
@@ -49,7 +83,7 @@ module tb_interp #(
       .rst_n        (rst_n),
       .cfg_input_en (1'b1),
       .cfg_epoch    (1'b0),
-      .cfg_cell_id  (9'd7),
+      .cfg_cell_id  (9'(CELL_ID)),
       .ctx_table    (ctx_table),
       .s_re_valid   (s_re_valid),
       .s_re_ready   (s_re_ready),
@@ -70,9 +104,9 @@ module tb_interp #(
       .m_ch_ready   (m_ch_ready),
       .m_ch_y       (),
       .m_ch_y_exp   (),
-      .m_ch_h       (),
-      .m_ch_h_exp   (),
-      .m_ch_noise   (),
+      .m_ch_h       (m_ch_h),
+      .m_ch_h_exp   (m_ch_h_exp),
+      .m_ch_noise   (m_ch_noise),
       .m_ch_sc      (m_ch_sc),
       .m_ch_tag     (m_ch_tag),
       .m_ch_last    (m_ch_last),
@@ -94,13 +128,15 @@ module tb_interp #(
   end
 
   always @(*) begin
-    logic [ADDR_W-1:0] addr;
-    addr = rd_addr_pipe[EST_RD_LATENCY-1];
+    int addr;
+    addr = int'(rd_addr_pipe[EST_RD_LATENCY-1]);
     for (int a = 0; a < NA; a++) begin
-      est_rd_data[a*RE_W+:RE_W]  = {18'(addr * 37 + a * 5), 18'(addr * 11 + a)};
-      est_rd_exp[a*EXP_W+:EXP_W] = EXP_W'(addr[ADDR_W-1:`MQR_CRS_IDX_W] % 7 - 3);
+      est_rd_data[a*RE_W+:RE_W] = {
+        18'(tb_interp_estimate(addr, a, 1)), 18'(tb_interp_estimate(addr, a, 0))
+      };
+      est_rd_exp[a*EXP_W+:EXP_W] = EXP_W'(tb_interp_exponent(addr, a));
     end
-    est_rd_noise = 16'(addr[ADDR_W-1:`MQR_CRS_IDX_W]);
+    est_rd_noise = 16'(tb_interp_noise(addr));
   end
 
   // tap rule, written from the specification
@@ -206,19 +242,59 @@ module tb_interp #(
         $display("ERROR: ch beat out of order, sc %0d", m_ch_sc);
         failed++;
       end
+      check_channel();
     end
     if (rst_n && s_re_valid && s_re_ready) begin
       accept_cycle = cycle;
     end
   end
 
-  function automatic logic [CTX_W-1:0] context_word(input int ports_code, input int nsym);
+  // channel of every beat against the model, from the same store
+  int value_checks;
+  int value_errors;
+
+  function automatic void check_channel();
+    logic [CTX_W-1:0] c;
+    int h_re[16];
+    int h_im[16];
+    int h_exp[4];
+    int noise;
+    bit ok;
+    c = ctx_table[`MQR_TAG_CTX(m_ch_tag)*CTX_W+:CTX_W];
+    tb_interp_expected(NA, int'(m_ch_sc), int'(`MQR_TAG_SYM(m_ch_tag)), int'(
+                       `MQR_TAG_CPEXT(m_ch_tag)), CELL_ID, int'(`MQR_CTX_BW(c)), int'(
+                       `MQR_CTX_NSYM(c)), int'(`MQR_TAG_CTX(m_ch_tag)), int'(`MQR_CTX_PORTS(c)),
+                       int'(`MQR_CTX_SCHEME(c)), int'(`MQR_CTX_PA(c)), int'(`MQR_CTX_PB(c)), h_re,
+                       h_im, h_exp, noise);
+    ok = (int'(m_ch_noise) == noise);
+    for (int a = 0; a < NA; a++) begin
+      ok &= (int'($signed(m_ch_h_exp[a*EXP_W+:EXP_W])) == h_exp[a]);
+      for (int p = 0; p < NP; p++) begin
+        ok &= (int'($signed(m_ch_h[(a*NP+p)*RE_W+:18])) == h_re[a*4+p]);
+        ok &= (int'($signed(m_ch_h[(a*NP+p)*RE_W+18+:18])) == h_im[a*4+p]);
+      end
+    end
+    value_checks++;
+    if (!ok) begin
+      if (value_errors < 5) begin
+        $display(
+            "ERROR: channel of sc %0d sym %0d differs from the model: antenna 0 port 0 %0d %0d exp %0d, model %0d %0d exp %0d",
+            m_ch_sc, `MQR_TAG_SYM(m_ch_tag), $signed(m_ch_h[0+:18]), $signed(m_ch_h[18+:18]),
+            $signed(m_ch_h_exp[0+:EXP_W]), h_re[0], h_im[0], h_exp[0]);
+      end
+      value_errors++;
+    end
+  endfunction
+
+  function automatic logic [CTX_W-1:0] context_word(input int ports_code, input int nsym,
+                                                    input int pa = 4, input int scheme = 0);
     logic [CTX_W-1:0] c;
     c = '0;
     c[`MQR_CTX_NSYM_LSB+:`MQR_SYM_W] = nsym[`MQR_SYM_W-1:0];
     c[`MQR_CTX_BW_LSB+:3] = `MQR_BW_20M;
     c[`MQR_CTX_PORTS_LSB+:`MQR_PORTS_W] = ports_code[`MQR_PORTS_W-1:0];
-    c[`MQR_CTX_PA_LSB+:3] = 3'd4;
+    c[`MQR_CTX_PA_LSB+:3] = pa[2:0];
+    c[`MQR_CTX_SCHEME_LSB+:2] = scheme[1:0];
     return c;
   endfunction
 
@@ -259,7 +335,8 @@ module tb_interp #(
   // one full symbol: every estimate of every tap read exactly once, nothing
   // else read, and the rate against its limit
   task automatic symbol_case(input string name, input int ports_code, input int nsym, input int ctx,
-                             input int sym, input bit cp_ext, input real limit);
+                             input int sym, input bit cp_ext, input real limit, input int pa = 4,
+                             input int scheme = 0);
     int  ports;
     int  ordinal [ 2];
     int  count;
@@ -269,7 +346,7 @@ module tb_interp #(
     bit  ok;
     real rate;
     ports = (ports_code == 2) ? 4 : (ports_code == 1) ? 2 : 1;
-    ctx_table[ctx*CTX_W+:CTX_W] = context_word(ports_code, nsym);
+    ctx_table[ctx*CTX_W+:CTX_W] = context_word(ports_code, nsym, pa, scheme);
     expected = '{default: 0};
     for (int p = 0; p < ports; p++) begin
       group = p / 2;
@@ -301,7 +378,7 @@ module tb_interp #(
     rate = real'(last_out_cycle - first_out_cycle) / real'(out_count - 1);
     $display("%s: %0d REs, %0d reads, %.3f cycles per RE (limit %.3f)", name, out_count,
              reads_total, rate, limit);
-    if (out_count != NSC || rate > limit) begin
+    if (out_count != NSC || rate > limit || value_errors != 0) begin
       ok = 1'b0;
     end
     if (ok) begin
@@ -353,11 +430,11 @@ module tb_interp #(
     // rate limits: one RE every four cycles with four ports, and four REs
     // every thirteen cycles with one and two ports
     symbol_case("four ports, symbol 2", 2, 14, 0, 2, 1'b0, 4.0);
-    symbol_case("four ports, symbol 12, odd context", 2, 14, 1, 12, 1'b0, 4.0);
+    symbol_case("four ports, symbol 12, odd context", 2, 14, 1, 12, 1'b0, 4.0, 7, 1);
     symbol_case("four ports, symbol 8", 2, 14, 2, 8, 1'b0, 4.0);
     symbol_case("four ports, extended CP, symbol 10", 2, 12, 3, 10, 1'b1, 4.0);
     symbol_case("two ports, symbol 5", 1, 14, 0, 5, 1'b0, 3.25);
-    symbol_case("two ports, NSYM 11, symbol 10", 1, 11, 1, 10, 1'b0, 3.25);
+    symbol_case("two ports, NSYM 11, symbol 10", 1, 11, 1, 10, 1'b0, 3.25, 7);
     symbol_case("one port, symbol 2", 0, 14, 2, 2, 1'b0, 3.25);
     symbol_case("one port, symbol 4", 0, 14, 3, 4, 1'b0, 3.25);
     // the same with the output stalled a third of the time; no rate limit
@@ -371,6 +448,7 @@ module tb_interp #(
       $display("ERROR: %0d REs without a ch beat", expected_sc.size());
       failed++;
     end
+    $display("%0d channel values compared with the model", value_checks);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_interp failed");

@@ -22,7 +22,7 @@ unit_tests="
 tb_ctrl  dv/ctrl/ctrl.f   tb_ctrl  mqr_ctrl        300  -
 tb_fft   dv/fft/tb_fft.f  tb_fft   mqr_fft         900  dv/fft/fft_ref.c dv/model/mqr_model_fft.c -Idv/model +define+MQR_FFT_BITEXACT
 tb_pss   dv/pss/tb_pss.f  tb_pss   mqr_pss_search  900  dv/pss/tb_pss.c dv/model/mqr_model_pss.c -Idv/model
-tb_interp dv/interp/tb_interp.f tb_interp mqr_interp  300  -
+tb_interp dv/interp/tb_interp.f tb_interp mqr_interp  300  dv/interp/tb_interp.c dv/model/mqr_model_interp.c dv/model/mqr_model_rb.c -Idv/model
 tb_eq_solve_small dv/eq/tb_eq_solve.f tb_eq_solve mqr_eq_solve 900 dv/eq/tb_eq_solve.c dv/model/mqr_model_mmse.c dv/model/mqr_model_eq.c -Idv/model -G MAX_LAYERS=2
 "
 top_limit=3600

@@ -1,0 +1,84 @@
+#include <stdint.h>
+#include "mqr_model.h"
+
+/* the bench's estimate store: every read address {port, slot, m} holds a value per
+   antenna, with magnitudes and exponents that differ from slot to slot */
+static uint32_t mix(uint32_t x)
+{
+    x ^= x >> 16;
+    x *= 0x7feb352dU;
+    x ^= x >> 15;
+    x *= 0x846ca68bU;
+    x ^= x >> 16;
+    return x;
+}
+
+int tb_interp_estimate(int addr, int antenna, int part)
+{
+    uint32_t word = mix((uint32_t)(addr * 8 + antenna * 2 + part) + 0x1234U);
+    int32_t value = (int32_t)(word << 14) >> 14;
+
+    return value >> ((addr >> 8) % 9);
+}
+
+int tb_interp_exponent(int addr, int antenna)
+{
+    return ((addr >> 8) * 13 + antenna * 5) % 62 - 32;
+}
+
+int tb_interp_noise(int addr)
+{
+    return (addr >> 8) * 1000 + 17;
+}
+
+/* the model's channel of one RE from the same store: h_re and h_im indexed
+   antenna * 4 + port, h_exp per antenna */
+void tb_interp_expected(int num_antennas, int sc, int sym, int cpext, int cell_id, int bw, int nsym,
+                        int ctx_number, int ports_code, int scheme, int pa, int pb, int *h_re, int *h_im,
+                        int *h_exp, int *noise)
+{
+    mqr_interp_in_t in = {0};
+    mqr_interp_out_t out;
+    int ports = mqr_model_ports(ports_code);
+    int a, p, t;
+
+    in.sc = sc;
+    in.sym = sym;
+    in.cpext = cpext;
+    in.cell_id = cell_id;
+    in.bw = bw;
+    in.ports_code = ports_code;
+    in.scheme = scheme;
+    in.pa = pa;
+    in.pb = pb;
+    *noise = 0;
+    for (p = 0; p < MQR_MODEL_PORTS; p++) {
+        mqr_model_interp_taps(p / 2, cpext, nsym, ctx_number, sym, MQR_INTERP_EXTRAPOLATE, &in.taps[p]);
+        if (p >= ports)
+            continue;
+        for (t = 0; t < in.taps[p].count; t++) {
+            int k0 = mqr_model_interp_k0(p, cell_id, cpext, in.taps[p].sym[t]);
+            int m, tt, d, addr;
+
+            mqr_model_interp_bracket(mqr_model_nrb(bw), k0, sc, &m, &tt, &d);
+            addr = (p << 10) | (in.taps[p].slot[t] << 8) | m;
+            if (p == 0 && t == 0)
+                *noise = tb_interp_noise(addr);
+            for (a = 0; a < num_antennas; a++) {
+                in.exp[a][p][t] = tb_interp_exponent(addr, a);
+                in.h0_re[a][p][t] = tb_interp_estimate(addr, a, 0);
+                in.h0_im[a][p][t] = tb_interp_estimate(addr, a, 1);
+                in.h1_re[a][p][t] = tb_interp_estimate(addr + 1, a, 0);
+                in.h1_im[a][p][t] = tb_interp_estimate(addr + 1, a, 1);
+            }
+        }
+    }
+    mqr_model_interp(&in, num_antennas, &out);
+    for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
+        h_exp[a] = a < num_antennas ? out.h_exp[a] : 0;
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            h_re[a * 4 + p] = a < num_antennas ? out.h_re[a][p] : 0;
+            h_im[a * 4 + p] = a < num_antennas ? out.h_im[a][p] : 0;
+        }
+    }
+}
