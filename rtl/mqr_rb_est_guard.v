@@ -16,14 +16,20 @@ module mqr_rb_est_guard #(
     input wire [IDX_W-1:0] alloc_idx,
     input wire [`MQR_SYM_W-1:0] alloc_sym,
     input wire alloc_cp_ext,
-    input wire alloc_ctx_low,
+    input wire [`MQR_CTX_W-1:0] alloc_ctx,
+    input wire [`MQR_SYM_W-1:0] alloc_nsym,
     input wire [`MQR_PORTS_W-1:0] alloc_ports,
     input wire alloc_data,
-    output wire alloc_crs,
     output wire [`MQR_MAX_PORTS*`MQR_EST_SLOT_W-1:0] alloc_est_slot,
 
+    input wire est_done,
+    input wire [`MQR_SYM_W-1:0] est_done_sym,
+    input wire [`MQR_CTX_W-1:0] est_done_ctx,
+    input wire [`MQR_EST_SLOT_W-1:0] est_done_slot,
+
+    input wire [IDX_W-1:0] head_idx,
     input wire free_entry,
-    input wire [IDX_W-1:0] free_idx,
+    output wire head_ready,
 
     input wire [NUM_ANTENNAS-1:0] lane_leading,
     input wire [NUM_ANTENNAS-1:0] lane_last_valid,
@@ -35,6 +41,7 @@ module mqr_rb_est_guard #(
   localparam integer NA = NUM_ANTENNAS;
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
   localparam integer REF_W = 4;
+  localparam integer EST_SLOTS = 8;
 
   function crs_group0;
     input [`MQR_SYM_W-1:0] sym;
@@ -57,7 +64,7 @@ module mqr_rb_est_guard #(
     end
   endfunction
 
-  // slot of the latest group 0 crs symbol at or before sym
+  // ordinal of the latest group 0 crs symbol at or before sym
   function [1:0] group0_slot;
     input [`MQR_SYM_W-1:0] sym;
     input cp_ext;
@@ -79,15 +86,29 @@ module mqr_rb_est_guard #(
     end
   endfunction
 
+  // symbol of the group 0 crs symbol with ordinal 1 to 3
+  function [`MQR_SYM_W-1:0] group0_sym;
+    input [1:0] ordinal;
+    input cp_ext;
+    begin
+      case (ordinal)
+        2'd1: group0_sym = cp_ext ? 4'd3 : 4'd4;
+        2'd2: group0_sym = cp_ext ? 4'd6 : 4'd7;
+        2'd3: group0_sym = cp_ext ? 4'd9 : 4'd11;
+        default: group0_sym = 4'd0;
+      endcase
+    end
+  endfunction
+
   // slots of a new ring entry
   wire alloc_four = (alloc_ports == `MQR_PORTS_4);
   wire [1:0] alloc_slot0 = group0_slot(alloc_sym, alloc_cp_ext);
-  wire [1:0] alloc_slot1 = group1_slot(alloc_sym, alloc_cp_ext, alloc_ctx_low);
+  wire [1:0] alloc_slot1 = group1_slot(alloc_sym, alloc_cp_ext, alloc_ctx[0]);
 
   wire alloc_group0 = crs_group0(alloc_sym, alloc_cp_ext);
   wire alloc_group1 = crs_group1(alloc_sym, alloc_cp_ext, alloc_ports);
+  wire alloc_crs = alloc_group0 || alloc_group1;
 
-  assign alloc_crs = alloc_group0 || alloc_group1;
   assign alloc_est_slot = {
     alloc_four ? alloc_slot1 : 2'd0,
     alloc_four ? alloc_slot1 : 2'd0,
@@ -95,60 +116,169 @@ module mqr_rb_est_guard #(
     alloc_slot0
   };
 
-  // references held by the unread entries
-  reg [SLOTS-1:0] entry_ref0_reg;
-  reg [SLOTS-1:0] entry_ref1_reg;
-  reg [SLOTS*2-1:0] entry_slot0_reg;
-  reg [SLOTS*2-1:0] entry_slot1_reg;
-  reg [8*REF_W-1:0] ref_count_reg;
-  reg [7:0] ref_inc;
-  reg [7:0] ref_dec;
+  // taps of group 0: the slot at or before the symbol, the next one, or the one before
+  wire [1:0] tap0_next_slot = alloc_slot0 + 2'd1;
+  wire tap0_next = (alloc_slot0 != 2'd3) && (group0_sym(tap0_next_slot, alloc_cp_ext) < alloc_nsym);
+  wire tap0_between = !alloc_group0 && tap0_next;
+  wire tap0_after = !alloc_group0 && !tap0_next && (alloc_slot0 != 2'd0);
+
+  // taps of group 1, whose second crs symbol may lie past the last downlink symbol
+  wire [`MQR_SYM_W-1:0] group1_second = alloc_cp_ext ? 4'd7 : 4'd8;
+  wire tap1_before = (alloc_sym == 4'd0);
+  wire tap1_between = (alloc_sym > 4'd1) && (alloc_sym < group1_second) && (group1_second < alloc_nsym);
+  wire tap1_after = (alloc_sym > group1_second);
+
+  // estimate slot k = {group, slot}; references name the present occupant or the next one
+  reg [EST_SLOTS-1:0] alloc_ref_now;
+  reg [EST_SLOTS-1:0] alloc_ref_next;
+  reg [EST_SLOTS-1:0] alloc_self;
+
+  always @(*) begin
+    alloc_ref_now = {EST_SLOTS{1'b0}};
+    alloc_ref_next = {EST_SLOTS{1'b0}};
+    alloc_self = {EST_SLOTS{1'b0}};
+    if (alloc_group0) begin
+      alloc_self[{1'b0, alloc_slot0}] = 1'b1;
+    end
+    if (alloc_group1) begin
+      alloc_self[{1'b1, alloc_slot1}] = 1'b1;
+    end
+    if (alloc_data) begin
+      alloc_ref_now[{1'b0, alloc_slot0}] = 1'b1;
+      if (tap0_between) begin
+        alloc_ref_next[{1'b0, tap0_next_slot}] = 1'b1;
+      end
+      if (tap0_after) begin
+        alloc_ref_now[{1'b0, alloc_slot0 - 2'd1}] = 1'b1;
+      end
+      if (alloc_four) begin
+        if (tap1_before) begin
+          alloc_ref_next[{1'b1, alloc_ctx[0], 1'b0}] = 1'b1;
+        end else begin
+          alloc_ref_now[{1'b1, alloc_slot1}] = 1'b1;
+        end
+        if (tap1_between) begin
+          alloc_ref_next[{1'b1, alloc_ctx[0], 1'b1}] = 1'b1;
+        end
+        if (tap1_after) begin
+          alloc_ref_now[{1'b1, alloc_ctx[0], 1'b0}] = 1'b1;
+        end
+      end
+    end
+    alloc_ref_now = alloc_ref_now | alloc_self;
+  end
+
+  // ring entries: references, the estimates to wait for and the slot occupied
+  reg [SLOTS*EST_SLOTS-1:0] entry_ref_reg;
+  reg [SLOTS*EST_SLOTS-1:0] entry_need_reg;
+  reg [SLOTS*EST_SLOTS-1:0] entry_self_reg;
+  reg [SLOTS*`MQR_CTX_W-1:0] entry_ctx_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      entry_ref0_reg <= {SLOTS{1'b0}};
-      entry_ref1_reg <= {SLOTS{1'b0}};
+      entry_ref_reg  <= {(SLOTS * EST_SLOTS) {1'b0}};
+      entry_need_reg <= {(SLOTS * EST_SLOTS) {1'b0}};
+      entry_self_reg <= {(SLOTS * EST_SLOTS) {1'b0}};
     end else if (alloc) begin
-      entry_ref0_reg[alloc_idx] <= alloc_data;
-      entry_ref1_reg[alloc_idx] <= alloc_data && alloc_four;
+      entry_ref_reg[alloc_idx*EST_SLOTS+:EST_SLOTS]  <= alloc_ref_now | alloc_ref_next;
+      entry_need_reg[alloc_idx*EST_SLOTS+:EST_SLOTS] <= alloc_ref_next | alloc_self;
+      entry_self_reg[alloc_idx*EST_SLOTS+:EST_SLOTS] <= alloc_self;
     end
   end
 
   always @(posedge clk) begin
     if (alloc) begin
-      entry_slot0_reg[alloc_idx*2+:2] <= alloc_slot0;
-      entry_slot1_reg[alloc_idx*2+:2] <= alloc_slot1;
+      entry_ctx_reg[alloc_idx*`MQR_CTX_W+:`MQR_CTX_W] <= alloc_ctx;
     end
   end
 
+  wire [EST_SLOTS-1:0] free_ref = free_entry ? entry_ref_reg[head_idx*EST_SLOTS+:EST_SLOTS] : {EST_SLOTS{1'b0}};
+  wire [EST_SLOTS-1:0] free_self = free_entry ? entry_self_reg[head_idx*EST_SLOTS+:EST_SLOTS] : {EST_SLOTS{1'b0}};
+  wire [EST_SLOTS-1:0] alloc_take = alloc ? alloc_self : {EST_SLOTS{1'b0}};
+  wire [EST_SLOTS-1:0] alloc_now = alloc ? alloc_ref_now : {EST_SLOTS{1'b0}};
+  wire [EST_SLOTS-1:0] alloc_next = alloc ? alloc_ref_next : {EST_SLOTS{1'b0}};
+
+  // occupants of the estimate slots while their ring entries are unread
+  reg [EST_SLOTS-1:0] occ_valid_reg;
+  reg [EST_SLOTS-1:0] occ_done_reg;
+  reg [EST_SLOTS*`MQR_CTX_W-1:0] occ_ctx_reg;
+  reg [EST_SLOTS*`MQR_SYM_W-1:0] occ_sym_reg;
+  reg [EST_SLOTS-1:0] done_hit;
+
+  integer k;
   always @(*) begin
-    ref_inc = 8'd0;
-    ref_dec = 8'd0;
-    if (alloc && alloc_data) begin
-      ref_inc[{1'b0, alloc_slot0}] = 1'b1;
-      if (alloc_four) begin
-        ref_inc[{1'b1, alloc_slot1}] = 1'b1;
-      end
-    end
-    if (free_entry && entry_ref0_reg[free_idx]) begin
-      ref_dec[{1'b0, entry_slot0_reg[free_idx*2+:2]}] = 1'b1;
-    end
-    if (free_entry && entry_ref1_reg[free_idx]) begin
-      ref_dec[{1'b1, entry_slot1_reg[free_idx*2+:2]}] = 1'b1;
+    for (k = 0; k < EST_SLOTS; k = k + 1) begin
+      done_hit[k] = est_done && occ_valid_reg[k] && !occ_done_reg[k] &&
+          (occ_ctx_reg[k*`MQR_CTX_W+:`MQR_CTX_W] == est_done_ctx) &&
+          (occ_sym_reg[k*`MQR_SYM_W+:`MQR_SYM_W] == est_done_sym) &&
+          (k[`MQR_EST_SLOT_W-1:0] == est_done_slot);
     end
   end
 
-  integer r;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      ref_count_reg <= {(8 * REF_W) {1'b0}};
+      occ_valid_reg <= {EST_SLOTS{1'b0}};
+      occ_done_reg  <= {EST_SLOTS{1'b0}};
     end else begin
-      for (r = 0; r < 8; r = r + 1) begin
-        ref_count_reg[r*REF_W+:REF_W] <= ref_count_reg[r*REF_W+:REF_W] +
-            {{(REF_W - 1) {1'b0}}, ref_inc[r]} - {{(REF_W - 1) {1'b0}}, ref_dec[r]};
+      occ_valid_reg <= (occ_valid_reg & ~free_self) | alloc_take;
+      occ_done_reg  <= (occ_done_reg | done_hit) & ~alloc_take & ~free_self;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < EST_SLOTS; k = k + 1) begin
+      if (alloc_take[k]) begin
+        occ_ctx_reg[k*`MQR_CTX_W+:`MQR_CTX_W] <= alloc_ctx;
+        occ_sym_reg[k*`MQR_SYM_W+:`MQR_SYM_W] <= alloc_sym;
       end
     end
   end
+
+  // reference counts per estimate slot: naming the occupant, and naming the next one,
+  // which become references to the occupant when it is taken
+  reg [EST_SLOTS*REF_W-1:0] ref_now_reg;
+  reg [EST_SLOTS*REF_W-1:0] ref_next_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ref_now_reg  <= {(EST_SLOTS * REF_W) {1'b0}};
+      ref_next_reg <= {(EST_SLOTS * REF_W) {1'b0}};
+    end else begin
+      for (k = 0; k < EST_SLOTS; k = k + 1) begin
+        ref_now_reg[k*REF_W+:REF_W] <= (alloc_take[k] ? ref_next_reg[k*REF_W+:REF_W] : ref_now_reg[k*REF_W+:REF_W]) +
+            {{(REF_W - 1) {1'b0}}, alloc_now[k]} - {{(REF_W - 1) {1'b0}}, free_ref[k]};
+        ref_next_reg[k*REF_W+:REF_W] <= (alloc_take[k] ? {REF_W{1'b0}} : ref_next_reg[k*REF_W+:REF_W]) +
+            {{(REF_W - 1) {1'b0}}, alloc_next[k]};
+      end
+    end
+  end
+
+  // estimates of every ring entry, registered, so the head waits two cycles after est_done
+  reg [SLOTS*EST_SLOTS-1:0] entry_met;
+  reg [SLOTS-1:0] entry_ready_reg;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      for (k = 0; k < EST_SLOTS; k = k + 1) begin
+        entry_met[i*EST_SLOTS+k] = occ_valid_reg[k] && occ_done_reg[k] &&
+            (occ_ctx_reg[k*`MQR_CTX_W+:`MQR_CTX_W] == entry_ctx_reg[i*`MQR_CTX_W+:`MQR_CTX_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      entry_ready_reg <= {SLOTS{1'b0}};
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        entry_ready_reg[i] <= !(alloc && (alloc_idx == i[IDX_W-1:0])) &&
+            ((entry_need_reg[i*EST_SLOTS+:EST_SLOTS] & ~entry_met[i*EST_SLOTS+:EST_SLOTS]) == {EST_SLOTS{1'b0}});
+      end
+    end
+  end
+
+  assign head_ready = entry_ready_reg[head_idx];
 
   // next symbol of each lane, registered because the lane stays busy one cycle past its first bin
   genvar g;
@@ -165,7 +295,7 @@ module mqr_rb_est_guard #(
       wire [1:0] next_slot0 = group0_slot(next_sym, cfg_cp_ext);
       wire [1:0] next_slot1 = group1_slot(next_sym, cfg_cp_ext, lane_ctx_sel[0]);
       wire [2:0] next_ref = next_group0 ? {1'b0, next_slot0} : {1'b1, next_slot1};
-      wire referenced = (ref_count_reg[next_ref*REF_W+:REF_W] != {REF_W{1'b0}});
+      wire referenced = (ref_now_reg[next_ref*REF_W+:REF_W] != {REF_W{1'b0}});
       always @(posedge clk) begin
         if (!rst_n || clear) begin
           lane_block_reg[g] <= 1'b0;

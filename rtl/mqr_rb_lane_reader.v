@@ -68,7 +68,6 @@ module mqr_rb_lane_reader #(
   localparam integer SC_PER_RB = 12;
   localparam integer MASK_FIFO_W = RB_W + SC_PER_RB;
   localparam integer TOKEN_FIFO_W = TAG_W + SEQ_W;
-  localparam integer DONE_FIFO_W = `MQR_CTX_W + `MQR_SYM_W + `MQR_EST_SLOT_W;
   localparam integer RBMAP_W = 128;
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_LEVEL_W = 3;
@@ -119,7 +118,6 @@ module mqr_rb_lane_reader #(
   reg [SLOTS*LEFT_W-1:0] entry_count_reg;
   reg [SLOTS*NA-1:0] entry_written_reg;
   reg [SLOTS-1:0] entry_counted_reg;
-  reg [SLOTS-1:0] entry_crs_reg;
   reg [SLOTS*EST_W-1:0] entry_est_slot_reg;
 
   // write events
@@ -135,7 +133,6 @@ module mqr_rb_lane_reader #(
   wire ev_data = (ev_sym >= first_data_of(`MQR_CTX_CFI(ev_ctx))) && (|`MQR_CTX_RB(ev_ctx));
   wire alloc = ev_symbol && ev_first && (ev_seq == alloc_seq_reg);
   wire [IDX_W-1:0] alloc_idx = alloc_seq_reg[IDX_W-1:0];
-  wire alloc_crs;
   wire [EST_W-1:0] alloc_est_slot;
 
   // rb counting
@@ -166,7 +163,7 @@ module mqr_rb_lane_reader #(
       .done_count    (count_value)
   );
 
-  // token and estimate queues
+  // token queue
   wire token_valid;
   wire [TOKEN_FIFO_W-1:0] token_data;
   wire token_pop;
@@ -192,34 +189,12 @@ module mqr_rb_lane_reader #(
       .level  (token_level)
   );
 
-  wire done_valid;
-  wire done_pop;
-  wire done_ready;
-  wire [DONE_FIFO_W-1:0] done_data;
-  wire [3:0] done_level;
-
-  mqr_fifo #(
-      .DEPTH(8),
-      .WIDTH(DONE_FIFO_W)
-  ) u_done_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .s_valid(est_done && !clear),
-      .s_ready(done_ready),
-      .s_data ({est_done_ctx, est_done_sym, est_done_slot}),
-      .m_valid(done_valid),
-      .m_ready(done_pop),
-      .m_data (done_data),
-      .level  (done_level)
-  );
-
   // head of the ring
   wire [IDX_W-1:0] head_idx = rd_seq_reg[IDX_W-1:0];
   wire head_exists = (rd_seq_reg != alloc_seq_reg);
   wire head_written = &entry_written_reg[head_idx*NA+:NA];
   wire head_counted = entry_counted_reg[head_idx];
-  wire head_crs = entry_crs_reg[head_idx];
+  wire head_est_ready;
   wire [LEFT_W-1:0] head_count = entry_count_reg[head_idx*LEFT_W+:LEFT_W];
   wire [TAG_W-1:0] head_tag = entry_tag_reg[head_idx*TAG_W+:TAG_W];
   wire [`MQR_CTX_W-1:0] head_ctx_sel = `MQR_TAG_CTX(head_tag);
@@ -227,10 +202,9 @@ module mqr_rb_lane_reader #(
   wire token_turn = token_valid && (token_seq == rd_seq_reg);
 
   reg rd_active_reg;
-  wire start = !clear && !rd_active_reg && head_exists && head_written && head_counted &&
-      (!head_crs || done_valid) && !token_turn;
+  wire start = !clear && !rd_active_reg && head_exists && head_written && head_counted && head_est_ready &&
+      !token_turn;
   wire start_empty = start && (head_count == {LEFT_W{1'b0}});
-  assign done_pop = start && head_crs;
 
   // active symbol
   reg [TAG_W-1:0] act_tag_reg;
@@ -458,12 +432,10 @@ module mqr_rb_lane_reader #(
     if (!rst_n || clear) begin
       entry_written_reg <= {(SLOTS * NA) {1'b0}};
       entry_counted_reg <= {SLOTS{1'b0}};
-      entry_crs_reg     <= {SLOTS{1'b0}};
     end else begin
       if (alloc) begin
         entry_written_reg[alloc_idx*NA+:NA] <= {NA{1'b0}};
         entry_counted_reg[alloc_idx] <= 1'b0;
-        entry_crs_reg[alloc_idx] <= alloc_crs;
       end
       if (ev_symbol && ev_last) begin
         entry_written_reg[ev_idx*NA+ev_ant_index] <= 1'b1;
@@ -534,7 +506,7 @@ module mqr_rb_lane_reader #(
     end
   end
 
-  // slot credits with the estimate guard
+  // slot credits, estimate gating and the estimate guard
   wire [NA-1:0] lane_leading;
   wire [NA-1:0] lane_block;
 
@@ -552,13 +524,18 @@ module mqr_rb_lane_reader #(
       .alloc_idx      (alloc_idx),
       .alloc_sym      (ev_sym),
       .alloc_cp_ext   (ev_cp_ext),
-      .alloc_ctx_low  (ev_ctx_sel[0]),
+      .alloc_ctx      (ev_ctx_sel),
+      .alloc_nsym     (`MQR_CTX_NSYM(ev_ctx)),
       .alloc_ports    (ev_ports),
       .alloc_data     (ev_data),
-      .alloc_crs      (alloc_crs),
       .alloc_est_slot (alloc_est_slot),
+      .est_done       (est_done && !clear),
+      .est_done_sym   (est_done_sym),
+      .est_done_ctx   (est_done_ctx),
+      .est_done_slot  (est_done_slot),
+      .head_idx       (head_idx),
       .free_entry     (free_entry),
-      .free_idx       (head_idx),
+      .head_ready     (head_est_ready),
       .lane_leading   (lane_leading),
       .lane_last_valid(last_valid_reg),
       .lane_last_sym  (last_sym_reg),

@@ -24,11 +24,6 @@ module mqr_re_buffer_checker #(
     input logic out_ready,
     input logic token_push,
     input logic token_ready,
-    input logic est_done,
-    input logic done_ready,
-    input logic done_pop,
-    input logic [`MQR_CTX_W+`MQR_SYM_W+`MQR_EST_SLOT_W-1:0] done_data,
-    input logic [`MQR_TAG_W-1:0] head_tag,
     input logic alloc,
     input logic ev_symbol,
     input logic ev_first,
@@ -79,21 +74,20 @@ module mqr_re_buffer_checker #(
   ring_bound :
   assert property (4'(alloc_seq_reg - rd_seq_reg) <= 4'd8);
 
+  // no slot is taken twice: a take finds a slot the lane does not hold, and a
+  // ring entry is opened only after its last symbol has been read
+  for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_take
+    take_once :
+    assert property (fft_slot_take[a] |-> held_reg[a*4+:4] < 4'd8);
+  end
+  open_once :
+  assert property (alloc |-> 4'(alloc_seq_reg - rd_seq_reg) < 4'd8);
+
   // queues never overflow
   out_no_overflow :
   assert property (out_push |-> out_ready);
   token_no_overflow :
   assert property (token_push |-> token_ready);
-  done_no_overflow :
-  assert property (est_done && !clear |-> done_ready);
-
-  // estimates arrive in crs symbol order
-  done_matches_head :
-  assert property (done_pop |-> (done_data[`MQR_EST_SLOT_W+:`MQR_SYM_W] ==
-  `MQR_TAG_SYM(head_tag)
-  ) && (done_data[`MQR_EST_SLOT_W+`MQR_SYM_W+:`MQR_CTX_W] ==
-  `MQR_TAG_CTX(head_tag)
-  ));
 
   // every antenna brings the symbol that the first one recorded
   logic [`MQR_TAG_W-1:0] entry_tag;
@@ -139,11 +133,6 @@ bind mqr_rb_lane_reader mqr_re_buffer_checker #(
     .out_ready    (out_ready),
     .token_push   (token_push),
     .token_ready  (token_ready),
-    .est_done     (est_done),
-    .done_ready   (done_ready),
-    .done_pop     (done_pop),
-    .done_data    (done_data),
-    .head_tag     (head_tag),
     .alloc        (alloc),
     .ev_symbol    (ev_symbol),
     .ev_first     (ev_first),
