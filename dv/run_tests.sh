@@ -78,6 +78,7 @@ fft_unit         unit  1   0
 fft_unit_small   unit  2   0
 eq_solve_unit    unit  1   0
 eq_gram_unit     unit  1   0
+rb_gate_unit     unit  1   0
 eq_gram_unit_small unit 2  0
 eq_solve_unit_small unit 2 0
 model_selftest   c     1   0
@@ -109,6 +110,7 @@ unit_words() {
     fft_unit) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT" ;;
     fft_unit_small) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT -G NUM_CARRIERS=1 -G NUM_ANTENNAS=2 --two-state=random:2 --two-state-module mqr_fft" ;;
     pss_unit) echo "$root/dv/pss/tb_pss.f tb_pss $root/dv/pss/tb_pss.c $root/dv/model/mqr_model_pss.c +seed=1" ;;
+    rb_gate_unit) echo "$root/dv/rb/tb_rb_gate.f tb_rb_gate" ;;
     eq_gram_unit) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c" ;;
     eq_gram_unit_small) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_eq_gram" ;;
     eq_solve_unit) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model" ;;

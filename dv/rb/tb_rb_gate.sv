@@ -1,0 +1,678 @@
+`include "mqr_defs.vh"
+
+// RE buffer at its ports with 1.4 MHz symbols: an FFT that takes every free
+// slot, a CRS estimator that answers each CRS symbol after a random delay, and
+// a sink with a random ready. Expected REs and the estimates each symbol waits
+// for follow the specification, not the design.
+module tb_rb_gate;
+
+  parameter int NA = 2;
+  parameter int WATCHDOG_CYCLES = 2000000;
+
+  localparam int NC = 1;
+  localparam int CW = `MQR_CTX_FIELD_W;
+  localparam int NCTX = `MQR_NUM_CTX;
+  localparam int TW = `MQR_TAG_W;
+  localparam int NBIN = 128;
+  localparam int NRB = 6;
+  localparam int NSC = 72;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic cfg_input_en = 1'b0;
+  logic cfg_epoch = 1'b0;
+  logic [`MQR_CELL_ID_W-1:0] cfg_cell_id = '0;
+  logic cfg_cp_ext = 1'b0;
+  logic cfg_tdd = 1'b0;
+  logic [NCTX*CW-1:0] ctx_table = '0;
+
+  logic s_bin_valid = 1'b0;
+  logic [`MQR_RE_W-1:0] s_bin_data = '0;
+  logic [`MQR_BIN_IDX_W-1:0] s_bin_index = '0;
+  logic s_bin_first = 1'b0;
+  logic s_bin_last = 1'b0;
+  logic s_bin_eos = 1'b0;
+  logic [TW-1:0] s_bin_tag = '0;
+  logic [NA-1:0] rb_slot_free;
+  logic [NA-1:0] fft_slot_take = '0;
+
+  logic m_crs_valid;
+  logic [`MQR_RE_W-1:0] m_crs_data;
+  logic [`MQR_CRS_IDX_W-1:0] m_crs_idx;
+  logic [`MQR_PORT_W-1:0] m_crs_port;
+  logic m_crs_last;
+  logic [TW-1:0] m_crs_tag;
+
+  logic est_done = 1'b0;
+  logic [`MQR_SYM_W-1:0] est_done_sym = '0;
+  logic [`MQR_CTX_W-1:0] est_done_ctx = '0;
+  logic [`MQR_EST_SLOT_W-1:0] est_done_slot = '0;
+
+  logic m_re_valid;
+  logic m_re_ready = 1'b0;
+  logic [NA*`MQR_RE_W-1:0] m_re_data;
+  logic [NA*`MQR_EXP_W-1:0] m_re_exp;
+  logic [`MQR_SC_W-1:0] m_re_sc;
+  logic [TW-1:0] m_re_tag;
+  logic m_re_last;
+  logic m_re_eos;
+  logic [`MQR_RE_LEFT_W-1:0] m_re_left;
+  logic [`MQR_MAX_PORTS*`MQR_EST_SLOT_W-1:0] m_re_est_slot;
+  logic rb_busy;
+
+  mqr_re_buffer #(
+      .NUM_CARRIERS(NC),
+      .NUM_ANTENNAS(NA)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_input_en (cfg_input_en),
+      .cfg_epoch    (cfg_epoch),
+      .cfg_cell_id  (cfg_cell_id),
+      .cfg_cp_ext   (cfg_cp_ext),
+      .cfg_tdd      (cfg_tdd),
+      .ctx_table    (ctx_table),
+      .s_bin_valid  (s_bin_valid),
+      .s_bin_data   (s_bin_data),
+      .s_bin_index  (s_bin_index),
+      .s_bin_first  (s_bin_first),
+      .s_bin_last   (s_bin_last),
+      .s_bin_eos    (s_bin_eos),
+      .s_bin_tag    (s_bin_tag),
+      .rb_slot_free (rb_slot_free),
+      .fft_slot_take(fft_slot_take),
+      .m_crs_valid  (m_crs_valid),
+      .m_crs_data   (m_crs_data),
+      .m_crs_idx    (m_crs_idx),
+      .m_crs_port   (m_crs_port),
+      .m_crs_last   (m_crs_last),
+      .m_crs_tag    (m_crs_tag),
+      .est_done     (est_done),
+      .est_done_sym (est_done_sym),
+      .est_done_ctx (est_done_ctx),
+      .est_done_slot(est_done_slot),
+      .m_re_valid   (m_re_valid),
+      .m_re_ready   (m_re_ready),
+      .m_re_data    (m_re_data),
+      .m_re_exp     (m_re_exp),
+      .m_re_sc      (m_re_sc),
+      .m_re_tag     (m_re_tag),
+      .m_re_last    (m_re_last),
+      .m_re_eos     (m_re_eos),
+      .m_re_left    (m_re_left),
+      .m_re_est_slot(m_re_est_slot),
+      .rb_busy      (rb_busy)
+  );
+
+  // results
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) $display("FAIL @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  // scenario
+  typedef struct {
+    string name;
+    bit cp_ext;
+    int ports[NCTX];
+    int cfi[NCTX];
+    int nsym[NCTX];
+    logic [NRB-1:0] rbmap[NCTX];
+    int first_sf;
+    int subframes;
+    int done_min;
+    int done_max;
+    int ready_pct;
+    int stall_at;
+    int stall_cycles;
+    int drain_at;
+    int gap_max;
+    int full_sym;
+  } scenario_t;
+
+  scenario_t sc;
+  int run = 0;
+
+  function automatic logic [CW-1:0] make_ctx(input int sf, input int nsym, input int ports, input int cfi,
+                                             input logic [NRB-1:0] rbmap);
+    logic [CW-1:0] c;
+    c = '0;
+    c[`MQR_CTX_SF_LSB+:`MQR_SF_W] = `MQR_SF_W'(sf);
+    c[`MQR_CTX_NSYM_LSB+:`MQR_SYM_W] = `MQR_SYM_W'(nsym);
+    c[`MQR_CTX_BW_LSB+:`MQR_BW_W] = `MQR_BW_1M4;
+    c[`MQR_CTX_PORTS_LSB+:`MQR_PORTS_W] = (ports == 4) ? `MQR_PORTS_4 : (ports == 2) ? `MQR_PORTS_2 : `MQR_PORTS_1;
+    c[`MQR_CTX_CFI_LSB+:`MQR_CTX_CFI_W] = `MQR_CTX_CFI_W'(cfi);
+    c[`MQR_CTX_RB_LSB+:NRB] = rbmap;
+    return c;
+  endfunction
+
+  // crs symbol positions of a group, below the number of downlink symbols
+  function automatic void crs_positions(input int group, input bit cp_ext, input int nsym, output int pos[$]);
+    int all[$];
+    pos = {};
+    if (group == 0) all = cp_ext ? '{0, 3, 6, 9} : '{0, 4, 7, 11};
+    else all = cp_ext ? '{1, 7} : '{1, 8};
+    foreach (all[i]) if (all[i] < nsym) pos.push_back(all[i]);
+  endfunction
+
+  function automatic bit is_crs(input int group, input bit cp_ext, input int nsym, input int ports, input int sym);
+    int pos[$];
+    if (group == 1 && ports != 4) return 1'b0;
+    crs_positions(group, cp_ext, nsym, pos);
+    foreach (pos[i]) if (pos[i] == sym) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int first_data(input int cfi);
+    return (cfi == 0) ? 1 : cfi;
+  endfunction
+
+  // the crs symbols whose estimates a data symbol waits for: itself when it is
+  // a crs symbol of the group, otherwise the later of two taps (section Time
+  // interpolation of the interpolator)
+  function automatic void needed(input int ctx, input int sym, output int need[$]);
+    need = {};
+    for (int g = 0; g < 2; g++) begin
+      int pos[$];
+      if (g == 1 && sc.ports[ctx] != 4) continue;
+      crs_positions(g, sc.cp_ext, sc.nsym[ctx], pos);
+      if (pos.size() == 0) continue;
+      if (sym < pos[0]) begin
+        need.push_back(pos[0]);
+        continue;
+      end
+      for (int i = 0; i < pos.size(); i++) begin
+        if (pos[i] == sym) need.push_back(sym);
+        else if (i + 1 < pos.size() && pos[i] < sym && sym < pos[i+1]) need.push_back(pos[i+1]);
+      end
+    end
+  endfunction
+
+  // data subcarriers of a symbol (section Data REs of the RE buffer)
+  function automatic void data_scs(input int ctx, input int sf, input int sym, output int scs[$]);
+    int nsymb;
+    int l;
+    int cell_id;
+    bit crs0;
+    bit crs1;
+    bit central;
+    scs = {};
+    nsymb = sc.cp_ext ? 6 : 7;
+    l = sym % nsymb;
+    cell_id = int'(cfg_cell_id);
+    if (sym < first_data(sc.cfi[ctx]) || sc.rbmap[ctx] == '0) return;
+    crs0 = (l == 0) || (l == nsymb - 3);
+    crs1 = (l == 1) && (sc.ports[ctx] == 4);
+    // synchronization and broadcast symbols cover the whole band at 1.4 MHz
+    central = ((sf == 0 || sf == 5) && (sym == nsymb - 2 || sym == nsymb - 1)) ||
+        (sf == 0 && sym >= nsymb && sym <= nsymb + 3);
+    if (central) return;
+    for (int s = 0; s < NSC; s++) begin
+      if (!sc.rbmap[ctx][s/12]) continue;
+      if (crs0 && sc.ports[ctx] == 1 && (s % 6) == (((l == 0) ? 0 : 3) + cell_id % 6) % 6) continue;
+      if (crs0 && sc.ports[ctx] != 1 && (s % 3) == cell_id % 3) continue;
+      if (crs1 && (s % 3) == cell_id % 3) continue;
+      scs.push_back(s);
+    end
+  endfunction
+
+  function automatic int est_slot_of(input int ctx, input int sym);
+    int pos[$];
+    crs_positions(0, sc.cp_ext, 14, pos);
+    foreach (pos[i]) if (pos[i] == sym) return i;
+    crs_positions(1, sc.cp_ext, 14, pos);
+    foreach (pos[i]) if (pos[i] == sym) return i + 2 * (ctx % 2);
+    return -1;
+  endfunction
+
+  function automatic int key_of(input int r, input int sf, input int sym);
+    return (r * 16 + sf) * 16 + sym;
+  endfunction
+
+  // expected output: symbols with data REs and tokens, in order
+  typedef struct {
+    bit token;
+    int ctx;
+    int sf;
+    int sym;
+    int scs[$];
+    logic [`MQR_RE_W-1:0] data[NA][NSC];
+  } expect_t;
+
+  expect_t expected[$];
+  expect_t building;
+  longint done_time[int];
+  int waits_beyond = 0;
+
+  // fft model
+  function automatic logic [6:0] bit_reverse(input logic [6:0] value);
+    for (int b = 0; b < 7; b++) bit_reverse[b] = value[6-b];
+  endfunction
+
+  function automatic logic [TW-1:0] make_tag(input int ant, input int ctx, input int sf, input int sym);
+    logic [TW-1:0] t;
+    t = '0;
+    t[`MQR_TAG_ANT_LSB+:`MQR_ANT_W] = `MQR_ANT_W'(ant);
+    t[`MQR_TAG_CTX_LSB+:`MQR_CTX_W] = `MQR_CTX_W'(ctx);
+    t[`MQR_TAG_EPOCH_LSB] = cfg_epoch;
+    t[`MQR_TAG_SF_LSB+:`MQR_SF_W] = `MQR_SF_W'(sf);
+    t[`MQR_TAG_SYM_LSB+:`MQR_SYM_W] = `MQR_SYM_W'(sym);
+    t[`MQR_TAG_CPEXT_LSB] = sc.cp_ext;
+    t[`MQR_TAG_EXP_LSB+:`MQR_EXP_W] = `MQR_EXP_W'(ant + 3);
+    return t;
+  endfunction
+
+  bit drained;
+
+  task automatic send_symbol(input int ctx, input int sf, input int sym, input int drain_bin);
+    building.token = 1'b0;
+    building.ctx = ctx;
+    building.sf = sf;
+    building.sym = sym;
+    data_scs(ctx, sf, sym, building.scs);
+    for (int a = 0; a < NA; a++) begin
+      while (!rb_slot_free[a]) @(posedge clk);
+      fft_slot_take[a] <= 1'b1;
+      @(posedge clk);
+      fft_slot_take[a] <= 1'b0;
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      for (int i = 0; i < NBIN; i++) begin
+        logic [6:0] k;
+        logic [`MQR_RE_W-1:0] value;
+        int s;
+        if (drain_bin >= 0 && a == NA - 1 && i == drain_bin) begin
+          drained = 1'b1;
+          s_bin_valid <= 1'b0;
+          return;
+        end
+        k = bit_reverse(7'(i));
+        value = {$urandom, $urandom};
+        s_bin_valid <= 1'b1;
+        s_bin_index <= `MQR_BIN_IDX_W'(k);
+        s_bin_first <= (i == 0);
+        s_bin_last <= (i == NBIN - 1);
+        s_bin_eos <= 1'b0;
+        s_bin_tag <= make_tag(a, ctx, sf, sym);
+        s_bin_data <= value;
+        if (k >= NBIN - NSC / 2) s = int'(k) - NBIN + NSC / 2;
+        else if (k >= 1 && k <= NSC / 2) s = int'(k) + NSC / 2 - 1;
+        else s = -1;
+        if (s >= 0) building.data[a][s] = value;
+        @(posedge clk);
+      end
+      s_bin_valid <= 1'b0;
+      s_bin_first <= 1'b0;
+      s_bin_last  <= 1'b0;
+    end
+    if (building.scs.size() != 0) expected.push_back(building);
+  endtask
+
+  task automatic send_token(input int ctx, input int sf);
+    expect_t t;
+    s_bin_valid <= 1'b1;
+    s_bin_eos <= 1'b1;
+    s_bin_first <= 1'b0;
+    s_bin_last <= 1'b0;
+    s_bin_tag <= make_tag(0, ctx, sf, 0);
+    t.token = 1'b1;
+    t.ctx = ctx;
+    t.sf = sf;
+    t.sym = 0;
+    expected.push_back(t);
+    @(posedge clk);
+    s_bin_valid <= 1'b0;
+    s_bin_eos   <= 1'b0;
+  endtask
+
+  // crs estimator model: est_done for each crs symbol once every antenna has
+  // delivered its last crs re, in arrival order, after a random delay
+  typedef struct {
+    int ctx;
+    int sf;
+    int sym;
+    longint due;
+  } done_t;
+  done_t done_queue[$];
+  int crs_lasts[int];
+  int done_waiting = 0;
+  int done_waiting_max = 0;
+
+  always @(posedge clk) begin
+    if (!cfg_input_en) begin
+      done_queue.delete();
+      crs_lasts.delete();
+    end else if (m_crs_valid && m_crs_last && `MQR_TAG_EPOCH(m_crs_tag) == cfg_epoch) begin
+      int k;
+      k = key_of(run, int'(`MQR_TAG_SF(m_crs_tag)), int'(`MQR_TAG_SYM(m_crs_tag)));
+      crs_lasts[k] = crs_lasts.exists(k) ? crs_lasts[k] + 1 : 1;
+      if (crs_lasts[k] == NA) begin
+        done_t d;
+        d.ctx = int'(`MQR_TAG_CTX(m_crs_tag));
+        d.sf = int'(`MQR_TAG_SF(m_crs_tag));
+        d.sym = int'(`MQR_TAG_SYM(m_crs_tag));
+        d.due = cycle + $urandom_range(sc.done_min, sc.done_max);
+        if (done_queue.size() != 0 && done_queue[$].due >= d.due) d.due = done_queue[$].due + 1;
+        done_queue.push_back(d);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    est_done <= 1'b0;
+    if (cfg_input_en && done_queue.size() != 0 && done_queue[0].due <= cycle) begin
+      done_t d;
+      d = done_queue.pop_front();
+      est_done <= 1'b1;
+      est_done_ctx <= `MQR_CTX_W'(d.ctx);
+      est_done_sym <= `MQR_SYM_W'(d.sym);
+      est_done_slot <= `MQR_EST_SLOT_W'(est_slot_of(d.ctx, d.sym));
+      done_time[key_of(run, d.sf, d.sym)] = cycle + 1;
+    end
+  end
+
+  // a sink with a random ready and a stall
+  longint stall_from = 0;
+  longint stall_until = 0;
+  wire [3:0] ring_used;
+  always @(posedge clk) begin
+    if (cycle >= stall_from && cycle < stall_until) m_re_ready <= 1'b0;
+    else m_re_ready <= ($urandom_range(0, 99) < sc.ready_pct);
+  end
+
+  // output check
+  int beat_index = 0;
+  int symbols_done = 0;
+  int tokens_done = 0;
+  always @(posedge clk) begin
+    if (rst_n && m_re_valid && m_re_ready && `MQR_TAG_EPOCH(m_re_tag) == cfg_epoch && cfg_input_en) begin
+      if (expected.size() == 0) begin
+        check(1'b0, "beat with nothing expected");
+      end else if (expected[0].token) begin
+        check(m_re_eos && int'(`MQR_TAG_SF(m_re_tag)) == expected[0].sf &&
+                  int'(`MQR_TAG_CTX(m_re_tag)) == expected[0].ctx,
+              $sformatf("token of subframe %0d expected, eos %0d sf %0d sym %0d sc %0d", expected[0].sf, m_re_eos,
+                        `MQR_TAG_SF(m_re_tag), `MQR_TAG_SYM(m_re_tag), m_re_sc));
+        void'(expected.pop_front());
+        tokens_done++;
+      end else begin
+        expect_t e;
+        int s;
+        int left;
+        e = expected[0];
+        s = e.scs[beat_index];
+        left = e.scs.size() - beat_index - 1;
+        check(!m_re_eos && int'(`MQR_TAG_SF(m_re_tag)) == e.sf && int'(`MQR_TAG_SYM(m_re_tag)) == e.sym &&
+                  int'(`MQR_TAG_CTX(m_re_tag)) == e.ctx && int'(m_re_sc) == s && int'(m_re_left) == left &&
+                  m_re_last == (left == 0),
+              $sformatf("sf %0d sym %0d re %0d: expected sc %0d left %0d, got eos %0d sf %0d sym %0d sc %0d left %0d",
+                        e.sf, e.sym, beat_index, s, left, m_re_eos, `MQR_TAG_SF(m_re_tag), `MQR_TAG_SYM(m_re_tag),
+                        m_re_sc, m_re_left));
+        for (int a = 0; a < NA; a++) begin
+          check(m_re_data[a*`MQR_RE_W+:`MQR_RE_W] == e.data[a][s],
+                $sformatf("sf %0d sym %0d sc %0d antenna %0d data", e.sf, e.sym, s, a));
+        end
+        if (beat_index == 0) begin
+          int need[$];
+          needed(e.ctx, e.sym, need);
+          foreach (need[i]) begin
+            int k;
+            k = key_of(run, e.sf, need[i]);
+            check(done_time.exists(k) && done_time[k] < cycle,
+                  $sformatf("sf %0d sym %0d left before the estimates of symbol %0d", e.sf, e.sym, need[i]));
+            if (need[i] > e.sym) waits_beyond++;
+          end
+        end
+        if (left == 0) begin
+          void'(expected.pop_front());
+          beat_index = 0;
+          symbols_done++;
+        end else begin
+          beat_index++;
+        end
+      end
+    end
+  end
+
+  // the cases the scenarios are built to reach
+  assign ring_used = u_dut.g_carrier[0].u_reader.alloc_seq_reg - u_dut.g_carrier[0].u_reader.rd_seq_reg;
+  wire alloc_now = u_dut.g_carrier[0].u_reader.alloc;
+  wire [3:0] alloc_sym = u_dut.g_carrier[0].u_reader.ev_sym;
+  int last_slot_syms[int];
+  int boundary_held = 0;
+  int estimated_unread = 0;
+  int estimated_unread_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cfg_input_en) begin
+      // a crs symbol written into the last free slot while the data before it waits
+      if (alloc_now && ring_used == 4'd7) last_slot_syms[int'(alloc_sym)] = 1;
+      if (alloc_now && alloc_sym == 4'd0 && ring_used >= 4'd2) boundary_held++;
+    end
+  end
+
+  // estimates that arrived for crs symbols still in the ring
+  int done_count = 0;
+  int crs_read = 0;
+  always @(posedge clk) begin
+    if (!cfg_input_en) begin
+      done_count <= 0;
+      crs_read <= 0;
+    end else begin
+      if (est_done) done_count <= done_count + 1;
+      if (u_dut.g_carrier[0].u_reader.free_entry && (|u_dut.g_carrier[0].u_reader.u_guard.free_self)) begin
+        crs_read <= crs_read + 1;
+      end
+    end
+    if (done_count - crs_read > estimated_unread_max) estimated_unread_max = done_count - crs_read;
+  end
+
+  // one scenario: contexts, subframes, then every expected beat must leave
+  task automatic run_scenario(input scenario_t s);
+    int sent;
+    int sf;
+    int syms;
+    int drain_bin;
+    sc = s;
+    run++;
+    last_slot_syms.delete();
+    boundary_held = 0;
+    estimated_unread_max = 0;
+    drained = 1'b0;
+    cfg_cp_ext <= s.cp_ext;
+    for (int c = 0; c < NCTX; c++) begin
+      ctx_table[c*CW+:CW] <= make_ctx((s.first_sf + c) % 10, s.nsym[c], s.ports[c], s.cfi[c], s.rbmap[c]);
+    end
+    cfg_epoch <= ~cfg_epoch;
+    @(posedge clk);
+    cfg_input_en <= 1'b1;
+    @(posedge clk);
+    stall_from = cycle + 64'(s.stall_at);
+    stall_until = stall_from + 64'(s.stall_cycles);
+    sent = 0;
+    for (int f = 0; f < s.subframes; f++) begin
+      int ctx;
+      ctx = f % NCTX;
+      sf = (s.first_sf + f) % 10;
+      for (int l = 0; l < s.nsym[ctx]; l++) begin
+        drain_bin = (s.drain_at == sent) ? 50 : -1;
+        send_symbol(ctx, sf, l, drain_bin);
+        sent++;
+        if (drained) break;
+        repeat ($urandom_range(0, s.gap_max)) @(posedge clk);
+      end
+      if (drained) break;
+      send_token(ctx, sf);
+    end
+    if (drained) begin
+      // the rest of the scenario starts again behind a clear
+      int held;
+      held = ring_used;
+      check(held >= 4, $sformatf("%s: drain met %0d symbols in the ring, at least 4 wanted", s.name, held));
+      cfg_input_en <= 1'b0;
+      repeat (8) @(posedge clk);
+      check(!rb_busy || m_re_valid, $sformatf("%s: busy 8 cycles after the input enable fell", s.name));
+      expected.delete();
+      beat_index = 0;
+      run++;
+      cfg_epoch <= ~cfg_epoch;
+      @(posedge clk);
+      cfg_input_en <= 1'b1;
+      @(posedge clk);
+      for (int f = 0; f < 2; f++) begin
+        int ctx;
+        ctx = f % NCTX;
+        sf = (s.first_sf + f) % 10;
+        for (int l = 0; l < s.nsym[ctx]; l++) begin
+          send_symbol(ctx, sf, l, -1);
+          repeat ($urandom_range(0, s.gap_max)) @(posedge clk);
+        end
+        send_token(ctx, sf);
+      end
+    end
+    while (expected.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    check(!rb_busy, $sformatf("%s: busy after its last beat", s.name));
+    if (s.full_sym >= 0) begin
+      int full_syms[$];
+      foreach (last_slot_syms[k]) full_syms.push_back(k);
+      check(last_slot_syms.exists(s.full_sym), $sformatf("%s: symbol %0d was never written into the last free slot",
+                                                         s.name, s.full_sym));
+      $display("%s: symbols written into the last free slot: %p", s.name, full_syms);
+    end
+    $display("%s: done at cycle %0d, %0d symbols and %0d tokens out, %0d waits for a later crs symbol, %0d subframe starts behind unread symbols, at most %0d estimates waiting",
+             s.name, cycle, symbols_done, tokens_done, waits_beyond, boundary_held, estimated_unread_max);
+    cfg_input_en <= 1'b0;
+    repeat (10) @(posedge clk);
+  endtask
+
+  function automatic scenario_t base(input string name, input bit cp_ext, input int ports, input int cfi);
+    scenario_t s;
+    s.name = name;
+    s.cp_ext = cp_ext;
+    for (int c = 0; c < NCTX; c++) begin
+      s.ports[c] = ports;
+      s.cfi[c] = cfi;
+      s.nsym[c] = cp_ext ? 12 : 14;
+      s.rbmap[c] = 6'b111111;
+    end
+    s.first_sf = 1;
+    s.subframes = 3;
+    s.done_min = 30;
+    s.done_max = 120;
+    s.ready_pct = 90;
+    s.stall_at = 0;
+    s.stall_cycles = 0;
+    s.drain_at = -1;
+    s.gap_max = 20;
+    s.full_sym = -1;
+    return s;
+  endfunction
+
+  initial begin
+    scenario_t s;
+    cfg_cell_id = `MQR_CELL_ID_W'($urandom_range(0, 503));
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // one port, cfi 1: symbols 1 to 3 wait for symbol 4, which is written into
+    // the last free slot behind the unread end of the subframe before
+    s = base("one_port_slots", 1'b0, 1, 1);
+    s.done_min = 300;
+    s.done_max = 600;
+    s.full_sym = 4;
+    s.ready_pct = 12;
+    run_scenario(s);
+
+    // four ports, cfi 1: symbols 2 to 7 wait for symbol 8, written into the last slot
+    s = base("four_port_slots", 1'b0, 4, 1);
+    s.done_min = 400;
+    s.done_max = 700;
+    s.full_sym = 8;
+    s.ready_pct = 12;
+    run_scenario(s);
+
+    // two ports, quick estimates, a slow sink: many estimates wait for the reader
+    s = base("two_port_queue", 1'b0, 2, 2);
+    s.done_min = 0;
+    s.done_max = 10;
+    s.ready_pct = 20;
+    s.gap_max = 0;
+    run_scenario(s);
+
+    // subframe boundary with the last symbols of the subframe before unread
+    s = base("boundary_stall", 1'b0, 4, 3);
+    s.stall_at = 3000;
+    s.stall_cycles = 4000;
+    s.subframes = 4;
+    s.full_sym = 0;
+    s.ready_pct = 12;
+    run_scenario(s);
+
+    // port counts that change from subframe to subframe, sparse allocations
+    s = base("port_change", 1'b0, 1, 2);
+    s.ports = '{4, 1, 2, 4};
+    s.cfi = '{1, 3, 2, 2};
+    s.rbmap = '{6'b000001, 6'b100000, 6'b000000, 6'b010010};
+    s.subframes = 6;
+    s.first_sf = 8;
+    run_scenario(s);
+
+    // a drain in the middle of a symbol while data symbols wait for symbol 8
+    s = base("drain_waiting", 1'b0, 4, 1);
+    s.done_min = 500;
+    s.done_max = 800;
+    s.drain_at = 8;
+    run_scenario(s);
+
+    // extended cp: crs symbols 0, 3, 6 and 9, and 1 and 7 for ports 2 and 3
+    s = base("extended_one_port", 1'b1, 1, 1);
+    s.done_min = 300;
+    s.done_max = 600;
+    s.full_sym = 3;
+    s.ready_pct = 12;
+    run_scenario(s);
+
+    // symbol 0 waits long for its estimates, so symbols 0 to 6 hold every other
+    // slot when symbol 7 is written
+    s = base("extended_four_port", 1'b1, 4, 1);
+    s.done_min = 1500;
+    s.done_max = 2500;
+    s.full_sym = 7;
+    run_scenario(s);
+
+    // shorter downlink parts: symbol 8 is past the last group 1 symbol, and
+    // group 0 ends at symbol 7
+    s = base("short_subframes", 1'b0, 4, 1);
+    s.nsym = '{9, 8, 12, 3};
+    s.subframes = 4;
+    s.done_min = 200;
+    s.done_max = 400;
+    run_scenario(s);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles, %0d beats still expected", cycle, expected.size());
+      failed++;
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+  end
+
+endmodule
