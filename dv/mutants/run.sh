@@ -22,6 +22,7 @@ unit_tests="
 tb_ctrl  dv/ctrl/ctrl.f   tb_ctrl  mqr_ctrl        300  -
 tb_fft   dv/fft/tb_fft.f  tb_fft   mqr_fft         900  dv/fft/fft_ref.c dv/model/mqr_model_fft.c -Idv/model +define+MQR_FFT_BITEXACT
 tb_pss   dv/pss/tb_pss.f  tb_pss   mqr_pss_search  900  dv/pss/tb_pss.c dv/model/mqr_model_pss.c -Idv/model
+tb_rb_gate dv/rb/tb_rb_gate.f tb_rb_gate mqr_re_buffer 300 -
 tb_eq_solve_small dv/eq/tb_eq_solve.f tb_eq_solve mqr_eq_solve 900 dv/eq/tb_eq_solve.c dv/model/mqr_model_mmse.c dv/model/mqr_model_eq.c -Idv/model -G MAX_LAYERS=2
 "
 top_limit=3600
