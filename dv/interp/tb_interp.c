@@ -21,9 +21,15 @@ int tb_interp_estimate(int addr, int antenna, int part)
     return value >> ((addr >> 8) % 9);
 }
 
+/* a spread of seven around a base per antenna, and one slot (port 1, slot 3) far
+   below, whose tap then shifts almost to its sign */
 int tb_interp_exponent(int addr, int antenna)
 {
-    return ((addr >> 8) * 13 + antenna * 5) % 62 - 32;
+    int base = antenna * 8 - 16;
+
+    if ((addr >> 8) == 7)
+        return -32;
+    return base + ((addr >> 8) * 5 + antenna) % 7 - 3;
 }
 
 int tb_interp_noise(int addr)

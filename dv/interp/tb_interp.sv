@@ -249,9 +249,15 @@ module tb_interp #(
     end
   end
 
+  function automatic int ports_of(input int ports_code);
+    return (ports_code == 2) ? 4 : (ports_code == 1) ? 2 : 1;
+  endfunction
+
   // channel of every beat against the model, from the same store
   int value_checks;
   int value_errors;
+  int value_count;
+  int value_nonzero;
 
   function automatic void check_channel();
     logic [CTX_W-1:0] c;
@@ -272,6 +278,12 @@ module tb_interp #(
       for (int p = 0; p < NP; p++) begin
         ok &= (int'($signed(m_ch_h[(a*NP+p)*RE_W+:18])) == h_re[a*4+p]);
         ok &= (int'($signed(m_ch_h[(a*NP+p)*RE_W+18+:18])) == h_im[a*4+p]);
+        if (h_re[a*4+p] != 0 || h_im[a*4+p] != 0) begin
+          value_nonzero++;
+        end
+      end
+      for (int p = 0; p < ports_of(int'(`MQR_CTX_PORTS(c))); p++) begin
+        value_count++;
       end
     end
     value_checks++;
@@ -345,7 +357,7 @@ module tb_interp #(
     int  slot;
     bit  ok;
     real rate;
-    ports = (ports_code == 2) ? 4 : (ports_code == 1) ? 2 : 1;
+    ports = ports_of(ports_code);
     ctx_table[ctx*CTX_W+:CTX_W] = context_word(ports_code, nsym, pa, scheme);
     expected = '{default: 0};
     for (int p = 0; p < ports; p++) begin
@@ -448,7 +460,13 @@ module tb_interp #(
       $display("ERROR: %0d REs without a ch beat", expected_sc.size());
       failed++;
     end
-    $display("%0d channel values compared with the model", value_checks);
+    // the comparison means little if most values round to zero
+    $display("%0d beats compared with the model, %0d of %0d active channel values nonzero",
+             value_checks, value_nonzero, value_count);
+    if (value_nonzero * 10 < value_count * 9) begin
+      $display("ERROR: fewer than 90%% of the channel values are nonzero");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_interp failed");
