@@ -238,6 +238,7 @@ module mqr_interp #(
   reg s4_valid_reg;
   reg s5_valid_reg;
   reg s6_valid_reg;
+  reg s7_valid_reg;
 
   reg [SIDE_W-1:0] p0_side_reg;
   reg [SIDE_W-1:0] p1_side_reg;
@@ -250,6 +251,7 @@ module mqr_interp #(
   reg [SIDE_W-1:0] s4_side_reg;
   reg [SIDE_W-1:0] s5_side_reg;
   reg [SIDE_W-1:0] s6_side_reg;
+  reg [SIDE_W-1:0] s7_side_reg;
 
   reg [NP-1:0] p0_active_reg;
   reg [NP-1:0] p1_active_reg;
@@ -294,6 +296,7 @@ module mqr_interp #(
   reg [NOISE_W-1:0] s4_noise_reg;
   reg [NOISE_W-1:0] s5_noise_reg;
   reg [NOISE_W-1:0] s6_noise_reg;
+  reg [NOISE_W-1:0] s7_noise_reg;
 
   // credits for the output fifo, held from the read stage on
   reg [LEVEL_W-1:0] inflight_reg;
@@ -468,6 +471,7 @@ module mqr_interp #(
       s4_valid_reg <= 1'b0;
       s5_valid_reg <= 1'b0;
       s6_valid_reg <= 1'b0;
+      s7_valid_reg <= 1'b0;
     end else begin
       if (p0_ready) begin
         p0_valid_reg <= in_keep;
@@ -488,6 +492,7 @@ module mqr_interp #(
       s4_valid_reg <= s3_valid_reg;
       s5_valid_reg <= s4_valid_reg;
       s6_valid_reg <= s5_valid_reg;
+      s7_valid_reg <= s6_valid_reg;
     end
   end
 
@@ -495,7 +500,7 @@ module mqr_interp #(
     if (!rst_n || flush) begin
       inflight_reg <= {LEVEL_W{1'b0}};
     end else begin
-      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, s6_valid_reg};
+      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, s7_valid_reg};
     end
   end
 
@@ -565,14 +570,16 @@ module mqr_interp #(
     s5_noise_reg <= s4_noise_reg;
     s6_side_reg <= s5_side_reg;
     s6_noise_reg <= s5_noise_reg;
+    s7_side_reg <= s6_side_reg;
+    s7_noise_reg <= s6_noise_reg;
   end
 
   // channel values
   localparam integer SUM_W = `MQR_BIN_W + SCALED_W + 2;
-  wire [NA*NP*2*SUM_W-1:0] s6_v;
+  wire [NA*NP*2*SUM_W-1:0] s7_v;
   wire [NA*NP*5-1:0] s3_lead;
-  wire [NA*NP*RE_W-1:0] s6_h_aligned;
-  wire [NA*EXP_W-1:0] s6_h_exp;
+  wire [NA*NP*RE_W-1:0] s7_h_aligned;
+  wire [NA*EXP_W-1:0] s7_h_exp;
 
   generate
     for (ga = 0; ga < NA; ga = ga + 1) begin : g_antenna
@@ -597,7 +604,7 @@ module mqr_interp #(
             .tap1_exp(bracket_exp[(B1*NA+ga)*EXP_W+:EXP_W]),
             .port_exp(port_exp[gp*EXP_W+:EXP_W]),
             .lead    (s3_lead[(ga*NP+gp)*5+:5]),
-            .v       (s6_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W])
+            .v       (s7_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W])
         );
       end
 
@@ -610,15 +617,15 @@ module mqr_interp #(
           .exp_in (port_exp),
           .lead_in(s3_lead[ga*NP*5+:NP*5]),
           .gain_in(s3_gain),
-          .v_in   (s6_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
-          .h_out  (s6_h_aligned[ga*NP*RE_W+:NP*RE_W]),
-          .exp_out(s6_h_exp[ga*EXP_W+:EXP_W])
+          .v_in   (s7_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
+          .h_out  (s7_h_aligned[ga*NP*RE_W+:NP*RE_W]),
+          .exp_out(s7_h_exp[ga*EXP_W+:EXP_W])
       );
     end
   endgenerate
 
   // output fifo
-  wire [OUT_W-1:0] fifo_in = {s6_noise_reg, s6_h_exp, s6_h_aligned, s6_side_reg};
+  wire [OUT_W-1:0] fifo_in = {s7_noise_reg, s7_h_exp, s7_h_aligned, s7_side_reg};
   wire [OUT_W-1:0] fifo_out;
   wire fifo_in_ready;
 
@@ -629,7 +636,7 @@ module mqr_interp #(
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (1'b0),
-      .s_valid(s6_valid_reg),
+      .s_valid(s7_valid_reg),
       .s_ready(fifo_in_ready),
       .s_data (fifo_in),
       .m_valid(m_ch_valid),

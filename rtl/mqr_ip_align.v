@@ -88,21 +88,27 @@ module mqr_ip_align #(
     end
   end
 
+  reg [NP*SHIFT_W-1:0] shift_d1_reg;
+  reg [EXP_W-1:0] exp_d1_reg;
+  reg [NP-1:0] active_d1_reg;
   reg [NP*SHIFT_W-1:0] shift_d_reg;
   reg [EXP_W-1:0] exp_d_reg;
   reg [NP-1:0] active_d_reg;
 
-  // one more cycle while the taps are aligned and summed
+  // two more cycles while the taps are aligned and summed
   always @(posedge clk) begin
-    shift_reg    <= shift_next;
-    exp_reg      <= e_out[EXP_W-1:0];
-    active_reg   <= active1_reg;
-    shift_d_reg  <= shift_reg;
-    exp_d_reg    <= exp_reg;
-    active_d_reg <= active_reg;
+    shift_reg     <= shift_next;
+    exp_reg       <= e_out[EXP_W-1:0];
+    active_reg    <= active1_reg;
+    shift_d1_reg  <= shift_reg;
+    exp_d1_reg    <= exp_reg;
+    active_d1_reg <= active_reg;
+    shift_d_reg   <= shift_d1_reg;
+    exp_d_reg     <= exp_d1_reg;
+    active_d_reg  <= active_d1_reg;
   end
 
-  // cycle 4: sat18((v + 2^(s-1)) >>> s) for s >= 1, formed as
+  // cycle 5: sat18((v + 2^(s-1)) >>> s) for s >= 1, formed as
   // ((v >>> (s - 1)) + 1) >>> 1 with the saturation decided on the shifted
   // value t, so that the increment is 19 bits wide; sat18(v) for s = 0
   function automatic [BIN_W-1:0] round_shift;

@@ -82,22 +82,31 @@ module mqr_ip_port #(
     shift1_d_reg <= shift1_reg;
   end
 
-  // aligned sum; a shift past the width leaves the sign
+  // aligned taps are registered ahead of their sum, because the shifter and
+  // a 42-bit add do not fit one cycle; a shift past the width leaves the sign
   wire signed [TAP_W-1:0] tap0_i = tap0_v[0+:TAP_W];
   wire signed [TAP_W-1:0] tap0_q = tap0_v[TAP_W+:TAP_W];
   wire signed [TAP_W-1:0] tap1_i = tap1_v[0+:TAP_W];
   wire signed [TAP_W-1:0] tap1_q = tap1_v[TAP_W+:TAP_W];
-  wire signed [TAP_W-1:0] aligned0_i = tap0_i >>> shift0_d_reg;
-  wire signed [TAP_W-1:0] aligned0_q = tap0_q >>> shift0_d_reg;
-  wire signed [TAP_W-1:0] aligned1_i = tap1_i >>> shift1_d_reg;
-  wire signed [TAP_W-1:0] aligned1_q = tap1_q >>> shift1_d_reg;
 
-  reg signed  [SUM_W-1:0] v_i_reg;
-  reg signed  [SUM_W-1:0] v_q_reg;
+  reg signed  [TAP_W-1:0] aligned0_i_reg;
+  reg signed  [TAP_W-1:0] aligned0_q_reg;
+  reg signed  [TAP_W-1:0] aligned1_i_reg;
+  reg signed  [TAP_W-1:0] aligned1_q_reg;
 
   always @(posedge clk) begin
-    v_i_reg <= aligned0_i + aligned1_i;
-    v_q_reg <= aligned0_q + aligned1_q;
+    aligned0_i_reg <= tap0_i >>> shift0_d_reg;
+    aligned0_q_reg <= tap0_q >>> shift0_d_reg;
+    aligned1_i_reg <= tap1_i >>> shift1_d_reg;
+    aligned1_q_reg <= tap1_q >>> shift1_d_reg;
+  end
+
+  reg signed [SUM_W-1:0] v_i_reg;
+  reg signed [SUM_W-1:0] v_q_reg;
+
+  always @(posedge clk) begin
+    v_i_reg <= aligned0_i_reg + aligned1_i_reg;
+    v_q_reg <= aligned0_q_reg + aligned1_q_reg;
   end
 
   assign v = {v_q_reg, v_i_reg};

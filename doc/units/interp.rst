@@ -344,18 +344,19 @@ place, the products of each tap are registered, and so are, per port,
 ``E_ap``, the alignment shifts ``E_ap - e_t``, ``E_ap + L_p + g_p`` and the
 largest active ``E_ap``. In the next cycle the products are summed to
 ``v_t`` and, in parallel, ``ch_h_exp`` and the shifts ``k`` are formed. The
-taps are aligned and summed to ``v`` in the cycle after, and the rounding of
-``v`` by ``k`` (done as ``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit
-increment, the saturation being decided on ``v >>> (k-1)``) feeds the
-output FIFO in the last cycle. Reads of the next RE are issued while earlier
+taps are shifted into alignment in the cycle after and summed to ``v`` in
+the next, because the shifter and the 42-bit sum together miss the clock at
+the slow corner. The rounding of ``v`` by ``k`` (done as
+``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit increment, the saturation being
+decided on ``v >>> (k-1)``) feeds the output FIFO in the last cycle. Reads of the next RE are issued while earlier
 reads are in flight, and take effect in issue order.
 
 From the cycle a beat is accepted to the cycle it can appear on ``m_ch`` the
-latency is 13 cycles plus one for every read beyond the first. The FIFO
+latency is 14 cycles plus one for every read beyond the first. The FIFO
 credit is held only from the read stage on, so a read stage busy with the
 reads of one RE does not hold the credits of the REs behind it. With the
-four-beat FIFO, a beat holds its credit for eight cycles when ``m_ch_ready``
-stays high, which limits the unit to one RE every two cycles. The lane needs
+four-beat FIFO, a beat holds its credit for ten cycles when ``m_ch_ready``
+stays high, which limits the unit to one RE every 2.5 cycles. The lane needs
 one RE every four cycles with any port count.
 
 The rates below were measured by the unit testbench (``interp_unit`` in
@@ -367,18 +368,18 @@ that the unit sustained with one and two ports before time interpolation.
 ===================================== ======= ================ =============
 case                                  taps    cycles per RE    limit
 ===================================== ======= ================ =============
-four ports, symbol 2                  2 and 2 2.441            4.00
-four ports, symbol 8                  2 and 1 2.332            4.00
-four ports, extended CP, symbol 10    2 and 2 2.441            4.00
-two ports, symbol 5                   2       2.249            3.25
-one port, symbol 2                    2       2.247            3.25
-one port, symbol 4                    1       2.247            3.25
+four ports, symbol 2                  2 and 2 2.664            4.00
+four ports, symbol 8                  2 and 1 2.555            4.00
+four ports, extended CP, symbol 10    2 and 2 2.664            4.00
+two ports, symbol 5                   2       2.499            3.25
+one port, symbol 2                    2       2.496            3.25
+one port, symbol 4                    1       2.496            3.25
 ===================================== ======= ================ =============
 
 The same testbench measures the latency of the first RE of a symbol, which
-reads every estimate of its brackets (16 cycles with one port and two taps,
-28 with four ports and two taps), and that of an RE without a read
-(13 cycles). It also checks that every estimate of every tap is read exactly
+reads every estimate of its brackets (17 cycles with one port and two taps,
+29 with four ports and two taps), and that of an RE without a read
+(14 cycles). It also checks that every estimate of every tap is read exactly
 once per symbol and nothing else is read, and compares the channel values,
 exponents and noise word of every beat with the model over an estimate store
 whose magnitudes and exponents differ from slot to slot.

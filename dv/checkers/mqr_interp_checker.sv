@@ -83,7 +83,7 @@ module mqr_interp_checker #(
   // the estimator gives one exponent per crs symbol and antenna; the
   // rd_*_reg inputs are bound to the fetch stage's delay line at the read
   // latency of the estimate read port (u_fetch.rd_*_d3_reg), and
-  // s3_valid_reg to the last pipeline stage before the fifo (s6_valid_reg)
+  // s3_valid_reg to the last pipeline stage before the fifo (s7_valid_reg)
   upper_exp_matches :
   assert property (rd_valid_reg && rd_upper_reg |-> est_rd_exp ==
       est_exp_reg[rd_bracket_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
@@ -116,7 +116,7 @@ bind mqr_interp mqr_interp_checker #(
     .m_ch_tag      (m_ch_tag),
     .m_ch_last     (m_ch_last),
     .m_ch_eos      (m_ch_eos),
-    .s3_valid_reg  (s6_valid_reg),
+    .s3_valid_reg  (s7_valid_reg),
     .fifo_in_ready (fifo_in_ready),
     .fifo_level    (fifo_level),
     .inflight_reg  (inflight_reg),
