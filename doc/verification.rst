@@ -76,7 +76,8 @@ tap   delay (Ts)   power (dB)
 The tap powers are normalized to a total of one for each antenna pair. Each
 tap fades as a sum of 12 sinusoids with random arrival angles and phases at
 the given Doppler frequency (300 Hz for the accuracy condition), and the
-gains are updated every 32 samples. The flat profile has one fixed
+gains are updated every 32 samples. The flat fading profile is tap 0 alone,
+fading the same way. The flat profile has one fixed
 unit-magnitude gain per antenna pair with a distinct phase. Two more flat
 profiles serve spatial multiplexing. In the rank-one profile every receive
 antenna sees the same gains, so the channel matrix has rank one. In the
@@ -92,6 +93,14 @@ noise. The SNR is the ratio of the CRS EPRE to the noise energy per RE at
 each receive antenna. The samples are then scaled so that a signal of four
 unit-power REs per subcarrier would have an RMS 12 dB below full scale,
 rounded and saturated to 16 bits.
+
+The transmitter also gives the true channel of every port, receive antenna,
+symbol and subcarrier, as a receiver with the nominal window sees it after
+ramp removal: each tap gain averaged over the useful part of the symbol as
+the channel applied it, the tap delays, and the delay that the drift has
+added at the centre of the window. The carrier offset is left out, because
+tracking removes it. On a static channel the LS estimates of the
+transmitter's own samples match it to within 10^-13.
 
 Testbench
 ---------
@@ -277,6 +286,22 @@ slip_earlier      small   the same 80 ppm fast, with earlier slips
 drain_quiet       small   a drain during an empty-allocation subframe with no LLR in flight;
                           ``CTRL``, ``EPOCH``, an empty queue, ``IDLE`` with every context free,
                           its interrupt and a FIFO peak of 0, then reception again
+large_doppler_\*  large   ``large_doppler_flat`` and ``large_doppler_multipath``: four-port
+                          SFBC-FSTD, 16QAM, at 300 Hz Doppler over the flat fading or the
+                          multipath profile at 40 dB SNR on both carriers; the interpolated
+                          channel of each port group against the transmitter's true channel,
+                          which must lie nearer than the most recent CRS symbol alone (see
+                          below)
+gating_1port      small   one port, the LLR sink held low from the first RE that the lane takes
+                          of symbol 8, 9, 10 or 11 of one subframe until the RE buffer is full,
+                          across four subframe boundaries, so that CRS symbol 4 of the next
+                          subframe waits outside a full buffer behind the previous subframe's
+                          unread symbols; at least one stall must leave symbol 4 outside,
+                          every LLR against the model, no input overflow
+gating_4port      small   the same on four ports with SFBC-FSTD, the stalls from symbols 12,
+                          13, 13 and 13, so that symbol 7 and then CRS symbol 8 wait outside a
+                          full buffer while data symbols 2 to 7 wait for symbol 8; at least
+                          one stall must leave symbol 7 or 8 outside
 ================= ======= ======================================================================
 
 The spatial-multiplexing tests run on the small build under their own name
@@ -315,6 +340,29 @@ never equalized.
 The hold tests give the carrier one subframe of two-layer closed-loop spatial
 multiplexing, so that a group has two beats. The signs of that subframe are
 not checked, and its order, its count and its values against the model are.
+
+In the Doppler tests the interpolator monitor hands the testbench, for every
+RE, the channel on ``ch`` and the model's channel from the most recent CRS
+symbol of each port group alone, computed from the same estimates. The
+testbench compares both with the transmitter's true channel. One real gain
+per carrier, the receive scaling, is fitted by least squares on the REs of
+the CRS symbols of each group, where the two estimates are equal (the test
+fails if they are not). The error of each estimate is then the mean squared
+distance from the scaled true channel relative to the channel power, taken
+per port group over the symbols between two CRS symbols and after the last.
+The test fails when, in a port group of a carrier, the interpolated channel
+is not nearer than the most recent CRS symbol, when a group had no such RE,
+or when a window slip would have moved the timing that the true channel
+assumes.
+
+The gating tests place each stall by the streams inside the receiver: it
+starts when the lane takes the first RE of the trigger symbol and ends once
+the FFT has committed no symbol of the carrier for 26,000 cycles, longer than
+a symbol and the scheduling jitter of two lanes, which happens only when
+the RE buffer has no free slot. The first symbol that the FFT commits after
+the stall is the one that waited outside the full buffer, and the test prints
+it with the symbol in which the lane stopped. The stalls break the latency
+limit by design, so these two tests do not check it.
 
 The first subframe after reception starts is received on the initial
 frequency word alone, because the CP correlation measures the offset during
@@ -382,6 +430,55 @@ subframe. It exits non-zero when the chain with no model stage misses the
 transmitted points by more than 10^-3 LSB. The equalizer section's error
 budget comes from this target.
 
+Time rule
+~~~~~~~~~
+
+``make time-rule`` builds ``dv/model/mqr_time_rule.c`` with the model and the
+transmitter and measures the channel estimate after the last CRS symbol of
+each port group with the two candidate rules, hold of the last CRS symbol
+and linear extrapolation from the last two, both through the model's tap
+function. It runs 20 MHz, normal CP, four ports and two receive antennas,
+three subframes of each of four transmitter seeds per condition, with exact
+demodulation (window 16 samples into the CP, ramp removed), LS estimates and
+linear interpolation in frequency, and compares every subcarrier with the
+transmitter's true channel. The carrier offset is off, as tracking removes
+it, and the window does not slip within the subframes measured. The program
+fails if a static flat channel is not estimated exactly or if the two rules
+differ in a CRS symbol of the group.
+
+The figures are the mean squared error relative to the channel power, in dB,
+noiseless and at 40 dB SNR (the SNR of the drift tests), over symbols 12 and
+13 for ports 0 and 1 and over symbols 9 to 13 for ports 2 and 3. The CRS
+column is the error in the CRS symbols of the group, where both rules take
+one tap, and shows the floor of the demodulation itself (the drift's
+resampler, and at 300 Hz the inter-carrier interference).
+
+================================= ====== ===== ======= ======= =======
+condition                         SNR    ports CRS     hold    extrap.
+================================= ====== ===== ======= ======= =======
+flat, no drift                    40 dB  0, 1  −41.7   −41.8   −38.6
+flat, no drift                    40 dB  2, 3  −41.7   −41.7   −38.1
+20 ppm, flat                      none   0, 1  −33.9   −21.9   −29.9
+20 ppm, flat                      none   2, 3  −36.0   −16.0   −24.4
+−20 ppm, flat                     40 dB  0, 1  −33.3   −22.3   −29.5
+−20 ppm, flat                     40 dB  2, 3  −35.0   −16.2   −24.2
+20 ppm, multipath 5 Hz            40 dB  0, 1  −31.8   −21.9   −28.6
+−20 ppm, multipath 5 Hz           40 dB  0, 1  −31.5   −22.3   −28.5
+−20 ppm, multipath 5 Hz           40 dB  2, 3  −32.2   −16.2   −23.8
+300 Hz, flat fading               none   0, 1  −27.4   −15.3   −22.1
+300 Hz, flat fading               40 dB  2, 3  −28.7    −9.7   −13.3
+300 Hz, multipath                 40 dB  0, 1  −27.3   −15.9   −22.1
+300 Hz, multipath                 40 dB  2, 3  −28.9    −9.9   −13.7
+================================= ====== ===== ======= ======= =======
+
+The program prints every condition at both SNRs. Extrapolation is 6 to
+8.5 dB nearer the true channel than hold under drift and for ports 0 and 1
+at 300 Hz, and 3.5 to 4 dB nearer for ports 2 and 3 at 300 Hz, where the channel turns too far
+over the five symbols after symbol 8 for a straight line to follow it
+well. Hold is better only on a static channel with noise, by about 3 dB,
+because the weights of extrapolation (up to 1.71 and −0.71) raise the noise
+of the estimates. The interpolator therefore extrapolates.
+
 Reference model
 ---------------
 
@@ -409,8 +506,9 @@ file                        contents
                             context fields
 ``mqr_model_crs.c``         Gold sequence, LS estimate, noise word, phase
                             statistics, CRS power words
-``mqr_model_interp.c``      CRS bracket and distance, frequency weights,
-                            amplitude ratio, channel of one RE
+``mqr_model_interp.c``      time taps of a port group, CRS bracket and
+                            distance, frequency weights, amplitude ratio,
+                            channel of one RE
 ``mqr_model_eq.c``          per-beat sums, SFBC pair step, reciprocal, symbol
                             scaling and SINR, and the spatial path of one
                             beat
@@ -427,6 +525,9 @@ file                        contents
 ``mqr_model_selftest.c``    stand-alone checks of the model itself
 ``mqr_budget.c``            error budget of the equalized point, a program
                             of its own that ``make budget`` builds
+``mqr_time_rule.c``         channel error after the last CRS symbol with
+                            hold and with extrapolation, a program of its
+                            own that ``make time-rule`` builds
 =========================== ==================================================
 
 ``mqr_model_fft`` takes N words with I in bits 15:0 and Q in bits 31:16 and
@@ -450,7 +551,12 @@ exponent of ten symbols of known power and peak under occupancy terms of 0
 to 11, with values worked out by hand from the FFT section. It compares the
 oscillator's correction table with the values printed in the Tracking
 section, and its rotation with the exact phase over 200,000 phases against a
-bound of 4·10^-5 of full scale rms. It compares the weight and amplitude
+bound of 4·10^-5 of full scale rms. It compares the time taps of every data symbol, both CP types, both port
+groups and every context with the weights printed in the Interpolator
+section, and checks a shorter downlink part of nine and of eleven symbols.
+One two-tap channel value (an extrapolation with two exponents and a
+weight sum that gives g = 2) is checked against its intermediate values
+worked out by hand from that section. It compares the weight and amplitude
 tables with the values
 printed in the Interpolator section and the reciprocal with its error bound
 of 1.07, and it runs a whole PSS search and a whole SSS detection on
@@ -557,7 +663,11 @@ monitor                input transaction         output transaction and what is 
 
 The interpolator is checked against the estimates that it read on
 ``est_rd``, and the CRS estimator against the model's own estimates, so an
-error in the estimate store shows in the ``crs_est`` monitor alone.
+error in the estimate store shows in the ``crs_est`` monitor alone. The
+monitor forms the taps of every port from the time rule of the Interpolator
+section (the symbol, the context's number of downlink symbols and its
+number), and each tap's bracket from the tap's own CRS symbol, and fails an
+RE whose estimates of some tap were never read from that tap's slot.
 
 The tracking monitor runs the timer of the tracking specification on every
 group head that the unit accepts, with the CP correlation of the acquisition
