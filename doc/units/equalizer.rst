@@ -410,19 +410,22 @@ scale. No FFT symbol of the run saturates.
 ======================== ========= ===========
 stage                    rms (LSB) worst (LSB)
 ======================== ========= ===========
-FFT                      0.012     0.142
-ramp removal             0.005     0.037
-oscillator               0.007     0.068
+FFT                      0.012     0.196
+ramp removal             0.005     0.050
+oscillator               0.007     0.095
 CRS estimator            0.000     0.000
-interpolator             0.004     0.024
-equalizer rounding       0.178     0.520
+interpolator             0.007     0.059
+equalizer rounding       0.179     0.519
 ======================== ========= ===========
 
-The whole chain lands 0.178 LSB rms and at most 0.583 LSB from the
+The interpolator interpolates and extrapolates in time. Extrapolation
+weights of up to 1.71 raise the share of the earlier stages in the symbols
+after the last CRS symbol, which the chain held before. The whole chain
+lands 0.178 LSB rms and at most 0.657 LSB from the
 transmitted points. The worst case is set by the rounding into the word of
 256QAM points whose exact value lies near a half LSB (level 13 is
 13·512/√170 = 510.49 LSB). The oscillator row is for a carrier with no
 frequency offset. With a 1 kHz offset matched by the frequency word
-(``BUDGET_CFO=1000``) the oscillator adds 0.026 LSB rms and 0.159 LSB worst,
-and the chain stays within 0.583 LSB. The CRS estimator adds nothing because
+(``BUDGET_CFO=1000``) the oscillator adds 0.026 LSB rms and 0.178 LSB worst,
+and the chain stays within 0.731 LSB. The CRS estimator adds nothing because
 its least-squares step is exact.
