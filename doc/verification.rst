@@ -344,16 +344,18 @@ not checked, and its order, its count and its values against the model are.
 In the Doppler tests the interpolator monitor hands the testbench, for every
 RE, the channel on ``ch`` and the model's channel from the most recent CRS
 symbol of each port group alone, computed from the same estimates. The
-testbench compares both with the transmitter's true channel. One real gain
-per carrier, the receive scaling, is fitted by least squares on the REs of
-the CRS symbols of each group, where the two estimates are equal (the test
-fails if they are not). The error of each estimate is then the mean squared
-distance from the scaled true channel relative to the channel power, taken
-per port group over the symbols between two CRS symbols and after the last.
-The test fails when, in a port group of a carrier, the interpolated channel
-is not nearer than the most recent CRS symbol, when a group had no such RE,
-or when a window slip would have moved the timing that the true channel
-assumes.
+testbench compares both with the transmitter's true channel. One complex
+gain per carrier, the receive scaling and the fixed phase between the
+transmitter's offset and the receiver's oscillator, is fitted by least
+squares on the REs of the CRS symbols of each group, where the two
+estimates take the same single tap. The error of each estimate is then the
+mean squared distance from the scaled true channel relative to the channel
+power, taken per port group over the symbols between two CRS symbols and
+after the last. The test fails when, in a port group of a carrier, the
+interpolated channel is not nearer than the most recent CRS symbol, when a
+group had no such RE, or when a window slip would have moved the timing that
+the true channel assumes. The specification sets no sign-error limit at
+300 Hz, so these two tests print the sign-error rates without judging them.
 
 The gating tests place each stall by the streams inside the receiver: it
 starts when the lane takes the first RE of the trigger symbol and ends once

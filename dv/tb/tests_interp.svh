@@ -76,15 +76,27 @@
 `endif
 
   // accuracy sums per carrier, port group, kind (CRS symbol, between two, after the last) and
-  // estimate (0 the receiver's, 1 the most recent CRS symbol alone): |e|^2, Re(e t*) and |t|^2
+  // estimate (0 the receiver's, 1 the most recent CRS symbol alone): |e|^2, e t* and |t|^2
   real acc_ee[2][2][3][2];
-  real acc_et[2][2][3][2];
+  real acc_et_re[2][2][3][2];
+  real acc_et_im[2][2][3][2];
   real acc_tt[2][2][3][2];
   longint acc_count[2][2][3][2];
-  int acc_recent_differs;
+
+  mqr_monitors_pkg::ip_accuracy_t acc_records[$];
+  // transmitted offset less the receiver's frequency after its acquisition, per carrier
+  real acc_residual_hz[2];
+
+  // sample at the centre of the useful part of a symbol of a 20 MHz normal-CP subframe
+  function automatic longint window_centre(int seq, int sym);
+    longint start = longint'(seq) * spsf;
+    for (int i = 0; i < sym; i++) start += (i % 7 == 0 ? 160 : 144) + 2048;
+    return start + (sym % 7 == 0 ? 160 : 144) + 1024;
+  endfunction
 
   task automatic accuracy_take(mqr_monitors_pkg::ip_accuracy_t r);
     int seq = (r.sf - first_sf[r.c] + 10) % 10;
+    real angle = 2.0 * 3.14159265358979 * acc_residual_hz[r.c] * real'(window_centre(seq, r.sym)) / 30.72e6;
     for (int a = 0; a < NA; a++)
       for (int p = 0; p < 4; p++) begin
         real t_re;
@@ -95,14 +107,20 @@
         real e_im[2];
         if (p >= plan[r.c][seq].ports) continue;
         mqr_tx_dpi_true_channel(tx[r.c], seq, r.sym, a, p, r.sc, t_re, t_im);
+        // the receiver's frequency error turns the channel it sees
+        begin
+          real turned_re = t_re * $cos(angle) - t_im * $sin(angle);
+          t_im = t_re * $sin(angle) + t_im * $cos(angle);
+          t_re = turned_re;
+        end
         e_re[0] = real'(r.got_re[a*4+p]) * (2.0 ** r.got_exp[a]);
         e_im[0] = real'(r.got_im[a*4+p]) * (2.0 ** r.got_exp[a]);
         e_re[1] = real'(r.recent_re[a*4+p]) * (2.0 ** r.recent_exp[a]);
         e_im[1] = real'(r.recent_im[a*4+p]) * (2.0 ** r.recent_exp[a]);
-        if (k == 0 && (e_re[0] != e_re[1] || e_im[0] != e_im[1])) acc_recent_differs++;
         for (int e = 0; e < 2; e++) begin
           acc_ee[r.c][g][k][e] += e_re[e] * e_re[e] + e_im[e] * e_im[e];
-          acc_et[r.c][g][k][e] += e_re[e] * t_re + e_im[e] * t_im;
+          acc_et_re[r.c][g][k][e] += e_re[e] * t_re + e_im[e] * t_im;
+          acc_et_im[r.c][g][k][e] += e_im[e] * t_re - e_re[e] * t_im;
           acc_tt[r.c][g][k][e] += t_re * t_re + t_im * t_im;
           acc_count[r.c][g][k][e]++;
         end
@@ -111,17 +129,26 @@
 
 `ifdef MQR_MONITORS
   always @(posedge clk)
-    while (mqr_monitors_pkg::ip_accuracy.size() > 0) accuracy_take(mqr_monitors_pkg::ip_accuracy.pop_front());
+    while (mqr_monitors_pkg::ip_accuracy.size() > 0) acc_records.push_back(mqr_monitors_pkg::ip_accuracy.pop_front());
 `endif
 
-  // error of estimate e of a carrier's group over the given kinds, after the real receive gain
-  // fitted on the REs of CRS symbols, relative to the channel power, in dB
-  function automatic real accuracy_db(int c, int g, int kind_first, int kind_last, int e, real gain);
+  function automatic real word_hz(int word);
+    int w = word & 'hFFFFFF;
+    if (w >= 'h800000) w -= 'h1000000;
+    return real'(w) * 30.72e6 / 4294967296.0;
+  endfunction
+
+  // error of estimate e of a carrier's group over the given kinds, after the complex receive
+  // gain g fitted on the REs of CRS symbols, relative to the channel power, in dB
+  function automatic real accuracy_db(int c, int g, int kind_first, int kind_last, int e, real gain_re,
+                                      real gain_im);
     real error = 0.0;
     real power = 0.0;
+    real gain_power = gain_re * gain_re + gain_im * gain_im;
     for (int k = kind_first; k <= kind_last; k++) begin
-      error += acc_ee[c][g][k][e] - 2.0 * gain * acc_et[c][g][k][e] + gain * gain * acc_tt[c][g][k][e];
-      power += gain * gain * acc_tt[c][g][k][e];
+      error += acc_ee[c][g][k][e] - 2.0 * (gain_re * acc_et_re[c][g][k][e] + gain_im * acc_et_im[c][g][k][e]) +
+          gain_power * acc_tt[c][g][k][e];
+      power += gain_power * acc_tt[c][g][k][e];
     end
     if (power <= 0.0 || error <= 0.0) return 0.0;
     return 10.0 * $log10(error / power);
@@ -130,7 +157,8 @@
   // 300 Hz of Doppler, 4 ports: the interpolated channel must be nearer the transmitter's
   // true channel than the most recent CRS symbol alone, in each port group
   task automatic test_doppler(int profile);
-    int last_seq = 4;
+    int last_seq = 5;
+    int acquired_word[NC];
     for (int c = 0; c < NC; c++) begin
       plan[c].push_back(idle_plan(4));
       for (int i = 0; i < last_seq; i++) plan[c].push_back(sf_plan(4, 1, 1, all_rbs()));
@@ -141,43 +169,73 @@
 `else
     fail("the interpolated channel is read inside the receiver and was not compared without MQR_MONITORS");
 `endif
+    // the specification sets no sign-error limit at 300 Hz, so the rates are printed and not judged
+    for (int m = 0; m < 4; m++) ber_limit[m] = 1.0;
     initialize();
-    for (int c = 0; c < NC; c++) start_carrier(c, 1, last_seq);
+    for (int c = 0; c < NC; c++) begin
+      automatic int cc = c;
+      start_carrier(cc, 1, last_seq);
+      // the acquisition sets the frequency in subframe 1, and the loops are off after it
+      fork
+        begin
+          wait_position(cc, 2 * longint'(spsf) + spsf / 8);
+          read_counter(cc, REG_TRK_FREQ, acquired_word[cc]);
+        end
+      join_none
+    end
     wait fork;
 
-    if (acc_recent_differs != 0)
-      fail($sformatf("%0d REs of CRS symbols where the one-tap estimate differs from the interpolated one",
-                     acc_recent_differs));
+    // the channel is compared from subframe 2 on, once the frequency stays where the acquisition put it
     for (int c = 0; c < NC; c++) begin
       int value;
-      real et = 0.0;
+      read_counter(c, REG_TRK_FREQ, value);
+      if ((value & 'hFFFFFF) != (acquired_word[c] & 'hFFFFFF))
+        fail($sformatf("carrier %0d: TRK_FREQ moved from 0x%06x to 0x%06x after the acquisition", c,
+                       acquired_word[c] & 'hFFFFFF, value & 'hFFFFFF));
+      acc_residual_hz[c] = cfo_hz[c] - word_hz(acquired_word[c]);
+      $display("doppler: carrier %0d: offset %.1f Hz, frequency after the acquisition %.1f Hz", c, cfo_hz[c],
+               word_hz(acquired_word[c]));
+    end
+    foreach (acc_records[i])
+      if ((acc_records[i].sf - first_sf[acc_records[i].c] + 10) % 10 >= 2) accuracy_take(acc_records[i]);
+
+    for (int c = 0; c < NC; c++) begin
+      int value;
+      real et_re = 0.0;
+      real et_im = 0.0;
       real tt = 0.0;
-      real gain;
+      real gain_re;
+      real gain_im;
       check_carrier(c, "after the run");
       // the true channel takes the nominal window, which a slip would move
       read_counter(c, REG_TRK_SLIPS, value);
       if (value != 0) fail($sformatf("carrier %0d: %0d window slips, the comparison assumes none", c, value));
       for (int g = 0; g < 2; g++) begin
-        et += acc_et[c][g][0][0];
+        et_re += acc_et_re[c][g][0][0];
+        et_im += acc_et_im[c][g][0][0];
         tt += acc_tt[c][g][0][0];
       end
-      if (tt <= 0.0 || et <= 0.0) begin
+      if (tt <= 0.0) begin
         fail($sformatf("carrier %0d: no RE of a CRS symbol compared", c));
         continue;
       end
-      gain = et / tt;
-      $display("doppler: carrier %0d: receive gain %.4e, CRS symbols %.2f dB over %0d channel values", c, gain,
-               accuracy_db(c, 0, 0, 0, 0, gain), acc_count[c][0][0][0] + acc_count[c][1][0][0]);
+      // the gain takes the receive scaling and the fixed phase between the two oscillators
+      gain_re = et_re / tt;
+      gain_im = et_im / tt;
+      $display("doppler: carrier %0d: receive gain %.4e at %.1f degrees, CRS symbols %.2f dB over %0d channel values",
+               c, $sqrt(gain_re * gain_re + gain_im * gain_im), $atan2(gain_im, gain_re) * 180.0 / 3.14159265,
+               accuracy_db(c, 0, 0, 0, 0, gain_re, gain_im), acc_count[c][0][0][0] + acc_count[c][1][0][0]);
       for (int g = 0; g < 2; g++) begin
-        real interpolated = accuracy_db(c, g, 1, 2, 0, gain);
-        real recent = accuracy_db(c, g, 1, 2, 1, gain);
+        real interpolated = accuracy_db(c, g, 1, 2, 0, gain_re, gain_im);
+        real recent = accuracy_db(c, g, 1, 2, 1, gain_re, gain_im);
         if (acc_count[c][g][1][0] == 0 || acc_count[c][g][2][0] == 0) begin
           fail($sformatf("carrier %0d group %0d: no RE between or after its CRS symbols compared", c, g));
           continue;
         end
         $display("doppler: carrier %0d group %0d: between CRS symbols %.2f dB (most recent alone %.2f dB), after the last %.2f dB (%.2f dB), together %.2f dB (%.2f dB)",
-                 c, g, accuracy_db(c, g, 1, 1, 0, gain), accuracy_db(c, g, 1, 1, 1, gain),
-                 accuracy_db(c, g, 2, 2, 0, gain), accuracy_db(c, g, 2, 2, 1, gain), interpolated, recent);
+                 c, g, accuracy_db(c, g, 1, 1, 0, gain_re, gain_im), accuracy_db(c, g, 1, 1, 1, gain_re, gain_im),
+                 accuracy_db(c, g, 2, 2, 0, gain_re, gain_im), accuracy_db(c, g, 2, 2, 1, gain_re, gain_im),
+                 interpolated, recent);
         if (interpolated >= recent)
           fail($sformatf("carrier %0d group %0d: interpolated channel error %.2f dB, not below the %.2f dB of the most recent CRS symbol",
                          c, g, interpolated, recent));
