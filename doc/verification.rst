@@ -373,20 +373,16 @@ cfo_half_spacing), the signs of that subframe are not checked, and its order
 and count are.
 
 In every drift test the slips matched the drift within one sample and the
-tracking monitor found no mismatch, but the 16QAM sign-error rate is above
-its limit of 10^-4 in drift_pos_flat (4.9·10^-4), drift_neg_flat
-(4.8·10^-4), drift_neg_multipath (2.0·10^-4), large_drift_pos_flat
-(4.2·10^-4) and large_drift_neg_flat (3.9·10^-4), measured by ``make
-test``. These tests are known issues. Diagnostic runs on the same seeds,
-outside ``make test``, with a sink that printed every error, put all
-205 errors of drift_pos_flat in symbols 3 and 10, 201 of them within 100
-subcarriers of a band edge, and 85 of the 86 of drift_neg_multipath in the
-same symbols, 83 of them within 100 subcarriers of an edge. Without the
-frequency offset, drift_pos_flat still gave 198 errors (at the earlier gains
-0x6262, where it gave 203 with the offset). Symbols 3 and 10 are the furthest
-from the CRS symbol whose estimate they use, and the drift over that distance
-is the one that the tracking specification says the loops cannot correct
-(section Loop gains). The other three drift tests pass on their seeds.
+tracking monitor found no mismatch. With time interpolation, drift_pos_flat,
+drift_neg_flat, drift_neg_multipath, large_drift_pos_flat and
+large_drift_neg_flat were run again through ``dv/run_tests.sh``: the slips
+were again within one sample, no monitor found a mismatch, and no 16QAM sign
+error was made (421,824 bits on the small build, 843,648 on the large build,
+limit 10^-4). The other three drift tests were not run again with it.
+Before it, the same tests gave 2.0·10^-4 to 4.9·10^-4, all in symbols 3 and
+10 near the band edges, which then took the estimate of a CRS symbol three
+symbols earlier and so the drift over that distance, which the tracking
+specification says the loops cannot correct (section Loop gains).
 
 The software model writes ``GAIN`` = 4096 (unity), ``LLR_SCALE`` = 16 (1.0),
 ``BACKOFF`` = 16 samples and ``DC_SHIFT`` = 0. In flat_points and
