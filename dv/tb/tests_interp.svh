@@ -30,12 +30,16 @@
   int wait_llr[$];
 
 `ifdef MQR_MONITORS
+  // locals are assigned, not initialized, because a static initializer runs once
   always @(posedge clk) begin
     logic [`MQR_TAG_W-1:0] tag;
+    int c;
+    int key;
+    bit re_take;
     tag = dut.u_rx.u_monitors.bin_tag;
-    if (dut.u_rx.u_monitors.bin_valid === 1'b1) begin
-      int c = int'(`MQR_TAG_CARRIER(tag));
-      if ((dut.u_rx.u_monitors.bin_first || dut.u_rx.u_monitors.bin_eos) && `MQR_TAG_ANT(tag) == 0 && c < NC) begin
+    c = int'(`MQR_TAG_CARRIER(tag));
+    if (dut.u_rx.u_monitors.bin_valid === 1'b1 && c < NC) begin
+      if ((dut.u_rx.u_monitors.bin_first || dut.u_rx.u_monitors.bin_eos) && `MQR_TAG_ANT(tag) == 0) begin
         last_bin_first[c] = cycle;
         last_bin_tag[c] = tag;
       end
@@ -52,22 +56,22 @@
         bin_events.push_back(e);
       end
     end
-    for (int c = 0; c < NC; c++) begin
-      bit re_take = dut.u_rx.u_monitors.re_valid[c] && dut.u_rx.u_monitors.re_ready[c];
-      tag = dut.u_rx.u_monitors.re_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
-      if (re_take && !dut.u_rx.u_monitors.re_eos[c]) begin
-        int key = int'(`MQR_TAG_SF(tag)) * 16 + int'(`MQR_TAG_SYM(tag));
-        last_re_tag[c] = tag;
+    for (int n = 0; n < NC; n++) begin
+      re_take = dut.u_rx.u_monitors.re_valid[n] && dut.u_rx.u_monitors.re_ready[n];
+      tag = dut.u_rx.u_monitors.re_tag[n*`MQR_TAG_W+:`MQR_TAG_W];
+      if (re_take && !dut.u_rx.u_monitors.re_eos[n]) begin
+        key = int'(`MQR_TAG_SF(tag)) * 16 + int'(`MQR_TAG_SYM(tag));
+        last_re_tag[n] = tag;
         if (latency_trace) begin
-          if (!re_spans[c].exists(key)) re_spans[c][key].first = cycle;
-          re_spans[c][key].last = cycle;
+          if (!re_spans[n].exists(key)) re_spans[n][key].first = cycle;
+          re_spans[n][key].last = cycle;
         end
       end
       if (latency_trace) begin
-        int before_re = wait_re[c].size() ? wait_re[c][$] : 0;
-        int before_dm = wait_dm[c].size() ? wait_dm[c][$] : 0;
-        wait_re[c].push_back(before_re + int'(dut.u_rx.u_monitors.re_valid[c] && !dut.u_rx.u_monitors.re_ready[c]));
-        wait_dm[c].push_back(before_dm + int'(dut.u_rx.u_monitors.dm_valid[c] && !dut.u_rx.u_monitors.dm_ready[c]));
+        wait_re[n].push_back((wait_re[n].size() ? wait_re[n][$] : 0) +
+                             int'(dut.u_rx.u_monitors.re_valid[n] && !dut.u_rx.u_monitors.re_ready[n]));
+        wait_dm[n].push_back((wait_dm[n].size() ? wait_dm[n][$] : 0) +
+                             int'(dut.u_rx.u_monitors.dm_valid[n] && !dut.u_rx.u_monitors.dm_ready[n]));
       end
     end
     if (latency_trace)
