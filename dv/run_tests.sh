@@ -27,6 +27,8 @@ drain_llr_hold   small 59  3500000
 reset_fft        small 60  3000000
 reset_llr_hold   small 61  3000000
 large_slip       large 34  3000000
+large_drift_pos_flat      large 44  3000000
+large_drift_neg_flat      large 45  3000000
 large_drift_pos_multipath large 46  3000000
 large_drift_neg_multipath large 47  3000000
 large_mmse_flat_points  large 70  4000000
@@ -48,7 +50,10 @@ mmse_cl2                small 81  3200000
 mmse_cl4                small 82  3200000
 mmse_ol                 small 83  2500000
 mmse_multipath          small 84  2500000
+drift_pos_flat      small 40  3000000
+drift_neg_flat      small 41  3000000
 drift_pos_multipath small 42  3000000
+drift_neg_multipath small 43  3000000
 drain            small 20  3800000
 port_change      small 16  2600000
 large_basic      large 31  2500000
