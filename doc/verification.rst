@@ -331,6 +331,15 @@ subframes the mean LLR magnitude must be at most a quarter of that of the
 one-layer reference subframe. Every LLR group must arrive, with no input
 overflow, and the signs are not checked after the reference subframe.
 
+large_mmse_latency also prints the tail of its worst subframe, in cycles from
+that subframe's last input sample: the first and last bin of symbols 8, 11
+and 13 of every antenna of both carriers on the ``bin`` stream, the start of
+every FFT item (tokens included) from two symbols before that sample to the
+last LLR, the first and last RE that each lane takes of symbols 8 to 13 on
+the ``re`` stream, and, up to the last LLR, the cycles in which each lane's
+``re`` stream and each demapper output waited on their ready and those in
+which the LLR port waited on the sink.
+
 mmse_flat_points compares every beat of the ``eq`` stream of every carrier
 with the transmitted RE of the transmitter's records, as flat_points does,
 on every layer: I and Q of each layer below the layer count within one LSB,
