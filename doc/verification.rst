@@ -382,13 +382,11 @@ cfo_half_spacing), the signs of that subframe are not checked, and its order
 and count are.
 
 In every drift test the slips matched the drift within one sample and the
-tracking monitor found no mismatch. With time interpolation, drift_pos_flat,
-drift_neg_flat, drift_neg_multipath, large_drift_pos_flat and
-large_drift_neg_flat were run again through ``dv/run_tests.sh``: the slips
-were again within one sample, no monitor found a mismatch, and no 16QAM sign
-error was made (421,824 bits on the small build, 843,648 on the large build,
-limit 10^-4). The other three drift tests were not run again with it.
-Before it, the same tests gave 2.0·10^-4 to 4.9·10^-4, all in symbols 3 and
+tracking monitor found no mismatch. With time interpolation all eight were
+run again through ``dv/run_tests.sh``: the slips were again within one
+sample, no monitor found a mismatch, and no 16QAM sign error was made
+(421,824 bits on the small build, 843,648 on the large build, limit 10^-4).
+Before it, five of them gave 2.0·10^-4 to 4.9·10^-4, all in symbols 3 and
 10 near the band edges, which then took the estimate of a CRS symbol three
 symbols earlier and so the drift over that distance, which the tracking
 specification says the loops cannot correct (section Loop gains).
