@@ -39,6 +39,10 @@ large_mmse_cl2          large 74  3200000
 large_mmse_ol           large 75  3200000
 large_mmse_multipath    large 76  3200000
 large_mmse_latency      large 77  2500000
+large_doppler_flat      large 94  2800000
+large_doppler_multipath large 95  2800000
+gating_1port            small 96  3500000
+gating_4port            small 97  3500000
 mmse_flat_points        small 78  4000000
 mmse_port_change        small 79  4000000
 mmse_rank_one           small 80  3200000
@@ -78,7 +82,9 @@ fft_unit         unit  1   0
 fft_unit_small   unit  2   0
 eq_solve_unit    unit  1   0
 eq_gram_unit     unit  1   0
+rb_gate_unit     unit  1   0
 eq_gram_unit_small unit 2  0
+interp_unit      unit  1   0
 eq_solve_unit_small unit 2 0
 model_selftest   c     1   0
 tx_selftest      c     1   0
@@ -88,12 +94,6 @@ ctrl_small       unit  2   0
 
 # expected to fail now: name, then the reason
 known_issues="
-drift_pos_flat   16QAM sign-error rate 4.9e-4 at 20 ppm, limit 1e-4: the errors lie in symbols 3 and 10 at the band edges, from the drift since the CRS symbol whose estimate they use, which the loops cannot correct; slips and bit-exactness pass
-drift_neg_flat   the same as drift_pos_flat at -20 ppm, 4.8e-4
-drift_neg_multipath the same as drift_pos_flat over the multipath channel at -20 ppm, 2.0e-4
-large_drift_pos_flat the same as drift_pos_flat on both carriers of the large build, 4.2e-4
-large_drift_neg_flat the same as drift_neg_flat on both carriers of the large build, 3.9e-4
-large_mmse_flat_points 4 of 205,336 REs land 1.003 to 1.039 LSB from the transmitted point, limit 1 LSB, all in symbol 7 in open loop on four ports with three or four layers; the equalizer and demapper agree bit for bit with the model, and an exact solve of the same equalizer inputs already lands up to 0.555 LSB off, so most of the error comes from the port 2 and 3 estimates, six symbols old in symbol 7 without time interpolation
 large_mmse_multipath 64QAM sign-error rate 1.07e-3, limit 1e-3, over the subframes with fewer layers than antennas (a zero LLR counts as an error); the equalizer and demapper agree bit for bit with the model
 "
 
@@ -109,8 +109,10 @@ unit_words() {
     fft_unit) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT" ;;
     fft_unit_small) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT -G NUM_CARRIERS=1 -G NUM_ANTENNAS=2 --two-state=random:2 --two-state-module mqr_fft" ;;
     pss_unit) echo "$root/dv/pss/tb_pss.f tb_pss $root/dv/pss/tb_pss.c $root/dv/model/mqr_model_pss.c +seed=1" ;;
+    rb_gate_unit) echo "$root/dv/rb/tb_rb_gate.f tb_rb_gate" ;;
     eq_gram_unit) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c" ;;
     eq_gram_unit_small) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_eq_gram" ;;
+    interp_unit) echo "$root/dv/interp/tb_interp.f tb_interp $root/dv/interp/tb_interp.c $root/dv/model/mqr_model_interp.c $root/dv/model/mqr_model_rb.c -I$root/dv/model" ;;
     eq_solve_unit) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model" ;;
     eq_solve_unit_small) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model -G MAX_LAYERS=2 --two-state=random:2 --two-state-module mqr_eq_solve" ;;
     esac
