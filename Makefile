@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test test-suite test-verilator coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test test-suite test-verilator throughput coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -45,6 +45,11 @@ search:
 search-ci:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell" JOBS=7 \
 	    $(POOL_RUN) dv/search/run_search.sh
+
+# the full sustained-throughput run, 20 subframes on both carriers; make test
+# runs its short form
+throughput:
+	BUILD_DIR=$(abspath $(BUILD_DIR))/throughput TESTS=large_throughput dv/run_tests.sh
 
 # every test of the suite by default
 VERILATOR_TESTS ?=

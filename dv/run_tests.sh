@@ -39,6 +39,7 @@ large_mmse_cl2          large 74  3200000
 large_mmse_ol           large 75  3200000
 large_mmse_multipath    large 76  3200000
 large_mmse_latency      large 77  2500000
+large_throughput_short  large 96  2000000
 mmse_flat_points        small 78  4000000
 mmse_port_change        small 79  4000000
 mmse_rank_one           small 80  3200000
@@ -84,6 +85,11 @@ model_selftest   c     1   0
 tx_selftest      c     1   0
 ctrl_large       unit  1   0
 ctrl_small       unit  2   0
+"
+
+# run only when named in TESTS, because they take too long for every landing
+outside_suite="
+large_throughput        large 96  8000000
 "
 
 # expected to fail now: name, then the reason
@@ -158,6 +164,7 @@ run_one() {
     echo "$status" >"$build/$name.status"
 }
 
+[ -n "$only" ] && tests="$tests$outside_suite"
 selected=$(echo "$tests" | awk -v only="$only" 'NF == 4 && (only == "" || index(" " only " ", " " $1 " "))')
 while read -r name kind seed budget; do
     [ -n "$name" ] && rm -f "$build/$name.status" "$build/$name.log" "$build/$name.time"

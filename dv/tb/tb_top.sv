@@ -1286,6 +1286,7 @@ module tb;
 `include "tests_cover.svh"
 `include "tests_trk.svh"
 `include "tests_mmse.svh"
+`include "tests_throughput.svh"
 `include "tests_cover2.svh"
 
   initial begin
@@ -1394,6 +1395,7 @@ module tb;
           "large_mmse_cl2", "large_mmse_cl4", "large_mmse_ol", "large_mmse_multipath", "large_mmse_port_change",
           "large_mmse_rank_one", "large_mmse_flat_points", "large_mmse_latency":
       fork run_mmse(test_name); start_streams(); join
+      "large_throughput", "large_throughput_short": fork run_throughput(test_name); start_streams(); join
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
