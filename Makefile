@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test test-suite test-verilator throughput coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test test-suite test-verilator throughput accuracy coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -50,6 +50,10 @@ search-ci:
 # runs its short form
 throughput:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/throughput TESTS=large_throughput dv/run_tests.sh
+
+# SINR of the equalized points against the NumPy model, every mode at two input levels
+accuracy:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/numpy/run_accuracy.sh
 
 # every test of the suite by default
 VERILATOR_TESTS ?=

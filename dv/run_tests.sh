@@ -83,6 +83,7 @@ eq_gram_unit_small unit 2  0
 eq_solve_unit_small unit 2 0
 model_selftest   c     1   0
 tx_selftest      c     1   0
+numpy_selftest   py    1   0
 ctrl_large       unit  1   0
 ctrl_small       unit  2   0
 "
@@ -145,6 +146,10 @@ run_one() {
         else
             status=1
         fi
+        ;;
+    py)
+        python3 "$root/dv/numpy/selftest.py" >"$log" 2>&1 || status=1
+        grep -q "^PASSED" "$log" || status=1
         ;;
     unit)
         local words

@@ -1287,6 +1287,7 @@ module tb;
 `include "tests_trk.svh"
 `include "tests_mmse.svh"
 `include "tests_throughput.svh"
+`include "tests_accuracy.svh"
 `include "tests_cover2.svh"
 
   initial begin
@@ -1396,6 +1397,10 @@ module tb;
           "large_mmse_rank_one", "large_mmse_flat_points", "large_mmse_latency":
       fork run_mmse(test_name); start_streams(); join
       "large_throughput", "large_throughput_short": fork run_throughput(test_name); start_streams(); join
+      "large_accuracy": begin
+        if (NC != 2) fail("large_accuracy runs on the large build only");
+        else fork test_accuracy(); start_streams(); join
+      end
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
