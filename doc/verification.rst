@@ -158,6 +158,8 @@ runner, are reported as known issues and do not fail the run.
 test              build   content
 ================= ======= ======================================================================
 tx_selftest       (C)     the transmitter against an independent float receiver
+numpy_selftest    (NumPy) the floating-point model against direct formulas (section Accuracy
+                          measurement)
 basic_single      small   timing loaded directly, single port, QPSK to 256QAM, one partial
                           allocation
 basic_sfbc        small   the same with two-port SFBC
@@ -277,6 +279,9 @@ slip_earlier      small   the same 80 ppm fast, with earlier slips
 drain_quiet       small   a drain during an empty-allocation subframe with no LLR in flight;
                           ``CTRL``, ``EPOCH``, an empty queue, ``IDLE`` with every context free,
                           its interrupt and a FIFO peak of 0, then reception again
+throughput\*      large   ``large_throughput_short``: the traffic of section Sustained
+                          throughput for three subframes per carrier; ``large_throughput``,
+                          its full form of 20 subframes, runs only in ``make throughput``
 ================= ======= ======================================================================
 
 The spatial-multiplexing tests run on the small build under their own name
@@ -860,6 +865,289 @@ in simulation by the RE buffer monitor against the model. While it was written, 
 design: a group that took its lane before its first beat moved, and a first
 beat that waited in the skid register when a drain landed. Both are fixed
 (Design review).
+
+Sustained throughput
+--------------------
+
+``large_throughput`` loads both carriers of the large build as heavily as a
+descriptor allows: four CRS ports, four layers of 256QAM on both codewords
+and every RB allocated, in 20 consecutive subframes per carrier. The
+carriers start in the same cycle, on cells 61 and 68, over the unitary
+profile at 30 dB SNR with offsets of +300 and +100 Hz and one sample clock
+2 ppm slow, so both loops run at ``LOOP_GAIN`` 0x4162 and the windows slip.
+The subframes cycle through closed loop at PMIs 0, 14, 6, 9, 3 and 12 and
+open loop. The LLR sink drops ``tready`` on a random 10 % of cycles, and
+every unit monitor compares its unit with the model throughout.
+
+The test fails on any of these:
+
+* an input overflow, which is a sample not accepted before the next is due
+  or a non-zero ``OVERFLOWS`` in ``LANE_STATUS`` (read once per subframe and
+  at the end),
+* an LLR missing, extra or out of order. The sink checks every beat against
+  the transmitter's records, and the LLRs of every subframe, counted from
+  ``tkeep`` on ``m_axis_llr``, must equal the bits of its records,
+* a subframe whose last LLR leaves more than 30,720 cycles after its last
+  input sample,
+* window slips more than one away from the drift in samples,
+* a 256QAM sign-error rate above 3·10^-2, a monitor mismatch, or the cycle
+  budget of 8,000,000.
+
+The test prints the LLR count and the latency of every subframe, the slips,
+the FIFO peak and overflow count of every lane from ``LANE_STATUS``, and the
+worst latency. The full run takes about 8 minutes of processor time, so it
+runs only in ``make throughput``. ``make test`` runs
+``large_throughput_short``, the same traffic for three subframes per
+carrier, which took 129 s.
+
+==================================== ============ ===============================================
+quantity                             limit        ``make throughput``
+==================================== ============ ===============================================
+latency, worst subframe              30,720       30,145 cycles (carrier 1), 19,903 on carrier 0
+LLRs per carrier, 20 subframes       the records  8,158,208 on each carrier, every subframe equal
+                                                  to its records (397,312 to 409,600)
+input FIFO peak (``PEAK``)           32           1 on lanes 0 to 4, 2 on lanes 5 to 7
+input overflows                      0            0 on every lane
+window slips per carrier             1.23 ± 1     1
+256QAM sign-error rate               3·10^-2      3.34·10^-3
+unit monitor mismatches              0            0
+run time                                          461 s on a shared machine
+==================================== ============ ===============================================
+
+Accuracy measurement
+--------------------
+
+``make accuracy`` (``dv/numpy/run_accuracy.sh``) runs the test
+``large_accuracy`` of the large build once per mode and input level, eight
+runs in all, and compares the equalized points of each with a
+floating-point model written in NumPy (``dv/numpy``) on the same received
+samples. The runs take the condition below.
+
+=================== ==========================================================================
+item                value
+=================== ==========================================================================
+signal              20 MHz FDD, normal CP, CFI 2, every RB allocated with 16QAM PDSCH, P_A
+                    0 dB (code 4), P_B 1
+cells               61 on carrier 0 and 68 on carrier 1, both carriers in the same mode
+modes               ``sfbc2``: SFBC on two ports, ``sfbc4``: SFBC-FSTD on four ports,
+                    ``mmse2``: closed loop on two ports with two layers at PMI 0, ``mmse4``:
+                    open loop on four ports with four layers
+channel             the multipath profile of section Channel at 300 Hz Doppler, fading on
+                    its own for every pair of port and receive antenna
+receive antennas    4
+noise               25 dB SNR (CRS EPRE over the noise energy per RE at each antenna)
+frequency offset    +300 Hz on carrier 0, +100 Hz on carrier 1, the initial frequency word
+                    equal to the offset, both loops off
+subframes           8 per carrier, received after one subframe without a descriptor
+seeds               testbench seed 5, so transmitter seeds 10 and 11 (twice the testbench
+                    seed plus the carrier)
+=================== ==========================================================================
+
+The seven taps of the profile span 80 samples (2.6 µs), well inside the
+normal CP of 144 samples, so no symbol reaches into the next one and the
+error left is that of the receiver. Their rms delay spread of 258 ns gives a
+coherence bandwidth (correlation 0.5) of about 770 kHz. Because that is only
+17 times the CRS spacing of one port (45 kHz), the channel changes visibly
+between CRS while they still resolve it, which is the case that linear
+interpolation in frequency must handle. At 300 Hz Doppler the coherence time
+is about 1.4 ms, so the channel moves within a subframe and time
+interpolation matters.
+
+The input level is set by the transmitter's backoff. The top level puts the
+mean symbol power of the mode, averaged over the fading, 0.5 dB below the top
+of the FFT's 6 dB window (FFT section, Scan and normalization). The bottom
+level puts it 0.5 dB above the bottom of the window. The two levels lie on
+either side of the same boundary of the shift, 1 dB apart. Every symbol and
+antenna fades on its own, so at either level the symbols spread over the
+whole window, and the script prints their mean position and the share in the
+upper half.
+
+======== ====================== =========================
+mode     backoff, top (dB)      backoff, bottom (dB)
+======== ====================== =========================
+sfbc2    11.93                  10.93
+sfbc4    14.49                  13.49
+mmse2    15.51                  14.51
+mmse4    15.45                  14.45
+======== ====================== =========================
+
+Stream data
+~~~~~~~~~~~
+
+Each run writes its data under ``build/accuracy/<mode>_<level>``:
+
+=============== =================================================================================
+file            contents
+=============== =================================================================================
+``plan.txt``    the settings, the seeds and the transmitter's records of every subframe
+                (symbol, subcarrier, layers and bits of every PDSCH RE)
+``td.txt``      every ``td`` sample of both carriers, after the design's window and
+                derotation, with the tag's ``adv`` and ``slip`` and ``trk_freq`` at the first
+                sample of each symbol and antenna
+``crs.txt``     every CRS RE on ``crs``, after the ramp removal
+``ch.txt``      every ``ch`` beat: received REs, channel, their exponents and the noise word
+``eq.txt``      every ``eq`` beat: the equalized points and SINR words of every layer
+``sat.txt``     the exponent and the ``fft_sat`` mark of every symbol at its last bin
+=============== =================================================================================
+
+Model
+~~~~~
+
+The model (``dv/numpy/mqr_np_model.py``) is written from this
+specification alone, in double precision, with no rounding and no
+saturation. It starts from the windowed and derotated samples of ``td``, so
+the window placement and the derotation are those that the design's
+tracking left, and it takes ``adv`` of every symbol from the tag. Its steps
+are:
+
+1. the FFT of every window and the map of bins to subcarriers (RE buffer
+   section, Bin intake),
+2. the ramp removal e^(+j2π·ks·adv/N),
+3. the LS estimates Y·conj(r) of every CRS with the Gold sequence of the
+   CRS estimator section,
+4. the noise variance of each CRS symbol from the second differences of its
+   estimates over every antenna and port, divided by 6 and their count,
+5. linear interpolation in frequency with the bracket, DC and band-edge
+   rules of the interpolator section, and the amplitude ratio of P_A and
+   P_B,
+6. time interpolation by the taps and weights of the interpolator section
+   (section Taps), with the noise variance of port 0's first tap, or, for
+   comparison, a hold of the most recent CRS symbol of each port in the
+   subframe,
+7. SFBC and SFBC-FSTD by the pair step of the equalizer section, with the
+   SINR D/σ², or MMSE with the precoders of the equalizer section, the bias
+   removed as x̃/β and the SINR β/q.
+
+The SINR of layer l is Σ|s|² / Σ|x − s|² over every RE of the 16
+subframes, with s the transmitted point of the records and x the unbiased
+equalized point, the ``eq`` word times 2^-9 for the design. Both SINRs come
+from the same received samples, and the design's must lie within 0.3 dB of
+the model's with time interpolation, in every mode, level and layer. With
+four ports the figures of the interpolated symbols (2 to 7), of symbol 8 (a
+CRS symbol of ports 2 and 3) and of the symbols after it (9 to 13) are also
+given apart. The reported SINR is the mean of the SINR words (which saturate
+at 1023.98, 30.1 dB) for the design, and the mean of the model's SINR, capped
+at the same value and uncapped. The standard error of each figure is a
+jackknife over the 16 subframes, and that of the difference the spread of the
+per-subframe differences.
+
+To find the stage that loses, the script also equalizes in double precision
+three mixtures of the two: the design's ``ch`` beats (received REs, channel
+and noise word), which leaves only the equalizer's arithmetic out, the
+model's channel with the design's received REs, and the design's channel
+with the model's received REs. The design's values enter the model's units
+through one complex factor per symbol and antenna, fitted between the two
+sets of received REs. The script also prints the difference between the
+design's channel and the model's, relative to the channel power, for both
+time rules.
+
+The FFT_SAT registers read at the end of a run must equal the number of
+``fft_sat`` marks on the bin stream, or the script fails. A CRS estimate is
+counted as saturated when the CRS estimator's least-squares rule, applied to
+the design's CRS RE, leaves 18 bits. A run fails when its simulation fails,
+when a file is missing or cannot be parsed, or when the beats of a subframe
+differ from its records in number or order.
+
+The self test (``dv/numpy/selftest.py``, ``numpy_selftest`` in ``make
+test``) checks the model against direct formulas on small cases: the time
+weights against the values listed with the rule, exact interpolation of a
+channel linear in frequency for every shift (across DC and beyond both band
+edges), a tone on one subcarrier with the window advanced, LS estimates of a
+known channel and the noise variance of white noise within 5 %, SFBC and
+SFBC-FSTD on noiseless pairs, orthogonal precoder columns of power 1/υ for
+every legal precoder, MMSE against the explicit inverse with the one-layer
+SINR ``|h|²/σ²``, spot points of the modulations of 3GPP TS 36.211 section 7.1
+and their unit power, and three amplitude ratios.
+
+Results
+~~~~~~~
+
+The figures below come from ``make accuracy`` on the RTL with time
+interpolation in the interpolator and the RE buffer's gating for it. SINRs
+are in dB, one value per layer. Every unit monitor compared its unit with
+the C model throughout the runs and found no mismatch.
+
+====== ====== ============================= ============================= =============== ===================== ========= ===========
+mode   level  design                        model                         difference      reported: design,     FFT_SAT   CRS
+                                                                                          model capped, model   symbols   estimates
+                                                                                                                          saturated
+====== ====== ============================= ============================= =============== ===================== ========= ===========
+sfbc2  top    27.05                         27.05                         0.00            29.86, 29.86, 31.12   2         7
+sfbc2  bottom 27.05                         27.05                         0.00            29.86, 29.86, 31.12   0         0
+sfbc4  top    21.91                         21.92                         −0.02           30.08, 30.08, 33.55   37        50
+sfbc4  bottom 21.91                         21.92                         −0.01           30.08, 30.08, 33.55   31        99
+mmse2  top    22.27, 22.06                  22.28, 22.06                  −0.01, 0.00     24.44, 24.44, 24.45   2         36
+mmse2  bottom 22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   4         36
+mmse4  top    9.98, 9.99, 9.98, 9.98        9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   4         89
+mmse4  bottom 9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   4         90
+====== ====== ============================= ============================= =============== ===================== ========= ===========
+
+The reported SINRs of mmse2 are those of layer 0 (layer 1: 24.21, 24.20 and
+24.20), and the four layers of mmse4 agree to 0.01 dB. Each run holds 896
+FFT symbols of carrier and antenna, and 102,400 (two ports) or 153,600 (four
+ports) CRS estimates. With four ports the symbols are also measured by the
+taps of ports 2 and 3, on layer 0:
+
+====== ====== ============================ ============ ============ ============ =====================
+mode   level  symbols                      design       model        difference   hold of the most
+                                                                                   recent CRS symbol
+====== ====== ============================ ============ ============ ============ =====================
+sfbc4  top    2 to 7, interpolated         26.43        26.47        −0.04        16.12
+sfbc4  top    8, one tap                   27.90        27.93        −0.03        25.07
+sfbc4  top    9 to 13, extrapolated        19.26        19.27        −0.01        16.76
+sfbc4  bottom 2 to 7, interpolated         26.44        26.47        −0.03        16.12
+sfbc4  bottom 8, one tap                   27.91        27.93        −0.02        25.07
+sfbc4  bottom 9 to 13, extrapolated        19.26        19.27        −0.01        16.76
+mmse4  top    2 to 7, interpolated         11.56        11.56        0.00         1.69
+mmse4  top    8, one tap                   11.79        11.80        0.00         9.68
+mmse4  top    9 to 13, extrapolated        8.54         8.54         0.00         2.03
+mmse4  bottom 2 to 7, interpolated         11.56        11.56        −0.01        1.69
+mmse4  bottom 8, one tap                   11.79        11.80        0.00         9.68
+mmse4  bottom 9 to 13, extrapolated        8.55         8.54         0.00         2.03
+====== ====== ============================ ============ ============ ============ =====================
+
+Every difference lies within 0.04 dB of zero, against the limit of 0.3 dB.
+The standard error of the differences over the 16 subframes is at most
+0.008 dB over all symbols and 0.018 dB in a class of symbols, so the
+comparison is stable to better than 0.05 dB. The SINRs themselves vary by
+0.13 to 0.22 dB (standard error) with the fading of these 16 subframes. The
+mixtures agree with the design to 0.05 dB, so neither the FFT, the
+estimates nor the equalizer's arithmetic loses a measurable share. The
+difference between the design's channel and the model's lies 45 to 88 dB
+below the channel power.
+
+The reported SINR exceeds the measured one by 2 dB (mmse2) to 7 dB (mmse4)
+in the model as in the design, because it takes the channel estimate as
+exact. The SFBC modes report a mean near 30 dB because their SINR words
+saturate at 1023.98.
+
+The two levels differ little, because each symbol and antenna fades on its
+own and spreads over the whole 6 dB window at either level. In the upper
+half of the window lay 39 to 58 % of the symbols at the top level and 24 to
+32 % at the bottom level. At either level at most 0.07 % of the CRS
+estimates saturated, against the few percent that a symbol at the very top
+of the window would give, and no figure changed by more than 0.01 dB
+between the levels.
+
+The RTL before time interpolation, which held the most recent CRS symbol of
+each port, was measured by the same target. It agreed with the model's hold
+to within 0.01 dB in every mode and level, and it lay below the model with
+time interpolation by 7.14 dB (sfbc2), 5.27 dB (sfbc4), 7.46 and 7.49 dB
+(mmse2) and 7.88 to 7.92 dB (mmse4). The mixtures put that whole loss in
+the channel.
+
+``make accuracy`` took 31 and 34 minutes of wall time for its eight runs,
+two at a time on a shared machine, and each run writes about 70 MB of
+stream data.
+
+Not measured
+~~~~~~~~~~~~
+
+The model starts from the design's windowed and derotated samples, so the
+window placement, the slips and the oscillator are not judged by this
+target (the tracking monitor compares them with the C model). The loops are
+off in the accuracy runs. Only the 20 MHz FDD normal-CP condition above was
+run, on one pair of seeds.
 
 Search measurement
 ------------------

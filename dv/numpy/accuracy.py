@@ -388,12 +388,18 @@ def main():
               f"channel difference to the model {db(h_error):.1f} dB (hold rule {db(h_error_hold):.1f} dB), "
               f"scale spread over antennas {result['kappa_spread']:.2e}")
     rows, misses = report(results, args.rule)
-    header = ("mode", "backoff", "class", "layer", "REs", "design", "model", "diff", "se", "other rule",
+    header = ("mode", "backoff", "class", "layer", "REs", "design", "se", "model", "se", "diff", "se", "other rule",
               "rep design", "rep model", "rep raw", "eq on ch", "dY mH", "mY dH")
     print(" ".join(f"{h:>12}" for h in header))
+    # design and model SINR in dB with their standard errors, the difference,
+    # the model under the other time rule, the mean reported SINR (design,
+    # model capped at the word's limit, model uncapped), and the model's
+    # equalizer on the design's ch beats, on the design's received REs with the
+    # model's channel, and on the model's received REs with the design's channel
     for row in rows:
         print(f"{row['mode']:>12} {row['backoff']:>12.2f} {row['class']:>12} {row['layer']:>12} {row['res']:>12} "
-              f"{row['design_db']:>12.2f} {row['model_db']:>12.2f} {row['difference_db']:>12.2f} "
+              f"{row['design_db']:>12.2f} {row['design_se']:>12.3f} {row['model_db']:>12.2f} {row['model_se']:>12.3f} "
+              f"{row['difference_db']:>12.2f} "
               f"{row['difference_se']:>12.3f} {row['model_other_db']:>12.2f} {row['design_reported_db']:>12.2f} "
               f"{row['model_reported_capped_db']:>12.2f} {row['model_reported_raw_db']:>12.2f} "
               f"{row['float_eq_on_design_ch_db']:>12.2f} "

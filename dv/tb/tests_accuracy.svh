@@ -145,7 +145,6 @@
       end
     end
     for (int c = 0; c < NC; c++) begin
-      tx[c] = null;
       open_transmitter(c, 61 + 7 * c, 3, CHANNEL_MULTIPATH, ACCURACY_DOPPLER_HZ, 300.0 - 200.0 * c, 0.0,
                        ACCURACY_SNR_DB);
       mqr_tx_dpi_channel(tx[c], CHANNEL_MULTIPATH, ACCURACY_DOPPLER_HZ, 300.0 - 200.0 * c, 0.0, ACCURACY_SNR_DB,
