@@ -914,6 +914,11 @@ unit monitor mismatches              0            0
 run time                                          461 s on a shared machine
 ==================================== ============ ===============================================
 
+These figures were taken on the RTL before time interpolation. With time
+interpolation in the interpolator and the read gating of the RE buffer, the
+worst latency was 30,154 cycles, the 256QAM sign-error rate 3.49·10^-3, and
+every other figure was the same.
+
 Accuracy measurement
 --------------------
 
