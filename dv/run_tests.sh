@@ -43,6 +43,7 @@ large_doppler_flat      large 94  2800000
 large_doppler_multipath large 95  2800000
 gating_1port            small 96  3500000
 gating_4port            small 97  3500000
+large_throughput_short  large 96  2000000
 mmse_flat_points        small 78  4000000
 mmse_port_change        small 79  4000000
 mmse_rank_one           small 80  3200000
@@ -88,8 +89,14 @@ interp_unit      unit  1   0
 eq_solve_unit_small unit 2 0
 model_selftest   c     1   0
 tx_selftest      c     1   0
+numpy_selftest   py    1   0
 ctrl_large       unit  1   0
 ctrl_small       unit  2   0
+"
+
+# run only when named in TESTS, because they take too long for every landing
+outside_suite="
+large_throughput        large 96  8000000
 "
 
 # expected to fail now: name, then the reason
@@ -142,6 +149,10 @@ run_one() {
             status=1
         fi
         ;;
+    py)
+        python3 "$root/dv/numpy/selftest.py" >"$log" 2>&1 || status=1
+        grep -q "^PASSED" "$log" || status=1
+        ;;
     unit)
         local words
         words=$(unit_words "$name")
@@ -160,6 +171,7 @@ run_one() {
     echo "$status" >"$build/$name.status"
 }
 
+[ -n "$only" ] && tests="$tests$outside_suite"
 selected=$(echo "$tests" | awk -v only="$only" 'NF == 4 && (only == "" || index(" " only " ", " " $1 " "))')
 while read -r name kind seed budget; do
     [ -n "$name" ] && rm -f "$build/$name.status" "$build/$name.log" "$build/$name.time"

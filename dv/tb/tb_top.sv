@@ -1288,6 +1288,8 @@ module tb;
 `include "tests_trk.svh"
 `include "tests_interp.svh"
 `include "tests_mmse.svh"
+`include "tests_throughput.svh"
+`include "tests_accuracy.svh"
 `include "tests_cover2.svh"
 
   initial begin
@@ -1403,6 +1405,11 @@ module tb;
       end
       "gating_1port": fork test_gating(1); start_streams(); join
       "gating_4port": fork test_gating(4); start_streams(); join
+      "large_throughput", "large_throughput_short": fork run_throughput(test_name); start_streams(); join
+      "large_accuracy": begin
+        if (NC != 2) fail("large_accuracy runs on the large build only");
+        else fork test_accuracy(); start_streams(); join
+      end
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
