@@ -70,8 +70,9 @@ not pass yet, and is in the README's list of known issues.
      - high
      - Lanes take one RE every four cycles for up to two layers and every eight
        for three or four.
-     - latency with one and two ports in the top-level tests; with time
-       interpolation *open* (later release)
+     - latency with one, two and four ports in the top-level tests, with time
+       interpolation; the interpolator's rate with four ports and two taps at
+       its own ports: ``interp_unit``
    * - The search target needs about 1.8 × 10^9 simulated cycles, far beyond
        the ten-minute test target.
      - high

@@ -695,6 +695,6 @@ The following are specified for later releases and are not in this one:
 
 * conversion of RSRP, RSSI, RSRQ and wideband SINR to a log domain, and an
   RSRQ register. ``MEAS_*`` hold raw values.
-* time interpolation, bandwidths other than 20 MHz,
-  extended CP and TDD reception in the receive path. The registers and
+* bandwidths other than 20 MHz, extended CP and TDD reception in the receive
+  path. The registers and
   descriptor fields for them exist and are validated now.

@@ -135,8 +135,8 @@ beat:
 Sign errors are counted per modulation. A noiseless test allows none. A test
 on the multipath profile at 40 dB SNR and 5 Hz Doppler allows none for QPSK,
 a rate of 10^-4 for 16QAM, 10^-3 for 64QAM and 3·10^-2 for 256QAM, because
-the release interpolates in frequency only and a faded subcarrier between two
-CRS can still be misjudged. LLR values are not compared with the
+the interpolation is linear between CRS six subcarriers apart and a faded
+subcarrier between two CRS can still be misjudged. LLR values are not compared with the
 C model at the top level, because it offers no end-to-end function.
 
 For every subframe the testbench records the cycle of its last input sample
@@ -158,6 +158,12 @@ runner, are reported as known issues and do not fail the run.
 test              build   content
 ================= ======= ======================================================================
 tx_selftest       (C)     the transmitter against an independent float receiver
+interp_unit       (unit)  the interpolator alone over an estimate store of the bench, for one,
+                          two and four ports, normal and extended CP and NSYM 11: every
+                          estimate of every tap read once per symbol and nothing else, the
+                          channel values, exponents and noise word of every beat against the
+                          model, output stalls, and the rate and latency of the interpolator
+                          specification
 basic_single      small   timing loaded directly, single port, QPSK to 256QAM, one partial
                           allocation
 basic_sfbc        small   the same with two-port SFBC
