@@ -348,8 +348,9 @@ taps are shifted into alignment in the cycle after and summed to ``v`` in
 the next, because the shifter and the 42-bit sum together miss the clock at
 the slow corner. The rounding of ``v`` by ``k`` (done as
 ``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit increment, the saturation being
-decided on ``v >>> (k-1)``) feeds the output FIFO in the last cycle. Reads of the next RE are issued while earlier
-reads are in flight, and take effect in issue order.
+decided on ``v >>> (k-1)``) feeds the output FIFO in the last cycle. Reads
+of the next RE are issued while earlier reads are in flight, and take effect
+in issue order.
 
 From the cycle a beat is accepted to the cycle it can appear on ``m_ch`` the
 latency is 14 cycles plus one for every read beyond the first. The FIFO
@@ -362,8 +363,8 @@ one RE every four cycles with any port count.
 The rates below were measured by the unit testbench (``interp_unit`` in
 ``make test``) over one fully allocated 20 MHz symbol with ``m_ch_ready``
 high, from the first beat on ``m_ch`` to the last. The limits are one RE
-every four cycles with four ports, and the four REs every thirteen cycles
-that the unit sustained with one and two ports before time interpolation.
+every four cycles with four ports, and with one and two ports the 3.25 cycles
+per RE of frequency interpolation alone.
 
 ===================================== ======= ================ =============
 case                                  taps    cycles per RE    limit
