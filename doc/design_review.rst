@@ -189,10 +189,10 @@ not pass yet, and is in the README's list of known issues.
        their CRS symbol see 0.13 samples more delay than their estimate, and
        16QAM REs near the band edges take sign errors at about 5·10^-4.
      - medium
-     - None in this release. Linear time interpolation between CRS symbols,
-       or the drift since the CRS symbol removed in the ramp removal, takes
-       it out.
-     - top level: the drift tests (*open*, listed in the README)
+     - Linear time interpolation between the CRS symbols of each port group,
+       with extrapolation from the last two after the last, follows the
+       drift (see the interpolator).
+     - top level: the drift tests
    * - A symbol with few used subcarriers, such as the data symbols of a
        six-RB allocation with nothing else sent in them, has a low power, so
        the shift chosen from its power lifts its bins about 12 dB above those

@@ -90,12 +90,6 @@ ctrl_small       unit  2   0
 
 # expected to fail now: name, then the reason
 known_issues="
-drift_pos_flat   16QAM sign-error rate 4.9e-4 at 20 ppm, limit 1e-4: the errors lie in symbols 3 and 10 at the band edges, from the drift since the CRS symbol whose estimate they use, which the loops cannot correct; slips and bit-exactness pass
-drift_neg_flat   the same as drift_pos_flat at -20 ppm, 4.8e-4
-drift_neg_multipath the same as drift_pos_flat over the multipath channel at -20 ppm, 2.0e-4
-large_drift_pos_flat the same as drift_pos_flat on both carriers of the large build, 4.2e-4
-large_drift_neg_flat the same as drift_neg_flat on both carriers of the large build, 3.9e-4
-large_mmse_flat_points 4 of 205,336 REs land 1.003 to 1.039 LSB from the transmitted point, limit 1 LSB, all in symbol 7 in open loop on four ports with three or four layers; the equalizer and demapper agree bit for bit with the model, and an exact solve of the same equalizer inputs already lands up to 0.555 LSB off, so most of the error comes from the port 2 and 3 estimates, six symbols old in symbol 7 without time interpolation
 large_mmse_multipath 64QAM sign-error rate 1.07e-3, limit 1e-3, over the subframes with fewer layers than antennas (a zero LLR counts as an error); the equalizer and demapper agree bit for bit with the model
 "
 
