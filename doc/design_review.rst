@@ -191,7 +191,7 @@ not pass yet, and is in the README's list of known issues.
      - medium
      - Linear time interpolation between the CRS symbols of each port group,
        with extrapolation from the last two after the last, follows the
-       drift (see the interpolator).
+       drift (Interpolator, section Taps).
      - top level: the drift tests
    * - A symbol with few used subcarriers, such as the data symbols of a
        six-RB allocation with nothing else sent in them, has a low power, so
