@@ -79,10 +79,9 @@ module mqr_interp #(
 
   genvar ga;
   genvar gp;
-  integer p;
 
   // epoch and drain
-  reg epoch_reg;
+  reg  epoch_reg;
   wire flush = (epoch_reg != cfg_epoch);
 
   // input skid, so that s_re_ready comes from a register; the estimate
@@ -419,12 +418,14 @@ module mqr_interp #(
   reg [NUM_GROUPS*NUM_TAPS*ALPHA_W-1:0] alpha_tap;
   reg signed [ALPHA_B_W-1:0] alpha_b_round;
 
+  integer i;
+
   always @(*) begin
-    for (p = 0; p < NUM_GROUPS * NUM_TAPS; p = p + 1) begin
-      alpha_b[p*ALPHA_B_W+:ALPHA_B_W] = $signed({1'b0, p1_alpha_reg}) *
-          $signed(p1_b_reg[p*B_W+:B_W]);
-      alpha_b_round = $signed(p2_alpha_b_reg[p*ALPHA_B_W+:ALPHA_B_W]) + 32768;
-      alpha_tap[p*ALPHA_W+:ALPHA_W] = alpha_b_round[16+:ALPHA_W];
+    for (i = 0; i < NUM_GROUPS * NUM_TAPS; i = i + 1) begin
+      alpha_b[i*ALPHA_B_W+:ALPHA_B_W] = $signed({1'b0, p1_alpha_reg}) *
+          $signed(p1_b_reg[i*B_W+:B_W]);
+      alpha_b_round = $signed(p2_alpha_b_reg[i*ALPHA_B_W+:ALPHA_B_W]) + 32768;
+      alpha_tap[i*ALPHA_W+:ALPHA_W] = alpha_b_round[16+:ALPHA_W];
     end
   end
 
@@ -433,7 +434,9 @@ module mqr_interp #(
 
   generate
     for (gp = 0; gp < NB; gp = gp + 1) begin : g_alpha
-      assign f_bracket_alpha[gp*ALPHA_W+:ALPHA_W] = f_alpha_reg[((gp/(2*NUM_TAPS))*NUM_TAPS+gp%NUM_TAPS)*ALPHA_W+:ALPHA_W];
+      localparam integer GROUP = gp / (2 * NUM_TAPS);
+      localparam integer TAP = gp % NUM_TAPS;
+      assign f_bracket_alpha[gp*ALPHA_W+:ALPHA_W] = f_alpha_reg[(GROUP*NUM_TAPS+TAP)*ALPHA_W+:ALPHA_W];
     end
   endgenerate
 
