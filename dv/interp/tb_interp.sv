@@ -299,7 +299,8 @@ module tb_interp #(
   endfunction
 
   function automatic logic [CTX_W-1:0] context_word(input int ports_code, input int nsym,
-                                                    input int pa = 4, input int scheme = 0);
+                                                    input int pa = 4, input int scheme = 0,
+                                                    input int pb = 0);
     logic [CTX_W-1:0] c;
     c = '0;
     c[`MQR_CTX_NSYM_LSB+:`MQR_SYM_W] = nsym[`MQR_SYM_W-1:0];
@@ -307,6 +308,7 @@ module tb_interp #(
     c[`MQR_CTX_PORTS_LSB+:`MQR_PORTS_W] = ports_code[`MQR_PORTS_W-1:0];
     c[`MQR_CTX_PA_LSB+:3] = pa[2:0];
     c[`MQR_CTX_SCHEME_LSB+:2] = scheme[1:0];
+    c[`MQR_CTX_PB_LSB+:2] = pb[1:0];
     return c;
   endfunction
 
@@ -348,7 +350,7 @@ module tb_interp #(
   // else read, and the rate against its limit
   task automatic symbol_case(input string name, input int ports_code, input int nsym, input int ctx,
                              input int sym, input bit cp_ext, input real limit, input int pa = 4,
-                             input int scheme = 0);
+                             input int scheme = 0, input int pb = 0);
     int  ports;
     int  ordinal [ 2];
     int  count;
@@ -358,7 +360,7 @@ module tb_interp #(
     bit  ok;
     real rate;
     ports = ports_of(ports_code);
-    ctx_table[ctx*CTX_W+:CTX_W] = context_word(ports_code, nsym, pa, scheme);
+    ctx_table[ctx*CTX_W+:CTX_W] = context_word(ports_code, nsym, pa, scheme, pb);
     expected = '{default: 0};
     for (int p = 0; p < ports; p++) begin
       group = p / 2;
@@ -449,6 +451,7 @@ module tb_interp #(
     symbol_case("two ports, NSYM 11, symbol 10", 1, 11, 1, 10, 1'b0, 3.25, 7);
     symbol_case("one port, symbol 2", 0, 14, 2, 2, 1'b0, 3.25);
     symbol_case("one port, symbol 4", 0, 14, 3, 4, 1'b0, 3.25);
+    symbol_case("two ports, symbol 11, P_B 2", 1, 14, 2, 11, 1'b0, 3.25, 4, 0, 2);
     // the same with the output stalled a third of the time; no rate limit
     stall_on = 1'b1;
     symbol_case("four ports, symbol 3, output stalls", 2, 14, 1, 3, 1'b0, 1000.0);
