@@ -189,9 +189,9 @@ not pass yet, and is in the README's list of known issues.
        their CRS symbol see 0.13 samples more delay than their estimate, and
        16QAM REs near the band edges take sign errors at about 5·10^-4.
      - medium
-     - Linear time interpolation between the CRS symbols of each port group,
-       with extrapolation from the last two after the last, follows the
-       drift (Interpolator, section Taps).
+     - Linear time interpolation between CRS symbols, with extrapolation
+       after the last (Interpolator, section Taps). With it the drift
+       tests that were open make no 16QAM sign error.
      - top level: the drift tests
    * - A symbol with few used subcarriers, such as the data symbols of a
        six-RB allocation with nothing else sent in them, has a low power, so
