@@ -17,6 +17,7 @@ mqr_rb_lane_reader_flow_checker.sv
 mqr_pss_search_checker.sv
 mqr_re_buffer_checker.sv
 mqr_rb_est_guard_checker.sv
+mqr_re_buffer_port_checker.sv
 mqr_sss_detect_checker.sv
 mqr_tracking_checker.sv
 mqr_rx_checker.sv

@@ -13,5 +13,6 @@
 ../../rtl/mqr_re_buffer.v
 ../checkers/mqr_re_buffer_checker.sv
 ../checkers/mqr_rb_est_guard_checker.sv
+../checkers/mqr_re_buffer_port_checker.sv
 ../checkers/mqr_rb_lane_reader_flow_checker.sv
 tb_rb_gate.sv
