@@ -9,8 +9,8 @@ smtbmc yices
 [script]
 read_slang -DFORMAL -I. -G NUM_ANTENNAS=1 mqr_fifo.v mqr_rb_re_class.v mqr_rb_re_count.v mqr_rb_est_guard.v mqr_rb_lane_reader.v mqr_rb_lane_reader_flow_checker.sv mqr_rb_lane_reader_proof_checker.sv mqr_rb_lane_reader_order_checker.sv --top mqr_rb_lane_reader
 prep -top mqr_rb_lane_reader
-# the rules hold for any decision of the estimate guard, which only holds back slot credits
-cutpoint w:lane_block w:alloc_crs w:alloc_est_slot
+# the rules hold for any decision of the estimate guard, which only holds back slot credits and reads
+cutpoint w:lane_block w:head_est_ready w:alloc_est_slot
 # the cell shift is held fixed by the checker instead
 cutpoint w:vshift_reg
 memory_map
