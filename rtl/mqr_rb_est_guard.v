@@ -149,7 +149,7 @@ module mqr_rb_est_guard #(
         alloc_ref_next[{1'b0, tap0_next_slot}] = 1'b1;
       end
       if (tap0_after) begin
-        alloc_ref_now[{1'b0, alloc_slot0 - 2'd1}] = 1'b1;
+        alloc_ref_now[{1'b0, alloc_slot0-2'd1}] = 1'b1;
       end
       if (alloc_four) begin
         if (tap1_before) begin
@@ -169,9 +169,9 @@ module mqr_rb_est_guard #(
   end
 
   // ring entries: references, the estimates to wait for and the slot occupied
-  reg [SLOTS*EST_SLOTS-1:0] entry_ref_reg;
-  reg [SLOTS*EST_SLOTS-1:0] entry_need_reg;
-  reg [SLOTS*EST_SLOTS-1:0] entry_self_reg;
+  reg [ SLOTS*EST_SLOTS-1:0] entry_ref_reg;
+  reg [ SLOTS*EST_SLOTS-1:0] entry_need_reg;
+  reg [ SLOTS*EST_SLOTS-1:0] entry_self_reg;
   reg [SLOTS*`MQR_CTX_W-1:0] entry_ctx_reg;
 
   always @(posedge clk) begin

@@ -3,15 +3,15 @@
 module mqr_rb_est_guard_checker #(
     parameter int REF_W = 4
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 clear,
-    input logic                 est_done,
-    input logic [          7:0] done_hit,
-    input logic [          7:0] alloc_take,
-    input logic [          7:0] free_ref,
-    input logic [          7:0] occ_valid_reg,
-    input logic [          7:0] occ_done_reg,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               clear,
+    input logic               est_done,
+    input logic [        7:0] done_hit,
+    input logic [        7:0] alloc_take,
+    input logic [        7:0] free_ref,
+    input logic [        7:0] occ_valid_reg,
+    input logic [        7:0] occ_done_reg,
     input logic [8*REF_W-1:0] ref_now_reg,
     input logic [8*REF_W-1:0] ref_next_reg
 );

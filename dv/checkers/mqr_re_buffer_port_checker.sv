@@ -29,7 +29,7 @@ module mqr_re_buffer_port_checker #(
     input logic [              `MQR_EST_SLOT_W-1:0] est_done_slot,
     input logic                                     m_re_valid,
     input logic                                     m_re_ready,
-    input logic [      NUM_ANTENNAS*`MQR_RE_W-1:0] m_re_data,
+    input logic [       NUM_ANTENNAS*`MQR_RE_W-1:0] m_re_data,
     input logic [                    `MQR_SC_W-1:0] m_re_sc,
     input logic [                   `MQR_TAG_W-1:0] m_re_tag,
     input logic                                     m_re_last,
@@ -67,8 +67,11 @@ module mqr_re_buffer_port_checker #(
   wire clear = !cfg_input_en || (cfg_epoch != epoch_seen);
 
   // bins and beats of this carrier and epoch
-  wire bin_ours = s_bin_valid && (`MQR_TAG_CARRIER(s_bin_tag) == CARRIER) &&
-      (`MQR_TAG_EPOCH(s_bin_tag) == cfg_epoch) && cfg_input_en;
+  wire bin_ours = s_bin_valid && (
+  `MQR_TAG_CARRIER(s_bin_tag)
+  == CARRIER) && (
+  `MQR_TAG_EPOCH(s_bin_tag)
+  == cfg_epoch) && cfg_input_en;
   wire bin_first = bin_ours && !s_bin_eos && s_bin_first;
   wire bin_last = bin_ours && !s_bin_eos && s_bin_last;
   wire [`MQR_ANT_W-1:0] bin_ant = `MQR_TAG_ANT(s_bin_tag);
@@ -84,9 +87,8 @@ module mqr_re_buffer_port_checker #(
   wire [1:0] cell_mod3 = 2'(cfg_cell_id % 9'd3);
 
   function automatic logic [NSC_MAX-1:0] data_mask(input logic [CTX_W-1:0] ctx, input logic [`MQR_SF_W-1:0] sf,
-                                                   input logic [SYM_W-1:0] sym, input logic cp_ext,
-                                                   input logic tdd, input logic [2:0] mod6,
-                                                   input logic [1:0] mod3);
+                                                   input logic [SYM_W-1:0] sym, input logic cp_ext, input logic tdd,
+                                                   input logic [2:0] mod6, input logic [1:0] mod3);
     logic [SYM_W-1:0] nsymb;
     logic [SYM_W-1:0] l;
     logic [6:0] nrb;
@@ -127,9 +129,9 @@ module mqr_re_buffer_port_checker #(
 
   // crs symbols a data symbol waits for (interpolator, section Time
   // interpolation): per port group, itself or the later of two taps
-  function automatic logic [SYM_W:0] need_of(input logic [CTX_W-1:0] ctx, input logic [SYM_W-1:0] sym,
-                                             input int group, input logic cp_ext);
-    int pos[4];
+  function automatic logic [SYM_W:0] need_of(input logic [CTX_W-1:0] ctx, input logic [SYM_W-1:0] sym, input int group,
+                                             input logic cp_ext);
+    int pos  [4];
     int n;
     int nsym;
     nsym = int'(`MQR_CTX_NSYM(ctx));
@@ -195,8 +197,9 @@ module mqr_re_buffer_port_checker #(
   logic [7:0] first_wait;
 
   wire [CTX_W-1:0] bin_ctx = ctx_table[`MQR_TAG_CTX(s_bin_tag)*CTX_W+:CTX_W];
-  wire [NSC_MAX-1:0] bin_mask = data_mask(bin_ctx, `MQR_TAG_SF(s_bin_tag), `MQR_TAG_SYM(s_bin_tag), cfg_cp_ext,
-                                           cfg_tdd, cell_mod6, cell_mod3);
+  wire [NSC_MAX-1:0] bin_mask = data_mask(
+      bin_ctx, `MQR_TAG_SF(s_bin_tag), `MQR_TAG_SYM(s_bin_tag), cfg_cp_ext, cfg_tdd, cell_mod6, cell_mod3
+  );
   wire bin_has_data = |bin_mask;
   wire pick = bin_new && bin_has_data && !w1_valid && watch_pick;
 
@@ -204,11 +207,20 @@ module mqr_re_buffer_port_checker #(
   wire w2_beat = leave && !m_re_eos && w2_valid && out_id == w2_id;
   wire prev_beat = leave && !m_re_eos && w1_prev_open && out_id == w1_prev_id;
   wire [1:0] sc_w_bank = (int'(watch_sc) >= int'(nrb_of(`MQR_CTX_BW(w1_ctx))) * 6) ? 2'd1 : 2'd0;
-  wire [`MQR_SC_W-1:0] sc_w_offset = sc_w_bank[0] ? watch_sc - `MQR_SC_W'(int'(nrb_of(`MQR_CTX_BW(w1_ctx))) * 6) :
-      watch_sc;
-  wire w1_write = w_used && `MQR_TAG_CARRIER(w_tag) == CARRIER && `MQR_TAG_ANT(w_tag) == watch_ant && w1_valid &&
-      {`MQR_TAG_CTX(w_tag), `MQR_TAG_SF(w_tag), `MQR_TAG_SYM(w_tag)} == w1_id && w_bank == sc_w_bank[0] &&
-      w_offset == sc_w_offset;
+  wire [`MQR_SC_W-1:0] sc_w_offset = sc_w_bank[0] ? watch_sc - `MQR_SC_W'(int'(nrb_of(
+      `MQR_CTX_BW(w1_ctx)
+  )) * 6) : watch_sc;
+  wire w1_write = w_used &&
+  `MQR_TAG_CARRIER(w_tag)
+  == CARRIER &&
+  `MQR_TAG_ANT(w_tag)
+  == watch_ant && w1_valid && {
+  `MQR_TAG_CTX(w_tag)
+  ,
+  `MQR_TAG_SF(w_tag)
+  ,
+  `MQR_TAG_SYM(w_tag)
+  } == w1_id && w_bank == sc_w_bank[0] && w_offset == sc_w_offset;
   wire est_hit0 = est_done && w1_valid && est_done_ctx == w1_id[ID_W-1-:`MQR_CTX_W] && w1_need0[SYM_W] &&
       est_done_sym == w1_need0[SYM_W-1:0];
   wire est_hit1 = est_done && w1_valid && est_done_ctx == w1_id[ID_W-1-:`MQR_CTX_W] && w1_need1[SYM_W] &&
@@ -228,7 +240,7 @@ module mqr_re_buffer_port_checker #(
       // the latest data symbol before the pair
       if (bin_new && bin_has_data) begin
         prev_open <= 1'b1;
-        prev_id <= bin_id;
+        prev_id   <= bin_id;
       end else if (leave && !m_re_eos && m_re_last && prev_open && out_id == prev_id) begin
         prev_open <= 1'b0;
       end
@@ -290,23 +302,33 @@ module mqr_re_buffer_port_checker #(
   wire watch_data = (int'(watch_sc) < NSC_MAX) && w1_mask[watch_sc];
 
 `ifdef FORMAL
-  f_data_re: assert property (@(posedge clk) !rst_n || !w1_beat || beat_data);
-  f_data_count: assert property (@(posedge clk) !rst_n || !w1_beat || w1_started || m_re_left == w1_count_data - 1'b1);
-  f_sc_once: assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != watch_sc || !w1_sc_seen);
-  f_sc_all: assert property (@(posedge clk) !rst_n || !w1_beat || !m_re_last || w1_sc_seen || m_re_sc == watch_sc ||
-      !watch_data);
-  f_word: assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != watch_sc || !w1_word_valid ||
-      beat_word == w1_word);
-  f_after_end: assert property (@(posedge clk) !rst_n || !w1_beat || !w1_finished);
-  f_pair_order: assert property (@(posedge clk) !rst_n || !w2_beat || w1_finished);
-  f_first_beat: assert property (@(posedge clk) !rst_n || first_wait <= 8'(FIRST_BEAT_MAX));
+  f_data_re :
+  assert property (@(posedge clk) !rst_n || !w1_beat || beat_data);
+  f_data_count :
+  assert property (@(posedge clk) !rst_n || !w1_beat || w1_started || m_re_left == w1_count_data - 1'b1);
+  f_sc_once :
+  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != watch_sc || !w1_sc_seen);
+  f_sc_all :
+  assert property (@(posedge clk) !rst_n || !w1_beat || !m_re_last || w1_sc_seen || m_re_sc == watch_sc || !watch_data);
+  f_word :
+  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != watch_sc || !w1_word_valid || beat_word == w1_word);
+  f_after_end :
+  assert property (@(posedge clk) !rst_n || !w1_beat || !w1_finished);
+  f_pair_order :
+  assert property (@(posedge clk) !rst_n || !w2_beat || w1_finished);
+  f_first_beat :
+  assert property (@(posedge clk) !rst_n || first_wait <= 8'(FIRST_BEAT_MAX));
 
   // states the proof must reach
-  c_pair: cover property (@(posedge clk) rst_n && w2_beat);
-  c_word: cover property (@(posedge clk) rst_n && w1_beat && m_re_sc == watch_sc && w1_word_valid);
-  c_wait: cover property (@(posedge clk) rst_n && w1_beat && !w1_started && w1_need0[SYM_W] &&
+  c_pair :
+  cover property (@(posedge clk) rst_n && w2_beat);
+  c_word :
+  cover property (@(posedge clk) rst_n && w1_beat && m_re_sc == watch_sc && w1_word_valid);
+  c_wait :
+  cover property (@(posedge clk) rst_n && w1_beat && !w1_started && w1_need0[SYM_W] &&
       w1_need0[SYM_W-1:0] > w1_id[SYM_W-1:0]);
-  c_context: cover property (@(posedge clk) rst_n && w1_beat && w1_prev_id[ID_W-1-:`MQR_CTX_W] != w1_id[ID_W-1-:`MQR_CTX_W]);
+  c_context :
+  cover property (@(posedge clk) rst_n && w1_beat && w1_prev_id[ID_W-1-:`MQR_CTX_W] != w1_id[ID_W-1-:`MQR_CTX_W]);
 `else
   default clocking cb @(posedge clk);
   endclocking
@@ -321,8 +343,7 @@ module mqr_re_buffer_port_checker #(
   sc_once :
   assert property (w1_beat && m_re_sc == watch_sc |-> !w1_sc_seen);
   sc_all :
-  assert property (w1_beat && m_re_last && watch_data
-                   |-> w1_sc_seen || m_re_sc == watch_sc);
+  assert property (w1_beat && m_re_last && watch_data |-> w1_sc_seen || m_re_sc == watch_sc);
   word_kept :
   assert property (w1_beat && m_re_sc == watch_sc && w1_word_valid |-> beat_word == w1_word);
 
@@ -359,17 +380,17 @@ module mqr_re_buffer_ports_checker #(
     input logic [                 NUM_CARRIERS*NUM_ANTENNAS-1:0] fft_slot_take,
     input logic [                 NUM_CARRIERS*NUM_ANTENNAS-1:0] rb_slot_free,
     input logic [                              NUM_CARRIERS-1:0] est_done,
-    input logic [                  NUM_CARRIERS*`MQR_SYM_W-1:0] est_done_sym,
-    input logic [                  NUM_CARRIERS*`MQR_CTX_W-1:0] est_done_ctx,
-    input logic [             NUM_CARRIERS*`MQR_EST_SLOT_W-1:0] est_done_slot,
+    input logic [                   NUM_CARRIERS*`MQR_SYM_W-1:0] est_done_sym,
+    input logic [                   NUM_CARRIERS*`MQR_CTX_W-1:0] est_done_ctx,
+    input logic [              NUM_CARRIERS*`MQR_EST_SLOT_W-1:0] est_done_slot,
     input logic [                              NUM_CARRIERS-1:0] m_re_valid,
     input logic [                              NUM_CARRIERS-1:0] m_re_ready,
     input logic [       NUM_CARRIERS*NUM_ANTENNAS*`MQR_RE_W-1:0] m_re_data,
-    input logic [                   NUM_CARRIERS*`MQR_SC_W-1:0] m_re_sc,
-    input logic [                  NUM_CARRIERS*`MQR_TAG_W-1:0] m_re_tag,
+    input logic [                    NUM_CARRIERS*`MQR_SC_W-1:0] m_re_sc,
+    input logic [                   NUM_CARRIERS*`MQR_TAG_W-1:0] m_re_tag,
     input logic [                              NUM_CARRIERS-1:0] m_re_last,
     input logic [                              NUM_CARRIERS-1:0] m_re_eos,
-    input logic [              NUM_CARRIERS*`MQR_RE_LEFT_W-1:0] m_re_left,
+    input logic [               NUM_CARRIERS*`MQR_RE_LEFT_W-1:0] m_re_left,
     input logic                                                  w_used,
     input logic [                                `MQR_TAG_W-1:0] w_tag,
     input logic                                                  w_bank,
@@ -381,7 +402,7 @@ module mqr_re_buffer_ports_checker #(
 
   // simulation watches the next symbol whenever no pair is open, at a
   // subcarrier and antenna that step with each symbol
-  logic [`MQR_SC_W-1:0] sim_sc;
+  logic [ `MQR_SC_W-1:0] sim_sc;
   logic [`MQR_ANT_W-1:0] sim_ant;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -401,7 +422,8 @@ module mqr_re_buffer_ports_checker #(
   wire [`MQR_ANT_W-1:0] watch_ant;
   logic watch_started = 1'b0;
   always_ff @(posedge clk) watch_started <= 1'b1;
-  m_watch_fixed: assume property (@(posedge clk) !watch_started || {watch_sc, watch_ant} == $past({watch_sc, watch_ant}));
+  m_watch_fixed :
+  assume property (@(posedge clk) !watch_started || {watch_sc, watch_ant} == $past({watch_sc, watch_ant}));
 `else
   wire watch_pick = 1'b1;
   wire [`MQR_SC_W-1:0] watch_sc = sim_sc;

@@ -301,10 +301,10 @@ module tb_rb_gate;
         s_bin_valid <= 1'b1;
         s_bin_index <= `MQR_BIN_IDX_W'(k);
         s_bin_first <= (i == 0);
-        s_bin_last <= (i == NBIN - 1);
-        s_bin_eos <= 1'b0;
-        s_bin_tag <= make_tag(a, ctx, sf, sym);
-        s_bin_data <= value;
+        s_bin_last  <= (i == NBIN - 1);
+        s_bin_eos   <= 1'b0;
+        s_bin_tag   <= make_tag(a, ctx, sf, sym);
+        s_bin_data  <= value;
         if (k >= NBIN - NSC / 2) s = int'(k) - NBIN + NSC / 2;
         else if (k >= 1 && k <= NSC / 2) s = int'(k) + NSC / 2 - 1;
         else s = -1;
@@ -321,10 +321,10 @@ module tb_rb_gate;
   task automatic send_token(input int ctx, input int sf);
     expect_t t;
     s_bin_valid <= 1'b1;
-    s_bin_eos <= 1'b1;
+    s_bin_eos   <= 1'b1;
     s_bin_first <= 1'b0;
-    s_bin_last <= 1'b0;
-    s_bin_tag <= make_tag(0, ctx, sf, 0);
+    s_bin_last  <= 1'b0;
+    s_bin_tag   <= make_tag(0, ctx, sf, 0);
     t.token = 1'b1;
     t.ctx = ctx;
     t.sf = sf;
@@ -359,7 +359,7 @@ module tb_rb_gate;
       if (crs_lasts[k] == NA) begin
         done_t d;
         d.ctx = int'(`MQR_TAG_CTX(m_crs_tag));
-        d.sf = int'(`MQR_TAG_SF(m_crs_tag));
+        d.sf  = int'(`MQR_TAG_SF(m_crs_tag));
         d.sym = int'(`MQR_TAG_SYM(m_crs_tag));
         d.due = cycle + $urandom_range(sc.done_min, sc.done_max);
         if (done_queue.size() != 0 && done_queue[$].due >= d.due) d.due = done_queue[$].due + 1;
@@ -399,10 +399,15 @@ module tb_rb_gate;
       if (expected.size() == 0) begin
         check(1'b0, "beat with nothing expected");
       end else if (expected[0].token) begin
-        check(m_re_eos && int'(`MQR_TAG_SF(m_re_tag)) == expected[0].sf &&
-                  int'(`MQR_TAG_CTX(m_re_tag)) == expected[0].ctx,
-              $sformatf("token of subframe %0d expected, eos %0d sf %0d sym %0d sc %0d", expected[0].sf, m_re_eos,
-                        `MQR_TAG_SF(m_re_tag), `MQR_TAG_SYM(m_re_tag), m_re_sc));
+        check(m_re_eos && int'(`MQR_TAG_SF(m_re_tag)) == expected[0].sf && int'(`MQR_TAG_CTX(m_re_tag)
+              ) == expected[0].ctx, $sformatf(
+              "token of subframe %0d expected, eos %0d sf %0d sym %0d sc %0d",
+              expected[0].sf,
+              m_re_eos,
+              `MQR_TAG_SF(m_re_tag),
+              `MQR_TAG_SYM(m_re_tag),
+              m_re_sc
+              ));
         void'(expected.pop_front());
         tokens_done++;
       end else begin
@@ -412,15 +417,24 @@ module tb_rb_gate;
         e = expected[0];
         s = e.scs[beat_index];
         left = e.scs.size() - beat_index - 1;
-        check(!m_re_eos && int'(`MQR_TAG_SF(m_re_tag)) == e.sf && int'(`MQR_TAG_SYM(m_re_tag)) == e.sym &&
-                  int'(`MQR_TAG_CTX(m_re_tag)) == e.ctx && int'(m_re_sc) == s && int'(m_re_left) == left &&
-                  m_re_last == (left == 0),
-              $sformatf("sf %0d sym %0d re %0d: expected sc %0d left %0d, got eos %0d sf %0d sym %0d sc %0d left %0d",
-                        e.sf, e.sym, beat_index, s, left, m_re_eos, `MQR_TAG_SF(m_re_tag), `MQR_TAG_SYM(m_re_tag),
-                        m_re_sc, m_re_left));
+        check(!m_re_eos && int'(`MQR_TAG_SF(m_re_tag)) == e.sf && int'(`MQR_TAG_SYM(m_re_tag)) == e.sym && int'(
+              `MQR_TAG_CTX(m_re_tag)
+              ) == e.ctx && int'(m_re_sc) == s && int'(m_re_left) == left && m_re_last == (left == 0), $sformatf(
+              "sf %0d sym %0d re %0d: expected sc %0d left %0d, got eos %0d sf %0d sym %0d sc %0d left %0d",
+              e.sf,
+              e.sym,
+              beat_index,
+              s,
+              left,
+              m_re_eos,
+              `MQR_TAG_SF(m_re_tag),
+              `MQR_TAG_SYM(m_re_tag),
+              m_re_sc,
+              m_re_left
+              ));
         for (int a = 0; a < NA; a++) begin
-          check(m_re_data[a*`MQR_RE_W+:`MQR_RE_W] == e.data[a][s],
-                $sformatf("sf %0d sym %0d sc %0d antenna %0d data", e.sf, e.sym, s, a));
+          check(m_re_data[a*`MQR_RE_W+:`MQR_RE_W] == e.data[a][s], $sformatf(
+                "sf %0d sym %0d sc %0d antenna %0d data", e.sf, e.sym, s, a));
         end
         if (beat_index == 0) begin
           int need[$];
@@ -428,8 +442,8 @@ module tb_rb_gate;
           foreach (need[i]) begin
             int k;
             k = key_of(run, e.sf, need[i]);
-            check(done_time.exists(k) && done_time[k] < cycle,
-                  $sformatf("sf %0d sym %0d left before the estimates of symbol %0d", e.sf, e.sym, need[i]));
+            check(done_time.exists(k) && done_time[k] < cycle, $sformatf(
+                  "sf %0d sym %0d left before the estimates of symbol %0d", e.sf, e.sym, need[i]));
             if (need[i] > e.sym) waits_beyond++;
           end
         end
@@ -467,7 +481,7 @@ module tb_rb_gate;
   always @(posedge clk) begin
     if (!cfg_input_en) begin
       done_count <= 0;
-      crs_read <= 0;
+      crs_read   <= 0;
     end else begin
       if (est_done) done_count <= done_count + 1;
       if (u_dut.g_carrier[0].u_reader.free_entry && (|u_dut.g_carrier[0].u_reader.u_guard.free_self)) begin
@@ -503,7 +517,7 @@ module tb_rb_gate;
     for (int f = 0; f < s.subframes; f++) begin
       int ctx;
       ctx = f % NCTX;
-      sf = (s.first_sf + f) % 10;
+      sf  = (s.first_sf + f) % 10;
       for (int l = 0; l < s.nsym[ctx]; l++) begin
         drain_bin = (s.drain_at == sent) ? 50 : -1;
         send_symbol(ctx, sf, l, drain_bin);
@@ -532,7 +546,7 @@ module tb_rb_gate;
       for (int f = 0; f < 2; f++) begin
         int ctx;
         ctx = f % NCTX;
-        sf = (s.first_sf + f) % 10;
+        sf  = (s.first_sf + f) % 10;
         for (int l = 0; l < s.nsym[ctx]; l++) begin
           send_symbol(ctx, sf, l, -1);
           repeat ($urandom_range(0, s.gap_max)) @(posedge clk);
@@ -546,24 +560,25 @@ module tb_rb_gate;
     if (s.full_sym >= 0) begin
       int full_syms[$];
       foreach (last_slot_syms[k]) full_syms.push_back(k);
-      check(last_slot_syms.exists(s.full_sym), $sformatf("%s: symbol %0d was never written into the last free slot",
-                                                         s.name, s.full_sym));
+      check(last_slot_syms.exists(s.full_sym), $sformatf(
+            "%s: symbol %0d was never written into the last free slot", s.name, s.full_sym));
       $display("%s: symbols written into the last free slot: %p", s.name, full_syms);
     end
-    $display("%s: done at cycle %0d, %0d symbols and %0d tokens out, %0d waits for a later crs symbol, %0d subframe starts behind unread symbols, at most %0d estimates waiting",
-             s.name, cycle, symbols_done, tokens_done, waits_beyond, boundary_held, estimated_unread_max);
+    $display(
+        "%s: done at cycle %0d, %0d symbols and %0d tokens out, %0d waits for a later crs symbol, %0d subframe starts behind unread symbols, at most %0d estimates waiting",
+        s.name, cycle, symbols_done, tokens_done, waits_beyond, boundary_held, estimated_unread_max);
     cfg_input_en <= 1'b0;
     repeat (10) @(posedge clk);
   endtask
 
   function automatic scenario_t base(input string name, input bit cp_ext, input int ports, input int cfi);
     scenario_t s;
-    s.name = name;
+    s.name   = name;
     s.cp_ext = cp_ext;
     for (int c = 0; c < NCTX; c++) begin
       s.ports[c] = ports;
-      s.cfi[c] = cfi;
-      s.nsym[c] = cp_ext ? 12 : 14;
+      s.cfi[c]   = cfi;
+      s.nsym[c]  = cp_ext ? 12 : 14;
       s.rbmap[c] = 6'b111111;
     end
     s.first_sf = 1;
