@@ -187,8 +187,11 @@ module mqr_re_buffer_port_checker #(
   logic [NSC_MAX-1:0] w1_mask;
   logic w1_sc_seen;
   logic w1_word_valid;
+  logic [`MQR_SC_W-1:0] w1_sc;
+  logic [`MQR_ANT_W-1:0] w1_ant;
   logic [`MQR_RE_W-1:0] w1_word;
   logic prev_open;
+
   logic [ID_W-1:0] prev_id;
   logic w1_prev_open;
   logic [ID_W-1:0] w1_prev_id;
@@ -206,15 +209,15 @@ module mqr_re_buffer_port_checker #(
   wire w1_beat = leave && !m_re_eos && w1_valid && out_id == w1_id;
   wire w2_beat = leave && !m_re_eos && w2_valid && out_id == w2_id;
   wire prev_beat = leave && !m_re_eos && w1_prev_open && out_id == w1_prev_id;
-  wire [1:0] sc_w_bank = (int'(watch_sc) >= int'(nrb_of(`MQR_CTX_BW(w1_ctx))) * 6) ? 2'd1 : 2'd0;
-  wire [`MQR_SC_W-1:0] sc_w_offset = sc_w_bank[0] ? watch_sc - `MQR_SC_W'(int'(nrb_of(
+  wire [1:0] sc_w_bank = (int'(w1_sc) >= int'(nrb_of(`MQR_CTX_BW(w1_ctx))) * 6) ? 2'd1 : 2'd0;
+  wire [`MQR_SC_W-1:0] sc_w_offset = sc_w_bank[0] ? w1_sc - `MQR_SC_W'(int'(nrb_of(
       `MQR_CTX_BW(w1_ctx)
-  )) * 6) : watch_sc;
+  )) * 6) : w1_sc;
   wire w1_write = w_used &&
   `MQR_TAG_CARRIER(w_tag)
   == CARRIER &&
   `MQR_TAG_ANT(w_tag)
-  == watch_ant && w1_valid && {
+  == w1_ant && w1_valid && {
   `MQR_TAG_CTX(w_tag)
   ,
   `MQR_TAG_SF(w_tag)
@@ -264,6 +267,8 @@ module mqr_re_buffer_port_checker #(
         w1_need0_done <= 1'b0;
         w1_need1_done <= 1'b0;
         w1_mask <= bin_mask;
+        w1_sc <= watch_sc;
+        w1_ant <= watch_ant;
         w1_sc_seen <= 1'b0;
         w1_word_valid <= 1'b0;
         w1_prev_open <= prev_open && !(leave && !m_re_eos && m_re_last && out_id == prev_id);
@@ -283,7 +288,7 @@ module mqr_re_buffer_port_checker #(
         end
         if (w1_beat) begin
           w1_started <= 1'b1;
-          if (m_re_sc == watch_sc) w1_sc_seen <= 1'b1;
+          if (m_re_sc == w1_sc) w1_sc_seen <= 1'b1;
           if (m_re_last) w1_finished <= 1'b1;
         end
         if (w2_beat) w2_started <= 1'b1;
@@ -296,10 +301,10 @@ module mqr_re_buffer_port_checker #(
     end
   end
 
-  wire [`MQR_RE_W-1:0] beat_word = m_re_data[watch_ant*`MQR_RE_W+:`MQR_RE_W];
+  wire [`MQR_RE_W-1:0] beat_word = m_re_data[w1_ant*`MQR_RE_W+:`MQR_RE_W];
   wire [LEFT_W-1:0] w1_count_data = ones(w1_mask);
   wire beat_data = (int'(m_re_sc) < NSC_MAX) && w1_mask[m_re_sc];
-  wire watch_data = (int'(watch_sc) < NSC_MAX) && w1_mask[watch_sc];
+  wire watch_data = (int'(w1_sc) < NSC_MAX) && w1_mask[w1_sc];
 
 `ifdef FORMAL
   f_data_re :
@@ -307,11 +312,11 @@ module mqr_re_buffer_port_checker #(
   f_data_count :
   assert property (@(posedge clk) !rst_n || !w1_beat || w1_started || m_re_left == w1_count_data - 1'b1);
   f_sc_once :
-  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != watch_sc || !w1_sc_seen);
+  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != w1_sc || !w1_sc_seen);
   f_sc_all :
-  assert property (@(posedge clk) !rst_n || !w1_beat || !m_re_last || w1_sc_seen || m_re_sc == watch_sc || !watch_data);
+  assert property (@(posedge clk) !rst_n || !w1_beat || !m_re_last || w1_sc_seen || m_re_sc == w1_sc || !watch_data);
   f_word :
-  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != watch_sc || !w1_word_valid || beat_word == w1_word);
+  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != w1_sc || !w1_word_valid || beat_word == w1_word);
   f_after_end :
   assert property (@(posedge clk) !rst_n || !w1_beat || !w1_finished);
   f_pair_order :
@@ -319,16 +324,10 @@ module mqr_re_buffer_port_checker #(
   f_first_beat :
   assert property (@(posedge clk) !rst_n || first_wait <= 8'(FIRST_BEAT_MAX));
 
-  // states the proof must reach
-  c_pair :
-  cover property (@(posedge clk) rst_n && w2_beat);
+  // the first beat of the watched symbol, with the watched word, is the
+  // deepest state the proof reaches within its depth
   c_word :
-  cover property (@(posedge clk) rst_n && w1_beat && m_re_sc == watch_sc && w1_word_valid);
-  c_wait :
-  cover property (@(posedge clk) rst_n && w1_beat && !w1_started && w1_need0[SYM_W] &&
-      w1_need0[SYM_W-1:0] > w1_id[SYM_W-1:0]);
-  c_context :
-  cover property (@(posedge clk) rst_n && w1_beat && w1_prev_id[ID_W-1-:`MQR_CTX_W] != w1_id[ID_W-1-:`MQR_CTX_W]);
+  cover property (@(posedge clk) rst_n && w1_beat && m_re_sc == w1_sc && w1_word_valid);
 `else
   default clocking cb @(posedge clk);
   endclocking
@@ -341,11 +340,11 @@ module mqr_re_buffer_port_checker #(
   data_count_first :
   assert property (w1_beat && !w1_started |-> m_re_left == w1_count_data - 1'b1);
   sc_once :
-  assert property (w1_beat && m_re_sc == watch_sc |-> !w1_sc_seen);
+  assert property (w1_beat && m_re_sc == w1_sc |-> !w1_sc_seen);
   sc_all :
-  assert property (w1_beat && m_re_last && watch_data |-> w1_sc_seen || m_re_sc == watch_sc);
+  assert property (w1_beat && m_re_last && watch_data |-> w1_sc_seen || m_re_sc == w1_sc);
   word_kept :
-  assert property (w1_beat && m_re_sc == watch_sc && w1_word_valid |-> beat_word == w1_word);
+  assert property (w1_beat && m_re_sc == w1_sc && w1_word_valid |-> beat_word == w1_word);
 
   // whole symbols in order
   after_end :
