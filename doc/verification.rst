@@ -748,9 +748,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs one SymbiYosys task per file in ``dv/formal``. The
-properties are the assertions of three bound checkers, each written as one
+properties are the assertions of four bound checkers, each written as one
 clocked expression so that the proof tool reads it. The same checkers are
-bound in every simulation, where they run as ordinary concurrent assertions.
+bound in every simulation, where they run as ordinary concurrent assertions
+(the port checker of the RE buffer keeps a concurrent form of each property
+for the simulator).
 The ownership rule of the contexts also runs in simulation as a sequence, in
 which a granted context is not granted again up to and including the cycle
 that frees it or idles the carrier. The lane reader proofs also read two
@@ -803,6 +805,24 @@ task             unit, size and method          properties
 ``re_order``     the same unit and size,        the order and progress rules of
                  unbounded (k-induction of      ``re_bounded``
                  depth 1, ``smtbmc``)
+``re_ports``     ``mqr_re_buffer``, one         on a freely chosen data symbol and the next
+                 carrier, two antennas,         data symbol: every beat of the symbol is a
+                 contexts of 1.4 MHz that       data RE of it by the rule of section Data REs
+                 change at subframe             of the RE buffer, the first beat counts all of
+                 boundaries, bounded to 24      them, a freely chosen subcarrier leaves exactly
+                 cycles from reset (``abc       once when it is a data RE, with the word stored
+                 bmc3``)                        for it on a freely chosen antenna, and not at
+                                                all otherwise; no beat of the symbol leaves
+                                                after its last, and no beat of the next data
+                                                symbol before it; once the symbol is complete
+                                                (both antennas written, the estimates it waits
+                                                for done, the data symbol before it and the
+                                                tokens before it gone), its first beat leaves
+                                                within 24 cycles in which the sink is ready
+                                                (124 in simulation, for up to 100 empty
+                                                resource blocks)
+``re_cover``     the same, covers to 24 cycles  the first beat of a watched symbol with the
+                 (``smtbmc``)                   watched word, reached in step 23
 ================ ============================== ===============================================
 
 The proofs constrain their inputs as the units around them behave. The queue
@@ -813,6 +833,31 @@ do not change. The queue proof follows the subframe field and four payload
 bits of each descriptor, and the arbiter proof the low byte of each beat's
 data besides its user, last and keep fields. The other bits pass through the
 same multiplexers.
+
+``re_ports`` drives the RE buffer at its own ports from
+``dv/formal/mqr_re_buffer_env.sv``. The FFT takes a slot only when it is free
+and writes one symbol per take, the symbols of different antennas are not
+interleaved, and every antenna brings the same symbols in the same order.
+Each new symbol follows the one before in its subframe, or opens the next
+subframe in the next context round robin, which must be free. The first
+symbol after reset may be any symbol of its subframe, and a symbol may skip
+any of its bins. Both only widen the proof, and they let a symbol with data
+pass within its depth. A token follows the last symbol of a subframe on
+antenna 0. A context is in use from the first bin of its subframe until its
+token leaves ``m_re``, and its fields do not change while it is in use. The
+CRS estimator pulses ``est_done`` for each CRS symbol, with the slot of its
+own rule, at any time after both antennas have written it and in symbol
+order. The input enable, epoch, cell ID, CP and duplex mode do not change.
+
+The output of the ramp removal is cut free, because the model checks its
+arithmetic in simulation, and the proof follows the stored word from the
+write stage to the beat. Each RAM of the slot stores is replaced by a model
+(``dv/formal/mqr_ram_sp_watch.sv``) that keeps the word of one freely chosen
+address and returns a free value for every other read, and the proof ties
+that address to the watched RE of its antenna and bank. The watched symbols,
+subcarrier and antenna are chosen by the solver. In simulation the checker
+watches the next data symbol whenever no pair is open, with a subcarrier and
+an antenna that step from symbol to symbol.
 
 The unbounded proof of the lane reader needs the invariants of a second
 checker, ``mqr_rb_lane_reader_proof_checker``, which only the proofs read.
@@ -829,8 +874,8 @@ that the reader reads, the duplex mode and the cell shift equal their values
 of the cycle before, in every cycle. The cell shift is cut from its register
 for this, since it follows a cell ID that does not change while the carrier
 runs. The outputs of the estimate guard are cut free, because the guard only
-holds back slot credits. ``re_order`` also cuts the RE count free and takes
-the invariants that ``re_count`` proves, those of
+holds back slot credits and reads. ``re_order`` also cuts the RE count free
+and takes the invariants that ``re_count`` proves, those of
 ``mqr_rb_lane_reader_proof_checker`` included, as given. ``re_count`` reads
 nothing that ``re_order`` proves.
 
@@ -848,15 +893,35 @@ count and a subcarrier below the next one to be read. The cycles until the
 next beat, while the sink stays ready, are bounded by the stage of the
 symbol (at most 10), and the wait counter plus that bound never exceeds 24.
 
-``make formal-re_count`` took 666 s and ``make formal-re_order`` 404 s of
-processor time. ``re_bounded`` still checks every rule to 20 cycles from
-reset, with the reader's own estimate guard and count and without the
-further constraints above, and ``make formal-re_bounded`` took 179 s.
+``re_bounded`` still checks every rule to 20 cycles from reset, with the
+reader's own estimate guard and count and without the further constraints
+above. The RE buffer tasks took, each run alone by the command of its
+``make formal-`` target on a machine shared with other jobs:
 
-Ordering of whole symbols through the RE buffer and the number of data REs
-of each symbol are not proved. The count invariants tie the count to the
-design's own RE classification, not to the specification. Both are checked
-in simulation by the RE buffer monitor against the model. While it was written, the arbiter proof found two faults of the
+============== ================ =========
+task           processor time   wall time
+============== ================ =========
+``re_buffer``  36 s             192 s
+``re_bounded`` 160 s            785 s
+``re_ports``   153 s            496 s
+``re_cover``   134 s            415 s
+============== ================ =========
+
+The count invariants tie the count to the design's own RE classification,
+not to the specification. ``re_ports`` ties the beats of a symbol to the
+specification's rule, but only to 24 cycles from reset. The shortest path to
+the first beat of a watched symbol takes 23 of them (``re_cover``), so the
+proof checks the first beat of a symbol that starts the run, with its RE
+class, its count and its word. It reaches neither a second data symbol nor a
+complete symbol that waits long enough for the bound on its first beat to
+matter. The order of whole symbols and that bound are therefore checked only
+in simulation, where the port checker is bound in the RE buffer testbench
+and in every top-level test. The solver takes about a second for each of
+the first 22 steps and minutes for step 23, once a beat can leave, so a
+deeper bound does not fit in CI. The unbounded tasks still take one antenna
+and contexts that do not change.
+
+While it was written, the arbiter proof found two faults of the
 design: a group that took its lane before its first beat moved, and a first
 beat that waited in the skid register when a drain landed. Both are fixed
 (Design review).
