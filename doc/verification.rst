@@ -905,7 +905,13 @@ task           processor time   wall time
 ``re_bounded`` 160 s            785 s
 ``re_ports``   153 s            496 s
 ``re_cover``   134 s            415 s
+``re_count``   668 s            2,182 s
+``re_order``   441 s            1,942 s
 ============== ================ =========
+
+``re_count`` is unchanged in processor time, but an earlier run on the same
+machine, with more jobs beside it, reached its limit of 2,400 s of wall time
+in the induction step.
 
 The count invariants tie the count to the design's own RE classification,
 not to the specification. ``re_ports`` ties the beats of a symbol to the
