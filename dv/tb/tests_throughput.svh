@@ -3,7 +3,7 @@
 
   localparam int THROUGHPUT_SUBFRAMES = 20;
   localparam int THROUGHPUT_SUBFRAMES_SHORT = 3;
-  localparam real THROUGHPUT_DRIFT_PPM = 2.0;
+  localparam real THROUGHPUT_DRIFT_PPM = 10.0;
 
   bit tp_count_llrs = 0;
   longint tp_llrs[int];
