@@ -29,7 +29,8 @@ mqr_eq_gram.v
 mqr_eq_solve_delay.v
 mqr_eq_solve_add.v
 mqr_eq_solve_mul.v
-mqr_eq_solve_cmul.v
+mqr_eq_solve_taps.v
+mqr_eq_solve_dot.v
 mqr_eq_solve_norm.v
 mqr_eq_solve_pivot.v
 mqr_eq_solve_col.v

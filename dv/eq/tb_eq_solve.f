@@ -1,10 +1,12 @@
 -I../../rtl
 ../../rtl/mqr_eq_recip_rom.v
 ../../rtl/mqr_eq_recip.v
+../../rtl/mqr_fifo.v
 ../../rtl/mqr_eq_solve_delay.v
 ../../rtl/mqr_eq_solve_add.v
 ../../rtl/mqr_eq_solve_mul.v
-../../rtl/mqr_eq_solve_cmul.v
+../../rtl/mqr_eq_solve_taps.v
+../../rtl/mqr_eq_solve_dot.v
 ../../rtl/mqr_eq_solve_norm.v
 ../../rtl/mqr_eq_solve_pivot.v
 ../../rtl/mqr_eq_solve_col.v

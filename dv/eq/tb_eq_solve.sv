@@ -10,6 +10,9 @@ module tb_eq_solve;
   localparam int GW = `MQR_GRAM_W;
   localparam int SIDE_W = 32;
   localparam longint WATCHDOG_CYCLES = 400_000;
+  // an re of three or four layers takes 8 cycles, any other 4
+  localparam int WIDE_SPACING = (MAX_LAYERS > 2) ? 8 : 4;
+  localparam int NARROW_SPACING = 4;
 
   localparam int KIND_POINTS = 0;
   localparam int KIND_NOISY = 1;
@@ -230,6 +233,8 @@ module tb_eq_solve;
     end
   end
 
+  longint last_issued = -100;
+
   task automatic issue(input int seed, input int kind);
     expect_t e;
     int a_diag[4];
@@ -245,6 +250,11 @@ module tb_eq_solve;
                      z_im, z_exp, sigma_mant, sigma_exp, e.model_x_re, e.model_x_im, e.model_sinr,
                      e.ref_x_re, e.ref_x_im, e.ref_sinr, e.kappa);
     e.kind = kind;
+    // the closest start the solver takes after the re before
+    while (cycle + 1 < last_issued + ((e.layers > 2) ? WIDE_SPACING : NARROW_SPACING)) begin
+      s_valid <= 1'b0;
+      @(posedge clk);
+    end
     for (int i = 0; i < MAX_LAYERS; i++) begin
       s_a_diag[i*GW+:GW] <= a_diag[i][GW-1:0];
       s_z[i*2*GW+:2*GW]  <= {z_im[i][GW-1:0], z_re[i][GW-1:0]};
@@ -260,6 +270,7 @@ module tb_eq_solve;
     s_side <= seed;
     s_valid <= 1'b1;
     e.issued = cycle + 1;
+    last_issued = e.issued;
     pending.push_back(e);
     @(posedge clk);
   endtask
@@ -274,7 +285,8 @@ module tb_eq_solve;
       for (int c = 0; c < CASES; c++) begin
         issue(seed, kind);
         seed++;
-        // back to back for the first half of each kind, then random gaps.
+        // at the closest spacing for the first half of each kind, then with
+        // random gaps.
         // s_valid is cleared only ahead of a gap, because Verilator 5.052
         // keeps the first of two non-blocking writes in one time step here
         if (c >= CASES / 2) begin
