@@ -2,7 +2,8 @@
 
 module mqr_eq_order #(
     parameter integer MAX_LAYERS = 4,
-    parameter integer SIDE_W = 1
+    parameter integer SIDE_W = 1,
+    parameter integer FIFO_DEPTH = 32
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,11 +33,17 @@ module mqr_eq_order #(
     output wire [SIDE_W-1:0] m_side
 );
 
-  localparam integer FIFO_DEPTH = 32;
   localparam integer LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam integer SYM_W = 2 * `MQR_EQ_W;
   localparam integer FIFO_SYM_W = MAX_LAYERS * SYM_W;
   localparam integer FIFO_REST_W = MAX_LAYERS * `MQR_SINR_W + SIDE_W;
+  localparam integer FIFO_W = FIFO_SYM_W + FIFO_REST_W;
+
+  // the word is cut into arrays of at most 4096 bits, the largest kept in
+  // flops
+  localparam integer ARRAY_BITS = 4096;
+  localparam integer CHUNK_W = ARRAY_BITS / FIFO_DEPTH;
+  localparam integer CHUNKS = (FIFO_W + CHUNK_W - 1) / CHUNK_W;
 
   // credits for the output fifo
   reg [LEVEL_W-1:0] inflight_reg;
@@ -83,45 +90,44 @@ module mqr_eq_order #(
     end
   endgenerate
 
-  // symbols and the rest in two arrays, each within the size kept in flops
   wire fifo_in_ready;
-  wire fifo_sym_in_ready;
-  wire fifo_sym_out_valid;
-  wire [LEVEL_W-1:0] fifo_sym_level;
-  wire [FIFO_REST_W-1:0] fifo_rest_out;
+  wire [CHUNKS-1:0] chunk_in_ready;
+  wire [CHUNKS-1:0] chunk_out_valid;
+  wire [CHUNKS*LEVEL_W-1:0] chunk_level;
+  wire [CHUNKS*CHUNK_W-1:0] fifo_in_word = {
+    {(CHUNKS * CHUNK_W - FIFO_W) {1'b0}}, fifo_in_rest, fifo_in_sym
+  };
+  wire [CHUNKS*CHUNK_W-1:0] fifo_out_word;
 
-  mqr_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(FIFO_REST_W)
-  ) u_out_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (1'b0),
-      .s_valid(fifo_in_valid),
-      .s_ready(fifo_in_ready),
-      .s_data (fifo_in_rest),
-      .m_valid(m_valid),
-      .m_ready(m_ready),
-      .m_data (fifo_rest_out),
-      .level  (fifo_level)
-  );
+  genvar n;
 
-  mqr_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(FIFO_SYM_W)
-  ) u_sym_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (1'b0),
-      .s_valid(fifo_in_valid),
-      .s_ready(fifo_sym_in_ready),
-      .s_data (fifo_in_sym),
-      .m_valid(fifo_sym_out_valid),
-      .m_ready(m_ready),
-      .m_data (m_sym),
-      .level  (fifo_sym_level)
-  );
+  generate
+    for (n = 0; n < CHUNKS; n = n + 1) begin : g_chunk
+      mqr_fifo #(
+          .DEPTH(FIFO_DEPTH),
+          .WIDTH(CHUNK_W)
+      ) u_out_fifo (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .clear  (1'b0),
+          .s_valid(fifo_in_valid),
+          .s_ready(chunk_in_ready[n]),
+          .s_data (fifo_in_word[n*CHUNK_W+:CHUNK_W]),
+          .m_valid(chunk_out_valid[n]),
+          .m_ready(m_ready),
+          .m_data (fifo_out_word[n*CHUNK_W+:CHUNK_W]),
+          .level  (chunk_level[n*LEVEL_W+:LEVEL_W])
+      );
+    end
+  endgenerate
 
+  assign fifo_in_ready = chunk_in_ready[0];
+  assign m_valid = chunk_out_valid[0];
+  assign fifo_level = chunk_level[0+:LEVEL_W];
+
+  wire [FIFO_REST_W-1:0] fifo_rest_out = fifo_out_word[FIFO_SYM_W+:FIFO_REST_W];
+
+  assign m_sym = fifo_out_word[0+:FIFO_SYM_W];
   assign m_side = fifo_rest_out[SIDE_W-1:0];
   assign m_sinr = fifo_rest_out[FIFO_REST_W-1:SIDE_W];
 

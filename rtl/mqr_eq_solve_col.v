@@ -88,7 +88,8 @@ module mqr_eq_solve_col #(
       op_index = -1;
       for (e = 0; e < NOP; e = e + 1) begin
         info = col_op(MAX_LAYERS, COL, e);
-        if (info[7:6] == target && info[5:4] == kind && info[3:2] == row && info[1:0] == k) begin
+        if (info[7:6] == target && info[5:4] == kind && {30'd0, info[3:2]} == row &&
+            {30'd0, info[1:0]} == k) begin
           op_index = e;
         end
       end
@@ -249,8 +250,8 @@ module mqr_eq_solve_col #(
           localparam [7:0] INFO = col_op(MAX_LAYERS, COL, E);
           localparam [1:0] TARGET = INFO[7:6];
           localparam [1:0] KIND = INFO[5:4];
-          localparam integer ROW = INFO[3:2];
-          localparam integer K = INFO[1:0];
+          localparam integer ROW = {30'd0, INFO[3:2]};
+          localparam integer K = {30'd0, INFO[1:0]};
           localparam integer AGE = U0 + c;
           localparam integer L_I_AGE = AGE - col_l_time(COL, ROW, 0);
           localparam integer L_Q_AGE = AGE - col_l_time(COL, ROW, 1);
@@ -380,7 +381,13 @@ module mqr_eq_solve_col #(
 
   generate
     for (i = 0; i < MAX_LAYERS; i = i + 1) begin : g_row
-      wire keep = (i <= layers_at_out);
+      wire keep;
+
+      if (i == 0) begin : g_first
+        assign keep = 1'b1;
+      end else begin : g_later
+        assign keep = (i <= layers_at_out);
+      end
 
       if (i <= COL) begin : g_done
         assign w_next[i*CW+:CW] = w_at_out[i*CW+:CW];

@@ -78,6 +78,7 @@ function automatic [7:0] col_op;
   reg [1:0] k;
   reg [1:0] kind;
   reg [1:0] target;
+  reg [31:0] entry;
   begin
     col_op = 8'd0;
     start  = 0;
@@ -93,7 +94,8 @@ function automatic [7:0] col_op;
         end else if (local_op < base) begin
           target = TARGET_S;
           kind   = ((local_op - 1) % 2 == 0) ? OP_TRAIL_I : OP_TRAIL_Q;
-          k      = col + 1 + (local_op - 1) / 2;
+          entry  = col + 1 + (local_op - 1) / 2;
+          k      = entry[1:0];
         end else if (local_op < base + 2) begin
           target = TARGET_W;
           kind   = (local_op == base) ? OP_MUL_I : OP_MUL_Q;
@@ -101,7 +103,8 @@ function automatic [7:0] col_op;
         end else begin
           target = TARGET_B;
           kind   = ((local_op - base - 2) % 2 == 0) ? OP_MUL_I : OP_MUL_Q;
-          k      = (local_op - base - 2) / 2;
+          entry  = (local_op - base - 2) / 2;
+          k      = entry[1:0];
         end
         col_op = {target, kind, row, k};
       end
@@ -135,7 +138,7 @@ function automatic integer col_dot_start;
     start = 0;
     for (e = 0; e < col_ops(max_layers, col); e = e + 1) begin
       info = col_op(max_layers, col, e);
-      need = col_l_time(col, info[3:2], 1) - e / col_units(max_layers, col);
+      need = col_l_time(col, {30'd0, info[3:2]}, 1) - e / col_units(max_layers, col);
       if (need > start) begin
         start = need;
       end

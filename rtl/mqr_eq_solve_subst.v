@@ -395,7 +395,13 @@ module mqr_eq_solve_subst #(
       wire [MW-1:0] mant = mant_at[AGE*MW+:MW];
       wire [SW-1:0] t = t_at[(AGE-1)*MAX_LAYERS*SW+l*SW+:SW];
       wire [5:0] h = h_at[(AGE-2)*MAX_LAYERS*6+l*6+:6];
-      wire active = (l <= layers_at[AGE*LW+:LW]);
+      wire active;
+
+      if (l == 0) begin : g_first
+        assign active = 1'b1;
+      end else begin : g_later
+        assign active = (l <= layers_at[AGE*LW+:LW]);
+      end
 
       assign v_slots[l*V_OPND_W+:V_OPND_W] = valid_at[AGE] ? {active, t, h, mant, recip, u} :
           {V_OPND_W{1'b0}};

@@ -61,6 +61,14 @@ module mqr_equalizer #(
   localparam integer RE_INFO_W = `MQR_LAYER_W + `MQR_NOISE_W + 14 + OUT_SIDE_W;
   localparam integer ITEM_W = 3 + RE_W + 12 + RE_INFO_W;
   localparam integer TOP_LAYER_INT = MAX_LAYERS - 1;
+
+  // output fifo: room for every re in flight at the mmse rate, from
+  // acceptance to the fifo in items + 15 + solver latency cycles
+  localparam integer SOLVE_LAT = `MQR_EQ_SOLVE_LAT(MAX_LAYERS);
+  localparam integer NARROW_NEED = (NUM_ANTENNAS + 15 + SOLVE_LAT + 3) / 4 + 2;
+  localparam integer WIDE_NEED = (MAX_LAYERS > 2) ? (2 * NUM_ANTENNAS + 15 + SOLVE_LAT + 7) / 8 + 2 : 0;
+  localparam integer MMSE_NEED = (NARROW_NEED > WIDE_NEED) ? NARROW_NEED : WIDE_NEED;
+  localparam integer FIFO_DEPTH = (MMSE_NEED > 32) ? MMSE_NEED : 32;
   localparam [`MQR_LAYER_W-1:0] TOP_LAYER = TOP_LAYER_INT[`MQR_LAYER_W-1:0];
 
   // epoch and drain
@@ -354,7 +362,8 @@ module mqr_equalizer #(
 
   mqr_eq_order #(
       .MAX_LAYERS(MAX_LAYERS),
-      .SIDE_W    (OUT_SIDE_W)
+      .SIDE_W    (OUT_SIDE_W),
+      .FIFO_DEPTH(FIFO_DEPTH)
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -1,7 +1,8 @@
 `include "mqr_defs.vh"
 
 module mqr_eq_order_checker #(
-    parameter int FIFO_DEPTH = 8
+    parameter int FIFO_DEPTH = 8,
+    parameter int CHUNKS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +17,7 @@ module mqr_eq_order_checker #(
     input logic fifo_in_valid,
     input logic fifo_in_ready,
     input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_level,
-    input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_sym_level,
+    input logic [CHUNKS*$clog2(FIFO_DEPTH+1)-1:0] chunk_level,
     input logic [$clog2(FIFO_DEPTH+1)-1:0] inflight_reg,
     input logic [$clog2(FIFO_DEPTH+1)-1:0] mmse_inflight_reg
 );
@@ -43,8 +44,10 @@ module mqr_eq_order_checker #(
   mmse_written_counted :
   assert property (mmse_valid |-> mmse_inflight_reg != '0);
 
-  fifos_in_step :
-  assert property (fifo_sym_level == fifo_level);
+  for (genvar n = 0; n < CHUNKS; n++) begin : g_chunk
+    fifos_in_step :
+    assert property (chunk_level[n*$clog2(FIFO_DEPTH+1)+:$clog2(FIFO_DEPTH+1)] == fifo_level);
+  end
 
   mmse_result_written :
   cover property (mmse_valid);
@@ -52,7 +55,8 @@ module mqr_eq_order_checker #(
 endmodule
 
 bind mqr_eq_order mqr_eq_order_checker #(
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .CHUNKS    (CHUNKS)
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -67,7 +71,7 @@ bind mqr_eq_order mqr_eq_order_checker #(
     .fifo_in_valid    (fifo_in_valid),
     .fifo_in_ready    (fifo_in_ready),
     .fifo_level       (fifo_level),
-    .fifo_sym_level   (fifo_sym_level),
+    .chunk_level      (chunk_level),
     .inflight_reg     (inflight_reg),
     .mmse_inflight_reg(mmse_inflight_reg)
 );
