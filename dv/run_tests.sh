@@ -78,6 +78,8 @@ fft_unit         unit  1   0
 fft_unit_small   unit  2   0
 eq_solve_unit    unit  1   0
 eq_gram_unit     unit  1   0
+eq_rate_unit     unit  1   0
+eq_rate_unit_small unit 2  0
 eq_gram_unit_small unit 2  0
 eq_solve_unit_small unit 2 0
 model_selftest   c     1   0
@@ -111,6 +113,8 @@ unit_words() {
     pss_unit) echo "$root/dv/pss/tb_pss.f tb_pss $root/dv/pss/tb_pss.c $root/dv/model/mqr_model_pss.c +seed=1" ;;
     eq_gram_unit) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c" ;;
     eq_gram_unit_small) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_eq_gram" ;;
+    eq_rate_unit) echo "$root/dv/eq_rate/tb_eq_rate.f tb_eq_rate" ;;
+    eq_rate_unit_small) echo "$root/dv/eq_rate/tb_eq_rate.f tb_eq_rate -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_equalizer" ;;
     eq_solve_unit) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model" ;;
     eq_solve_unit_small) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model -G MAX_LAYERS=2 --two-state=random:2 --two-state-module mqr_eq_solve" ;;
     esac

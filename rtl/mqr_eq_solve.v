@@ -59,7 +59,7 @@ module mqr_eq_solve #(
   localparam integer CORE_LAT = WORD_TIME + 1;
   localparam integer LATENCY = WAIT_MAX + 1 + CORE_LAT;
   localparam integer IN_FLIGHT = LATENCY / 4 + 2;
-  localparam integer META_FLIGHT = SUBST_START / 4 + 2;
+  localparam integer META_FLIGHT = (WAIT_MAX + 1 + SUBST_START) / 4 + 2;
 
   localparam integer IN_W = LW + MAX_LAYERS * GW + NOFF * CW + MAX_LAYERS * CW;
   localparam integer META_W = MW + 3 * EW;

@@ -14,7 +14,17 @@ module mqr_eq_solve_checker #(
     input logic [`MQR_LAYER_W-1:0] m_layers,
     input logic [MAX_LAYERS*2*`MQR_EQ_W-1:0] m_x,
     input logic [MAX_LAYERS*`MQR_SINR_W-1:0] m_sinr,
-    input logic [SIDE_W-1:0] m_side
+    input logic [SIDE_W-1:0] m_side,
+    input logic start,
+    input logic [1:0] phase_reg,
+    input logic [1:0] entry_valid_reg,
+    input logic write_ptr_reg,
+    input logic read_ptr_reg,
+    input logic meta_in_ready,
+    input logic side_in_ready,
+    input logic meta_out_valid,
+    input logic side_out_valid,
+    input logic subst_take
 );
 
   default clocking cb @(posedge clk);
@@ -30,6 +40,43 @@ module mqr_eq_solve_checker #(
 
   layer_count_legal :
   assert property (s_valid |-> s_layers < MAX_LAYERS);
+
+  latency_as_defined :
+  assert property (LATENCY == `MQR_EQ_SOLVE_LAT(MAX_LAYERS));
+
+  // input spacing since the last re after a reset: an re of three or four
+  // layers takes 8 cycles in the large build, any other 4
+  int unsigned since_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_valid <= 100;
+    else if (s_valid) since_valid <= 1;
+    else if (since_valid < 100) since_valid <= since_valid + 1;
+  end
+
+  narrow_spacing :
+  assert property (s_valid |-> since_valid >= 4);
+  if (MAX_LAYERS > 2) begin : g_wide_spacing
+    wide_spacing :
+    assert property (s_valid && s_layers[1] |-> since_valid >= 8);
+  end
+
+  // an input entry is written only when free or in the cycle its re starts
+  entry_free :
+  assert property (s_valid |-> !entry_valid_reg[write_ptr_reg] ||
+      (start && read_ptr_reg == write_ptr_reg));
+  start_on_grid :
+  assert property (start |-> phase_reg == 2'd0);
+
+  // the fifos beside the core never fill and never run dry
+  meta_room :
+  assert property (s_valid |-> meta_in_ready);
+  side_room :
+  assert property (s_valid |-> side_in_ready);
+  meta_present :
+  assert property (subst_take |-> meta_out_valid);
+  side_present :
+  assert property (m_valid |-> side_out_valid);
 
   result_known :
   assert property (m_valid |-> !$isunknown({m_layers, m_x, m_sinr, m_side}));
@@ -66,5 +113,15 @@ bind mqr_eq_solve mqr_eq_solve_checker #(
     .m_layers(m_layers),
     .m_x     (m_x),
     .m_sinr  (m_sinr),
-    .m_side  (m_side)
+    .m_side  (m_side),
+    .start          (start),
+    .phase_reg      (phase_reg),
+    .entry_valid_reg(entry_valid_reg),
+    .write_ptr_reg  (write_ptr_reg),
+    .read_ptr_reg   (read_ptr_reg),
+    .meta_in_ready  (meta_in_ready),
+    .side_in_ready  (side_in_ready),
+    .meta_out_valid (meta_out_valid),
+    .side_out_valid (side_out_valid),
+    .subst_take     (core_valid_at[SUBST_START])
 );

@@ -11,6 +11,7 @@
 #define KIND_NOISY 1
 #define KIND_SINGULAR 2
 #define KIND_RAW 3
+#define KIND_HALF 4
 
 typedef double complex cplx;
 
@@ -126,6 +127,66 @@ static double qam_level(int order)
     return (double)(2 * (int)(rng() % (uint32_t)levels) - (levels - 1));
 }
 
+/* recip(X) of the specification (Equalizer, Reciprocal), written from its
+   text for the directed cases below */
+static int64_t spec_recip(int64_t x)
+{
+    int64_t i = (x >> 7) & 0xff;
+    int64_t r0 = round_half_up(131072.0 / (1.0 + (2.0 * (double)i + 1.0) / 512.0));
+    int64_t delta = (((int64_t)1 << 32) - x * r0) >> 12;
+
+    return r0 + ((r0 * delta + ((int64_t)1 << 19)) >> 20);
+}
+
+/* the sum of layer 0 with a fraction of exactly one half: L_10 = -1/2 makes
+   M_10 = 2^15, so c_10 = 2^15 v_1 has a fraction of one half for every odd
+   component of v_1. With a_00 = 2^22, a_10 = -2^21 and a_11 = 5 2^19 the
+   pivots are 2^22 and 3 2^19 (kmin = 20, h_1 = 13), z_0 = 0 gives u_1 = z_1
+   and v_0 = 0, and EZ - EA = 15 with no noise makes one LSB of N one LSB of
+   the symbol word, so x_0 = (v_1 + 1)/2 and x_1 = v_1 */
+static int half_misses;
+static int half_cases;
+
+int tb_eq_solve_half_misses(void)
+{
+    return half_cases == 0 ? -1 : half_misses;
+}
+
+static void half_case(mqr_mmse_in_t *in, int32_t *expect_re, int32_t *expect_im)
+{
+    int64_t r1 = spec_recip(3 << 14);
+    int64_t v[2];
+    int32_t z[2];
+    int part;
+
+    memset(in, 0, sizeof *in);
+    in->layers = 2;
+    in->a_diag[0] = 1 << 22;
+    in->a_diag[1] = 5 << 19;
+    in->a_off_re[0] = -(1 << 21);
+    in->a_exp = 0;
+    in->z_exp = 15;
+    for (part = 0; part < 2; part++) {
+        /* from a random start, the first z_1 component that makes v_1 odd */
+        int32_t sign = rng() % 2 ? 1 : -1;
+        int32_t zc = sign * (100 + (int32_t)(rng() % 2000));
+
+        for (;;) {
+            v[part] = ((int64_t)zc * r1 + (1 << 12)) >> 13;
+            if (v[part] & 1)
+                break;
+            zc += sign;
+        }
+        z[part] = zc;
+    }
+    in->z_re[1] = z[0];
+    in->z_im[1] = z[1];
+    expect_re[0] = (int32_t)((v[0] + 1) >> 1);
+    expect_im[0] = (int32_t)((v[1] + 1) >> 1);
+    expect_re[1] = (int32_t)v[0];
+    expect_im[1] = (int32_t)v[1];
+}
+
 /* one case: the solver words, the model's words, and the double-precision
    reference (transmitted points for KIND_POINTS, exact mmse otherwise) */
 void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_diag,
@@ -141,6 +202,7 @@ void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_di
     uint32_t ms[4];
     int n, i, j, a, ea, ez, ns = 0, nm = 0;
     int qam = 0;
+    int32_t half_re[2], half_im[2];
 
     rng_state = (uint64_t)seed * 0x9e3779b97f4a7c15ULL + 12345u;
     rng();
@@ -149,7 +211,9 @@ void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_di
     memset(h, 0, sizeof h);
     *kappa = 0.0;
 
-    if (kind == KIND_RAW) {
+    if (kind == KIND_HALF) {
+        half_case(&in, half_re, half_im);
+    } else if (kind == KIND_RAW) {
         /* any words at all, including indefinite and saturating ones */
         in.layers = n;
         for (i = 0; i < 4; i++) {
@@ -278,6 +342,13 @@ void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_di
     }
 
     mqr_model_mmse_solve(&in, mx_re, mx_im, ms);
+    if (kind == KIND_HALF) {
+        /* the case must reach the half it was built for */
+        half_cases++;
+        for (i = 0; i < 2; i++)
+            if (mx_re[i] != half_re[i] || mx_im[i] != half_im[i])
+                half_misses++;
+    }
 
     *layers = in.layers;
     *a_exp = in.a_exp;
@@ -304,7 +375,7 @@ void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_di
             ref_x_im[j] = cimag(x[j]) * 512.0;
             ref_sinr[j] = -1.0;
         }
-    } else if (kind != KIND_RAW) {
+    } else if (kind != KIND_RAW && kind != KIND_HALF) {
         /* exact mmse on the solver's own words */
         cplx aw[4][4], ainv[4][4], xt[4];
         double s2 = (double)in.sigma_mant * ldexp(1.0, in.sigma_exp);

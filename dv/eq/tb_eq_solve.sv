@@ -18,7 +18,9 @@ module tb_eq_solve;
   localparam int KIND_NOISY = 1;
   localparam int KIND_SINGULAR = 2;
   localparam int KIND_RAW = 3;
-  localparam int KINDS = 4;
+  localparam int KIND_HALF = 4;
+  localparam int KINDS = 5;
+  localparam int HALF_CASES = 16;
 
   // budgets of the specification, section Error budget, in LSB
   localparam real POINTS_BOUND = 0.63;
@@ -29,6 +31,8 @@ module tb_eq_solve;
   // a layer of a singular pair (exact sinr about 1) must stay below 2
   localparam real SINGULAR_EXACT = 72.0;
   localparam real SINGULAR_LIMIT = 128.0;
+
+  import "DPI-C" function int tb_eq_solve_half_misses();
 
   import "DPI-C" function void tb_eq_solve_case(
     input int seed,
@@ -181,7 +185,7 @@ module tb_eq_solve;
             mismatches++;
             ok = 1'b0;
           end
-          if (l < e.layers && e.kind != KIND_RAW) begin
+          if (l < e.layers && e.kind != KIND_RAW && e.kind != KIND_HALF) begin
             real err;
             real bound;
             err = (xi - e.ref_x_re[l]) < 0 ? e.ref_x_re[l] - xi : xi - e.ref_x_re[l];
@@ -234,6 +238,11 @@ module tb_eq_solve;
   end
 
   longint last_issued = -100;
+  int last_layers = 1;
+  // REs at the closest spacing, by the widths of the one before and this one
+  int closest[2][2] = '{'{0, 0}, '{0, 0}};
+  int flushes = 0;
+  int flushed_res = 0;
 
   task automatic issue(input int seed, input int kind);
     expect_t e;
@@ -270,9 +279,25 @@ module tb_eq_solve;
     s_side <= seed;
     s_valid <= 1'b1;
     e.issued = cycle + 1;
+    if (e.issued - last_issued == ((e.layers > 2) ? WIDE_SPACING : NARROW_SPACING)) begin
+      closest[last_layers > 2][e.layers > 2]++;
+    end
     last_issued = e.issued;
+    last_layers = e.layers;
     pending.push_back(e);
     @(posedge clk);
+  endtask
+
+  task automatic flush_after(input int wait_cycles);
+    s_valid <= 1'b0;
+    repeat (wait_cycles) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    flushed_res += pending.size();
+    pending.delete();
+    flushes++;
+    last_issued = -100;
   endtask
 
   initial begin
@@ -282,14 +307,18 @@ module tb_eq_solve;
     rst_n <= 1'b1;
     @(posedge clk);
     for (int kind = 0; kind < KINDS; kind++) begin
-      for (int c = 0; c < CASES; c++) begin
+      for (int c = 0; c < ((kind == KIND_HALF) ? HALF_CASES : CASES); c++) begin
         issue(seed, kind);
         seed++;
+        // an epoch change drops every RE in the solver, wherever it is
+        if ((kind == KIND_NOISY || kind == KIND_RAW) && c % 50 == 25) begin
+          flush_after(c % 11);
+        end
         // at the closest spacing for the first half of each kind, then with
         // random gaps.
         // s_valid is cleared only ahead of a gap, because Verilator 5.052
         // keeps the first of two non-blocking writes in one time step here
-        if (c >= CASES / 2) begin
+        if (c >= ((kind == KIND_HALF) ? HALF_CASES : CASES) / 2) begin
           int gap;
           gap = $urandom_range(0, 8);
           if (gap > 0) s_valid <= 1'b0;
@@ -303,8 +332,23 @@ module tb_eq_solve;
       $display("FAIL %0d REs without a result", pending.size());
       failed_cases += pending.size();
     end
+    if (tb_eq_solve_half_misses() != 0) begin
+      $display("FAIL the directed cases of a sum with a fraction of one half missed it (%0d)",
+               tb_eq_solve_half_misses());
+      failed_cases++;
+    end
+    if (closest[0][0] == 0 || (MAX_LAYERS > 2 &&
+        (closest[0][1] == 0 || closest[1][0] == 0 || closest[1][1] == 0))) begin
+      $display("FAIL a change of width at the closest spacing was not driven");
+      failed_cases++;
+    end
     $display("eq_solve MAX_LAYERS=%0d: %0d REs, %0d model mismatches, %0d bound failures",
              MAX_LAYERS, received, mismatches, bound_failures);
+    $display(
+        "  closest spacing: %0d narrow after narrow, %0d wide after narrow, %0d narrow after wide, %0d wide after wide",
+        closest[0][0], closest[0][1], closest[1][0], closest[1][1]);
+    $display("  %0d flushes dropped %0d REs in flight; %0d directed REs with a half in a sum",
+             flushes, flushed_res, HALF_CASES);
     $display(
         "  noiseless points, kappa <= 4: worst %0.3f LSB from the transmitted point (bound %0.2f), %0d layers",
         worst_err[KIND_POINTS], POINTS_BOUND, checked_layers[KIND_POINTS]);
