@@ -248,6 +248,7 @@ module mqr_eq_solve #(
   wire [VEC_W-1:0] col_w[0:MAX_LAYERS-1];
   wire [MAT_W-1:0] col_b[0:MAX_LAYERS-1];
   wire [MAX_LAYERS*GW-1:0] pivot_slots;
+  wire [MAX_LAYERS-1:0] pivot_busy;
   wire [RW-1:0] pivot_recip;
   wire [KD_W-1:0] pivot_kd;
 
@@ -260,6 +261,7 @@ module mqr_eq_solve #(
       localparam integer AT = col_start(MAX_LAYERS, j);
       assign pivot_slots[j*GW+:GW] = core_valid_at[AT] ?
           col_s[j][(j*MAX_LAYERS+j)*CW+:GW] : {GW{1'b0}};
+      assign pivot_busy[j] = core_valid_at[AT];
     end
 
     for (j = 0; j < MAX_LAYERS - 1; j = j + 1) begin : g_col

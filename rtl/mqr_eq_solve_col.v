@@ -168,6 +168,7 @@ module mqr_eq_solve_col #(
 
   // column of l, one component per cycle
   wire [NL*(GW+RW+KD_W)-1:0] l_slots;
+  wire [NL-1:0] l_busy;
 
   generate
     for (e = 0; e < NL; e = e + 1) begin : g_l_op
@@ -176,6 +177,8 @@ module mqr_eq_solve_col #(
       wire active = valid_at[AGE] && (ROW <= layers_at[AGE*LW+:LW]);
       wire [GW-1:0] entry = s_at[AGE*MAT_W+(ROW*MAX_LAYERS+COL)*CW+(e%2)*GW+:GW];
       wire [RW+KD_W-1:0] pivot = pivot_at[e*(RW+KD_W)+:RW+KD_W];
+
+      assign l_busy[e] = active;
 
       assign l_slots[e*(GW+RW+KD_W)+:GW+RW+KD_W] = active ? {pivot, entry} : {(GW + RW + KD_W) {1'b0}};
     end
@@ -239,6 +242,7 @@ module mqr_eq_solve_col #(
   // dot products of the trailing update, forward substitution and inverse
   // factor, one unit per NDU of them in a cycle
   wire [NDU*(NC)*GW-1:0] results;
+  wire [NDU*NC-1:0] dot_busy;
 
   generate
     for (d = 0; d < NDU; d = d + 1) begin : g_unit
@@ -289,8 +293,10 @@ module mqr_eq_solve_col #(
           end
 
           assign slots[c*OPND_W+:OPND_W] = active ? operands : {OPND_W{1'b0}};
+          assign dot_busy[d*NC+c] = active;
         end else begin : g_idle
           assign slots[c*OPND_W+:OPND_W] = {OPND_W{1'b0}};
+          assign dot_busy[d*NC+c] = 1'b0;
         end
       end
 

@@ -176,7 +176,14 @@ endfunction
 localparam integer SCHED_V_START = 2;
 localparam integer SCHED_V_TIME = SCHED_V_START + 1 + SCHED_MUL_LAT + 2;
 localparam integer SCHED_POOL_LAT = 1 + SCHED_MUL_LAT + SCHED_ADD_LAT;
-localparam integer SCHED_MR_LAT = 1 + SCHED_MUL_LAT + 1;
+
+// m r on a multiplier of its own, or with two layers on the pool's dot unit
+function automatic integer sched_mr_lat;
+  input integer max_layers;
+  begin
+    sched_mr_lat = (max_layers == 2) ? 1 + SCHED_MUL_LAT + SCHED_ADD_LAT : 1 + SCHED_MUL_LAT + 1;
+  end
+endfunction
 
 function automatic integer sched_pair_row;
   input integer max_layers;
@@ -275,7 +282,7 @@ function automatic integer subst_sum_start;
       end
     end
     for (e = 0; e < np; e = e + 1) begin
-      need = subst_mr_start(max_layers) + e + SCHED_MR_LAT - sched_pair_col(max_layers, e);
+      need = subst_mr_start(max_layers) + e + sched_mr_lat(max_layers) - sched_pair_col(max_layers, e);
       if (need > subst_sum_start) begin
         subst_sum_start = need;
       end

@@ -42,7 +42,8 @@ module mqr_eq_solve_subst #(
   localparam integer VEC_W = MAX_LAYERS * CW;
   localparam integer UR_W = GW + RW + 1;
   localparam integer P_W = MW + RW;
-  localparam integer C_W = GW + VW + 1;
+  localparam integer PA_W = GW + 1;
+  localparam integer C_W = PA_W + VW + 1;
   localparam integer SUM_W = C_W + 3;
   localparam integer MR_W = 2 * QF + 3;
   localparam integer META_W = LW + KD_W + 2 * EW;
@@ -70,7 +71,11 @@ module mqr_eq_solve_subst #(
   localparam integer V_START = SCHED_V_START;
   localparam integer V_TIME = SCHED_V_TIME;
   localparam integer POOL_LAT = SCHED_POOL_LAT;
-  localparam integer MR_LAT = SCHED_MR_LAT;
+  localparam integer MR_LAT = sched_mr_lat(MAX_LAYERS);
+
+  // with two layers the one product m r takes the free slot of the pool,
+  // whose other three slots hold the square and conj(m) v of the one pair
+  localparam integer G_ON_POOL = (MAX_LAYERS == 2) ? 1 : 0;
 
   localparam integer POOL_START = subst_pool_start(MAX_LAYERS);
   localparam integer MR_START = subst_mr_start(MAX_LAYERS);
@@ -516,8 +521,11 @@ module mqr_eq_solve_subst #(
   );
 
   // pool of dot products: |m|^2 of every pair, then conj(m) v
-  localparam integer P_OPND_W = 2 * GW + 2 * VW + 2;
+  localparam integer P_OPND_W = 2 * PA_W + 2 * VW + 2;
   wire [NDP*(POOL_DEPTH+1)*C_W-1:0] pool_results;
+  wire [P_OPND_W-1:0] pool_extra;
+  wire [NDP*NCP-1:0] pool_busy;
+  wire [NP-1:0] mr_busy;
 
   generate
     for (d = 0; d < NDP; d = d + 1) begin : g_pool
@@ -531,10 +539,12 @@ module mqr_eq_solve_subst #(
           localparam integer LAYER = pair_col(PAIR);
           localparam integer AGE = POOL_START + c;
           wire active = valid_at[AGE] && (ROW <= layers_at[AGE*LW+:LW]);
-          wire [GW-1:0] m_i = m_at[AGE*MAT_W+(ROW*MAX_LAYERS+LAYER)*CW+:GW];
-          wire [GW-1:0] m_q = m_at[AGE*MAT_W+(ROW*MAX_LAYERS+LAYER)*CW+GW+:GW];
-          wire [VW-1:0] m_i_x = {{(VW - GW) {m_i[GW-1]}}, m_i};
-          wire [VW-1:0] m_q_x = {{(VW - GW) {m_q[GW-1]}}, m_q};
+          wire [GW-1:0] m_i_word = m_at[AGE*MAT_W+(ROW*MAX_LAYERS+LAYER)*CW+:GW];
+          wire [GW-1:0] m_q_word = m_at[AGE*MAT_W+(ROW*MAX_LAYERS+LAYER)*CW+GW+:GW];
+          wire [PA_W-1:0] m_i = {m_i_word[GW-1], m_i_word};
+          wire [PA_W-1:0] m_q = {m_q_word[GW-1], m_q_word};
+          wire [VW-1:0] m_i_x = {{(VW - GW) {m_i_word[GW-1]}}, m_i_word};
+          wire [VW-1:0] m_q_x = {{(VW - GW) {m_q_word[GW-1]}}, m_q_word};
           wire [P_OPND_W-1:0] operands;
 
           if (E < NP) begin : g_square
@@ -552,8 +562,10 @@ module mqr_eq_solve_subst #(
           end
 
           assign slots[c*P_OPND_W+:P_OPND_W] = active ? operands : {P_OPND_W{1'b0}};
+          assign pool_busy[d*NCP+c] = active;
         end else begin : g_idle
           assign slots[c*P_OPND_W+:P_OPND_W] = {P_OPND_W{1'b0}};
+          assign pool_busy[d*NCP+c] = 1'b0;
         end
       end
 
@@ -561,15 +573,15 @@ module mqr_eq_solve_subst #(
       integer m;
 
       always @* begin
-        pick = {P_OPND_W{1'b0}};
+        pick = (d == 0) ? pool_extra : {P_OPND_W{1'b0}};
         for (m = 0; m < NCP; m = m + 1) begin
           pick = pick | slots[m*P_OPND_W+:P_OPND_W];
         end
       end
 
-      reg signed [GW-1:0] x1_reg;
+      reg signed [PA_W-1:0] x1_reg;
       reg signed [VW-1:0] y1_reg;
-      reg signed [GW-1:0] x2_reg;
+      reg signed [PA_W-1:0] x2_reg;
       reg signed [VW-1:0] y2_reg;
       reg minus_reg;
       reg round_reg;
@@ -581,7 +593,7 @@ module mqr_eq_solve_subst #(
       wire signed [C_W-1:0] sum;
 
       mqr_eq_solve_dot #(
-          .A_W  (GW),
+          .A_W  (PA_W),
           .B_W  (VW),
           .ROUND(FRAC)
       ) u_dot (
@@ -635,6 +647,7 @@ module mqr_eq_solve_subst #(
       wire [QF:0] r = r_at[(AGE-(V_TIME+ROW))*(QF+1)+:QF+1];
 
       assign mr_slots[e*MR_OPND_W+:MR_OPND_W] = active ? {r, mag} : {MR_OPND_W{1'b0}};
+      assign mr_busy[e] = active;
     end
   endgenerate
 
@@ -647,30 +660,49 @@ module mqr_eq_solve_subst #(
     end
   end
 
-  reg [QF-1:0] mag_reg;
-  reg [QF:0] mr_r_reg;
+  wire [QF+7:0] g_word;
 
-  always @(posedge clk) begin
-    {mr_r_reg, mag_reg} <= mr_pick;
-  end
+  generate
+    if (G_ON_POOL != 0) begin : g_pool_mr
+      // m r + 2^15 as a dot product with one term
+      wire [QF-1:0] mag = mr_pick[0+:QF];
+      wire [QF:0] r = mr_pick[QF+:QF+1];
+      wire any = |mr_busy;
+      wire [C_W-1:0] sum_now = pool_results[0+:C_W];
 
-  wire signed [MR_W-1:0] mr;
-  wire [MR_W-1:0] mr_round = mr + G_HALF;
-  reg [QF+7:0] g_reg;
+      assign pool_extra = any ? {
+        1'b1, 1'b0, {VW{1'b0}}, {PA_W{1'b0}}, {{(VW - QF - 1) {1'b0}}, r}, {1'b0, mag}
+      } : {P_OPND_W{1'b0}};
+      assign g_word = sum_now[FRAC+:QF+8];
+    end else begin : g_own_mr
+      reg [QF-1:0] mag_reg;
+      reg [QF:0] mr_r_reg;
+      wire signed [MR_W-1:0] mr;
+      wire [MR_W-1:0] mr_round = mr + G_HALF;
+      reg [QF+7:0] g_reg;
 
-  mqr_eq_solve_mul #(
-      .A_W(QF + 1),
-      .B_W(QF + 2)
-  ) u_mr (
-      .clk(clk),
-      .a  ({1'b0, mag_reg}),
-      .b  ({1'b0, mr_r_reg}),
-      .p  (mr)
-  );
+      always @(posedge clk) begin
+        {mr_r_reg, mag_reg} <= mr_pick;
+      end
 
-  always @(posedge clk) begin
-    g_reg <= mr_round[FRAC+:QF+8];
-  end
+      mqr_eq_solve_mul #(
+          .A_W(QF + 1),
+          .B_W(QF + 2)
+      ) u_mr (
+          .clk(clk),
+          .a  ({1'b0, mag_reg}),
+          .b  ({1'b0, mr_r_reg}),
+          .p  (mr)
+      );
+
+      always @(posedge clk) begin
+        g_reg <= mr_round[FRAC+:QF+8];
+      end
+
+      assign pool_extra = {P_OPND_W{1'b0}};
+      assign g_word = g_reg;
+    end
+  endgenerate
 
   wire [(G_DEPTH+1)*(QF+8)-1:0] g_at;
 
@@ -679,7 +711,7 @@ module mqr_eq_solve_subst #(
       .DEPTH(G_DEPTH)
   ) u_g_taps (
       .clk (clk),
-      .in  (g_reg),
+      .in  (g_word),
       .taps(g_at)
   );
 

@@ -6,6 +6,8 @@ mqr_demapper_checker.sv
 mqr_equalizer_checker.sv
 mqr_eq_order_checker.sv
 mqr_eq_solve_checker.sv
+mqr_eq_solve_col_checker.sv
+mqr_eq_solve_subst_checker.sv
 mqr_fft_bf_checker.sv
 mqr_fft_checker.sv
 mqr_fft_tw_checker.sv

@@ -24,7 +24,8 @@ module mqr_eq_solve_checker #(
     input logic side_in_ready,
     input logic meta_out_valid,
     input logic side_out_valid,
-    input logic subst_take
+    input logic subst_take,
+    input logic [MAX_LAYERS-1:0] pivot_busy
 );
 
   default clocking cb @(posedge clk);
@@ -67,6 +68,10 @@ module mqr_eq_solve_checker #(
       (start && read_ptr_reg == write_ptr_reg));
   start_on_grid :
   assert property (start |-> phase_reg == 2'd0);
+
+  // the columns' pivots never meet in the shared pivot unit
+  pivot_alone :
+  assert property ($onehot0(pivot_busy));
 
   // the fifos beside the core never fill and never run dry
   meta_room :
@@ -123,5 +128,6 @@ bind mqr_eq_solve mqr_eq_solve_checker #(
     .side_in_ready  (side_in_ready),
     .meta_out_valid (meta_out_valid),
     .side_out_valid (side_out_valid),
-    .subst_take     (core_valid_at[SUBST_START])
+    .subst_take     (core_valid_at[SUBST_START]),
+    .pivot_busy     (pivot_busy)
 );

@@ -14,4 +14,6 @@
 ../../rtl/mqr_eq_solve_scale.v
 ../../rtl/mqr_eq_solve.v
 ../checkers/mqr_eq_solve_checker.sv
+../checkers/mqr_eq_solve_col_checker.sv
+../checkers/mqr_eq_solve_subst_checker.sv
 tb_eq_solve.sv

@@ -26,6 +26,8 @@
 ../../rtl/mqr_eq_order.v
 ../../rtl/mqr_equalizer.v
 ../checkers/mqr_eq_solve_checker.sv
+../checkers/mqr_eq_solve_col_checker.sv
+../checkers/mqr_eq_solve_subst_checker.sv
 ../checkers/mqr_eq_order_checker.sv
 ../checkers/mqr_equalizer_checker.sv
 tb_eq_rate.sv
