@@ -37,7 +37,7 @@
 `define MQR_SOLVE_ADD_LAT 2
 `define MQR_SOLVE_COL_LAT 19
 `define MQR_SOLVE_PIVOT_LAT 7
-`define MQR_EQ_SOLVE_LAT(layers) (((layers) > 2) ? 150 : 76)
+`define MQR_EQ_SOLVE_LAT(layers) (((layers) > 2) ? 158 : 76)
 
 // build limits
 `define MQR_MAX_CARRIERS 2

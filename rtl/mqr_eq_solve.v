@@ -247,12 +247,18 @@ module mqr_eq_solve #(
   wire [MAT_W-1:0] col_s[0:MAX_LAYERS-1];
   wire [VEC_W-1:0] col_w[0:MAX_LAYERS-1];
   wire [MAT_W-1:0] col_b[0:MAX_LAYERS-1];
+  wire [GW+PIVOT_W:0] l_guest_link[0:MAX_LAYERS];
+  wire [GW-1:0] l_word_link[0:MAX_LAYERS];
   wire [MAX_LAYERS*GW-1:0] pivot_slots;
   wire [MAX_LAYERS-1:0] pivot_busy;
   wire [RW-1:0] pivot_recip;
   wire [KD_W-1:0] pivot_kd;
 
   assign col_s[0] = s_in_reg;
+  assign l_guest_link[MAX_LAYERS-1] = {(GW + PIVOT_W + 1) {1'b0}};
+  assign l_guest_link[MAX_LAYERS] = {(GW + PIVOT_W + 1) {1'b0}};
+  assign l_word_link[MAX_LAYERS-1] = {GW{1'b0}};
+  assign l_word_link[MAX_LAYERS] = {GW{1'b0}};
   assign col_w[0] = w_in_reg;
   assign col_b[0] = b_in;
 
@@ -266,6 +272,13 @@ module mqr_eq_solve #(
 
     for (j = 0; j < MAX_LAYERS - 1; j = j + 1) begin : g_col
       localparam integer AT = col_start(MAX_LAYERS, j);
+      wire [GW-1:0] l_word_before;
+
+      if (j > 0) begin : g_before
+        assign l_word_before = l_word_link[j-1];
+      end else begin : g_first
+        assign l_word_before = {GW{1'b0}};
+      end
 
       mqr_eq_solve_col #(
           .MAX_LAYERS(MAX_LAYERS),
@@ -279,7 +292,11 @@ module mqr_eq_solve #(
           .in_w     (col_w[j]),
           .in_b     (col_b[j]),
           .in_recip (pivot_recip),
-          .in_kd    (pivot_kd),
+          .in_kd      (pivot_kd),
+          .in_l_guest (l_guest_link[j+1]),
+          .out_l_guest(l_guest_link[j]),
+          .in_l_word  (l_word_before),
+          .out_l_word (l_word_link[j]),
           .out_s    (col_s[j+1]),
           .out_w    (col_w[j+1]),
           .out_b    (col_b[j+1])

@@ -13,6 +13,10 @@ module mqr_eq_solve_col #(
     input wire [MAX_LAYERS*MAX_LAYERS*2*`MQR_GRAM_W-1:0] in_b,
     input wire [`MQR_SOLVE_R_W-1:0] in_recip,
     input wire [`MQR_SOLVE_KD_W-1:0] in_kd,
+    input wire [`MQR_GRAM_W+`MQR_SOLVE_R_W+`MQR_SOLVE_KD_W:0] in_l_guest,
+    output wire [`MQR_GRAM_W+`MQR_SOLVE_R_W+`MQR_SOLVE_KD_W:0] out_l_guest,
+    input wire [`MQR_GRAM_W-1:0] in_l_word,
+    output wire [`MQR_GRAM_W-1:0] out_l_word,
     output wire [MAX_LAYERS*MAX_LAYERS*2*`MQR_GRAM_W-1:0] out_s,
     output wire [MAX_LAYERS*2*`MQR_GRAM_W-1:0] out_w,
     output wire [MAX_LAYERS*MAX_LAYERS*2*`MQR_GRAM_W-1:0] out_b
@@ -39,10 +43,14 @@ module mqr_eq_solve_col #(
   localparam integer NC = col_cycles(MAX_LAYERS, COL);
   localparam integer U0 = col_dot_start(MAX_LAYERS, COL);
   localparam integer T_OUT = col_latency(MAX_LAYERS, COL) - 1;
-  localparam integer L_FIRST = col_l_time(COL, COL + 1, 0);
-  localparam integer S_DEPTH = (PL + NL - 1 > U0 + NC - 1) ? PL + NL - 1 : U0 + NC - 1;
+  localparam integer L_FIRST = col_l_time(MAX_LAYERS, COL, COL + 1, 0);
+  localparam integer L_LAST = col_l_offset(MAX_LAYERS, COL, NL - 1);
+  localparam integer L_HOST = col_l_host(MAX_LAYERS, COL);
+  localparam integer L_GUEST = col_l_guest(MAX_LAYERS, COL);
+  localparam integer L_OPND_W = GW + RW + KD_W;
+  localparam integer S_DEPTH = (PL + L_LAST > U0 + NC - 1) ? PL + L_LAST : U0 + NC - 1;
   localparam integer L_DEPTH = T_OUT - L_FIRST;
-  localparam integer PIVOT_DEPTH = (NL > 2) ? NL - 1 : 1;
+  localparam integer PIVOT_DEPTH = (L_LAST > 1) ? L_LAST : 1;
   localparam integer RES_DEPTH = (NC > 2) ? NC - 1 : 1;
   localparam integer OPND_W = 5 * GW + 1;
 
@@ -173,10 +181,11 @@ module mqr_eq_solve_col #(
   generate
     for (e = 0; e < NL; e = e + 1) begin : g_l_op
       localparam integer ROW = COL + 1 + e / 2;
-      localparam integer AGE = PL + e;
+      localparam integer OFFSET = col_l_offset(MAX_LAYERS, COL, e);
+      localparam integer AGE = PL + OFFSET;
       wire active = valid_at[AGE] && (ROW <= layers_at[AGE*LW+:LW]);
       wire [GW-1:0] entry = s_at[AGE*MAT_W+(ROW*MAX_LAYERS+COL)*CW+(e%2)*GW+:GW];
-      wire [RW+KD_W-1:0] pivot = pivot_at[e*(RW+KD_W)+:RW+KD_W];
+      wire [RW+KD_W-1:0] pivot = pivot_at[OFFSET*(RW+KD_W)+:RW+KD_W];
 
       assign l_busy[e] = active;
 
@@ -194,48 +203,67 @@ module mqr_eq_solve_col #(
     end
   end
 
-  reg [GW-1:0] l_entry_reg;
-  reg [RW-1:0] l_recip_reg;
-  reg [KD_W-1:0] l_kd_reg;
-  wire [KD_W-1:0] kd_at_round;
-  wire signed [L_PROD_W-1:0] l_prod;
-  reg [GW-1:0] l_reg;
+  // a guest column hands its components to the host's multiplier, on
+  // cycles of the grid that the host leaves free
+  wire l_guest_busy = (L_HOST != 0) ? in_l_guest[L_OPND_W] : 1'b0;
+  wire [L_OPND_W-1:0] l_guest_pick = (L_HOST != 0) ? in_l_guest[L_OPND_W-1:0] : {L_OPND_W{1'b0}};
 
-  always @(posedge clk) begin
-    {l_kd_reg, l_recip_reg, l_entry_reg} <= l_pick;
-  end
+  assign out_l_guest = (L_GUEST != 0) ? {|l_busy, l_pick} : {(L_OPND_W + 1) {1'b0}};
 
-  mqr_eq_solve_mul #(
-      .A_W(GW),
-      .B_W(RW + 1)
-  ) u_l_mul (
-      .clk(clk),
-      .a  (l_entry_reg),
-      .b  ({1'b0, l_recip_reg}),
-      .p  (l_prod)
-  );
+  wire [GW-1:0] l_word;
 
-  mqr_eq_solve_delay #(
-      .W    (KD_W),
-      .DEPTH(SCHED_MUL_LAT)
-  ) u_kd_round (
-      .clk(clk),
-      .in (l_kd_reg),
-      .out(kd_at_round)
-  );
+  generate
+    if (L_GUEST == 0) begin : g_l_unit
+      reg [GW-1:0] l_entry_reg;
+      reg [RW-1:0] l_recip_reg;
+      reg [KD_W-1:0] l_kd_reg;
+      wire [KD_W-1:0] kd_at_round;
+      wire signed [L_PROD_W-1:0] l_prod;
+      reg [GW-1:0] l_reg;
 
-  always @(posedge clk) begin
-    l_reg <= round_l(l_prod, kd_at_round);
-  end
+      always @(posedge clk) begin
+        {l_kd_reg, l_recip_reg, l_entry_reg} <= l_pick | l_guest_pick;
+      end
+
+      mqr_eq_solve_mul #(
+          .A_W(GW),
+          .B_W(RW + 1)
+      ) u_l_mul (
+          .clk(clk),
+          .a  (l_entry_reg),
+          .b  ({1'b0, l_recip_reg}),
+          .p  (l_prod)
+      );
+
+      mqr_eq_solve_delay #(
+          .W    (KD_W),
+          .DEPTH(SCHED_MUL_LAT)
+      ) u_kd_round (
+          .clk(clk),
+          .in (l_kd_reg),
+          .out(kd_at_round)
+      );
+
+      always @(posedge clk) begin
+        l_reg <= round_l(l_prod, kd_at_round);
+      end
+
+      assign l_word = l_reg;
+    end else begin : g_l_remote
+      assign l_word = in_l_word;
+    end
+  endgenerate
 
   wire [(L_DEPTH+1)*GW-1:0] l_at;
+
+  assign out_l_word = l_word;
 
   mqr_eq_solve_taps #(
       .W    (GW),
       .DEPTH(L_DEPTH)
   ) u_l_taps (
       .clk (clk),
-      .in  (l_reg),
+      .in  (l_word),
       .taps(l_at)
   );
 
@@ -257,8 +285,8 @@ module mqr_eq_solve_col #(
           localparam integer ROW = {30'd0, INFO[3:2]};
           localparam integer K = {30'd0, INFO[1:0]};
           localparam integer AGE = U0 + c;
-          localparam integer L_I_AGE = AGE - col_l_time(COL, ROW, 0);
-          localparam integer L_Q_AGE = AGE - col_l_time(COL, ROW, 1);
+          localparam integer L_I_AGE = AGE - col_l_time(MAX_LAYERS, COL, ROW, 0);
+          localparam integer L_Q_AGE = AGE - col_l_time(MAX_LAYERS, COL, ROW, 1);
           localparam integer PART = (KIND == OP_TRAIL_Q || KIND == OP_MUL_Q) ? 1 : 0;
 
           wire active = valid_at[AGE] && (ROW <= layers_at[AGE*LW+:LW]);
@@ -430,8 +458,8 @@ module mqr_eq_solve_col #(
             } : {CW{1'b0}};
           end else if (k == COL) begin : g_new
             // b_jj is one, so the entry is -l
-            localparam integer AGE_I = T_OUT - col_l_time(COL, i, 0);
-            localparam integer AGE_Q = T_OUT - col_l_time(COL, i, 1);
+            localparam integer AGE_I = T_OUT - col_l_time(MAX_LAYERS, COL, i, 0);
+            localparam integer AGE_Q = T_OUT - col_l_time(MAX_LAYERS, COL, i, 1);
             wire [GW-1:0] l_i = l_at[AGE_I*GW+:GW];
             wire [GW-1:0] l_q = l_at[AGE_Q*GW+:GW];
             wire signed [T_W:0] neg_i = -$signed({{(T_W - GW + 1) {l_i[GW-1]}}, l_i});

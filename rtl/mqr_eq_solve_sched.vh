@@ -113,13 +113,51 @@ function automatic [7:0] col_op;
   end
 endfunction
 
+// cycle of l component e after the pivot: in the large build column 1
+// places its components in pairs four cycles apart and column 2 starts one
+// cycle late, so that both share one multiplier on the grid (column 1 takes
+// the cycles of 0 and 1 modulo 4, column 2 those of 2 and 3)
+function automatic integer col_l_offset;
+  input integer max_layers;
+  input integer col;
+  input integer e;
+  begin
+    if (max_layers > 2 && col == 1) begin
+      col_l_offset = (e / 2) * 4 + e % 2;
+    end else if (max_layers > 2 && col == 2) begin
+      col_l_offset = 1 + e;
+    end else begin
+      col_l_offset = e;
+    end
+  end
+endfunction
+
+// the l multiplier of column 1 serves column 2 in the large build
+function automatic integer col_l_host;
+  input integer max_layers;
+  input integer col;
+  begin
+    col_l_host = (max_layers > 2 && col == 1) ? 1 : 0;
+  end
+endfunction
+
+function automatic integer col_l_guest;
+  input integer max_layers;
+  input integer col;
+  begin
+    col_l_guest = (max_layers > 2 && col == 2) ? 1 : 0;
+  end
+endfunction
+
 // l of row i (I, then Q) leaves the round stage at l_time
 function automatic integer col_l_time;
+  input integer max_layers;
   input integer col;
   input integer row;
   input integer part;
   begin
-    col_l_time = SCHED_PIVOT_LAT + 2 * (row - col - 1) + part + SCHED_L_LAT;
+    col_l_time = SCHED_PIVOT_LAT + col_l_offset(max_layers, col, 2 * (row - col - 1) + part) +
+        SCHED_L_LAT;
   end
 endfunction
 
@@ -138,7 +176,7 @@ function automatic integer col_dot_start;
     start = 0;
     for (e = 0; e < col_ops(max_layers, col); e = e + 1) begin
       info = col_op(max_layers, col, e);
-      need = col_l_time(col, {30'd0, info[3:2]}, 1) - e / col_units(max_layers, col);
+      need = col_l_time(max_layers, col, {30'd0, info[3:2]}, 1) - e / col_units(max_layers, col);
       if (need > start) begin
         start = need;
       end

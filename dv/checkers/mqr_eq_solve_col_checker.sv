@@ -1,6 +1,7 @@
 `include "mqr_defs.vh"
 
-// the l multiplier and each dot unit of a column take one operation a cycle
+// the l multiplier, with the components of a guest column, and each dot
+// unit of a column take one operation a cycle
 module mqr_eq_solve_col_checker #(
     parameter int NL = 1,
     parameter int NDU = 1,
@@ -27,12 +28,12 @@ module mqr_eq_solve_col_checker #(
 endmodule
 
 bind mqr_eq_solve_col mqr_eq_solve_col_checker #(
-    .NL (NL),
+    .NL (NL + 1),
     .NDU(NDU),
     .NC (NC)
 ) u_checker (
     .clk     (clk),
     .rst_n   (rst_n),
-    .l_busy  (l_busy),
+    .l_busy  ({l_guest_busy, l_busy}),
     .dot_busy(dot_busy)
 );
