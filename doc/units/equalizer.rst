@@ -350,8 +350,9 @@ multiplexing states.
 Flow control, drain and latency
 -------------------------------
 
-A beat is accepted only when the output FIFO (32 beats) has room for it and
-for every beat in flight on either path, so the datapath never stalls. In MRC
+A beat is accepted only when the output FIFO has room for it and for every
+beat in flight on either path, so the datapath never stalls. The FIFO depth
+is given in section Rates and ordering. In MRC
 and SFBC modes one beat is accepted every ``NUM_ANTENNAS`` cycles at most. A
 beat whose tag epoch differs from ``cfg_epoch``, or any beat while
 ``cfg_input_en`` is low, is accepted in one cycle and dropped. On an epoch
@@ -386,10 +387,22 @@ wait costs at most the MMSE latency once per subframe.
 
 From acceptance of an MMSE beat to the solver's result entering the FIFO the
 latency is ``n + 15 + LAT`` cycles, with n the number of items of the RE and
-LAT the solver latency of Equalizer: spatial multiplexing, section Pipeline,
-rate and latency. At the MMSE rate fewer than 32 beats are then in flight in
-either build, so the FIFO depth does not limit the rate while ``m_eq`` takes
-a beat every cycle.
+LAT the solver latency of Equalizer: spatial multiplexing, section Schedule,
+rate and latency (158 cycles in the large build, 76 in the small build).
+While ``m_eq`` takes a beat every cycle, the beats in flight at the MMSE rate
+need ``ceil((n + 15 + LAT)/P) + 2`` places, where P is the RE's period of 4
+or 8 cycles. The FIFO and its credit hold the larger of 32 beats and that
+number for the worst layer count, which is 47 beats in the large build (one
+or two layers, n = 4) and 32 in the small build. The FIFO word is cut into
+arrays of at most 4,096 bits, which are kept in flops.
+
+The rate bench of the equalizer (``eq_rate_unit`` with four antennas and
+four layers, ``eq_rate_unit_small`` with two and two, in ``make test``)
+offers MMSE beats in every cycle, with a context, and so a layer count, drawn
+afresh for every RE, and ``m_eq`` ready in every cycle. Over 3,000 REs after
+a warm-up it requires the acceptances to be spaced by exactly the period of
+each RE (4 or 8 cycles), the outputs to keep that pace and to leave in
+order, and in the large build the stream to mix both periods.
 
 Error budget
 ------------

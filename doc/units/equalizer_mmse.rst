@@ -219,25 +219,150 @@ diagonal entry. The SINR of such a layer is therefore only approximate. The
 unit bench requires it to stay at or below 2 (128 in the word) at
 signal-to-noise ratios of 20 to 40 dB.
 
-Pipeline, rate and latency
+Schedule, rate and latency
 --------------------------
 
-The solver is a plain pipeline with no feedback between REs, and accepts an
-RE in every cycle. It therefore meets the lane rate (one RE every four
-cycles for one or two layers, every eight cycles for three or four) with
-margin, and needs no ready. The carry chains are kept short for the clock.
-A product of two words takes four cycles: both operands are split at bit
-12, the four partial products are formed, the two cross terms are added,
-and the result is summed in two cycles of half the width each. Every other
-sum of more than about 36 bits is also split over two cycles. A column takes
-19 cycles: the pivot floor, the normalization, five cycles of reciprocal,
-the product and one rounding cycle for L, and the product with its sum and
-one subtraction for the updates. The result leaves ``19·MAX_LAYERS + 14``
-cycles after ``s_valid`` (``MQR_EQ_SOLVE_LAT`` in ``rtl/mqr_defs.vh``), that
-is 52 cycles in the small build and 90 in the large build, with ``m_valid``
-high for one cycle. ``MAX_LAYERS`` must be 2 or 4.
-The sideband and the layer count travel with the RE. The Gram stage must
-hold room in the output FIFO for every RE in flight.
+The solver shares its arithmetic over the cycles that an RE has. The
+factorization, the substitution and the scaling are stages with a fixed
+latency, and inside each stage the operations of an RE run one after another
+on a few multipliers, in the order of a fixed table. Every RE passes the same
+table, so the latency is the same for every layer count. Operations of a
+layer at or above the layer count are skipped, and their results are
+replaced by zero.
+
+Input spacing
+~~~~~~~~~~~~~
+
+An RE of three or four layers takes 8 cycles and any other RE takes 4. In
+the large build an RE must follow the RE before it by at least its own
+number of cycles, so an RE of one or two layers may follow an RE of four 4
+cycles later. In the small build every RE takes 4 cycles. The Gram stage
+meets this rule, because it hands an RE to the solver a fixed time after its
+last item. The rule holds only while an RE of three or four layers has twice
+the items of a narrower one, so ``MAX_LAYERS`` = 4 needs ``NUM_ANTENNAS`` =
+4.
+
+The core takes an RE only on every fourth cycle. An RE of one or two layers
+in the large build first waits 4 cycles, and every RE then waits for the next
+such cycle, so it waits 1 to 4 cycles, or 5 to 8. An RE of three or four
+layers therefore starts its window of 8 cycles at least 8 cycles after the
+window of the RE before it began, and any other RE starts its window of 4
+cycles after the window before has ended. Two input registers hold an RE
+while it waits. The result is held at the output until the fixed latency has
+passed.
+
+Units
+~~~~~
+
+Every multiplier splits its operands at bit 12 and takes four cycles, as in
+the equalizer section, Reciprocal, and each unit registers its operands one
+cycle ahead of the multiplier. A dot unit forms ``x1·y1 + x2·y2`` or
+``x1·y1 - x2·y2``, plus an optional half for the rounding, on two
+multipliers.
+
+===================== ======================================= =========================
+unit                  operations                              multipliers
+===================== ======================================= =========================
+pivot                 floor, ``norm16`` and reciprocal of      2 (in the reciprocal)
+                      every pivot of every column
+l                     one component of ``L_ij`` per cycle      1 per column, column 2
+                                                              shares column 1's
+dot, per column       trailing update, forward substitution    2 per unit
+                      and inverse factor, one component per
+                      unit and cycle
+v                     ``u_i·R_i`` (I and Q) and ``nm·R_i``     3
+                      of one layer per cycle
+pool                  ``|M_il|²`` of every pair, then          2 per unit
+                      ``conj(M_il)·v_i`` (I, then Q)
+g                     ``m_il·r_i`` of one pair per cycle       1 (large build), on the
+                                                              pool (small build)
+sum                   ``N_l`` and ``q_l`` of one layer per      none
+                      cycle
+scale                 bias, SINR and symbol of one layer per   3, and 2 in each of two
+                      cycle                                    reciprocals
+===================== ======================================= =========================
+
+The pivot unit serves every column. Column j starts at a time that is j
+modulo 4 on the grid of core starts, so two pivots never meet, and each
+column's latency is padded to one more than a multiple of four to keep it
+so. A column computes its ``L_ij`` components row by row, I before Q, from
+the pivot's reciprocal 7 cycles after the column starts, one per cycle. In
+the large build column 1 places its four components in pairs four cycles
+apart (cycles 0, 1, 4 and 5 after the reciprocal) and column 2 starts its two
+one cycle late, so that column 1 uses the cycles that are 0 and 1 modulo 4
+on the grid and column 2 those that are 2 and 3, and both run on column 1's
+multiplier. The dot products of
+a column are listed row by row: the diagonal entry, the other trailing
+entries (I, then Q), ``w_i`` (I, then Q) and the entries ``B_ic`` for c < j.
+Operation e runs on unit ``e mod U`` in cycle ``e div U`` of the column's
+window, where U is the least number of units that fits the column in the
+window (8 cycles in the large build, 4 in the small one). The window opens
+as soon as the components of L that every operation needs have left their
+rounding. An operation of row 1, which is all of column 0 that an RE of two
+layers needs, runs in the first 4 cycles of a window.
+
+================ ========== ======= ========== ===== =====================
+build, column    l products dot ops dot units  start latency
+================ ========== ======= ========== ===== =====================
+large, 0         6          15      2          0     33
+large, 1         4          12      2          33    33
+large, 2         2          7       1          66    33
+large, 3         none       none    none       99    7 (pivot only)
+small, 0         2          3       1          0     25
+small, 1         none       none    none       25    7 (pivot only)
+================ ========== ======= ========== ===== =====================
+
+The substitution starts 7 cycles after the last column. The v unit takes
+layer l at cycle ``2 + l`` and ``v_l`` and ``r_l`` leave its two rounding
+stages at cycle ``9 + l``. The pool lists the squares of the pairs in their
+packing order, then the products ``conj(M_il)·v_i`` of the pairs, and runs
+them as the columns run theirs (3 units in the large build, 1 in the small
+build), as soon as every ``v_i`` that they need is out. The g unit takes one
+pair per cycle after its square is out. In the small build the one product
+``m_10·r_1`` runs on the pool's dot unit instead, 7 cycles after the pool's
+first operation, in the slot of the grid that the pool leaves free. The sums
+of layer l start once the last ``c_il`` and ``g_il`` of the layer are out.
+Layer l then leaves the substitution as ``q_l`` and, 4 cycles later,
+``N_l``, one layer per cycle, and the scale takes the layers in turn on one
+path.
+
+The substitution's layer 0 leaves 27 cycles after it starts in the large
+build and 25 cycles after in the small build, and the scale's latency is 12
+cycles. The core, from its input registers to the result word, therefore
+takes 149 cycles in the large build and 71 in the small build. With the wait
+at the input (at most 8 or 4 cycles) and the input registers, the result
+leaves ``MQR_EQ_SOLVE_LAT`` cycles after ``s_valid``, that is 158 cycles in
+the large build and 76 in the small build, for every layer count, with
+``m_valid`` high for one cycle. These are the latency ceilings of the
+solver. The fields that the factorization does not need (the noise word and
+the exponents, the sideband and the layer count) wait in two small FIFOs.
+
+Use of the multipliers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the cycles in which each multiplier starts a product for a
+stream of four-layer REs, one every 8 cycles, in the large build, and of
+two-layer REs, one every 4 cycles, in the small build.
+
+===================== ========================= =========================
+unit                  large, 4 layers, of 8     small, 2 layers, of 4
+===================== ========================= =========================
+pivot                 4                         2
+l of column 0         6                         2
+l of columns 1 and 2  4 and 2, together 6       none
+dot of column 0       8 and 7                   3
+dot of column 1       6 and 6                   none
+dot of column 2       7                         none
+v                     4 each                    2 each
+pool                  6 each                    4 and 3 (with g)
+g                     6                         on the pool
+scale                 4 each                    2 each
+===================== ========================= =========================
+
+Every multiplier therefore starts a product in at least half of the cycles
+of both streams. The figures follow from the tables above, and the bound
+checkers of the solver's units assert in simulation that no unit is given
+two operations in one cycle.
 
 Error budget
 ------------
@@ -277,3 +402,19 @@ symbols, and the SINR within 1 + 1 % of the exact value), singular channels,
 and random words that saturate. The worst measured distance of a noiseless
 point from the transmitted point is 0.508 LSB, and of a noisy RE from the
 exact MMSE symbol 0.515 LSB.
+
+The bench draws the layer count of every RE afresh and drives each RE at the
+closest spacing that section Input spacing allows for the first half of each
+kind, then with random gaps of up to 8 cycles, so an RE of two layers
+follows one of four 4 cycles later and the reverse 8 cycles later. Every
+50th RE of the noisy and the random kinds is followed, 0 to 10 cycles
+later, by a reset of one cycle, as an epoch change gives it, and every RE
+still in the solver must then be gone. It also drives 16 REs built so that
+the symbol sum of layer 0 has a fraction of exactly one half ahead of its
+rounding by 16 fraction bits: ``a_00 = 2^22`` and ``a_10 = -2^21`` make
+``L_10 = -2^15`` and ``M_10 = 2^15``, so ``c_10 = 2^15·v_1``, and ``z_1`` is
+chosen from the reciprocal of the equalizer section, Reciprocal, so that
+both components of ``v_1`` are odd. With ``z_0 = 0``, ``a_11 = 5·2^19``, EZ
+- EA = 15 and no noise, one LSB of ``N_0`` is one LSB of the symbol, and the
+bench requires the model's symbols of layers 0 and 1 to be
+``(v_1 + 1)/2`` and ``v_1``.
