@@ -58,8 +58,12 @@ module mqr_eq_solve #(
   localparam integer WORD_TIME = SCALE_START + SCHED_SCALE_LAT + MAX_LAYERS - 1;
   localparam integer CORE_LAT = WORD_TIME + 1;
   localparam integer LATENCY = WAIT_MAX + 1 + CORE_LAT;
-  localparam integer IN_FLIGHT = LATENCY / 4 + 2;
-  localparam integer META_FLIGHT = (WAIT_MAX + 1 + SUBST_START) / 4 + 2;
+  // fifo depths are powers of two, so that no read can pass the array's end
+  localparam integer IN_FLIGHT = sched_pow2(LATENCY / 4 + 2);
+  localparam integer META_FLIGHT = sched_pow2((WAIT_MAX + 1 + SUBST_START) / 4 + 2);
+  localparam integer SIDE_FIFO_W = LW + SIDE_W;
+  localparam integer SIDE_CHUNK_W = 4096 / IN_FLIGHT;
+  localparam integer SIDE_CHUNKS = (SIDE_FIFO_W + SIDE_CHUNK_W - 1) / SIDE_CHUNK_W;
 
   localparam integer IN_W = LW + MAX_LAYERS * GW + NOFF * CW + MAX_LAYERS * CW;
   localparam integer META_W = MW + 3 * EW;
@@ -163,25 +167,39 @@ module mqr_eq_solve #(
       .level  (meta_level)
   );
 
-  wire side_in_ready;
-  wire side_out_valid;
-  wire [$clog2(IN_FLIGHT+1)-1:0] side_level;
+  // sideband and layer count, in arrays of at most 4096 bits
+  wire [SIDE_CHUNKS-1:0] side_chunk_ready;
+  wire [SIDE_CHUNKS-1:0] side_chunk_valid;
+  wire [SIDE_CHUNKS*SIDE_CHUNK_W-1:0] side_in_word = {
+    {(SIDE_CHUNKS * SIDE_CHUNK_W - SIDE_FIFO_W) {1'b0}}, s_layers, s_side
+  };
+  wire [SIDE_CHUNKS*SIDE_CHUNK_W-1:0] side_out_word;
+  wire side_in_ready = side_chunk_ready[0];
+  wire side_out_valid = side_chunk_valid[0];
 
-  mqr_fifo #(
-      .DEPTH(IN_FLIGHT),
-      .WIDTH(LW + SIDE_W)
-  ) u_side_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (1'b0),
-      .s_valid(s_valid),
-      .s_ready(side_in_ready),
-      .s_data ({s_layers, s_side}),
-      .m_valid(side_out_valid),
-      .m_ready(m_valid),
-      .m_data ({m_layers, m_side}),
-      .level  (side_level)
-  );
+  generate
+    for (j = 0; j < SIDE_CHUNKS; j = j + 1) begin : g_side_chunk
+      wire [$clog2(IN_FLIGHT+1)-1:0] level;
+
+      mqr_fifo #(
+          .DEPTH(IN_FLIGHT),
+          .WIDTH(SIDE_CHUNK_W)
+      ) u_side_fifo (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .clear  (1'b0),
+          .s_valid(s_valid),
+          .s_ready(side_chunk_ready[j]),
+          .s_data (side_in_word[j*SIDE_CHUNK_W+:SIDE_CHUNK_W]),
+          .m_valid(side_chunk_valid[j]),
+          .m_ready(m_valid),
+          .m_data (side_out_word[j*SIDE_CHUNK_W+:SIDE_CHUNK_W]),
+          .level  (level)
+      );
+    end
+  endgenerate
+
+  assign {m_layers, m_side} = side_out_word[SIDE_FIFO_W-1:0];
 
   // core input: full matrix, inactive layers cleared
   wire [IN_W-1:0] head = entry_reg[read_ptr_reg];

@@ -338,3 +338,13 @@ endfunction
 
 // scale: norm, reciprocal, product, word
 localparam integer SCHED_SCALE_LAT = 2 + 5 + SCHED_MUL_LAT + 1;
+
+function automatic integer sched_pow2;
+  input integer n;
+  begin
+    sched_pow2 = 1;
+    while (sched_pow2 < n) begin
+      sched_pow2 = sched_pow2 * 2;
+    end
+  end
+endfunction

@@ -68,7 +68,20 @@ module mqr_equalizer #(
   localparam integer NARROW_NEED = (NUM_ANTENNAS + 15 + SOLVE_LAT + 3) / 4 + 2;
   localparam integer WIDE_NEED = (MAX_LAYERS > 2) ? (2 * NUM_ANTENNAS + 15 + SOLVE_LAT + 7) / 8 + 2 : 0;
   localparam integer MMSE_NEED = (NARROW_NEED > WIDE_NEED) ? NARROW_NEED : WIDE_NEED;
-  localparam integer FIFO_DEPTH = (MMSE_NEED > 32) ? MMSE_NEED : 32;
+  localparam integer FIFO_NEED = (MMSE_NEED > 32) ? MMSE_NEED : 32;
+
+  // a power of two, so that no read can pass the end of the arrays
+  function automatic integer pow2_ceil;
+    input integer n;
+    begin
+      pow2_ceil = 1;
+      while (pow2_ceil < n) begin
+        pow2_ceil = pow2_ceil * 2;
+      end
+    end
+  endfunction
+
+  localparam integer FIFO_DEPTH = pow2_ceil(FIFO_NEED);
   localparam [`MQR_LAYER_W-1:0] TOP_LAYER = TOP_LAYER_INT[`MQR_LAYER_W-1:0];
 
   // epoch and drain

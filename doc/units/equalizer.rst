@@ -392,8 +392,10 @@ rate and latency (158 cycles in the large build, 76 in the small build).
 While ``m_eq`` takes a beat every cycle, the beats in flight at the MMSE rate
 need ``ceil((n + 15 + LAT)/P) + 2`` places, where P is the RE's period of 4
 or 8 cycles. The FIFO and its credit hold the larger of 32 beats and that
-number for the worst layer count, which is 47 beats in the large build (one
-or two layers, n = 4) and 32 in the small build. The FIFO word is cut into
+number for the worst layer count, rounded up to a power of two so that no
+read can pass the end of its arrays. The need is 47 beats in the large build
+(one or two layers, n = 4) and 25 in the small build, so the FIFO holds 64
+and 32 beats. The FIFO word is cut into
 arrays of at most 4,096 bits, which are kept in flops.
 
 The rate bench of the equalizer (``eq_rate_unit`` with four antennas and

@@ -335,7 +335,8 @@ leaves ``MQR_EQ_SOLVE_LAT`` cycles after ``s_valid``, that is 158 cycles in
 the large build and 76 in the small build, for every layer count, with
 ``m_valid`` high for one cycle. These are the latency ceilings of the
 solver. The fields that the factorization does not need (the noise word and
-the exponents, the sideband and the layer count) wait in two small FIFOs.
+the exponents, the sideband and the layer count) wait in two FIFOs, whose
+depths are powers of two.
 
 Use of the multipliers
 ~~~~~~~~~~~~~~~~~~~~~~
