@@ -46,7 +46,7 @@ module mqr_eq_gram #(
   localparam integer NOFF_OUT = MAX_LAYERS * (MAX_LAYERS - 1) / 2;
   localparam integer WIDE_W = ACC_W + 23;
   localparam integer PRE_W = OUT_W + 2;
-  localparam integer TERM_LAT = 4;
+  localparam integer TERM_LAT = 5;
   localparam integer INFO_W = `MQR_LAYER_W + `MQR_NOISE_W + 14 + SIDE_W;
 
   integer l;
@@ -225,9 +225,9 @@ module mqr_eq_gram #(
     last_reg <= {last_reg[TERM_LAT-2:0], item_last};
     half_reg <= {half_reg[TERM_LAT-2:0], item_half};
     info_reg[0] <= {item_side, item_ge, item_xe, item_noise, item_layers};
-    info_reg[1] <= info_reg[0];
-    info_reg[2] <= info_reg[1];
-    info_reg[3] <= info_reg[2];
+    for (l = 1; l < TERM_LAT; l = l + 1) begin
+      info_reg[l] <= info_reg[l-1];
+    end
   end
 
   wire term_valid = valid_reg[TERM_LAT-1];

@@ -33,80 +33,107 @@ module mqr_eq_gram_term #(
   wire signed [B_W-1:0] b_i = b_reg[0+:B_W];
   wire signed [B_W-1:0] b_q = b_reg[HEFF_W+:B_W];
 
-  // partial products of conj(a) and b, the second factor split in halves
-  localparam integer SPLIT = B_W / 2;
-  localparam integer PART_W = HEFF_W + SPLIT + 1;
+  // conj(a) b over four stages: quarter products, the four real products,
+  // their I and Q sums, then the alignment; both factors are split in
+  // halves so that no product of the first stage is wider than 11 by 11 bits
+  localparam integer SPLIT_A = HEFF_W / 2;
+  localparam integer SPLIT_B = B_W / 2;
+  localparam integer QUARTER_W = (HEFF_W - SPLIT_A + 1) + (B_W - SPLIT_B + 1);
+  localparam integer PROD_W = HEFF_W + B_W;
 
-  localparam integer MUL_X_W = HEFF_W;
-  localparam integer MUL_Z_W = B_W;
-
-  `include "mqr_split_mul.vh"
-
-  function automatic signed [SUM_W:0] part_sum;
-    input signed [PART_W-1:0] high;
-    input signed [PART_W-1:0] low;
+  function automatic [4*QUARTER_W-1:0] quarters;
+    input signed [HEFF_W-1:0] x;
+    input signed [B_W-1:0] y;
+    reg signed [HEFF_W-SPLIT_A-1:0] x_high;
+    reg signed [SPLIT_A:0] x_low;
+    reg signed [B_W-SPLIT_B-1:0] y_high;
+    reg signed [SPLIT_B:0] y_low;
+    reg signed [QUARTER_W-1:0] high_high;
+    reg signed [QUARTER_W-1:0] high_low;
+    reg signed [QUARTER_W-1:0] low_high;
+    reg signed [QUARTER_W-1:0] low_low;
     begin
-      part_sum = ($signed({{(SUM_W + 1 - PART_W) {high[PART_W-1]}}, high}) <<< SPLIT) +
-          $signed({{(SUM_W + 1 - PART_W) {low[PART_W-1]}}, low});
+      x_high = x[HEFF_W-1:SPLIT_A];
+      x_low = {1'b0, x[SPLIT_A-1:0]};
+      y_high = y[B_W-1:SPLIT_B];
+      y_low = {1'b0, y[SPLIT_B-1:0]};
+      high_high = x_high * y_high;
+      high_low = x_high * y_low;
+      low_high = x_low * y_high;
+      low_low = x_low * y_low;
+      quarters = {high_high, high_low, low_high, low_low};
     end
   endfunction
 
-  reg signed [PART_W-1:0] ii_high_reg;
-  reg signed [PART_W-1:0] ii_low_reg;
-  reg signed [PART_W-1:0] qq_high_reg;
-  reg signed [PART_W-1:0] qq_low_reg;
-  reg signed [PART_W-1:0] iq_high_reg;
-  reg signed [PART_W-1:0] iq_low_reg;
-  reg signed [PART_W-1:0] qi_high_reg;
-  reg signed [PART_W-1:0] qi_low_reg;
+  function automatic signed [PROD_W-1:0] join_quarters;
+    input [4*QUARTER_W-1:0] parts;
+    reg signed [QUARTER_W-1:0] high_high;
+    reg signed [QUARTER_W-1:0] high_low;
+    reg signed [QUARTER_W-1:0] low_high;
+    reg signed [QUARTER_W-1:0] low_low;
+    begin
+      {high_high, high_low, low_high, low_low} = parts;
+      join_quarters = ($signed({{(PROD_W - QUARTER_W) {high_high[QUARTER_W-1]}}, high_high}) <<<
+          (SPLIT_A + SPLIT_B)) + ($signed({{(PROD_W - QUARTER_W) {high_low[QUARTER_W-1]}}, high_low}) <<<
+          SPLIT_A) + ($signed({{(PROD_W - QUARTER_W) {low_high[QUARTER_W-1]}}, low_high}) <<<
+          SPLIT_B) + $signed({{(PROD_W - QUARTER_W) {low_low[QUARTER_W-1]}}, low_low});
+    end
+  endfunction
+
+  reg [4*QUARTER_W-1:0] ii_parts_reg;
+  reg [4*QUARTER_W-1:0] qq_parts_reg;
+  reg [4*QUARTER_W-1:0] iq_parts_reg;
+  reg [4*QUARTER_W-1:0] qi_parts_reg;
   reg [5:0] shift_m1_reg;
 
   always @(posedge clk) begin
-    ii_high_reg  <= part_high(a_i, b_i);
-    ii_low_reg   <= part_low(a_i, b_i);
-    qq_high_reg  <= part_high(a_q, b_q);
-    qq_low_reg   <= part_low(a_q, b_q);
+    ii_parts_reg <= quarters(a_i, b_i);
+    qq_parts_reg <= quarters(a_q, b_q);
     shift_m1_reg <= shift_reg;
   end
 
   generate
     if (DIAG != 0) begin : g_diag
       always @(posedge clk) begin
-        iq_high_reg <= {PART_W{1'b0}};
-        iq_low_reg  <= {PART_W{1'b0}};
-        qi_high_reg <= {PART_W{1'b0}};
-        qi_low_reg  <= {PART_W{1'b0}};
+        iq_parts_reg <= {(4 * QUARTER_W) {1'b0}};
+        qi_parts_reg <= {(4 * QUARTER_W) {1'b0}};
       end
     end else begin : g_cross
       always @(posedge clk) begin
-        iq_high_reg <= part_high(a_i, b_q);
-        iq_low_reg  <= part_low(a_i, b_q);
-        qi_high_reg <= part_high(a_q, b_i);
-        qi_low_reg  <= part_low(a_q, b_i);
+        iq_parts_reg <= quarters(a_i, b_q);
+        qi_parts_reg <= quarters(a_q, b_i);
       end
     end
   endgenerate
 
+  // real products
+  reg signed [PROD_W-1:0] ii_reg;
+  reg signed [PROD_W-1:0] qq_reg;
+  reg signed [PROD_W-1:0] iq_reg;
+  reg signed [PROD_W-1:0] qi_reg;
+  reg [5:0] shift_m2_reg;
+
+  always @(posedge clk) begin
+    ii_reg <= join_quarters(ii_parts_reg);
+    qq_reg <= join_quarters(qq_parts_reg);
+    iq_reg <= join_quarters(iq_parts_reg);
+    qi_reg <= join_quarters(qi_parts_reg);
+    shift_m2_reg <= shift_m1_reg;
+  end
+
   // i and q
   reg signed [SUM_W-1:0] sum_i_reg;
   reg signed [SUM_W-1:0] sum_q_reg;
-  reg [5:0] shift_m2_reg;
-  reg signed [SUM_W:0] sum_i;
-  reg signed [SUM_W:0] sum_q;
-
-  always @(*) begin
-    sum_i = part_sum(ii_high_reg, ii_low_reg) + part_sum(qq_high_reg, qq_low_reg);
-    if (SWAP != 0) begin
-      sum_q = part_sum(qi_high_reg, qi_low_reg) - part_sum(iq_high_reg, iq_low_reg);
-    end else begin
-      sum_q = part_sum(iq_high_reg, iq_low_reg) - part_sum(qi_high_reg, qi_low_reg);
-    end
-  end
+  reg [5:0] shift_m3_reg;
+  wire signed [SUM_W-1:0] ii_x = {{(SUM_W - PROD_W) {ii_reg[PROD_W-1]}}, ii_reg};
+  wire signed [SUM_W-1:0] qq_x = {{(SUM_W - PROD_W) {qq_reg[PROD_W-1]}}, qq_reg};
+  wire signed [SUM_W-1:0] iq_x = {{(SUM_W - PROD_W) {iq_reg[PROD_W-1]}}, iq_reg};
+  wire signed [SUM_W-1:0] qi_x = {{(SUM_W - PROD_W) {qi_reg[PROD_W-1]}}, qi_reg};
 
   always @(posedge clk) begin
-    sum_i_reg <= sum_i[SUM_W-1:0];
-    sum_q_reg <= sum_q[SUM_W-1:0];
-    shift_m2_reg <= shift_m1_reg;
+    sum_i_reg <= ii_x + qq_x;
+    sum_q_reg <= (SWAP != 0) ? qi_x - iq_x : iq_x - qi_x;
+    shift_m3_reg <= shift_m2_reg;
   end
 
   // alignment to the beat exponent
@@ -114,8 +141,8 @@ module mqr_eq_gram_term #(
   reg signed [ACC_W-1:0] term_q_reg;
 
   always @(posedge clk) begin
-    term_i_reg <= $signed({{(ACC_W - SUM_W) {sum_i_reg[SUM_W-1]}}, sum_i_reg}) >>> shift_m2_reg;
-    term_q_reg <= $signed({{(ACC_W - SUM_W) {sum_q_reg[SUM_W-1]}}, sum_q_reg}) >>> shift_m2_reg;
+    term_i_reg <= $signed({{(ACC_W - SUM_W) {sum_i_reg[SUM_W-1]}}, sum_i_reg}) >>> shift_m3_reg;
+    term_q_reg <= $signed({{(ACC_W - SUM_W) {sum_q_reg[SUM_W-1]}}, sum_q_reg}) >>> shift_m3_reg;
   end
 
   assign term_i = term_i_reg;

@@ -63,10 +63,10 @@ module mqr_equalizer #(
   localparam integer TOP_LAYER_INT = MAX_LAYERS - 1;
 
   // output fifo: room for every re in flight at the mmse rate, from
-  // acceptance to the fifo in items + 15 + solver latency cycles
+  // acceptance to the fifo in items + 16 + solver latency cycles
   localparam integer SOLVE_LAT = `MQR_EQ_SOLVE_LAT(MAX_LAYERS);
-  localparam integer NARROW_NEED = (NUM_ANTENNAS + 15 + SOLVE_LAT + 3) / 4 + 2;
-  localparam integer WIDE_NEED = (MAX_LAYERS > 2) ? (2 * NUM_ANTENNAS + 15 + SOLVE_LAT + 7) / 8 + 2 : 0;
+  localparam integer NARROW_NEED = (NUM_ANTENNAS + 16 + SOLVE_LAT + 3) / 4 + 2;
+  localparam integer WIDE_NEED = (MAX_LAYERS > 2) ? (2 * NUM_ANTENNAS + 16 + SOLVE_LAT + 7) / 8 + 2 : 0;
   localparam integer MMSE_NEED = (NARROW_NEED > WIDE_NEED) ? NARROW_NEED : WIDE_NEED;
   localparam integer FIFO_NEED = (MMSE_NEED > 32) ? MMSE_NEED : 32;
 

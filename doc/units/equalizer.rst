@@ -374,7 +374,7 @@ RE of three or four layers takes ``2·NUM_ANTENNAS``, the pair of layers 0
 and 1 of an antenna ahead of the pair of layers 2 and 3. The precoding stage
 takes one item per cycle and returns its two heff values four cycles later,
 and the Gram stage adds the terms of an item into the sums of the RE and
-hands the RE to the solver eleven cycles after its last item. An RE of MMSE
+hands the RE to the solver twelve cycles after its last item. An RE of MMSE
 mode is accepted at most every 4 cycles for one or two layers and every 8
 cycles for three or four layers, in both builds.
 
@@ -386,11 +386,11 @@ subframe share one context, the class changes only after a token, and the
 wait costs at most the MMSE latency once per subframe.
 
 From acceptance of an MMSE beat to the solver's result entering the FIFO the
-latency is ``n + 15 + LAT`` cycles, with n the number of items of the RE and
+latency is ``n + 16 + LAT`` cycles, with n the number of items of the RE and
 LAT the solver latency of Equalizer: spatial multiplexing, section Schedule,
 rate and latency (158 cycles in the large build, 76 in the small build).
 While ``m_eq`` takes a beat every cycle, the beats in flight at the MMSE rate
-need ``ceil((n + 15 + LAT)/P) + 2`` places, where P is the RE's period of 4
+need ``ceil((n + 16 + LAT)/P) + 2`` places, where P is the RE's period of 4
 or 8 cycles. The FIFO and its credit hold the larger of 32 beats and that
 number for the worst layer count, rounded up to a power of two so that no
 read can pass the end of its arrays. The need is 47 beats in the large build
@@ -404,7 +404,10 @@ offers MMSE beats in every cycle, with a context, and so a layer count, drawn
 afresh for every RE, and ``m_eq`` ready in every cycle. Over 3,000 REs after
 a warm-up it requires the acceptances to be spaced by exactly the period of
 each RE (4 or 8 cycles), the outputs to keep that pace and to leave in
-order, and in the large build the stream to mix both periods.
+order, every RE to reach ``m_eq`` ``n + 16 + LAT + 1`` cycles after its
+acceptance (one cycle through the FIFO), and in the large build the stream
+to mix both periods. It measures 179 and 183 cycles in the large build and
+95 in the small build.
 
 Error budget
 ------------

@@ -133,6 +133,12 @@ module tb_eq_rate;
   int changes = 0;
   int last_layers = 0;
   int expected_sc[$];
+  longint accept_cycle[$];
+  int accept_items[$];
+  // latency from acceptance to m_eq, by the RE's items
+  longint latency_min[2] = '{0, 0};
+  longint latency_max[2] = '{0, 0};
+  int latency_seen[2] = '{0, 0};
 
   always @(posedge clk) begin
     if (rst_n && s_ch_valid && s_ch_ready) begin
@@ -148,11 +154,20 @@ module tb_eq_rate;
       last_period = (n > 2 && ML > 2) ? WIDE_PERIOD : NARROW_PERIOD;
       last_layers = n;
       expected_sc.push_back(s_ch_sc);
+      accept_cycle.push_back(cycle);
+      accept_items.push_back((n > 2) ? 2 * NA : NA);
       accepted++;
     end
     if (rst_n && m_eq_valid && m_eq_ready) begin
       int sc;
+      int items;
+      longint took;
       sc = expected_sc.pop_front();
+      items = accept_items.pop_front();
+      took = cycle - accept_cycle.pop_front();
+      if (latency_seen[items > NA] == 0 || took < latency_min[items > NA]) latency_min[items > NA] = took;
+      if (latency_seen[items > NA] == 0 || took > latency_max[items > NA]) latency_max[items > NA] = took;
+      latency_seen[items > NA]++;
       if (m_eq_sc != sc[`MQR_SC_W-1:0]) begin
         if (failures < 10) $display("FAIL output out of order: sc %0d, expected %0d", m_eq_sc, sc);
         failures++;
@@ -193,6 +208,18 @@ module tb_eq_rate;
                needed);
       failures++;
     end
+    // the specification's figure (Equalizer, section Rates and ordering):
+    // n + 16 + LAT to the fifo, and one cycle through it
+    for (int w = 0; w < 2; w++) begin
+      int items;
+      items = w ? 2 * NA : NA;
+      if (latency_seen[w] != 0 && (latency_min[w] != latency_max[w] ||
+          latency_min[w] != items + 16 + `MQR_EQ_SOLVE_LAT(ML) + 1)) begin
+        $display("FAIL latency with %0d items: %0d to %0d cycles, specified %0d", items,
+                 latency_min[w], latency_max[w], items + 16 + `MQR_EQ_SOLVE_LAT(ML) + 1);
+        failures++;
+      end
+    end
     if (delivered != accepted) begin
       $display("FAIL %0d REs accepted, %0d delivered", accepted, delivered);
       failures++;
@@ -204,6 +231,8 @@ module tb_eq_rate;
     $display(
         "eq_rate NA=%0d ML=%0d: %0d REs (%0d of three or four layers, %0d width changes) accepted in %0d cycles against %0d at one per 4 or 8, delivered in %0d",
         NA, ML, RES, wide_count, changes, last_take - first_take, needed, last_out - first_out);
+    $display("  latency from acceptance to m_eq: %0d to %0d cycles with %0d items, %0d to %0d with %0d",
+             latency_min[0], latency_max[0], NA, latency_min[1], latency_max[1], 2 * NA);
     $display("%0d passed, %0d failed", (failures == 0) ? 1 : 0, (failures == 0) ? 0 : 1);
     $finish;
   end
