@@ -244,19 +244,20 @@ the items of a narrower one, so ``MAX_LAYERS`` = 4 needs ``NUM_ANTENNAS`` =
 
 The core takes an RE only on every fourth cycle. An RE of one or two layers
 in the large build first waits 4 cycles, and every RE then waits for the next
-such cycle, so it waits 1 to 4 cycles, or 5 to 8. An RE of three or four
-layers therefore starts its window of 8 cycles at least 8 cycles after the
-window of the RE before it began, and any other RE starts its window of 4
-cycles after the window before has ended. Two input registers hold an RE
+such cycle, so it waits 1 to 4 cycles, or 5 to 8. Every RE therefore opens
+its window (8 cycles for three or four layers, 4 for the others) only after
+the window of the RE before it has closed. Two input registers hold an RE
 while it waits. The result is held at the output until the fixed latency has
 passed.
 
 Units
 ~~~~~
 
-Every multiplier splits its operands at bit 12 and takes four cycles, as in
-the equalizer section, Reciprocal, and each unit registers its operands one
-cycle ahead of the multiplier. A dot unit forms ``x1·y1 + x2·y2`` or
+A product of two words takes four cycles: both operands are split at bit
+12, the four partial products are formed, the two cross terms are added, and
+the result is summed in two cycles of half the width each. Each unit
+registers its operands one cycle ahead of its multipliers, after choosing
+them by the table. A dot unit forms ``x1·y1 + x2·y2`` or
 ``x1·y1 - x2·y2``, plus an optional half for the rounding, on two
 multipliers.
 
