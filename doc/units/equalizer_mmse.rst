@@ -362,7 +362,11 @@ scale                 4 each                    2 each
 ===================== ========================= =========================
 
 Every multiplier therefore starts a product in at least half of the cycles
-of both streams. The figures follow from the tables above, and the bound
+of both streams. The unit bench measures these figures at the end of its run
+(``eq_solve_unit`` and ``eq_solve_unit_small`` in ``make test``) over a
+stream of 100 REs of the most layers at their closest spacing, counted while
+every stage holds them, and fails below one half. For the dot units of a
+column it counts the last one, which has the fewest operations. The bound
 checkers of the solver's units assert in simulation that no unit is given
 two operations in one cycle.
 

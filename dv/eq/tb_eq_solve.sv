@@ -244,6 +244,76 @@ module tb_eq_solve;
   int flushes = 0;
   int flushed_res = 0;
 
+  // use of the multipliers: one busy flag per unit of the folded solver, in
+  // which every multiplier starts a product when the flag is set; column 2 of
+  // the large build has no l unit of its own
+  `include "mqr_eq_solve_sched.vh"
+
+  localparam int COLS = MAX_LAYERS - 1;
+  localparam int POOL_UNITS = subst_pool_units(MAX_LAYERS);
+  localparam int POOL_CYCLES = (3 * NOFF + POOL_UNITS - 1) / POOL_UNITS;
+  localparam int SCALE_START = col_start(MAX_LAYERS, MAX_LAYERS - 1) + SCHED_PIVOT_LAT +
+      subst_latency(MAX_LAYERS);
+  localparam int UNITS = 1 + 2 * COLS + 1 + 1 + POOL_UNITS + 1 + 1;
+  localparam int FULL_RES = 100;
+
+  logic [UNITS-1:0] unit_busy;
+  string unit_name[UNITS];
+  bit unit_shown[UNITS];
+  int unit_count[UNITS];
+  bit measuring = 1'b0;
+  int measured_cycles = 0;
+
+  assign unit_busy[0] = |dut.pivot_busy;
+  for (genvar j = 0; j < COLS; j++) begin : g_col_busy
+    localparam int NDU = col_units(MAX_LAYERS, j);
+    localparam int NC = col_cycles(MAX_LAYERS, j);
+    if (col_l_guest(MAX_LAYERS, j) != 0) begin : g_guest
+      assign unit_busy[1+2*j] = 1'b0;
+    end else begin : g_own
+      assign unit_busy[1+2*j] = |{dut.g_col[j].u_col.l_guest_busy, dut.g_col[j].u_col.l_busy};
+    end
+    // of the dot units of a column the last has the fewest operations
+    assign unit_busy[2+2*j] = |dut.g_col[j].u_col.dot_busy[(NDU-1)*NC+:NC];
+  end
+  assign unit_busy[1+2*COLS] = |dut.u_subst.valid_at[SCHED_V_START+:MAX_LAYERS];
+  assign unit_busy[2+2*COLS] = |dut.u_subst.mr_busy;
+  for (genvar d = 0; d < POOL_UNITS; d++) begin : g_pool_busy
+    assign unit_busy[3+2*COLS+d] = |dut.u_subst.pool_busy[d*POOL_CYCLES+:POOL_CYCLES];
+  end
+  assign unit_busy[3+2*COLS+POOL_UNITS] = |dut.core_valid_at[SCALE_START+:MAX_LAYERS];
+  assign unit_busy[4+2*COLS+POOL_UNITS] = 1'b0;
+
+  initial begin
+    unit_name[0] = "pivot";
+    for (int j = 0; j < COLS; j++) begin
+      unit_name[1+2*j] = $sformatf("l of column %0d", j);
+      unit_name[2+2*j] = $sformatf("last dot unit of column %0d", j);
+    end
+    unit_name[1+2*COLS] = "v";
+    unit_name[2+2*COLS] = "g";
+    for (int d = 0; d < POOL_UNITS; d++) unit_name[3+2*COLS+d] = $sformatf("pool unit %0d", d);
+    unit_name[3+2*COLS+POOL_UNITS] = "scale";
+    unit_name[4+2*COLS+POOL_UNITS] = "";
+    foreach (unit_count[u]) begin
+      unit_count[u] = 0;
+      unit_shown[u] = (unit_name[u] != "");
+    end
+    // column 2 of the large build uses column 1's l multiplier, and the
+    // small build's g runs on the pool
+    if (MAX_LAYERS > 2) unit_shown[1+2*(COLS-1)] = 1'b0;
+    else unit_shown[2+2*COLS] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (measuring) begin
+      measured_cycles++;
+      for (int u = 0; u < UNITS; u++) if (unit_busy[u]) unit_count[u]++;
+    end
+  end
+
+  int full_layers = 0;
+
   task automatic issue(input int seed, input int kind);
     expect_t e;
     int a_diag[4];
@@ -255,9 +325,13 @@ module tb_eq_solve;
     int z_exp;
     int sigma_mant;
     int sigma_exp;
-    tb_eq_solve_case(seed, kind, MAX_LAYERS, e.layers, a_diag, a_off_re, a_off_im, a_exp, z_re,
-                     z_im, z_exp, sigma_mant, sigma_exp, e.model_x_re, e.model_x_im, e.model_sinr,
-                     e.ref_x_re, e.ref_x_im, e.ref_sinr, e.kappa);
+    // in the phase of full REs, the next seed that draws the most layers
+    do begin
+      tb_eq_solve_case(seed, kind, MAX_LAYERS, e.layers, a_diag, a_off_re, a_off_im, a_exp, z_re,
+                       z_im, z_exp, sigma_mant, sigma_exp, e.model_x_re, e.model_x_im,
+                       e.model_sinr, e.ref_x_re, e.ref_x_im, e.ref_sinr, e.kappa);
+      if (full_layers != 0 && e.layers != full_layers) seed += 100000;
+    end while (full_layers != 0 && e.layers != full_layers);
     e.kind = kind;
     // the closest start the solver takes after the re before
     while (cycle + 1 < last_issued + ((e.layers > 2) ? WIDE_SPACING : NARROW_SPACING)) begin
@@ -326,6 +400,27 @@ module tb_eq_solve;
         end
       end
     end
+    // REs of the most layers at their closest spacing; the units are counted
+    // while every stage holds them, from one latency after the first to the last
+    s_valid <= 1'b0;
+    repeat (LATENCY + 10) @(posedge clk);
+    full_layers = MAX_LAYERS;
+    fork
+      begin
+        for (int c = 0; c < FULL_RES; c++) begin
+          issue(seed, KIND_NOISY);
+          seed++;
+        end
+      end
+      begin
+        @(posedge s_valid);
+        repeat (LATENCY + 8) @(posedge clk);
+        measuring = 1'b1;
+        repeat ((FULL_RES * WIDE_SPACING - LATENCY - 16) / WIDE_SPACING * WIDE_SPACING) @(posedge clk);
+        measuring = 1'b0;
+      end
+    join
+    full_layers = 0;
     s_valid <= 1'b0;
     repeat (LATENCY + 10) @(posedge clk);
     if (pending.size() != 0) begin
@@ -344,6 +439,17 @@ module tb_eq_solve;
     end
     $display("eq_solve MAX_LAYERS=%0d: %0d REs, %0d model mismatches, %0d bound failures",
              MAX_LAYERS, received, mismatches, bound_failures);
+    $display("  multipliers over %0d cycles of %0d-layer REs, one every %0d cycles:", measured_cycles,
+             MAX_LAYERS, WIDE_SPACING);
+    for (int u = 0; u < UNITS; u++) begin
+      if (!unit_shown[u]) continue;
+      $display("    %s: busy in %0d cycles (%0.1f %%)", unit_name[u], unit_count[u],
+               100.0 * unit_count[u] / measured_cycles);
+      if (2 * unit_count[u] < measured_cycles) begin
+        $display("FAIL %s works in fewer than half of the cycles", unit_name[u]);
+        failed_cases++;
+      end
+    end
     $display(
         "  closest spacing: %0d narrow after narrow, %0d wide after narrow, %0d narrow after wide, %0d wide after wide",
         closest[0][0], closest[0][1], closest[1][0], closest[1][1]);
