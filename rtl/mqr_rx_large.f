@@ -34,6 +34,7 @@ mqr_eq_solve_dot.v
 mqr_eq_solve_norm.v
 mqr_eq_solve_pivot.v
 mqr_eq_solve_col.v
+mqr_eq_solve_vr.v
 mqr_eq_solve_subst.v
 mqr_eq_solve_scale.v
 mqr_eq_solve.v

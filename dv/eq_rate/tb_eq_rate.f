@@ -17,6 +17,7 @@
 ../../rtl/mqr_eq_solve_norm.v
 ../../rtl/mqr_eq_solve_pivot.v
 ../../rtl/mqr_eq_solve_col.v
+../../rtl/mqr_eq_solve_vr.v
 ../../rtl/mqr_eq_solve_subst.v
 ../../rtl/mqr_eq_solve_scale.v
 ../../rtl/mqr_eq_solve.v
