@@ -10,12 +10,17 @@ module tb_eq_solve;
   localparam int GW = `MQR_GRAM_W;
   localparam int SIDE_W = 32;
   localparam longint WATCHDOG_CYCLES = 400_000;
+  // an re of three or four layers takes 8 cycles, any other 4
+  localparam int WIDE_SPACING = (MAX_LAYERS > 2) ? 8 : 4;
+  localparam int NARROW_SPACING = 4;
 
   localparam int KIND_POINTS = 0;
   localparam int KIND_NOISY = 1;
   localparam int KIND_SINGULAR = 2;
   localparam int KIND_RAW = 3;
-  localparam int KINDS = 4;
+  localparam int KIND_HALF = 4;
+  localparam int KINDS = 5;
+  localparam int HALF_CASES = 16;
 
   // budgets of the specification, section Error budget, in LSB
   localparam real POINTS_BOUND = 0.63;
@@ -26,6 +31,8 @@ module tb_eq_solve;
   // a layer of a singular pair (exact sinr about 1) must stay below 2
   localparam real SINGULAR_EXACT = 72.0;
   localparam real SINGULAR_LIMIT = 128.0;
+
+  import "DPI-C" function int tb_eq_solve_half_misses();
 
   import "DPI-C" function void tb_eq_solve_case(
     input int seed,
@@ -178,7 +185,7 @@ module tb_eq_solve;
             mismatches++;
             ok = 1'b0;
           end
-          if (l < e.layers && e.kind != KIND_RAW) begin
+          if (l < e.layers && e.kind != KIND_RAW && e.kind != KIND_HALF) begin
             real err;
             real bound;
             err = (xi - e.ref_x_re[l]) < 0 ? e.ref_x_re[l] - xi : xi - e.ref_x_re[l];
@@ -230,6 +237,83 @@ module tb_eq_solve;
     end
   end
 
+  longint last_issued = -100;
+  int last_layers = 1;
+  // REs at the closest spacing, by the widths of the one before and this one
+  int closest[2][2] = '{'{0, 0}, '{0, 0}};
+  int flushes = 0;
+  int flushed_res = 0;
+
+  // use of the multipliers: one busy flag per unit of the folded solver, in
+  // which every multiplier starts a product when the flag is set; column 2 of
+  // the large build has no l unit of its own
+  `include "mqr_eq_solve_sched.vh"
+
+  localparam int COLS = MAX_LAYERS - 1;
+  localparam int POOL_UNITS = subst_pool_units(MAX_LAYERS);
+  localparam int POOL_CYCLES = (3 * NOFF + POOL_UNITS - 1) / POOL_UNITS;
+  localparam int SCALE_START = col_start(MAX_LAYERS, MAX_LAYERS - 1) + SCHED_PIVOT_LAT +
+      subst_latency(MAX_LAYERS);
+  localparam int UNITS = 1 + 2 * COLS + 1 + 1 + POOL_UNITS + 1 + 1;
+  localparam int FULL_RES = 100;
+
+  logic [UNITS-1:0] unit_busy;
+  string unit_name[UNITS];
+  bit unit_shown[UNITS];
+  int unit_count[UNITS];
+  bit measuring = 1'b0;
+  int measured_cycles = 0;
+
+  assign unit_busy[0] = |dut.pivot_busy;
+  for (genvar j = 0; j < COLS; j++) begin : g_col_busy
+    localparam int NDU = col_units(MAX_LAYERS, j);
+    localparam int NC = col_cycles(MAX_LAYERS, j);
+    if (col_l_guest(MAX_LAYERS, j) != 0) begin : g_guest
+      assign unit_busy[1+2*j] = 1'b0;
+    end else begin : g_own
+      assign unit_busy[1+2*j] = |{dut.g_col[j].u_col.l_guest_busy, dut.g_col[j].u_col.l_busy};
+    end
+    // of the dot units of a column the last has the fewest operations
+    assign unit_busy[2+2*j] = |dut.g_col[j].u_col.dot_busy[(NDU-1)*NC+:NC];
+  end
+  assign unit_busy[1+2*COLS] = |dut.u_subst.valid_at[SCHED_V_START+:MAX_LAYERS];
+  assign unit_busy[2+2*COLS] = |dut.u_subst.mr_busy;
+  for (genvar d = 0; d < POOL_UNITS; d++) begin : g_pool_busy
+    assign unit_busy[3+2*COLS+d] = |dut.u_subst.pool_busy[d*POOL_CYCLES+:POOL_CYCLES];
+  end
+  assign unit_busy[3+2*COLS+POOL_UNITS] = |dut.core_valid_at[SCALE_START+:MAX_LAYERS];
+  assign unit_busy[4+2*COLS+POOL_UNITS] = 1'b0;
+
+  initial begin
+    unit_name[0] = "pivot";
+    for (int j = 0; j < COLS; j++) begin
+      unit_name[1+2*j] = $sformatf("l of column %0d", j);
+      unit_name[2+2*j] = $sformatf("last dot unit of column %0d", j);
+    end
+    unit_name[1+2*COLS] = "v";
+    unit_name[2+2*COLS] = "g";
+    for (int d = 0; d < POOL_UNITS; d++) unit_name[3+2*COLS+d] = $sformatf("pool unit %0d", d);
+    unit_name[3+2*COLS+POOL_UNITS] = "scale";
+    unit_name[4+2*COLS+POOL_UNITS] = "";
+    foreach (unit_count[u]) begin
+      unit_count[u] = 0;
+      unit_shown[u] = (unit_name[u] != "");
+    end
+    // column 2 of the large build uses column 1's l multiplier, and the
+    // small build's g runs on the pool
+    if (MAX_LAYERS > 2) unit_shown[1+2*(COLS-1)] = 1'b0;
+    else unit_shown[2+2*COLS] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (measuring) begin
+      measured_cycles++;
+      for (int u = 0; u < UNITS; u++) if (unit_busy[u]) unit_count[u]++;
+    end
+  end
+
+  int full_layers = 0;
+
   task automatic issue(input int seed, input int kind);
     expect_t e;
     int a_diag[4];
@@ -241,10 +325,19 @@ module tb_eq_solve;
     int z_exp;
     int sigma_mant;
     int sigma_exp;
-    tb_eq_solve_case(seed, kind, MAX_LAYERS, e.layers, a_diag, a_off_re, a_off_im, a_exp, z_re,
-                     z_im, z_exp, sigma_mant, sigma_exp, e.model_x_re, e.model_x_im, e.model_sinr,
-                     e.ref_x_re, e.ref_x_im, e.ref_sinr, e.kappa);
+    // in the phase of full REs, the next seed that draws the most layers
+    do begin
+      tb_eq_solve_case(seed, kind, MAX_LAYERS, e.layers, a_diag, a_off_re, a_off_im, a_exp, z_re,
+                       z_im, z_exp, sigma_mant, sigma_exp, e.model_x_re, e.model_x_im,
+                       e.model_sinr, e.ref_x_re, e.ref_x_im, e.ref_sinr, e.kappa);
+      if (full_layers != 0 && e.layers != full_layers) seed += 100000;
+    end while (full_layers != 0 && e.layers != full_layers);
     e.kind = kind;
+    // the closest start the solver takes after the re before
+    while (cycle + 1 < last_issued + ((e.layers > 2) ? WIDE_SPACING : NARROW_SPACING)) begin
+      s_valid <= 1'b0;
+      @(posedge clk);
+    end
     for (int i = 0; i < MAX_LAYERS; i++) begin
       s_a_diag[i*GW+:GW] <= a_diag[i][GW-1:0];
       s_z[i*2*GW+:2*GW]  <= {z_im[i][GW-1:0], z_re[i][GW-1:0]};
@@ -260,8 +353,25 @@ module tb_eq_solve;
     s_side <= seed;
     s_valid <= 1'b1;
     e.issued = cycle + 1;
+    if (e.issued - last_issued == ((e.layers > 2) ? WIDE_SPACING : NARROW_SPACING)) begin
+      closest[last_layers > 2][e.layers > 2]++;
+    end
+    last_issued = e.issued;
+    last_layers = e.layers;
     pending.push_back(e);
     @(posedge clk);
+  endtask
+
+  task automatic flush_after(input int wait_cycles);
+    s_valid <= 1'b0;
+    repeat (wait_cycles) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    flushed_res += pending.size();
+    pending.delete();
+    flushes++;
+    last_issued = -100;
   endtask
 
   initial begin
@@ -271,13 +381,18 @@ module tb_eq_solve;
     rst_n <= 1'b1;
     @(posedge clk);
     for (int kind = 0; kind < KINDS; kind++) begin
-      for (int c = 0; c < CASES; c++) begin
+      for (int c = 0; c < ((kind == KIND_HALF) ? HALF_CASES : CASES); c++) begin
         issue(seed, kind);
         seed++;
-        // back to back for the first half of each kind, then random gaps.
+        // an epoch change drops every RE in the solver, wherever it is
+        if ((kind == KIND_NOISY || kind == KIND_RAW) && c % 50 == 25) begin
+          flush_after(c % 11);
+        end
+        // at the closest spacing for the first half of each kind, then with
+        // random gaps.
         // s_valid is cleared only ahead of a gap, because Verilator 5.052
         // keeps the first of two non-blocking writes in one time step here
-        if (c >= CASES / 2) begin
+        if (c >= ((kind == KIND_HALF) ? HALF_CASES : CASES) / 2) begin
           int gap;
           gap = $urandom_range(0, 8);
           if (gap > 0) s_valid <= 1'b0;
@@ -285,14 +400,61 @@ module tb_eq_solve;
         end
       end
     end
+    // REs of the most layers at their closest spacing; the units are counted
+    // while every stage holds them, from one latency after the first to the last
+    s_valid <= 1'b0;
+    repeat (LATENCY + 10) @(posedge clk);
+    full_layers = MAX_LAYERS;
+    fork
+      begin
+        for (int c = 0; c < FULL_RES; c++) begin
+          issue(seed, KIND_NOISY);
+          seed++;
+        end
+      end
+      begin
+        @(posedge s_valid);
+        repeat (LATENCY + 8) @(posedge clk);
+        measuring = 1'b1;
+        repeat ((FULL_RES * WIDE_SPACING - LATENCY - 16) / WIDE_SPACING * WIDE_SPACING) @(posedge clk);
+        measuring = 1'b0;
+      end
+    join
+    full_layers = 0;
     s_valid <= 1'b0;
     repeat (LATENCY + 10) @(posedge clk);
     if (pending.size() != 0) begin
       $display("FAIL %0d REs without a result", pending.size());
       failed_cases += pending.size();
     end
+    if (tb_eq_solve_half_misses() != 0) begin
+      $display("FAIL the directed cases of a sum with a fraction of one half missed it (%0d)",
+               tb_eq_solve_half_misses());
+      failed_cases++;
+    end
+    if (closest[0][0] == 0 || (MAX_LAYERS > 2 &&
+        (closest[0][1] == 0 || closest[1][0] == 0 || closest[1][1] == 0))) begin
+      $display("FAIL a change of width at the closest spacing was not driven");
+      failed_cases++;
+    end
     $display("eq_solve MAX_LAYERS=%0d: %0d REs, %0d model mismatches, %0d bound failures",
              MAX_LAYERS, received, mismatches, bound_failures);
+    $display("  multipliers over %0d cycles of %0d-layer REs, one every %0d cycles:", measured_cycles,
+             MAX_LAYERS, WIDE_SPACING);
+    for (int u = 0; u < UNITS; u++) begin
+      if (!unit_shown[u]) continue;
+      $display("    %s: busy in %0d cycles (%0.1f %%)", unit_name[u], unit_count[u],
+               100.0 * unit_count[u] / measured_cycles);
+      if (2 * unit_count[u] < measured_cycles) begin
+        $display("FAIL %s works in fewer than half of the cycles", unit_name[u]);
+        failed_cases++;
+      end
+    end
+    $display(
+        "  closest spacing: %0d narrow after narrow, %0d wide after narrow, %0d narrow after wide, %0d wide after wide",
+        closest[0][0], closest[0][1], closest[1][0], closest[1][1]);
+    $display("  %0d flushes dropped %0d REs in flight; %0d directed REs with a half in a sum",
+             flushes, flushed_res, HALF_CASES);
     $display(
         "  noiseless points, kappa <= 4: worst %0.3f LSB from the transmitted point (bound %0.2f), %0d layers",
         worst_err[KIND_POINTS], POINTS_BOUND, checked_layers[KIND_POINTS]);
