@@ -141,12 +141,27 @@ module mqr_fft_tw #(
     twiddle_ir_reg <= twiddle_re_next;
   end
 
-  reg signed [DATA_W-1:0] twiddle_data_re_reg;
-  reg signed [DATA_W-1:0] twiddle_data_im_reg;
+  // the data word is registered once for each partial product as well, so
+  // that a data register drives a single 24 x 9 multiplier instead of four
+  reg signed [DATA_W-1:0] data_rr_high_reg;
+  reg signed [DATA_W-1:0] data_ii_high_reg;
+  reg signed [DATA_W-1:0] data_ri_high_reg;
+  reg signed [DATA_W-1:0] data_ir_high_reg;
+  reg signed [DATA_W-1:0] data_rr_low_reg;
+  reg signed [DATA_W-1:0] data_ii_low_reg;
+  reg signed [DATA_W-1:0] data_ri_low_reg;
+  reg signed [DATA_W-1:0] data_ir_low_reg;
 
+  (* keep *)
   always @(posedge clk) begin
-    twiddle_data_re_reg <= table_re_reg;
-    twiddle_data_im_reg <= table_im_reg;
+    data_rr_high_reg <= table_re_reg;
+    data_ii_high_reg <= table_im_reg;
+    data_ri_high_reg <= table_re_reg;
+    data_ir_high_reg <= table_im_reg;
+    data_rr_low_reg  <= table_re_reg;
+    data_ii_low_reg  <= table_im_reg;
+    data_ri_low_reg  <= table_re_reg;
+    data_ir_low_reg  <= table_im_reg;
   end
 
   // partial products: each product is split at bit SPLIT of the twiddle,
@@ -171,14 +186,14 @@ module mqr_fft_tw #(
   reg signed  [PART_W-1:0] part_ir_low_reg;
 
   always @(posedge clk) begin
-    part_rr_high_reg <= twiddle_data_re_reg * twiddle_rr_high;
-    part_ii_high_reg <= twiddle_data_im_reg * twiddle_ii_high;
-    part_ri_high_reg <= twiddle_data_re_reg * twiddle_ri_high;
-    part_ir_high_reg <= twiddle_data_im_reg * twiddle_ir_high;
-    part_rr_low_reg  <= twiddle_data_re_reg * twiddle_rr_low;
-    part_ii_low_reg  <= twiddle_data_im_reg * twiddle_ii_low;
-    part_ri_low_reg  <= twiddle_data_re_reg * twiddle_ri_low;
-    part_ir_low_reg  <= twiddle_data_im_reg * twiddle_ir_low;
+    part_rr_high_reg <= data_rr_high_reg * twiddle_rr_high;
+    part_ii_high_reg <= data_ii_high_reg * twiddle_ii_high;
+    part_ri_high_reg <= data_ri_high_reg * twiddle_ri_high;
+    part_ir_high_reg <= data_ir_high_reg * twiddle_ir_high;
+    part_rr_low_reg  <= data_rr_low_reg * twiddle_rr_low;
+    part_ii_low_reg  <= data_ii_low_reg * twiddle_ii_low;
+    part_ri_low_reg  <= data_ri_low_reg * twiddle_ri_low;
+    part_ir_low_reg  <= data_ir_low_reg * twiddle_ir_low;
   end
 
   // partial sums
