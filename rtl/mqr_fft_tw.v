@@ -31,7 +31,8 @@ module mqr_fft_tw #(
   localparam integer HIGH_W = TW_W - SPLIT;
   localparam integer PART_W = DATA_W + SPLIT + 1;
   localparam integer TW_FRAC = 16;
-  localparam integer LATENCY = 6;
+  localparam integer SCALED_W = ACC_W - TW_FRAC;
+  localparam integer LATENCY = 7;
   localparam integer SIDE_W = 2 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
   localparam signed [ACC_W-1:0] ROUND = 1 <<< (TW_FRAC - 1);
 
@@ -213,19 +214,29 @@ module mqr_fft_tw #(
     low_im_reg  <= widen(part_ri_low_reg) + widen(part_ir_low_reg) + ROUND;
   end
 
-  // combine, round and saturate, a stage of its own because the two
-  // carry chains and the saturation missed the clock in one cycle
-  wire signed [ACC_W-1:0] acc_re = (high_re_reg <<< SPLIT) + low_re_reg;
-  wire signed [ACC_W-1:0] acc_im = (high_im_reg <<< SPLIT) + low_im_reg;
-  wire signed [ACC_W-1:0] acc_re_scaled = acc_re >>> TW_FRAC;
-  wire signed [ACC_W-1:0] acc_im_scaled = acc_im >>> TW_FRAC;
+  // combine and scale, a stage of its own because the two carry chains
+  // missed the clock in one cycle
+  wire signed [   ACC_W-1:0] acc_re = (high_re_reg <<< SPLIT) + low_re_reg;
+  wire signed [   ACC_W-1:0] acc_im = (high_im_reg <<< SPLIT) + low_im_reg;
+  wire signed [   ACC_W-1:0] acc_re_shifted = acc_re >>> TW_FRAC;
+  wire signed [   ACC_W-1:0] acc_im_shifted = acc_im >>> TW_FRAC;
 
-  localparam integer SAT_IN_W = ACC_W;
+  reg signed  [SCALED_W-1:0] acc_re_scaled_reg;
+  reg signed  [SCALED_W-1:0] acc_im_scaled_reg;
+
+  always @(posedge clk) begin
+    acc_re_scaled_reg <= acc_re_shifted[SCALED_W-1:0];
+    acc_im_scaled_reg <= acc_im_shifted[SCALED_W-1:0];
+  end
+
+  // saturate, registered apart from the sum because the ripple carry of the
+  // sum and the wide select of the saturation missed the clock together
+  localparam integer SAT_IN_W = SCALED_W;
   localparam integer SAT_OUT_W = DATA_W;
   `include "mqr_saturate.vh"
 
-  wire       [  DATA_W:0] acc_re_sat = saturate(acc_re_scaled);
-  wire       [  DATA_W:0] acc_im_sat = saturate(acc_im_scaled);
+  wire       [  DATA_W:0] acc_re_sat = saturate(acc_re_scaled_reg);
+  wire       [  DATA_W:0] acc_im_sat = saturate(acc_im_scaled_reg);
 
   reg signed [DATA_W-1:0] out_re_reg;
   reg signed [DATA_W-1:0] out_im_reg;

@@ -7,7 +7,7 @@ module tb_fft;
 
   localparam int LANES = NUM_CARRIERS * NUM_ANTENNAS;
   localparam int MAX_N = 2048;
-  localparam int LATENCY = 44;
+  localparam int LATENCY = 49;
   localparam real SQNR_MIN = 60.0;
   localparam real OFDM_SQNR_MIN = 80.0;
   localparam real RMS_SLACK_DB = 1.0;
