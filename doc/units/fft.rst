@@ -462,18 +462,18 @@ through the delay lines, so each stage chooses fill, butterfly or bypass
 from the sample at its input and no global counter is needed. A stage with
 D ≥ N is bypassed and adds one register. The stage that feeds a stage with
 trivial rotation decodes the rotation from the stream position one cycle
-early and passes it on in a register. A multiplier
-takes seven register stages: twiddle index, table, quadrant, products,
-partial sums, sum and saturation. The table output is registered, and each product is
-registered as two partial products, of the upper 9 and the lower 9 bits of
-the twiddle, so the products stage holds 24 × 9 bit multiplies only. The
-partial-sum stage forms the real and imaginary sums of the upper and of the
-lower halves, with the rounding constant in the lower one. The sum stage
-joins them and scales the result, and the saturation stage clips it to the
-pipeline word.
-The quadrant stage registers the twiddle once for each of the four products
-and the data word once for each of the eight partial products, so that every
-operand register of the products stage drives a single multiplier.
+early and passes it on in a register. A multiplier takes seven register
+stages: twiddle index, table, quadrant, products, partial sums, sum and
+saturation. The table output is registered, and each product is registered
+as two partial products, of the upper 9 and the lower 9 bits of the twiddle,
+so the products stage holds 24 × 9 bit multiplies only. The partial-sum
+stage forms the real and imaginary sums of the upper and of the lower
+halves, with the rounding constant in the lower one. The sum stage joins
+them and scales the result, and the saturation stage clips it to the
+pipeline word. The quadrant stage registers the twiddle once for each of
+the four products and the data word once for each of the eight partial
+products, so that every operand register of the products stage drives a
+single multiplier.
 
 The throughput at 20 MHz in the large build is 8 lanes × 14,336 useful
 samples per 0.5 ms slot, 75% of the pipeline. The scheduler adds no idle
