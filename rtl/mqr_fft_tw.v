@@ -230,7 +230,7 @@ module mqr_fft_tw #(
   end
 
   // saturate, registered apart from the sum because the ripple carry of the
-  // sum and the wide select of the saturation missed the clock together
+  // sum and the wide select of the saturation left too little margin together
   localparam integer SAT_IN_W = SCALED_W;
   localparam integer SAT_OUT_W = DATA_W;
   `include "mqr_saturate.vh"
