@@ -646,8 +646,9 @@ delays as it did when the caller ran the handshakes itself. The models are
 also built with ``-fno-dedup``, because Verilator's search for duplicate
 logic walks the whole test process for every duplicate that it finds.
 
-The target is 90 % of the lines and 90 % of the branches. The target fails
-below either figure, when a test fails under Verilator, when a run of the
+The target is 90 % of the lines and 90 % of the branches of every unit, and
+of ``rtl/`` as a whole. The target fails when any unit or the total is below
+either figure, when a test fails under Verilator, when a run of the
 suite left no counts, when a file of ``rtl/`` has no point and no exclusion, when an exclusion names a line
 without a point, when a line of the coverage data or of the exclusions
 cannot be parsed, when a covergroup bin was never hit or an illegal bin was

@@ -2,7 +2,7 @@
 """Line and branch coverage of rtl/ per unit, and the covergroup bins of the tests.
 
 usage: coverage_report.py MERGED.dat WAIVERS COVERAGE_MODULE
-Exits non-zero below the target, on an unhit bin, on a hit illegal bin, on a
+Exits non-zero when any unit or the total is below the target, on an unhit bin, on a hit illegal bin, on a
 line it cannot parse, when a file of rtl/ has no point, or when a covergroup
 of the coverage module left no bins in the data.
 """
@@ -157,13 +157,21 @@ def main():
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
+    # every unit is judged on its own, so a high total cannot hide a short unit
     print(f"{'unit':<11} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
     totals = [0, 0, 0, 0]
+    short = []
     for unit in sorted(table):
         row = table[unit]
         totals = [a + b for a, b in zip(totals, row)]
-        print(f"{unit:<11} {row[0]:>7}/{row[1]:<7} {percent(row[0], row[1]):>6.1f} "
-              f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3]):>6.1f}")
+        line_unit = percent(row[0], row[1])
+        branch_unit = percent(row[2], row[3])
+        mark = ""
+        if line_unit < TARGET or branch_unit < TARGET:
+            short.append(unit)
+            mark = "  below target"
+        print(f"{unit:<11} {row[0]:>7}/{row[1]:<7} {line_unit:>6.1f} "
+              f"{row[2]:>7}/{row[3]:<7} {branch_unit:>6.1f}{mark}")
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
     print(f"{'total':<11} {totals[0]:>7}/{totals[1]:<7} {line_total:>6.1f} "
@@ -172,8 +180,10 @@ def main():
           f"each with its reason in {os.path.relpath(waiver_path, root)}")
     if totals[1] == 0 or totals[3] == 0:
         fail(problems, "no line or branch point of rtl/ was measured")
+    for unit in short:
+        fail(problems, f"unit {unit}: line or branch coverage below {TARGET:.0f} %")
     if line_total < TARGET or branch_total < TARGET:
-        fail(problems, f"line or branch coverage below {TARGET:.0f} %")
+        fail(problems, f"total line or branch coverage below {TARGET:.0f} %")
 
     # covergroup bins; ignore and illegal bins are listed but not required
     groups = declared_covergroups(module_path)
