@@ -121,11 +121,10 @@ known_reason() {
     echo "$known_issues" | awk -v name="$1" '$1 == name { $1 = ""; sub(/^ /, ""); print; exit }'
 }
 
-run_one() {
+run_body() {
     local name=$1 kind=$2 seed=$3 budget=$4
     local log="$build/$name.log"
     local status=0
-    local start=$SECONDS
     case $kind in
     c)
         local sources
@@ -154,13 +153,19 @@ run_one() {
         grep -q "^TEST $name PASSED" "$log" || status=1
         ;;
     esac
-    echo "$((SECONDS - start))" >"$build/$name.time"
     echo "$status" >"$build/$name.status"
+}
+
+# wall and processor seconds of each run, the pool's wait included in the wall time
+run_one() {
+    local start=$SECONDS TIMEFORMAT='%U %S'
+    { time run_body "$@" 2>&3; } 3>&2 2>"$build/$1.cpu"
+    echo "$((SECONDS - start))" >"$build/$1.time"
 }
 
 selected=$(echo "$tests" | awk -v only="$only" 'NF == 4 && (only == "" || index(" " only " ", " " $1 " "))')
 while read -r name kind seed budget; do
-    [ -n "$name" ] && rm -f "$build/$name.status" "$build/$name.log" "$build/$name.time"
+    [ -n "$name" ] && rm -f "$build/$name.status" "$build/$name.log" "$build/$name.time" "$build/$name.cpu"
 done <<<"$selected"
 
 running=0
@@ -182,13 +187,15 @@ while read -r name kind seed budget; do
     status=$(cat "$build/$name.status" 2>/dev/null || echo 1)
     reason=$(known_reason "$name")
     took=$(cat "$build/$name.time" 2>/dev/null || echo "?")
+    cpu=$(awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$build/$name.cpu" 2>/dev/null)
+    took="$took s, ${cpu:-?} s of processor time"
     if [ "$status" = 0 ]; then
-        echo "PASS  $name (seed $seed, $took s)"
+        echo "PASS  $name (seed $seed, $took)"
         passed=$((passed + 1))
     elif [ -n "$reason" ]; then
-        echo "KNOWN $name (seed $seed, $took s): $reason"
+        echo "KNOWN $name (seed $seed, $took): $reason"
     else
-        echo "FAIL  $name (seed $seed, $took s), log $build/$name.log"
+        echo "FAIL  $name (seed $seed, $took), log $build/$name.log"
         failed=$((failed + 1))
     fi
 done <<<"$selected"

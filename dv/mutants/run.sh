@@ -126,17 +126,36 @@ waived=$(echo "$rows" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
 # every test a selected row needs must pass on the unmodified sources first
 needed=$(echo "$rows" | awk -F'\t' -v units=" $units_run " -v only="$only" \
     'index(units, " " $2 " ") && (only == "  " || index(only, " " $1 " ")) { print $9 }' | sort -u)
+run_base() {
+    local test=$1
+    fresh_copy "$out/base_$test"
+    if build_ok "$out/base_$test" "$test" "$out/base_$test.build.log"; then
+        run_test "$out/base_$test" "$test" "$out/base_$test.log" >"$out/base_$test.result"
+    else
+        echo "build error" >"$out/base_$test.result"
+    fi
+}
+
+# wall and processor seconds of a baseline run or a row, in NAME.time and NAME.cpu
+timed() {
+    local name=$1 start=$SECONDS TIMEFORMAT='%U %S'
+    shift
+    { time "$@" 2>&3; } 3>&2 2>"$out/$name.cpu"
+    echo "$((SECONDS - start))" >"$out/$name.time"
+}
+
+processor() {
+    awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$out/$1.cpu" 2>/dev/null
+}
+
+running=0
 for test in $needed; do
-    (
-        start=$SECONDS
-        fresh_copy "$out/base_$test"
-        if build_ok "$out/base_$test" "$test" "$out/base_$test.build.log"; then
-            run_test "$out/base_$test" "$test" "$out/base_$test.log" >"$out/base_$test.result"
-        else
-            echo "build error" >"$out/base_$test.result"
-        fi
-        echo "$((SECONDS - start))" >"$out/base_$test.time"
-    ) &
+    timed "base_$test" run_base "$test" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+        wait -n
+        running=$((running - 1))
+    fi
 done
 wait
 baseline_bad=0
@@ -161,10 +180,10 @@ done <<<"$rows" | sort -t$'\t' -k1,1rn -s | cut -f2-)
 running=0
 while IFS=$'\t' read -r id unit file line class operator old new test status; do
     [ -z "$id" ] && continue
-    rm -f "$out/$id.result"
+    rm -f "$out/$id.result" "$out/$id.time" "$out/$id.cpu"
     [ "$only" != "  " ] && [[ $only != *" $id "* ]] && continue
     case " $units_run " in *" $unit "*) ;; *) continue ;; esac
-    run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+    timed "$id" run_row "$id" "$file" "$line" "$old" "$new" "$test" &
     running=$((running + 1))
     if [ "$running" -ge "$jobs" ]; then
         wait -n
@@ -204,8 +223,11 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
         broken=$((broken + 1))
         ;;
     esac
-    echo "$where: $result"
+    echo "$where: $result, $(cat "$out/$id.time") s, $(processor "$id") s of processor time"
 done <<<"$rows"
+for test in $needed; do
+    echo "baseline $test: $(cat "$out/base_$test.time") s, $(processor "base_$test") s of processor time"
+done
 
 echo "build errors, missing lines and rows outside their file list: $broken"
 echo "waived or proved equivalent: $excused, not run: $not_run"

@@ -26,17 +26,18 @@ cases=${CASES:-}
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"
 model_sources=$(ls "$root"/dv/model/mqr_model_*.c | grep -v selftest)
 mkdir -p "$build"
-rm -f "$build"/trial_*.log "$build"/trial_*.line "$build"/case_*.log "$build"/case_*.line
+rm -f "$build"/trial_*.log "$build"/trial_*.line "$build"/trial_*.cpu "$build"/case_*.log "$build"/case_*.line "$build"/case_*.cpu
 
 # one trial: name of its log, seed, then more plusargs
 run_one() {
     local name=$1 seed=$2
     shift 2
     local log="$build/$name.log"
-    local line rc=0
+    local line rc=0 cpu TIMEFORMAT='%U %S'
     # shellcheck disable=SC2086
-    timeout "$trial_timeout" "$sim" "$log" "$root/dv/search/tb_search.f" tb_search "$seed" $tx_sources \
-        $model_sources --threads 1 "+seed=$seed" "$@" ${SEARCH_ARGS:-} || rc=$?
+    { time timeout "$trial_timeout" "$sim" "$log" "$root/dv/search/tb_search.f" tb_search "$seed" $tx_sources \
+        $model_sources --threads 1 "+seed=$seed" "$@" ${SEARCH_ARGS:-} 2>&3 || rc=$?; } 3>&2 2>"$build/$name.cpu"
+    cpu=$(awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$build/$name.cpu")
     line=$(grep -m1 "^TRIAL " "$log")
     # a trial without its result line crashed or hung, and counts as failed
     if [ -z "$line" ]; then
@@ -47,7 +48,7 @@ run_one() {
     fi
     [[ $name == case_* ]] && line="${line/TRIAL /TRIAL ${name} }"
     echo "$line" >"$build/$name.line"
-    echo "$line"
+    echo "$line processor=${cpu:-?}s"
 }
 
 for name in $cases; do
