@@ -9,11 +9,14 @@ include tools/flow.mk
 all: check
 
 # .ci/run starts every target of check at once. The runs of test share one
-# pool of slots, and the mutants and proofs run beside it. Coverage runs the
+# pool of slots, and the mutants and proofs run beside it. The mutant rows take
+# the results of test as their baselines, where the tests are the same.
+# Coverage runs the
 # suite again under Verilator at two to three times the processor time, which
 # would take check past the CI's time limit, so it runs outside check
 check: test mutants formal lint elab
-check: MUTANT_JOBS = 3
+check: MUTANT_JOBS = $(shell echo $$((($(JOBS) * 3 + 7) / 8)))
+check: MUTANT_SUITE = SUITE_DIR=$(abspath $(BUILD_DIR)) SUITE_SEARCH_DIR=$(abspath $(BUILD_DIR))/search_ci
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -72,7 +75,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 MUTANT_JOBS ?= $(JOBS)
 
 mutants:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) SIM_RUN="$(SIM_RUN)" $(MUTANT_SUITE) dv/mutants/run.sh
 
 mutants-prove:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/mutants/prove.sh

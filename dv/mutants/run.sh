@@ -58,6 +58,18 @@ run_test() {
         else
             echo fail
         fi
+    elif [[ $test == case_* ]]; then
+        # a search case of dv/search/run_search.sh, whose line says exit=124 when its own time limit ended it
+        BUILD_DIR=$copy/build/search SEEDS="" CASES=${test#case_} JOBS=1 SIM_RUN=$sim TRIAL_TIMEOUT=$top_limit \
+            timeout "$top_limit" "$copy/dv/search/run_search.sh" >"$log" 2>&1
+        rc=$?
+        if [ "$rc" = 124 ] || grep -qs "exit=124" "$copy/build/search/$test.line"; then
+            echo timeout
+        elif [ "$rc" = 0 ] && grep -qs "result=PASS" "$copy/build/search/$test.line"; then
+            echo pass
+        else
+            echo fail
+        fi
     else
         BUILD_DIR=$copy/build/tb TESTS=$test JOBS=1 SIM_TB=$sim_tb timeout "$top_limit" \
             "$copy/dv/run_tests.sh" >"$log" 2>&1
@@ -79,6 +91,10 @@ build_ok() {
     spec=$(test_line "$test")
     if [ -n "$spec" ]; then
         read -r name filelist top unit_top limit _ <<<"$spec"
+    elif [[ $test == case_* ]]; then
+        # the search testbench drives the large build
+        filelist=dv/tb/tb_large.f
+        unit_top=mqr_rx_large
     else
         kind=$(awk -v name="$test" '$1 == name && NF == 4 { print $2 }' "$copy/dv/run_tests.sh")
         [ -n "$kind" ] || return 1
@@ -126,14 +142,59 @@ waived=$(echo "$rows" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
 # every test a selected row needs must pass on the unmodified sources first
 needed=$(echo "$rows" | awk -F'\t' -v units=" $units_run " -v only="$only" \
     'index(units, " " $2 " ") && (only == "  " || index(only, " " $1 " ")) { print $9 }' | sort -u)
+# make check runs the same top-level tests and search cases on the same sources, seeds and budgets, so
+# their results there stand for the baselines: SUITE_DIR names the folder of those test runs and
+# SUITE_SEARCH_DIR that of the search cases. A result counts only when it was written after this run
+# started, and none within the limit fails the baseline
+suite_limit=${SUITE_WAIT_LIMIT:-7200}
+: >"$out/started"
+
+from_suite() {
+    [ -z "$(test_line "$1")" ] || return 1
+    if [[ $1 == case_* ]]; then
+        [ -n "${SUITE_SEARCH_DIR:-}" ]
+    else
+        [ -n "${SUITE_DIR:-}" ]
+    fi
+}
+
+suite_result() {
+    local test=$1 file waited=0
+    from_suite "$test" || return 1
+    if [[ $test == case_* ]]; then
+        file=$SUITE_SEARCH_DIR/$test.line
+    else
+        file=$SUITE_DIR/$test.status
+    fi
+    while ! [ "$file" -nt "$out/started" ]; do
+        if [ "$waited" -ge "$suite_limit" ]; then
+            echo "no result of $test in $(dirname "$file") within $suite_limit s" >"$out/base_$test.result"
+            return 0
+        fi
+        sleep 10
+        waited=$((waited + 10))
+    done
+    if { [[ $test == case_* ]] && grep -q "result=PASS" "$file"; } || [ "$(cat "$file")" = 0 ]; then
+        echo pass >"$out/base_$test.result"
+    else
+        echo "fail in the suite's run, $file" >"$out/base_$test.result"
+    fi
+    cp "${file%.*}.time" "$out/base_$test.length" 2>/dev/null || echo 0 >"$out/base_$test.length"
+    echo "$file" >"$out/base_$test.source"
+    return 0
+}
+
 run_base() {
-    local test=$1
+    local test=$1 start=$SECONDS
+    rm -f "$out/base_$test.source"
+    suite_result "$test" && return
     fresh_copy "$out/base_$test"
     if build_ok "$out/base_$test" "$test" "$out/base_$test.build.log"; then
         run_test "$out/base_$test" "$test" "$out/base_$test.log" >"$out/base_$test.result"
     else
         echo "build error" >"$out/base_$test.result"
     fi
+    echo "$((SECONDS - start))" >"$out/base_$test.length"
 }
 
 # wall and processor seconds of a baseline run or a row, in NAME.time and NAME.cpu
@@ -148,14 +209,21 @@ processor() {
     awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$out/$1.cpu" 2>/dev/null
 }
 
+# the waits for the suite's results take no job
+rm -f "$out"/base_*.result "$out"/base_*.length "$out"/base_*.source
 running=0
 for test in $needed; do
+    from_suite "$test" && continue
     timed "base_$test" run_base "$test" &
     running=$((running + 1))
     if [ "$running" -ge "$jobs" ]; then
         wait -n
         running=$((running - 1))
     fi
+done
+wait
+for test in $needed; do
+    [ -f "$out/base_$test.result" ] || timed "base_$test" run_base "$test" &
 done
 wait
 baseline_bad=0
@@ -174,7 +242,7 @@ fi
 # rows whose test ran longest on the unmodified sources start first
 sorted=$(while IFS= read -r row; do
     test=$(echo "$row" | cut -f9)
-    printf '%s\t%s\n' "$(cat "$out/base_$test.time" 2>/dev/null || echo 0)" "$row"
+    printf '%s\t%s\n' "$(cat "$out/base_$test.length" 2>/dev/null || echo 0)" "$row"
 done <<<"$rows" | sort -t$'\t' -k1,1rn -s | cut -f2-)
 
 running=0
@@ -226,7 +294,11 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
     echo "$where: $result, $(cat "$out/$id.time") s, $(processor "$id") s of processor time"
 done <<<"$rows"
 for test in $needed; do
-    echo "baseline $test: $(cat "$out/base_$test.time") s, $(processor "base_$test") s of processor time"
+    if [ -f "$out/base_$test.source" ]; then
+        echo "baseline $test: the suite's run, $(cat "$out/base_$test.source")"
+    else
+        echo "baseline $test: $(cat "$out/base_$test.time") s, $(processor "base_$test") s of processor time"
+    fi
 done
 
 echo "build errors, missing lines and rows outside their file list: $broken"
