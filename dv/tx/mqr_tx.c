@@ -43,7 +43,7 @@ struct mqr_tx {
     uint64_t rng_bits;
     uint64_t rng_channel;
     uint64_t rng_noise;
-    int bw, cp_ext, cell_id, num_rx, first_sf;
+    int bw, cp_ext, cell_id, num_rx, first_sf, tdd;
     int nrb, nsc, fft_size, nsym, samples_per_subframe;
     mqr_tx_channel channel;
     int num_taps;
@@ -183,6 +183,11 @@ static void build_resampler(mqr_tx *tx)
     }
 }
 
+void mqr_tx_set_tdd(mqr_tx *tx, int tdd)
+{
+    tx->tdd = tdd != 0;
+}
+
 mqr_tx *mqr_tx_new(uint64_t seed, int bw, int cp_ext, int cell_id, int num_rx, int first_sf)
 {
     mqr_tx *tx;
@@ -275,8 +280,14 @@ static int broadcast_symbol(const mqr_tx *tx, int sf, int sym)
 {
     int nslot = mqr_tx_symbols_per_slot(tx->cp_ext);
 
-    if ((sf == 0 || sf == 5) && (sym == nslot - 1 || sym == nslot - 2))
+    if (tx->tdd) {
+        if ((sf == 0 || sf == 5) && sym == 2 * nslot - 1)
+            return 1;
+        if ((sf == 1 || sf == 6) && sym == 2)
+            return 1;
+    } else if ((sf == 0 || sf == 5) && (sym == nslot - 1 || sym == nslot - 2)) {
         return 1;
+    }
     if (sf == 0 && sym >= nslot && sym < nslot + 4)
         return 2;
     return 0;
@@ -424,18 +435,32 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
     }
     free(crs_bits);
 
-    /* synchronization signals and PBCH on port 0 */
+    /* synchronization signals and PBCH on port 0. FDD sends the SSS and PSS in the last two symbols of slots 0
+       and 10; TDD sends the SSS in the last symbol of subframes 0 and 5, and the PSS in the third symbol of
+       subframes 1 and 6 (3GPP TS 36.211, sections 6.11.1.2 and 6.11.2.2) */
     if (rec->sf == 0 || rec->sf == 5) {
         int base = 6 * tx->nrb - 31;
+        int sss_sym = tx->tdd ? 2 * nslot - 1 : nslot - 2;
         mqr_tx_pss(tx->cell_id % 3, pss_re, pss_im);
         mqr_tx_sss(tx->cell_id / 3, tx->cell_id % 3, rec->sf == 5, sss);
         for (n = 0; n < 62; n++) {
-            cplx *pss = grid_at(tx, grid, 0, nslot - 1, base + n);
-            cplx *sss_value = grid_at(tx, grid, 0, nslot - 2, base + n);
-            pss->re = pss_re[n];
-            pss->im = pss_im[n];
+            cplx *sss_value = grid_at(tx, grid, 0, sss_sym, base + n);
             sss_value->re = sss[n];
             sss_value->im = 0.0;
+            if (!tx->tdd) {
+                cplx *pss = grid_at(tx, grid, 0, nslot - 1, base + n);
+                pss->re = pss_re[n];
+                pss->im = pss_im[n];
+            }
+        }
+    }
+    if (tx->tdd && (rec->sf == 1 || rec->sf == 6)) {
+        int base = 6 * tx->nrb - 31;
+        mqr_tx_pss(tx->cell_id % 3, pss_re, pss_im);
+        for (n = 0; n < 62; n++) {
+            cplx *pss = grid_at(tx, grid, 0, 2, base + n);
+            pss->re = pss_re[n];
+            pss->im = pss_im[n];
         }
     }
     if (rec->sf == 0)

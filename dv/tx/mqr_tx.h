@@ -66,6 +66,8 @@ typedef struct {
 mqr_tx *mqr_tx_new(uint64_t seed, int bw, int cp_ext, int cell_id, int num_rx, int first_sf);
 void mqr_tx_free(mqr_tx *tx);
 void mqr_tx_set_channel(mqr_tx *tx, const mqr_tx_channel *channel);
+/* TDD places the PSS and SSS of frame structure type 2; every subframe stays a downlink subframe */
+void mqr_tx_set_tdd(mqr_tx *tx, int tdd);
 const char *mqr_tx_error(const mqr_tx *tx);
 
 /* queue the next subframe of the stream; returns its sequence number or -1 */

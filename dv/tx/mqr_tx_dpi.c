@@ -26,6 +26,11 @@ void mqr_tx_dpi_channel(void *handle, int profile, double doppler_hz, double cfo
     mqr_tx_set_channel((mqr_tx *)handle, &channel);
 }
 
+void mqr_tx_dpi_tdd(void *handle, int tdd)
+{
+    mqr_tx_set_tdd((mqr_tx *)handle, tdd);
+}
+
 int mqr_tx_dpi_push(void *handle, int ports, int cfi, int scheme, int layers, int mod0, int mod1, int pmi, int pa,
                     int pb, int rb0, int rb1, int rb2, int rb3)
 {

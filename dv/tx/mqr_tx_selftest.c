@@ -523,6 +523,97 @@ static void check_mapping(void)
     }
 }
 
+/* normalized correlation of 62 bins around DC with a sequence, 1 for a flat channel */
+static double sync_match(const cplx *bins, int nrb, const double *seq_re, const double *seq_im)
+{
+    cplx acc = {0.0, 0.0};
+    double power = 0.0, seq_power = 0.0;
+    int n;
+
+    for (n = 0; n < 62; n++) {
+        cplx ref = {seq_re[n], seq_im ? -seq_im[n] : 0.0};
+        cplx y = bins[6 * nrb - 31 + n];
+        cplx t = mul(y, ref);
+        acc.re += t.re;
+        acc.im += t.im;
+        power += y.re * y.re + y.im * y.im;
+        seq_power += ref.re * ref.re + ref.im * ref.im;
+    }
+    return sqrt((acc.re * acc.re + acc.im * acc.im) / (power * seq_power));
+}
+
+/* TDD: SSS in the last symbol of subframes 0 and 5, PSS in the third symbol of subframes 1 and 6, and
+   neither in the FDD places */
+static void check_tdd_sync(int cp_ext)
+{
+    const int bw = 5, cell_id = 301;
+    mqr_tx *tx = mqr_tx_new(99u, bw, cp_ext, cell_id, 1, 0);
+    mqr_tx_subframe config;
+    int nrb = mqr_tx_nrb(bw), nsc = 12 * nrb, n_fft = mqr_tx_fft_size(bw);
+    int nslot = mqr_tx_symbols_per_slot(cp_ext);
+    int spsf = mqr_tx_samples_per_subframe(tx);
+    uint32_t *stream = malloc((size_t)spsf * sizeof(uint32_t));
+    double *re = malloc((size_t)n_fft * sizeof(double));
+    double *im = malloc((size_t)n_fft * sizeof(double));
+    cplx *bins = malloc((size_t)2 * nslot * nsc * sizeof(cplx));
+    double pss_re[62], pss_im[62], sss[62];
+    int seq;
+
+    mqr_tx_set_tdd(tx, 1);
+    memset(&config, 0, sizeof(config));
+    config.ports = 1;
+    config.cfi = 2;
+    config.scheme = MQR_TX_SCHEME_SINGLE;
+    config.layers = 1;
+    config.pa = 4;
+    config.rb[0] = 0xFFFFFFFFu;
+    config.rb[1] = 0xFFFFFFFFu;
+    config.rb[2] = 0xFFFFFFFFu;
+    config.rb[3] = 0xFu;
+    for (seq = 0; seq < 7; seq++)
+        expect(mqr_tx_push(tx, &config) == seq, mqr_tx_error(tx), seq, cp_ext);
+
+    mqr_tx_pss(cell_id % 3, pss_re, pss_im);
+    for (seq = 0; seq < 7; seq++) {
+        int i, sym, offset = 0;
+        for (i = 0; i < spsf; i++) {
+            uint32_t sample[4];
+            mqr_tx_step(tx, sample);
+            stream[i] = sample[0];
+        }
+        for (sym = 0; sym < 2 * nslot; sym++) {
+            int cp = mqr_tx_cp_length(n_fft, cp_ext, sym % nslot);
+            int k;
+            for (i = 0; i < n_fft; i++) {
+                re[i] = (int16_t)(stream[offset + cp + i] & 0xFFFFu);
+                im[i] = (int16_t)(stream[offset + cp + i] >> 16);
+            }
+            mqr_tx_fft(re, im, n_fft, 0);
+            for (k = 0; k < nsc; k++) {
+                int bin = k < 6 * nrb ? n_fft - 6 * nrb + k : k - 6 * nrb + 1;
+                bins[(size_t)sym * nsc + k].re = re[bin];
+                bins[(size_t)sym * nsc + k].im = im[bin];
+            }
+            offset += cp + n_fft;
+        }
+        if (seq == 0 || seq == 5) {
+            mqr_tx_sss(cell_id / 3, cell_id % 3, seq == 5, sss);
+            expect(sync_match(bins + (size_t)(2 * nslot - 1) * nsc, nrb, sss, NULL) > 0.99, "tdd sss", seq, cp_ext);
+            expect(sync_match(bins + (size_t)(nslot - 2) * nsc, nrb, sss, NULL) < 0.5, "no fdd sss", seq, cp_ext);
+            expect(sync_match(bins + (size_t)(nslot - 1) * nsc, nrb, pss_re, pss_im) < 0.5, "no fdd pss", seq,
+                   cp_ext);
+        }
+        if (seq == 1 || seq == 6)
+            expect(sync_match(bins + (size_t)2 * nsc, nrb, pss_re, pss_im) > 0.99, "tdd pss", seq, cp_ext);
+        mqr_tx_record_release(tx, seq);
+    }
+    free(stream);
+    free(re);
+    free(im);
+    free(bins);
+    mqr_tx_free(tx);
+}
+
 int main(void)
 {
     int mod;
@@ -550,6 +641,8 @@ int main(void)
     run_case(12, 4, MQR_TX_SCHEME_OLSM, 2, 0, 3, 4, 1, 1);
     run_case(13, 4, MQR_TX_SCHEME_OLSM, 3, 0, 1, 4, 5, 1);
     run_case(14, 4, MQR_TX_SCHEME_OLSM, 4, 0, 2, 4, 9, 1);
+    check_tdd_sync(0);
+    check_tdd_sync(1);
     printf("transmitter self test: %d failures\n", failures);
     return failures ? 1 : 0;
 }
