@@ -17,6 +17,9 @@ all: check
 check: test mutants formal lint elab
 check: MUTANT_JOBS = $(shell echo $$((($(JOBS) * 3 + 7) / 8)))
 check: MUTANT_SUITE = SUITE_DIR=$(abspath $(BUILD_DIR)) SUITE_SEARCH_DIR=$(abspath $(BUILD_DIR))/search_ci
+# the proofs' time limits are wall-clock, so in check the simulations yield the
+# cores to them on a machine with fewer cores than jobs
+check: SIM_PRIORITY = nice -n 10
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -38,7 +41,7 @@ POOL_RUN = $(POOL) POOL_COMMAND="$(SIM_RUN)" SIM_RUN=$(CURDIR)/dv/job_pool.sh
 test: test-suite search-ci
 
 test-suite:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=64 $(POOL_RUN) dv/run_tests.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=64 $(POOL_RUN) $(SIM_PRIORITY) dv/run_tests.sh
 
 SEARCH_JOBS ?= 8
 
@@ -47,7 +50,7 @@ search:
 
 search-ci:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell" JOBS=7 \
-	    $(POOL_RUN) dv/search/run_search.sh
+	    $(POOL_RUN) $(SIM_PRIORITY) dv/search/run_search.sh
 
 # every test of the suite by default
 VERILATOR_TESTS ?=
@@ -75,7 +78,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 MUTANT_JOBS ?= $(JOBS)
 
 mutants:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) SIM_RUN="$(SIM_RUN)" $(MUTANT_SUITE) dv/mutants/run.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) SIM_RUN="$(SIM_RUN)" $(MUTANT_SUITE) $(SIM_PRIORITY) dv/mutants/run.sh
 
 mutants-prove:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/mutants/prove.sh
