@@ -58,7 +58,7 @@ VERILATOR_TESTS ?=
 test-verilator:
 	VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models BUILD_DIR=$(abspath $(BUILD_DIR))/verilator \
 	    SIM_TB=$(CURDIR)/dv/verilator.sh SIM_RUN=$(CURDIR)/dv/verilator.sh JOBS=3 TESTS="$(VERILATOR_TESTS)" dv/run_tests.sh
-	$(if $(VERILATOR_TESTS),,VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models \
+	$(if $(VERILATOR_TESTS),,VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models TRIAL_TIMEOUT=86400 \
 	    $(MAKE) search-ci SIM_RUN=$(CURDIR)/dv/verilator.sh BUILD_DIR=$(abspath $(BUILD_DIR))/verilator)
 
 coverage:

@@ -24,7 +24,9 @@ search_jobs=$(((jobs + 3) / 4))
 TESTS= BUILD_DIR=$out/tb JOBS=$((jobs - search_jobs > 0 ? jobs - search_jobs : 1)) SIM_TB=${COVERAGE_SIM:-$root/dv/verilator.sh} \
     "$root/dv/run_tests.sh" >"$out/tests.txt" 2>&1 &
 tests=$!
-BUILD_DIR=$out/search SEEDS="$search_seeds" CASES="$search_cases" JOBS=$search_jobs \
+# a search run under Verilator took over an hour of wall time on a loaded machine, and the runner's own
+# limit of an hour left it without counts, so here the testbench's cycle watchdog alone bounds it
+BUILD_DIR=$out/search SEEDS="$search_seeds" CASES="$search_cases" JOBS=$search_jobs TRIAL_TIMEOUT=${TRIAL_TIMEOUT:-86400} \
     "$root/dv/search/run_search.sh" >"$out/search.txt" 2>&1 &
 search=$!
 status=0
