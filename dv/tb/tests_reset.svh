@@ -94,7 +94,9 @@
     software.write_lock.put();
   endtask
 
-  // one write, and the cycle of its response
+  // one write, and the cycle of its response. Each line is written only when it changes, and bready stays high
+  // for direct_end, because the next access may start in the time step of this response, and under Verilator
+  // only the first of two non-blocking writes to one variable in a step of a suspended process takes effect
   task automatic direct_write_word(int address, int data, output int resp, output longint response_cycle);
     bit address_done = 0;
     bit data_done = 0;
@@ -120,10 +122,11 @@
         response_cycle = cycle;
       end
     end
-    direct_awvalid <= 0;
-    direct_wvalid <= 0;
-    direct_bready <= 0;
-    if (resp < 0) fail($sformatf("no response to the write of 0x%03x", address));
+    if (resp < 0) begin
+      if (!address_done) direct_awvalid <= 0;
+      if (!data_done) direct_wvalid <= 0;
+      fail($sformatf("no response to the write of 0x%03x", address));
+    end
   endtask
 
   // accesses in the first cycle after reset
@@ -200,6 +203,9 @@
     int refused = 0;
     int reads = 0;
     longint start = cycle;
+    bit finished = 0;
+    bit [2:0] lines = 3'b111;
+    bit [2:0] lines_before;
     idle_cycle = -1;
     enable_cycle = -1;
     decoder.hold_ready_high = 1 << 30;
@@ -212,17 +218,22 @@
     direct_arvalid <= 1;
     direct_bready <= 1;
     direct_rready <= 1;
-    while (!enabled && cycle - start < SUBFRAME_CYCLES / 2) begin
+
+    // awvalid, wvalid and arvalid are worked out in lines and written at most once at the end of each step,
+    // because under Verilator only the first of two non-blocking writes to one variable in a step of a suspended
+    // process takes effect
+    while (!finished) begin
+      lines_before = lines;
       @(posedge clk);
       if (!address_done && s_axil_awready === 1'b1) begin
         address_done = 1;
-        direct_awvalid <= 0;
+        lines[0] = 0;
       end
       if (!data_done && s_axil_wready === 1'b1) begin
         data_done = 1;
-        direct_wvalid <= 0;
+        lines[1] = 0;
       end
-      if (direct_arvalid && s_axil_arready === 1'b1) direct_arvalid <= 0;
+      if (lines[2] && s_axil_arready === 1'b1) lines[2] = 0;
 
       // a write takes effect, and a read samples, in the cycle before its response
       if (s_axil_bvalid === 1'b1) begin
@@ -236,8 +247,7 @@
                            idle_cycle));
           address_done = 0;
           data_done = 0;
-          direct_awvalid <= 1;
-          direct_wvalid <= 1;
+          lines[1:0] = 2'b11;
         end
       end
       if (!enabled && s_axis_rx_tready[c*NA+:NA] !== '0)
@@ -257,12 +267,14 @@
         end else if (idle_cycle >= 0 && !enabled) begin
           fail($sformatf("carrier %0d: IDLE fell at cycle %0d without an input enable", c, cycle));
         end
-        direct_arvalid <= 1;
+        lines[2] = 1;
       end
+      finished = enabled || cycle - start >= SUBFRAME_CYCLES / 2;
+      if (finished) lines = 3'b000;
+      if (lines[0] != lines_before[0]) direct_awvalid <= lines[0];
+      if (lines[1] != lines_before[1]) direct_wvalid <= lines[1];
+      if (lines[2] != lines_before[2]) direct_arvalid <= lines[2];
     end
-    direct_awvalid <= 0;
-    direct_wvalid <= 0;
-    direct_arvalid <= 0;
     quiet[c] = 0;
     decoder.hold_ready_high = 0;
     if (!enabled) fail($sformatf("carrier %0d: no input enable accepted within half a subframe of the drain", c));
