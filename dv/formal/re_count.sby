@@ -4,7 +4,8 @@ depth 1
 timeout 2400
 
 [engines]
-smtbmc yices
+# bitwuzla takes a small part of the processor time that yices took here
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -I. -G NUM_ANTENNAS=1 mqr_fifo.v mqr_rb_re_class.v mqr_rb_re_count.v mqr_rb_est_guard.v mqr_rb_lane_reader.v mqr_rb_lane_reader_flow_checker.sv mqr_rb_lane_reader_proof_checker.sv mqr_rb_lane_reader_order_checker.sv --top mqr_rb_lane_reader
