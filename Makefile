@@ -16,7 +16,7 @@ all: check
 # would take check past the CI's time limit, so it runs outside check
 check: test mutants formal lint elab
 check: MUTANT_JOBS = $(shell echo $$((($(JOBS) * 3 + 7) / 8)))
-check: MUTANT_SUITE = SUITE_DIR=$(abspath $(BUILD_DIR)) SUITE_SEARCH_DIR=$(abspath $(BUILD_DIR))/search_ci
+check: MUTANT_SUITE = SUITE_DIR=$(abspath $(BUILD_DIR))
 # the proofs' time limits are wall-clock, so in check the simulations yield the
 # cores to them on a machine with fewer cores than jobs
 check: SIM_PRIORITY = nice -n 10

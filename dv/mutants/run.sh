@@ -58,18 +58,6 @@ run_test() {
         else
             echo fail
         fi
-    elif [[ $test == case_* ]]; then
-        # a search case of dv/search/run_search.sh, whose line says exit=124 when its own time limit ended it
-        BUILD_DIR=$copy/build/search SEEDS="" CASES=${test#case_} JOBS=1 SIM_RUN=$sim TRIAL_TIMEOUT=$top_limit \
-            timeout "$top_limit" "$copy/dv/search/run_search.sh" >"$log" 2>&1
-        rc=$?
-        if [ "$rc" = 124 ] || grep -qs "exit=124" "$copy/build/search/$test.line"; then
-            echo timeout
-        elif [ "$rc" = 0 ] && grep -qs "result=PASS" "$copy/build/search/$test.line"; then
-            echo pass
-        else
-            echo fail
-        fi
     else
         BUILD_DIR=$copy/build/tb TESTS=$test JOBS=1 SIM_TB=$sim_tb timeout "$top_limit" \
             "$copy/dv/run_tests.sh" >"$log" 2>&1
@@ -91,10 +79,6 @@ build_ok() {
     spec=$(test_line "$test")
     if [ -n "$spec" ]; then
         read -r name filelist top unit_top limit _ <<<"$spec"
-    elif [[ $test == case_* ]]; then
-        # the search testbench drives the large build
-        filelist=dv/tb/tb_large.f
-        unit_top=mqr_rx_large
     else
         kind=$(awk -v name="$test" '$1 == name && NF == 4 { print $2 }' "$copy/dv/run_tests.sh")
         [ -n "$kind" ] || return 1
@@ -142,30 +126,19 @@ waived=$(echo "$rows" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
 # every test a selected row needs must pass on the unmodified sources first
 needed=$(echo "$rows" | awk -F'\t' -v units=" $units_run " -v only="$only" \
     'index(units, " " $2 " ") && (only == "  " || index(only, " " $1 " ")) { print $9 }' | sort -u)
-# make check runs the same top-level tests and search cases on the same sources, seeds and budgets, so
-# their results there stand for the baselines: SUITE_DIR names the folder of those test runs and
-# SUITE_SEARCH_DIR that of the search cases. A result counts only when it was written after this run
+# make check runs the same top-level tests on the same sources, seeds and budgets, so their results
+# there, in SUITE_DIR, stand for the baselines. A result counts only when it was written after this run
 # started, and none within the limit fails the baseline
 suite_limit=${SUITE_WAIT_LIMIT:-7200}
 : >"$out/started"
 
 from_suite() {
-    [ -z "$(test_line "$1")" ] || return 1
-    if [[ $1 == case_* ]]; then
-        [ -n "${SUITE_SEARCH_DIR:-}" ]
-    else
-        [ -n "${SUITE_DIR:-}" ]
-    fi
+    [ -z "$(test_line "$1")" ] && [ -n "${SUITE_DIR:-}" ]
 }
 
 suite_result() {
-    local test=$1 file waited=0
+    local test=$1 file=${SUITE_DIR:-}/$1.status waited=0
     from_suite "$test" || return 1
-    if [[ $test == case_* ]]; then
-        file=$SUITE_SEARCH_DIR/$test.line
-    else
-        file=$SUITE_DIR/$test.status
-    fi
     while ! [ "$file" -nt "$out/started" ]; do
         if [ "$waited" -ge "$suite_limit" ]; then
             echo "no result of $test in $(dirname "$file") within $suite_limit s" >"$out/base_$test.result"
@@ -174,7 +147,7 @@ suite_result() {
         sleep 10
         waited=$((waited + 10))
     done
-    if { [[ $test == case_* ]] && grep -q "result=PASS" "$file"; } || [ "$(cat "$file")" = 0 ]; then
+    if [ "$(cat "$file")" = 0 ]; then
         echo pass >"$out/base_$test.result"
     else
         echo "fail in the suite's run, $file" >"$out/base_$test.result"
