@@ -49,7 +49,7 @@ search:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/search JOBS=$(SEARCH_JOBS) SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
 
 search-ci:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell" JOBS=7 \
+	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell tdd_cp_ext" JOBS=7 \
 	    $(POOL_RUN) $(SIM_PRIORITY) dv/search/run_search.sh
 
 # every test of the suite by default

@@ -936,8 +936,15 @@ nominal rate, and it does not compare a search in which an instant was lost
 back to back, each start clearing the result), ``restart`` (an abort in
 the middle of the first SSS transform, then a new search) and ``no_cell``
 (-20 dB SNR and a threshold of 255, with ``+expect_none``, where the search
-must end with ``DONE`` set and ``FOUND`` clear), each of which must pass and
-none of which counts in the rate. The runner reads these
+must end with ``DONE`` set and ``FOUND`` clear) and ``tdd_cp_ext`` (a TDD
+cell with extended CP and ``CELL_CFG.TDD`` set), each of which must pass and
+none of which counts in the rate. ``make coverage`` also runs ``tdd``
+(+3 kHz, a TDD cell with normal CP) and ``cp_ext`` (-3 kHz, an FDD cell with
+extended CP), which stay out of ``make check`` for its processor time. In
+these three cases the transmitter places the PSS and SSS of the cell's duplex
+mode and CP (3GPP TS 36.211, sections 6.11.1.2 and 6.11.2.2), the CP type is
+left for the search to find, and the result must give the cell, the CP type
+and the frame time. The runner reads these
 variables:
 
 ================== ============= =================================================
@@ -955,8 +962,8 @@ variable           default       meaning
 ================== ============= =================================================
 
 The testbench takes ``+seed``, and ``+snr``, ``+halfframes``,
-``+threshold``, ``+channel=multipath``, ``+doppler`` and ``+watchdog`` to
-change the conditions above. Results are counted only under the conditions
+``+threshold``, ``+channel=multipath``, ``+doppler``, ``+watchdog``,
+``+tdd`` and ``+cp_ext`` to change the conditions above. Results are counted only under the conditions
 in the table.
 
 Results

@@ -13,9 +13,9 @@ rm -rf "$out/tb" "$out/search" "$out/annotated" "$out/merged.dat"
 mkdir -p "$out"
 export VERILATOR_DIR=${VERILATOR_DIR:-${BUILD_DIR:-$root/build}/verilator_models} SIM_RUN=${COVERAGE_SIM:-$root/dv/verilator.sh}
 
-# the search runs of search-ci
+# the search runs of search-ci, and the cases of the other duplex mode and CP type, which run here only
 search_seeds="1 2 3"
-search_cases="cfo_high cfo_low restart no_cell"
+search_cases="cfo_high cfo_low restart no_cell tdd cp_ext tdd_cp_ext"
 search_runs=$(for seed in $search_seeds; do echo "trial_$seed"; done
     for name in $search_cases; do echo "case_$name"; done)
 

@@ -20,6 +20,9 @@ cfo_high  41  +cfo=7400 +snr=10 +halfframes=1 +threshold=128
 cfo_low   42  +cfo=-7400 +snr=10 +halfframes=1 +threshold=128 +searches=2
 restart   43  +snr=10 +halfframes=1 +threshold=128 +abort_in_sss
 no_cell   44  +snr=-20 +halfframes=1 +threshold=255 +expect_none
+tdd       45  +cfo=3000 +snr=10 +halfframes=1 +threshold=128 +tdd
+cp_ext    46  +cfo=-3000 +snr=10 +halfframes=1 +threshold=128 +cp_ext
+tdd_cp_ext 47 +snr=10 +halfframes=1 +threshold=128 +tdd +cp_ext
 "
 cases=${CASES:-}
 

@@ -4,6 +4,7 @@ module tb_search;
   import "DPI-C" function void mqr_tx_dpi_channel(input chandle tx, input int profile, input real doppler_hz,
                                                   input real cfo_hz, input real drift_ppm, input real snr_db,
                                                   input real backoff_db);
+  import "DPI-C" function void mqr_tx_dpi_tdd(input chandle tx, input int tdd);
   import "DPI-C" function int mqr_tx_dpi_push(input chandle tx, input int ports, input int cfi, input int scheme,
                                               input int layers, input int mod0, input int mod1, input int pmi,
                                               input int pa, input int pb, input int rb0, input int rb1,
@@ -169,6 +170,8 @@ module tb_search;
   int searches = 1;
   bit abort_in_sss;
   bit expect_none;
+  bit tdd;
+  bit cp_ext;
   longint watchdog_cycles;
   longint unsigned rng_state;
 
@@ -275,8 +278,9 @@ module tb_search;
   endfunction
 
   task automatic set_up();
-    tx = mqr_tx_dpi_new(seed, BW_20MHZ, 0, cell_id, NUM_ANTENNAS, first_sf);
+    tx = mqr_tx_dpi_new(seed, BW_20MHZ, int'(cp_ext), cell_id, NUM_ANTENNAS, first_sf);
     if (tx == null) $fatal(1, "transmitter refused its set-up");
+    mqr_tx_dpi_tdd(tx, int'(tdd));
     mqr_tx_dpi_channel(tx, profile, doppler_hz, cfo_hz, 0.0, snr_db, 12.0);
     spsf = mqr_tx_dpi_samples_per_subframe(tx);
     push_subframes(1);
@@ -288,7 +292,8 @@ module tb_search;
     streaming = 1;
 
     reg_write(REG_IRQ_ENABLE, 1);
-    reg_write(CARRIER0 + REG_CELL_CFG, BW_20MHZ << 16);
+    // the CP type is left for the search to find
+    reg_write(CARRIER0 + REG_CELL_CFG, (BW_20MHZ << 16) | (int'(tdd) << 13));
     reg_write(CARRIER0 + REG_GAIN, 4096);
     reg_write(CARRIER0 + REG_DC_SHIFT, 0);
     reg_write(REG_SEARCH_CFG, 0 | (halfframes << 8) | (threshold << 16));
@@ -409,7 +414,7 @@ module tb_search;
       correct = !result[0];
     end else if (!result[0]) reason = "not-found";
     else if (got_cell != cell_id) reason = "wrong-cell";
-    else if (result[1]) reason = "extended-cp";
+    else if (result[1] != cp_ext) reason = cp_ext ? "normal-cp" : "extended-cp";
     else if (error_ts > tolerance_ts || error_ts < -tolerance_ts) reason = "wrong-time";
     else begin
       reason = "ok";
@@ -501,6 +506,8 @@ module tb_search;
     void'($value$plusargs("searches=%d", searches));
     abort_in_sss = $test$plusargs("abort_in_sss");
     expect_none = $test$plusargs("expect_none");
+    tdd = $test$plusargs("tdd");
+    cp_ext = $test$plusargs("cp_ext");
     // the wait for a wrap, the PSS half-frames, then eight candidates of C + 1 half-frames each, and one spare
     if (!$value$plusargs("watchdog=%d", watchdog_cycles))
       watchdog_cycles = longint'(2 + halfframes + 8 * (captures_of(halfframes) + 1)) * 5 * SUBFRAME_CYCLES;
@@ -511,9 +518,9 @@ module tb_search;
     skip_samples = int'(next_random() % 30720);
     cfo_hz = (2.0 * uniform() - 1.0) * 13500.0;
     void'($value$plusargs("cfo=%f", cfo_hz));
-    $display("search trial: seed %0d, cell %0d, first subframe %0d, %0d samples skipped, CFO %0.1f Hz, SNR %0.1f dB, %s channel, %0d half-frames, threshold %0d, watchdog %0d cycles",
+    $display("search trial: seed %0d, cell %0d, first subframe %0d, %0d samples skipped, CFO %0.1f Hz, SNR %0.1f dB, %s channel, %0d half-frames, threshold %0d, watchdog %0d cycles, %s, %s CP",
              seed, cell_id, first_sf, skip_samples, cfo_hz, snr_db, profile == CHANNEL_FLAT ? "flat" : "multipath",
-             halfframes, threshold, watchdog_cycles);
+             halfframes, threshold, watchdog_cycles, tdd ? "TDD" : "FDD", cp_ext ? "extended" : "normal");
     if (searches > 1 || abort_in_sss)
       $display("directed: %0d searches back to back%s", searches,
                abort_in_sss ? ", after one aborted inside the SSS transform" : "");
