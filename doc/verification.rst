@@ -849,8 +849,10 @@ count and a subcarrier below the next one to be read. The cycles until the
 next beat, while the sink stays ready, are bounded by the stage of the
 symbol (at most 10), and the wait counter plus that bound never exceeds 24.
 
-``make formal-re_count`` took 666 s and ``make formal-re_order`` 404 s of
-processor time. ``re_bounded`` still checks every rule to 20 cycles from
+``make formal-re_count`` took 125 s and ``make formal-re_order`` 89 s of
+processor time with bitwuzla, against 666 s and 404 s with yices, which
+``re_buffer`` and ``re_bounded`` keep because bitwuzla was not faster on
+them. ``re_bounded`` still checks every rule to 20 cycles from
 reset, with the reader's own estimate guard and count and without the
 further constraints above, and ``make formal-re_bounded`` took 179 s.
 
