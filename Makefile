@@ -9,11 +9,17 @@ include tools/flow.mk
 all: check
 
 # .ci/run starts every target of check at once. The runs of test share one
-# pool of slots, and the mutants and proofs run beside it. Coverage runs the
+# pool of slots, and the mutants and proofs run beside it. The mutant rows take
+# the results of test as their baselines, where the tests are the same.
+# Coverage runs the
 # suite again under Verilator at two to three times the processor time, which
 # would take check past the CI's time limit, so it runs outside check
 check: test mutants formal lint elab
-check: MUTANT_JOBS = 3
+check: MUTANT_JOBS = $(shell echo $$((($(JOBS) * 3 + 7) / 8)))
+check: MUTANT_SUITE = SUITE_DIR=$(abspath $(BUILD_DIR))
+# the proofs' time limits are wall-clock, so in check the simulations yield the
+# cores to them on a machine with fewer cores than jobs
+check: SIM_PRIORITY = nice -n 10
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -35,7 +41,7 @@ POOL_RUN = $(POOL) POOL_COMMAND="$(SIM_RUN)" SIM_RUN=$(CURDIR)/dv/job_pool.sh
 test: test-suite search-ci
 
 test-suite:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=64 $(POOL_RUN) dv/run_tests.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=64 $(POOL_RUN) $(SIM_PRIORITY) dv/run_tests.sh
 
 SEARCH_JOBS ?= 8
 
@@ -43,8 +49,8 @@ search:
 	BUILD_DIR=$(abspath $(BUILD_DIR))/search JOBS=$(SEARCH_JOBS) SIM_RUN="$(SIM_RUN)" dv/search/run_search.sh
 
 search-ci:
-	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell" JOBS=7 \
-	    $(POOL_RUN) dv/search/run_search.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR))/search_ci SEEDS="1 2 3" CASES="cfo_high cfo_low restart no_cell tdd_cp_ext" JOBS=7 \
+	    $(POOL_RUN) $(SIM_PRIORITY) dv/search/run_search.sh
 
 # the full sustained-throughput run, 20 subframes on both carriers; make test
 # runs its short form
@@ -61,7 +67,7 @@ VERILATOR_TESTS ?=
 test-verilator:
 	VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models BUILD_DIR=$(abspath $(BUILD_DIR))/verilator \
 	    SIM_TB=$(CURDIR)/dv/verilator.sh SIM_RUN=$(CURDIR)/dv/verilator.sh JOBS=3 TESTS="$(VERILATOR_TESTS)" dv/run_tests.sh
-	$(if $(VERILATOR_TESTS),,VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models \
+	$(if $(VERILATOR_TESTS),,VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models TRIAL_TIMEOUT=86400 \
 	    $(MAKE) search-ci SIM_RUN=$(CURDIR)/dv/verilator.sh BUILD_DIR=$(abspath $(BUILD_DIR))/verilator)
 
 coverage:
@@ -81,7 +87,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 MUTANT_JOBS ?= $(JOBS)
 
 mutants:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) SIM_RUN="$(SIM_RUN)" dv/mutants/run.sh
+	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=$(MUTANT_JOBS) SIM_RUN="$(SIM_RUN)" $(MUTANT_SUITE) $(SIM_PRIORITY) dv/mutants/run.sh
 
 mutants-prove:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/mutants/prove.sh

@@ -772,8 +772,9 @@ delays as it did when the caller ran the handshakes itself. The models are
 also built with ``-fno-dedup``, because Verilator's search for duplicate
 logic walks the whole test process for every duplicate that it finds.
 
-The target is 90 % of the lines and 90 % of the branches. The target fails
-below either figure, when a test fails under Verilator, when a run of the
+The target is 90 % of the lines and 90 % of the branches of every unit, and
+of ``rtl/`` as a whole. The target fails when any unit or the total is below
+either figure, when a test fails under Verilator, when a run of the
 suite left no counts, when a file of ``rtl/`` has no point and no exclusion, when an exclusion names a line
 without a point, when a line of the coverage data or of the exclusions
 cannot be parsed, when a covergroup bin was never hit or an illegal bin was
@@ -1021,8 +1022,11 @@ symbol (at most 10), and the wait counter plus that bound never exceeds 24.
 
 ``re_bounded`` still checks every rule to 20 cycles from reset, with the
 reader's own estimate guard and count and without the further constraints
-above. The RE buffer tasks took, each run alone by the command of its
-``make formal-`` target on a machine shared with other jobs:
+above. ``re_count`` and ``re_order`` run on bitwuzla, which took 125 s and
+89 s of processor time for them against 666 s and 404 s on yices, and the
+other tasks keep yices, because bitwuzla was not faster there. The RE buffer
+tasks took, each run alone by the command of its ``make formal-`` target on
+a machine shared with other jobs:
 
 ============== ================ =========
 task           processor time   wall time
@@ -1031,13 +1035,12 @@ task           processor time   wall time
 ``re_bounded`` 160 s            785 s
 ``re_ports``   153 s            496 s
 ``re_cover``   134 s            415 s
-``re_count``   668 s            2,182 s
-``re_order``   441 s            1,942 s
+``re_count``   668 s (yices)    2,182 s
+``re_order``   441 s (yices)    1,942 s
 ============== ================ =========
 
-``re_count`` is unchanged in processor time, but an earlier run on the same
-machine, with more jobs beside it, reached its limit of 2,400 s of wall time
-in the induction step.
+An earlier run of ``re_count`` on yices, with more jobs beside it, reached
+its limit of 2,400 s of wall time in the induction step.
 
 The count invariants tie the count to the design's own RE classification,
 not to the specification. ``re_ports`` ties the beats of a symbol to the
@@ -1420,8 +1423,15 @@ nominal rate, and it does not compare a search in which an instant was lost
 back to back, each start clearing the result), ``restart`` (an abort in
 the middle of the first SSS transform, then a new search) and ``no_cell``
 (-20 dB SNR and a threshold of 255, with ``+expect_none``, where the search
-must end with ``DONE`` set and ``FOUND`` clear), each of which must pass and
-none of which counts in the rate. The runner reads these
+must end with ``DONE`` set and ``FOUND`` clear) and ``tdd_cp_ext`` (a TDD
+cell with extended CP and ``CELL_CFG.TDD`` set), each of which must pass and
+none of which counts in the rate. ``make coverage`` also runs ``tdd``
+(+3 kHz, a TDD cell with normal CP) and ``cp_ext`` (-3 kHz, an FDD cell with
+extended CP), which stay out of ``make check`` for its processor time. In
+these three cases the transmitter places the PSS and SSS of the cell's duplex
+mode and CP (3GPP TS 36.211, sections 6.11.1.2 and 6.11.2.2), the CP type is
+left for the search to find, and the result must give the cell, the CP type
+and the frame time. The runner reads these
 variables:
 
 ================== ============= =================================================
@@ -1439,8 +1449,8 @@ variable           default       meaning
 ================== ============= =================================================
 
 The testbench takes ``+seed``, and ``+snr``, ``+halfframes``,
-``+threshold``, ``+channel=multipath``, ``+doppler`` and ``+watchdog`` to
-change the conditions above. Results are counted only under the conditions
+``+threshold``, ``+channel=multipath``, ``+doppler``, ``+watchdog``,
+``+tdd`` and ``+cp_ext`` to change the conditions above. Results are counted only under the conditions
 in the table.
 
 Results

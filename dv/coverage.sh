@@ -13,9 +13,9 @@ rm -rf "$out/tb" "$out/search" "$out/annotated" "$out/merged.dat"
 mkdir -p "$out"
 export VERILATOR_DIR=${VERILATOR_DIR:-${BUILD_DIR:-$root/build}/verilator_models} SIM_RUN=${COVERAGE_SIM:-$root/dv/verilator.sh}
 
-# the search runs of search-ci
+# the search runs of search-ci, and the cases of the other duplex mode and CP type, which run here only
 search_seeds="1 2 3"
-search_cases="cfo_high cfo_low restart no_cell"
+search_cases="cfo_high cfo_low restart no_cell tdd cp_ext tdd_cp_ext"
 search_runs=$(for seed in $search_seeds; do echo "trial_$seed"; done
     for name in $search_cases; do echo "case_$name"; done)
 
@@ -24,7 +24,9 @@ search_jobs=$(((jobs + 3) / 4))
 TESTS= BUILD_DIR=$out/tb JOBS=$((jobs - search_jobs > 0 ? jobs - search_jobs : 1)) SIM_TB=${COVERAGE_SIM:-$root/dv/verilator.sh} \
     "$root/dv/run_tests.sh" >"$out/tests.txt" 2>&1 &
 tests=$!
-BUILD_DIR=$out/search SEEDS="$search_seeds" CASES="$search_cases" JOBS=$search_jobs \
+# a search run under Verilator took over an hour of wall time on a loaded machine, and the runner's own
+# limit of an hour left it without counts, so here the testbench's cycle watchdog alone bounds it
+BUILD_DIR=$out/search SEEDS="$search_seeds" CASES="$search_cases" JOBS=$search_jobs TRIAL_TIMEOUT=${TRIAL_TIMEOUT:-86400} \
     "$root/dv/search/run_search.sh" >"$out/search.txt" 2>&1 &
 search=$!
 status=0

@@ -128,17 +128,77 @@ waived=$(echo "$rows" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
 # every test a selected row needs must pass on the unmodified sources first
 needed=$(echo "$rows" | awk -F'\t' -v units=" $units_run " -v only="$only" \
     'index(units, " " $2 " ") && (only == "  " || index(only, " " $1 " ")) { print $9 }' | sort -u)
-for test in $needed; do
-    (
-        start=$SECONDS
-        fresh_copy "$out/base_$test"
-        if build_ok "$out/base_$test" "$test" "$out/base_$test.build.log"; then
-            run_test "$out/base_$test" "$test" "$out/base_$test.log" >"$out/base_$test.result"
-        else
-            echo "build error" >"$out/base_$test.result"
+# make check runs the same top-level tests on the same sources, seeds and budgets, so their results
+# there, in SUITE_DIR, stand for the baselines. A result counts only when it was written after this run
+# started, and none within the limit fails the baseline
+suite_limit=${SUITE_WAIT_LIMIT:-7200}
+: >"$out/started"
+
+from_suite() {
+    [ -z "$(test_line "$1")" ] && [ -n "${SUITE_DIR:-}" ]
+}
+
+suite_result() {
+    local test=$1 file=${SUITE_DIR:-}/$1.status waited=0
+    from_suite "$test" || return 1
+    while ! [ "$file" -nt "$out/started" ]; do
+        if [ "$waited" -ge "$suite_limit" ]; then
+            echo "no result of $test in $(dirname "$file") within $suite_limit s" >"$out/base_$test.result"
+            return 0
         fi
-        echo "$((SECONDS - start))" >"$out/base_$test.time"
-    ) &
+        sleep 10
+        waited=$((waited + 10))
+    done
+    if [ "$(cat "$file")" = 0 ]; then
+        echo pass >"$out/base_$test.result"
+    else
+        echo "fail in the suite's run, $file" >"$out/base_$test.result"
+    fi
+    cp "${file%.*}.time" "$out/base_$test.length" 2>/dev/null || echo 0 >"$out/base_$test.length"
+    echo "$file" >"$out/base_$test.source"
+    return 0
+}
+
+run_base() {
+    local test=$1 start=$SECONDS
+    rm -f "$out/base_$test.source"
+    suite_result "$test" && return
+    fresh_copy "$out/base_$test"
+    if build_ok "$out/base_$test" "$test" "$out/base_$test.build.log"; then
+        run_test "$out/base_$test" "$test" "$out/base_$test.log" >"$out/base_$test.result"
+    else
+        echo "build error" >"$out/base_$test.result"
+    fi
+    echo "$((SECONDS - start))" >"$out/base_$test.length"
+}
+
+# wall and processor seconds of a baseline run or a row, in NAME.time and NAME.cpu
+timed() {
+    local name=$1 start=$SECONDS TIMEFORMAT='%U %S'
+    shift
+    { time "$@" 2>&3; } 3>&2 2>"$out/$name.cpu"
+    echo "$((SECONDS - start))" >"$out/$name.time"
+}
+
+processor() {
+    awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$out/$1.cpu" 2>/dev/null
+}
+
+# the waits for the suite's results take no job
+rm -f "$out"/base_*.result "$out"/base_*.length "$out"/base_*.source
+running=0
+for test in $needed; do
+    from_suite "$test" && continue
+    timed "base_$test" run_base "$test" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+        wait -n
+        running=$((running - 1))
+    fi
+done
+wait
+for test in $needed; do
+    [ -f "$out/base_$test.result" ] || timed "base_$test" run_base "$test" &
 done
 wait
 baseline_bad=0
@@ -157,16 +217,16 @@ fi
 # rows whose test ran longest on the unmodified sources start first
 sorted=$(while IFS= read -r row; do
     test=$(echo "$row" | cut -f9)
-    printf '%s\t%s\n' "$(cat "$out/base_$test.time" 2>/dev/null || echo 0)" "$row"
+    printf '%s\t%s\n' "$(cat "$out/base_$test.length" 2>/dev/null || echo 0)" "$row"
 done <<<"$rows" | sort -t$'\t' -k1,1rn -s | cut -f2-)
 
 running=0
 while IFS=$'\t' read -r id unit file line class operator old new test status; do
     [ -z "$id" ] && continue
-    rm -f "$out/$id.result"
+    rm -f "$out/$id.result" "$out/$id.time" "$out/$id.cpu"
     [ "$only" != "  " ] && [[ $only != *" $id "* ]] && continue
     case " $units_run " in *" $unit "*) ;; *) continue ;; esac
-    run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+    timed "$id" run_row "$id" "$file" "$line" "$old" "$new" "$test" &
     running=$((running + 1))
     if [ "$running" -ge "$jobs" ]; then
         wait -n
@@ -206,8 +266,15 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
         broken=$((broken + 1))
         ;;
     esac
-    echo "$where: $result"
+    echo "$where: $result, $(cat "$out/$id.time") s, $(processor "$id") s of processor time"
 done <<<"$rows"
+for test in $needed; do
+    if [ -f "$out/base_$test.source" ]; then
+        echo "baseline $test: the suite's run, $(cat "$out/base_$test.source")"
+    else
+        echo "baseline $test: $(cat "$out/base_$test.time") s, $(processor "base_$test") s of processor time"
+    fi
+done
 
 echo "build errors, missing lines and rows outside their file list: $broken"
 echo "waived or proved equivalent: $excused, not run: $not_run"
