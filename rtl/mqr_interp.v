@@ -60,6 +60,7 @@ module mqr_interp #(
   localparam integer B_W = 19;
   localparam integer ALPHA_W = 18;
   localparam integer ALPHA_B_W = ALPHA_W + B_W;
+  localparam integer PART_W = 28;
   localparam integer WEIGHT_W = 21;
   // the weights after the scaling by 1 / root two, 18 fraction bits
   localparam integer SCALED_W = WEIGHT_W + 2;
@@ -276,7 +277,9 @@ module mqr_interp #(
   reg [9:0] p0_half_reg;
   reg [9:0] p1_half_reg;
   reg [8:0] p1_q_reg;
-  reg [15:0] p1_alpha_reg;
+  // one amplitude copy per product; keep stops synthesis from joining them
+  (* keep *)
+  reg [NUM_GROUPS*NUM_TAPS*16-1:0] p1_alpha_reg;
   reg [NUM_GROUPS*NUM_TAPS*B_W-1:0] p1_b_reg;
   reg [NB-1:0] p1_used_reg;
   reg [NB-1:0] p2_used_reg;
@@ -285,7 +288,8 @@ module mqr_interp #(
   reg [NB*SLOT_W-1:0] p2_slot_reg;
   reg [NB*SLOT_W-1:0] f_slot_reg;
   reg [NB*3-1:0] p1_k0_reg;
-  reg [NUM_GROUPS*NUM_TAPS*ALPHA_B_W-1:0] p2_alpha_b_reg;
+  reg [NUM_GROUPS*NUM_TAPS*PART_W-1:0] p2_alpha_b_high_reg;
+  reg [NUM_GROUPS*NUM_TAPS*PART_W-1:0] p2_alpha_b_low_reg;
   reg [NB*CRS_W-1:0] p2_m_reg;
   reg [NB*5-1:0] p2_t_reg;
   reg [NB-1:0] p2_d7_reg;
@@ -413,18 +417,27 @@ module mqr_interp #(
       .alpha(rom_alpha)
   );
 
-  // tap amplitudes: alpha * b in stage p2, (alpha * b + 2^15) >>> 16 in f
-  reg [NUM_GROUPS*NUM_TAPS*ALPHA_B_W-1:0] alpha_b;
+  // tap amplitudes: alpha * b as two partial products in stage p2 (b split at
+  // bit 9), their sum and (alpha * b + 2^15) >>> 16 in f
+  reg [NUM_GROUPS*NUM_TAPS*PART_W-1:0] alpha_b_high;
+  reg [NUM_GROUPS*NUM_TAPS*PART_W-1:0] alpha_b_low;
   reg [NUM_GROUPS*NUM_TAPS*ALPHA_W-1:0] alpha_tap;
   reg signed [ALPHA_B_W-1:0] alpha_b_round;
+  reg [PART_W-1:0] alpha_b_high_part;
+  reg [PART_W-1:0] alpha_b_low_part;
 
   integer i;
 
   always @(*) begin
     for (i = 0; i < NUM_GROUPS * NUM_TAPS; i = i + 1) begin
-      alpha_b[i*ALPHA_B_W+:ALPHA_B_W] = $signed({1'b0, p1_alpha_reg}) *
-          $signed(p1_b_reg[i*B_W+:B_W]);
-      alpha_b_round = $signed(p2_alpha_b_reg[i*ALPHA_B_W+:ALPHA_B_W]) + 32768;
+      alpha_b_high[i*PART_W+:PART_W] = $signed({1'b0, p1_alpha_reg[i*16+:16]}) *
+          $signed(p1_b_reg[i*B_W+9+:B_W-9]);
+      alpha_b_low[i*PART_W+:PART_W] = $signed({1'b0, p1_alpha_reg[i*16+:16]}) *
+          $signed({1'b0, p1_b_reg[i*B_W+:9]});
+      alpha_b_high_part = p2_alpha_b_high_reg[i*PART_W+:PART_W];
+      alpha_b_low_part = p2_alpha_b_low_reg[i*PART_W+:PART_W];
+      alpha_b_round = {{(ALPHA_B_W - PART_W - 9) {alpha_b_high_part[PART_W-1]}}, alpha_b_high_part, 9'd0} +
+          {{(ALPHA_B_W - PART_W) {alpha_b_low_part[PART_W-1]}}, alpha_b_low_part} + 32768;
       alpha_tap[i*ALPHA_W+:ALPHA_W] = alpha_b_round[16+:ALPHA_W];
     end
   end
@@ -523,7 +536,7 @@ module mqr_interp #(
       p1_active_reg <= p0_active_reg;
       p1_two_reg <= tap_two;
       p1_b_reg <= tap_b;
-      p1_alpha_reg <= rom_alpha;
+      p1_alpha_reg <= {(NUM_GROUPS * NUM_TAPS) {rom_alpha}};
       p1_used_reg <= tap_used;
       p1_slot_reg <= tap_slot;
       p1_k0_reg <= tap_k0;
@@ -538,7 +551,8 @@ module mqr_interp #(
       p2_two_reg <= p1_two_reg;
       p2_used_reg <= p1_used_reg;
       p2_slot_reg <= p1_slot_reg;
-      p2_alpha_b_reg <= alpha_b;
+      p2_alpha_b_high_reg <= alpha_b_high;
+      p2_alpha_b_low_reg <= alpha_b_low;
       p2_m_reg <= locate_m;
       p2_t_reg <= locate_t;
       p2_d7_reg <= locate_d7;
