@@ -328,8 +328,9 @@ downstream, so a beat on ``m_ch`` is never withdrawn. ``ip_busy`` is high
 while any beat is in the pipeline or the FIFO. The input has a skid buffer,
 so ``s_re_ready`` comes from a register.
 
-The tap amplitudes ``α_t`` are formed before the read stage, the product
-``α·b_t`` in one stage and its rounding in the next. The estimates read for
+The tap amplitudes ``α_t`` are formed before the read stage, the partial
+products of α with the high and low bits of ``b_t`` (split at bit 9) in one
+stage, and their sum with the rounding in the next. The estimates read for
 an RE are in its bracket registers four cycles after its last read (the
 three-cycle read latency of the estimate read port and the bracket
 register), so the weights ``a_t0`` and ``a_t1`` are computed in two stages
