@@ -11,7 +11,7 @@ parameters="$*"
 root=$(cd "$(dirname "$0")/.." && pwd)
 cores=${PNR_CORES:-4}
 platform=$FLOW_HOME/platforms/asap7
-macros="fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_32x46"
+macros="fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46"
 
 mkdir -p "$out_dir"
 cd "$out_dir" || exit 1

@@ -80,6 +80,7 @@ foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
   read_liberty [file join $lib_dir asap7sc7p5t_$group]
 }
 set macros {fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64
+            fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_64x256
             fakeregfile_128x64 fakeregfile_32x46}
 foreach macro $macros {
   read_liberty [file join $lib_dir $macro.lib]
