@@ -81,9 +81,9 @@ module mqr_crs_est #(
   localparam integer REQ_BANK = REQ_TWO_PORTS + 1;
   localparam integer REQ_TAG_LSB = REQ_BANK + 1;
   localparam integer REQ_W = REQ_TAG_LSB + TAG_W;
-  localparam integer SCRATCH_DEPTH = 512;
-  localparam integer PREV_DEPTH = NC * NA * 256;
-  localparam integer PREV_ADDR_W = $clog2(PREV_DEPTH);
+  localparam integer SCRATCH_BANKS = 2;
+  localparam integer SCRATCH_DEPTH = 1 << IDX_W;
+  localparam integer MACRO_256X64 = 6;
   // lanes are numbered {carrier, antenna}, which stays below NC * NA with one
   // carrier or with four antennas
   localparam integer LANE_W = $clog2(NC * NA);
@@ -418,45 +418,56 @@ module mqr_crs_est #(
   wire prev_wr_en;
   wire [IDX_W-1:0] prev_wr_m;
   wire [RE_W-1:0] prev_wr_data;
-  wire [PREV_ADDR_W-1:0] prev_lane_base = {act_lane[PREV_ADDR_W-IDX_W-1:0], {IDX_W{1'b0}}};
 
-  mqr_ram_2p #(
-      .DEPTH(SCRATCH_DEPTH),
-      .WIDTH(RE_W)
-  ) u_scratch_even (
-      .clk    (clk),
-      .wr_en  (ls_valid && !ls_port[0]),
-      .wr_addr({ls_bank, ls_m}),
-      .wr_data(ls_data),
-      .rd_en  (pass_rd_en),
-      .rd_addr({act_bank, pass_rd_m}),
-      .rd_data(scratch_even)
-  );
+  // Each scratch bank is written while it fills and read only by the pass,
+  // which starts after its last write and releases it when done, so one
+  // single-port array per bank and port parity serves both.
+  wire [SCRATCH_BANKS*2*RE_W-1:0] scratch_rdata;
+  wire [SCRATCH_BANKS-1:0] scratch_read;
+  wire [SCRATCH_BANKS-1:0] scratch_write;
 
-  mqr_ram_2p #(
-      .DEPTH(SCRATCH_DEPTH),
-      .WIDTH(RE_W)
-  ) u_scratch_odd (
-      .clk    (clk),
-      .wr_en  (ls_valid && ls_port[0]),
-      .wr_addr({ls_bank, ls_m}),
-      .wr_data(ls_data),
-      .rd_en  (pass_rd_en),
-      .rd_addr({act_bank, pass_rd_m}),
-      .rd_data(scratch_odd)
-  );
+  genvar b;
+  genvar p;
+  generate
+    for (b = 0; b < SCRATCH_BANKS; b = b + 1) begin : g_scratch
+      assign scratch_read[b]  = pass_rd_en && (act_bank == b);
+      assign scratch_write[b] = ls_valid && (ls_bank == b);
 
-  mqr_ram_2p #(
-      .DEPTH(PREV_DEPTH),
-      .WIDTH(RE_W)
+      for (p = 0; p < 2; p = p + 1) begin : g_parity
+        wire write = scratch_write[b] && (ls_port[0] == p);
+
+        mqr_ram_sp #(
+            .DEPTH(SCRATCH_DEPTH),
+            .WIDTH(RE_W),
+            .MACRO(MACRO_256X64)
+        ) u_ram (
+            .clk  (clk),
+            .en   (write || scratch_read[b]),
+            .we   (write),
+            .addr (write ? ls_m : pass_rd_m),
+            .wdata(ls_data),
+            .rdata(scratch_rdata[(b*2+p)*RE_W+:RE_W])
+        );
+      end
+    end
+  endgenerate
+
+  assign scratch_even = scratch_rdata[{act_bank, 1'b0}*RE_W+:RE_W];
+  assign scratch_odd  = scratch_rdata[{act_bank, 1'b1}*RE_W+:RE_W];
+
+  mqr_crs_prev #(
+      .LANE_W(LANE_W)
   ) u_prev (
       .clk    (clk),
-      .wr_en  (prev_wr_en && !act_stale),
-      .wr_addr(prev_lane_base | {{(PREV_ADDR_W - IDX_W) {1'b0}}, prev_wr_m}),
-      .wr_data(prev_wr_data),
+      .rst_n  (rst_n),
       .rd_en  (pass_rd_en),
-      .rd_addr(prev_lane_base | {{(PREV_ADDR_W - IDX_W) {1'b0}}, pass_rd_m}),
-      .rd_data(prev_rd_data)
+      .rd_lane(act_lane_index),
+      .rd_m   (pass_rd_m),
+      .rd_data(prev_rd_data),
+      .wr_en  (prev_wr_en && !act_stale),
+      .wr_lane(act_lane_index),
+      .wr_m   (prev_wr_m),
+      .wr_data(prev_wr_data)
   );
 
   // residual pass
@@ -566,6 +577,7 @@ module mqr_crs_est #(
           .NUM_ANTENNAS(NA)
       ) u_store (
           .clk(clk),
+          .rst_n(rst_n),
           .wr_en(ls_here),
           .wr_ant(ls_ant),
           .wr_port(ls_port),

@@ -4,6 +4,7 @@ module mqr_crs_store #(
     parameter integer NUM_ANTENNAS = 4
 ) (
     input wire clk,
+    input wire rst_n,
 
     input wire wr_en,
     input wire [`MQR_ANT_W-1:0] wr_ant,
@@ -31,45 +32,49 @@ module mqr_crs_store #(
 );
 
   localparam integer NA = NUM_ANTENNAS;
-  localparam integer DEPTH = `MQR_MAX_PORTS * 4 * 200;
-  localparam integer ADDR_W = 12;
   localparam integer EXP_W = `MQR_EXP_W;
-  localparam integer ENTRIES = 2 * 4;
+  localparam integer RE_W = `MQR_RE_W;
+  localparam integer IDX_W = `MQR_CRS_IDX_W;
+  localparam integer BANK_W = 1 + `MQR_EST_SLOT_W;
+  localparam integer NUM_BANKS = 1 << BANK_W;
+  localparam integer ENTRIES = NUM_BANKS;
+  // a bank holds the two ports of its group, one array per port and antenna
+  localparam integer BANK_PORTS = 2;
+  localparam integer ARRAYS = NUM_BANKS * BANK_PORTS;
+  localparam integer ARRAY_DEPTH = 1 << IDX_W;
+  localparam integer MACRO_256X64 = 6;
 
-  function [ADDR_W-1:0] row_of;
-    input [`MQR_PORT_W-1:0] port;
-    input [`MQR_EST_SLOT_W-1:0] slot;
-    input [`MQR_CRS_IDX_W-1:0] m;
-    reg [3:0] block;
-    begin
-      block  = {port, slot};
-      row_of = {1'b0, block, 7'd0} + {2'b00, block, 6'd0} + {5'd0, block, 3'd0} + {4'd0, m};
+  wire [`MQR_PORT_W-1:0] rd_port = rd_addr[`MQR_EST_SLOT_W+IDX_W+:`MQR_PORT_W];
+  wire [`MQR_EST_SLOT_W-1:0] rd_slot = rd_addr[IDX_W+:`MQR_EST_SLOT_W];
+  wire [IDX_W-1:0] rd_m = rd_addr[0+:IDX_W];
+
+  // bank {port group, slot}
+  wire [BANK_W-1:0] rd_bank = {rd_port[1], rd_slot};
+  wire [BANK_W-1:0] wr_bank = {wr_port[1], wr_slot};
+
+  // read pipeline, three cycles from rd_en to rd_data:
+  //   cycle 0  address registered per bank
+  //   cycle 1  the bank's arrays read
+  //   cycle 2  one-hot select of the array outputs, registered
+  reg rd_en_s1_reg;
+  reg rd_en_s2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_en_s1_reg <= 1'b0;
+      rd_en_s2_reg <= 1'b0;
+    end else begin
+      rd_en_s1_reg <= rd_en;
+      rd_en_s2_reg <= rd_en_s1_reg;
     end
-  endfunction
-
-  wire [`MQR_PORT_W-1:0] rd_port = rd_addr[`MQR_EST_SLOT_W+`MQR_CRS_IDX_W+:`MQR_PORT_W];
-  wire [`MQR_EST_SLOT_W-1:0] rd_slot = rd_addr[`MQR_CRS_IDX_W+:`MQR_EST_SLOT_W];
-  wire [`MQR_CRS_IDX_W-1:0] rd_m = rd_addr[0+:`MQR_CRS_IDX_W];
-  wire [ADDR_W-1:0] rd_row = row_of(rd_port, rd_slot, rd_m);
-  wire [ADDR_W-1:0] wr_row = row_of(wr_port, wr_slot, wr_m);
-
-  // read pipeline, EST_RD_LATENCY = 3 cycles from rd_en to rd_data:
-  //   cycle 0  rd_addr -> row address, registered per macro row (stage 1)
-  //   cycle 1  the row registers drive the macros, which register the read
-  //   cycle 2  one-hot row select of the macro outputs, registered (stage 3)
-  // writes take one register stage per macro row in front of the macros
-  localparam integer ROWS = (DEPTH + 127) / 128;
-  localparam integer MACRO_W = 64;
+  end
 
   // exponents and noise per port group and slot
   reg [ENTRIES*NA*EXP_W-1:0] exp_table_reg;
   reg [ENTRIES*`MQR_NOISE_W-1:0] noise_table_reg;
-  wire [2:0] rd_entry = {rd_port[1], rd_slot};
-  wire [2:0] exp_wr_entry = {exp_wr_group, exp_wr_slot};
-  wire [2:0] noise_wr_entry = {noise_wr_group, noise_wr_slot};
+  wire [BANK_W-1:0] exp_wr_entry = {exp_wr_group, exp_wr_slot};
+  wire [BANK_W-1:0] noise_wr_entry = {noise_wr_group, noise_wr_slot};
   wire [31:0] exp_wr_ant_index = {{(32 - `MQR_ANT_W) {1'b0}}, exp_wr_ant};
-  reg rd_en_s1_reg;
-  reg rd_en_s2_reg;
   reg [NA*EXP_W-1:0] rd_exp_s1_reg;
   reg [NA*EXP_W-1:0] rd_exp_s2_reg;
   reg [`MQR_NOISE_W-1:0] rd_noise_s1_reg;
@@ -82,11 +87,9 @@ module mqr_crs_store #(
     if (noise_wr_en) begin
       noise_table_reg[noise_wr_entry*`MQR_NOISE_W+:`MQR_NOISE_W] <= noise_wr_value;
     end
-    rd_en_s1_reg <= rd_en;
-    rd_en_s2_reg <= rd_en_s1_reg;
     if (rd_en) begin
-      rd_exp_s1_reg   <= exp_table_reg[rd_entry*NA*EXP_W+:NA*EXP_W];
-      rd_noise_s1_reg <= noise_table_reg[rd_entry*`MQR_NOISE_W+:`MQR_NOISE_W];
+      rd_exp_s1_reg   <= exp_table_reg[rd_bank*NA*EXP_W+:NA*EXP_W];
+      rd_noise_s1_reg <= noise_table_reg[rd_bank*`MQR_NOISE_W+:`MQR_NOISE_W];
     end
     if (rd_en_s1_reg) begin
       rd_exp_s2_reg   <= rd_exp_s1_reg;
@@ -98,83 +101,110 @@ module mqr_crs_store #(
     end
   end
 
-  // per-row address, enable and data registers in front of the macros
-  wire [4:0] rd_block = rd_row[ADDR_W-1:7];
-  wire [4:0] wr_block = wr_row[ADDR_W-1:7];
-  reg [ROWS*7-1:0] raddr_row_reg;
-  reg [ROWS-1:0] ren_row_reg;
-  reg [ROWS*7-1:0] waddr_row_reg;
-  reg [ROWS*`MQR_RE_W-1:0] wdata_row_reg;
-  reg [ROWS*NA-1:0] wen_row_reg;
+  // per-bank address, enable and data registers in front of the arrays
+  reg [NUM_BANKS*IDX_W-1:0] addr_bank_reg;
+  reg [NUM_BANKS*RE_W-1:0] wdata_bank_reg;
+  reg [ARRAYS-1:0] ren_array_reg;
+  reg [ARRAYS*NA-1:0] wen_array_reg;
+  reg [ARRAYS-1:0] sel_array_reg;
+  wire [NUM_BANKS-1:0] bank_read;
+  wire [NUM_BANKS-1:0] bank_write;
 
   genvar a;
-  genvar r;
+  genvar b;
+  genvar p;
   generate
-    for (r = 0; r < ROWS; r = r + 1) begin : g_row_regs
-      localparam [4:0] ROW_ID = r;
-      wire rd_here = rd_en && (rd_block == ROW_ID);
-      wire wr_here = wr_en && (wr_block == ROW_ID);
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_ID = b;
+      wire rd_here = rd_en && (rd_bank == BANK_ID);
+      wire wr_here = wr_en && (wr_bank == BANK_ID);
 
+      // A write takes the bank's address ahead of a read. The two never meet
+      // in one bank in normal operation, so such a read returns undefined data.
       always @(posedge clk) begin
-        ren_row_reg[r] <= rd_here;
-        if (rd_here) begin
-          raddr_row_reg[r*7+:7] <= rd_row[6:0];
-        end
         if (wr_here) begin
-          waddr_row_reg[r*7+:7] <= wr_row[6:0];
-          wdata_row_reg[r*`MQR_RE_W+:`MQR_RE_W] <= wr_data;
+          addr_bank_reg[b*IDX_W+:IDX_W] <= wr_m;
+          wdata_bank_reg[b*RE_W+:RE_W]  <= wr_data;
+        end else if (rd_here) begin
+          addr_bank_reg[b*IDX_W+:IDX_W] <= rd_m;
         end
       end
 
-      for (a = 0; a < NA; a = a + 1) begin : g_wen
+      for (p = 0; p < BANK_PORTS; p = p + 1) begin : g_port
+        localparam integer ARRAY_ID = b * BANK_PORTS + p;
+
         always @(posedge clk) begin
-          wen_row_reg[r*NA+a] <= wr_here && (wr_ant == a);
+          if (!rst_n) begin
+            ren_array_reg[ARRAY_ID] <= 1'b0;
+          end else begin
+            ren_array_reg[ARRAY_ID] <= rd_here && (rd_port[0] == p);
+          end
+        end
+
+        for (a = 0; a < NA; a = a + 1) begin : g_wen
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              wen_array_reg[ARRAY_ID*NA+a] <= 1'b0;
+            end else begin
+              wen_array_reg[ARRAY_ID*NA+a] <= wr_here && (wr_port[0] == p) && (wr_ant == a);
+            end
+          end
         end
       end
+
+      assign bank_read[b]  = |ren_array_reg[b*BANK_PORTS+:BANK_PORTS];
+      assign bank_write[b] = |wen_array_reg[b*BANK_PORTS*NA+:BANK_PORTS*NA];
     end
   endgenerate
 
-  // macros, one row of 128 words per 128 addresses, one column per antenna;
-  // the select of the macro outputs is a registered one-hot copy per antenna
+  always @(posedge clk) begin
+    if (rd_en_s1_reg) begin
+      sel_array_reg <= ren_array_reg;
+    end
+  end
+
+  // arrays, one single-port macro per bank, port and antenna
   generate
     for (a = 0; a < NA; a = a + 1) begin : g_antenna
-      wire [ROWS*MACRO_W-1:0] row_rdata;
-      reg [ROWS-1:0] sel_row_reg;
-      reg [`MQR_RE_W-1:0] rd_data_reg;
-      reg [`MQR_RE_W-1:0] selected;
+      wire [ARRAYS*RE_W-1:0] array_rdata;
+      reg [RE_W-1:0] selected;
+      reg [RE_W-1:0] rd_data_reg;
       integer k;
 
-      for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        fakeregfile_128x64 u_macro (
-            .wclk     (clk),
-            .rclk     (clk),
-            .wen_in   (wen_row_reg[r*NA+a]),
-            .waddr_in (waddr_row_reg[r*7+:7]),
-            .wdata_in ({{(MACRO_W - `MQR_RE_W) {1'b0}}, wdata_row_reg[r*`MQR_RE_W+:`MQR_RE_W]}),
-            .wmask_in ({MACRO_W{1'b1}}),
-            .ren_in   (ren_row_reg[r]),
-            .raddr_in (raddr_row_reg[r*7+:7]),
-            .rdata_out(row_rdata[r*MACRO_W+:MACRO_W])
-        );
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+        for (p = 0; p < BANK_PORTS; p = p + 1) begin : g_port
+          localparam integer ARRAY_ID = b * BANK_PORTS + p;
+          wire write = wen_array_reg[ARRAY_ID*NA+a];
+
+          mqr_ram_sp #(
+              .DEPTH(ARRAY_DEPTH),
+              .WIDTH(RE_W),
+              .MACRO(MACRO_256X64)
+          ) u_ram (
+              .clk  (clk),
+              .en   (write || ren_array_reg[ARRAY_ID]),
+              .we   (write),
+              .addr (addr_bank_reg[b*IDX_W+:IDX_W]),
+              .wdata(wdata_bank_reg[b*RE_W+:RE_W]),
+              .rdata(array_rdata[ARRAY_ID*RE_W+:RE_W])
+          );
+        end
       end
 
       always @(*) begin
-        selected = {`MQR_RE_W{1'b0}};
-        for (k = 0; k < ROWS; k = k + 1) begin
-          selected = selected | (row_rdata[k*MACRO_W+:`MQR_RE_W] & {`MQR_RE_W{sel_row_reg[k]}});
+        selected = {RE_W{1'b0}};
+        for (k = 0; k < ARRAYS; k = k + 1) begin
+          selected = selected | (array_rdata[k*RE_W+:RE_W] & {RE_W{sel_array_reg[k]}});
         end
       end
 
       always @(posedge clk) begin
-        if (rd_en_s1_reg) begin
-          sel_row_reg <= ren_row_reg;
-        end
         if (rd_en_s2_reg) begin
           rd_data_reg <= selected;
         end
       end
 
-      assign rd_data[a*`MQR_RE_W+:`MQR_RE_W] = rd_data_reg;
+      assign rd_data[a*RE_W+:RE_W] = rd_data_reg;
     end
   endgenerate
 

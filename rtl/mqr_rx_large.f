@@ -7,6 +7,7 @@ mqr_crs_gold_jump.v
 mqr_crs_ls.v
 mqr_crs_mult.v
 mqr_crs_pass.v
+mqr_crs_prev.v
 mqr_crs_stats.v
 mqr_crs_store.v
 mqr_ctrl.v

@@ -19,6 +19,8 @@ module mqr_crs_est_checker #(
     input logic pass_busy,
     input logic active_valid_reg,
     input logic act_bank,
+    input logic [1:0] scratch_read,
+    input logic [1:0] scratch_write,
     input logic combine_start,
     input logic combine_busy,
     input logic [NUM_CARRIERS-1:0] est_done,
@@ -49,6 +51,8 @@ module mqr_crs_est_checker #(
   assert property (pass_start |-> !pass_busy);
   scratch_banks :
   assert property (active_valid_reg && ls_valid |-> (ls_bank != act_bank));
+  scratch_read_write_apart :
+  assert property ((scratch_read & scratch_write) == '0);
   combine_idle :
   assert property (combine_start |-> !combine_busy);
 
@@ -86,6 +90,8 @@ bind mqr_crs_est mqr_crs_est_checker #(
     .pass_busy       (pass_busy),
     .active_valid_reg(active_valid_reg),
     .act_bank        (act_bank),
+    .scratch_read    (scratch_read),
+    .scratch_write   (scratch_write),
     .combine_start   (u_stats.combine_start),
     .combine_busy    (u_stats.combine_busy),
     .est_done        (est_done),
@@ -93,4 +99,68 @@ bind mqr_crs_est mqr_crs_est_checker #(
     .crs_meas_valid  (crs_meas_valid),
     .combine_publish (combine_publish),
     .combine_noise   (publish_noise)
+);
+
+// estimate store: a bank is written only between the take of its CRS symbol
+// and its est_done, and read only after it
+module mqr_crs_store_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0] bank_read,
+    input logic [7:0] bank_write
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  bank_read_write_apart :
+  assert property ((bank_read & bank_write) == '0);
+
+endmodule
+
+bind mqr_crs_store mqr_crs_store_checker u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .bank_read (bank_read),
+    .bank_write(bank_write)
+);
+
+// previous-symbol store: reads on even m, paired writes on the cycles between
+module mqr_crs_prev_checker #(
+    parameter int LANE_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rd_en,
+    input logic [LANE_W-1:0] rd_lane,
+    input logic [`MQR_CRS_IDX_W-1:0] rd_m,
+    input logic read_word,
+    input logic write_pending
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  read_write_apart :
+  assert property (!(read_word && write_pending));
+
+  // an odd m is taken from the word read for its even neighbour
+  odd_after_even :
+  assert property (rd_en && rd_m[0] |-> $past(read_word) && ($past(rd_m) == {rd_m[`MQR_CRS_IDX_W-1:1], 1'b0}) &&
+                   ($past(rd_lane) == rd_lane));
+
+endmodule
+
+bind mqr_crs_prev mqr_crs_prev_checker #(
+    .LANE_W(LANE_W)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rd_en        (rd_en),
+    .rd_lane      (rd_lane),
+    .rd_m         (rd_m),
+    .read_word    (read_word),
+    .write_pending(write_pending_reg)
 );
