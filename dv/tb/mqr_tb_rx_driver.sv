@@ -38,10 +38,19 @@ module mqr_tb_rx_driver #(
     tvalid = '0;
   end
 
-  function automatic void start(chandle handle);
+  // the stream begins at sample first_index of the transmitter; the samples
+  // ahead of it are drawn and dropped, so the transmitter's state stays the same
+  function automatic void start(chandle handle, longint first_index = 0);
+    int lane_value[4];
     tx = handle;
     samples_per_subframe = mqr_tx_dpi_samples_per_subframe(tx);
     period = 10 * (30720 / samples_per_subframe);
+    for (longint index = 0; index < first_index; index++)
+      if (mqr_tx_dpi_step(tx, lane_value[0], lane_value[1], lane_value[2], lane_value[3]) != 0) begin
+        $error("driver %0d: transmitter failed: %s", CARRIER, mqr_tx_dpi_error(tx));
+        errors++;
+      end
+    position = first_index - 1;
     timer = 0;
     active = 1;
   endfunction

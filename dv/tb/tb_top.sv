@@ -219,6 +219,7 @@ module tb;
   int peak_seen[L];
   bit isr_enable = 1;
   bit check_signs_default = 1;
+  longint stream_start = 0;
   real ber_limit[4];
   event search_done;
 
@@ -292,12 +293,12 @@ module tb;
     return driver0.errors;
   endfunction
 
-  function automatic void drv_start(int c, chandle handle);
+  function automatic void drv_start(int c, chandle handle, longint first_index);
 `ifdef MQR_BUILD_LARGE
-    if (c == 1) driver1.start(handle);
+    if (c == 1) driver1.start(handle, first_index);
     else
 `endif
-      driver0.start(handle);
+      driver0.start(handle, first_index);
   endfunction
 
   // registers
@@ -1287,6 +1288,7 @@ module tb;
 `include "tests_trk.svh"
 `include "tests_mmse.svh"
 `include "tests_cover2.svh"
+`include "tests_short.svh"
 
   initial begin
     direct_read = 0;
@@ -1394,6 +1396,7 @@ module tb;
           "large_mmse_cl2", "large_mmse_cl4", "large_mmse_ol", "large_mmse_multipath", "large_mmse_port_change",
           "large_mmse_rank_one", "large_mmse_flat_points", "large_mmse_latency":
       fork run_mmse(test_name); start_streams(); join
+      "short_sfbc", "short_mmse": fork test_short(test_name); start_streams(); join
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
@@ -1413,7 +1416,7 @@ module tb;
   task automatic start_streams();
     for (int c = 0; c < NC; c++) wait (tx[c] != null);
     @(posedge clk);
-    for (int c = 0; c < NC; c++) drv_start(c, tx[c]);
+    for (int c = 0; c < NC; c++) drv_start(c, tx[c], stream_start);
   endtask
 
 endmodule
