@@ -87,14 +87,17 @@ synth-equalizer:
 pnr:
 	$(PNR) $(abspath $(BUILD_DIR))/pnr
 
-GL_TEST ?= basic_sfbc 12 2500000
+# tests of one subframe each (name, seed, cycle budget), side by side, each
+# run on the RTL and on the netlist from X, whose LLR beats must be equal
+GL_TESTS ?= short_sfbc:12:500000 short_mmse:12:500000
 
-# the reset check runs in the simulator from X, and the test under Verilator,
-# because the simulator takes hours on the netlist
 gl:
 	$(GL_SYNTH) $(BUILD_DIR)/gl/synth $(JOBS) rtl/mqr_rx_small.f
 	$(GL_SIM) $(BUILD_DIR)/gl/synth/mqr_rx_small.v $(BUILD_DIR)/gl reset
-	VERILATOR_JOBS=$(JOBS) dv/gl/gl_verilator.sh $(BUILD_DIR)/gl/synth/mqr_rx_small.v $(BUILD_DIR)/gl/verilator $(GL_TEST)
+	pids=""; for test in $(GL_TESTS); do \
+	    dv/gl/gl_test.sh $(BUILD_DIR)/gl/synth/mqr_rx_small.v $(BUILD_DIR)/gl/$${test%%:*} $$(echo $$test | tr : ' ') & \
+	    pids="$$pids $$!"; \
+	done; status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
 
 BUDGET_CFO ?= 0
 BUDGET_WORD_ERROR ?= 0

@@ -382,6 +382,24 @@ subframe. It exits non-zero when the chain with no model stage misses the
 transmitted points by more than 10^-3 LSB. The equalizer section's error
 budget comes from this target.
 
+Gate-level tests
+~~~~~~~~~~~~~~~~
+
+``short_sfbc`` and ``short_mmse`` are not in the runner. ``make gl`` runs
+each of them on the RTL with the unit monitors and on the synthesized small
+build from X, and the accepted LLR beats of the two runs must be equal. Each
+test receives one subframe. Its transmitter stream starts 4,608 samples
+before subframe 1, and reception is enabled for subframe 1 right after the
+input, so no search and no idle subframe are simulated.
+
+============== ==================================================================
+test           content
+============== ==================================================================
+short_sfbc     two-port SFBC, 16QAM, every RB, over the multipath channel at 40 dB
+short_mmse     closed loop on two ports, two layers at PMI 0, 16QAM and 256QAM,
+               every RB, over the unitary profile at 30 dB
+============== ==================================================================
+
 Reference model
 ---------------
 
