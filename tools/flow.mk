@@ -18,7 +18,6 @@ SYNTH = TMPDIR=/tmp gatesyn $(CURDIR)/tools/synth.tcl
 PNR = PNR_JOBS=2 PNR_CORES=4 $(CURDIR)/tools/pnr.sh
 
 # the synthesized small build in the simulator from X: the reset bench, or
-# one top-level test (name, seed, cycle budget), which takes about two hours
-# there, so make gl runs the test under Verilator instead
+# one top-level test (name, seed, cycle budget)
 GL_SYNTH = $(SYNTH) mqr_rx_small
 GL_SIM = $(CURDIR)/tools/gl_sim.sh

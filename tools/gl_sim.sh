@@ -38,6 +38,7 @@ test)
   for file in mqr_tb_pkg.sv mqr_tb_rx_driver.sv mqr_tb_axil.sv mqr_tb_llr_sink.sv mqr_monitors.sv tb_top.sv; do
     echo "$root/dv/tb/$file" >>"$list"
   done
+  echo "$root/dv/gl/mqr_gl_llr_trace.sv" >>"$list"
   tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"
   model_sources=$(ls "$root"/dv/model/mqr_model_*.c | grep -v selftest)
   # shellcheck disable=SC2086
