@@ -469,7 +469,7 @@ column is the error in the CRS symbols of the group, where both rules take
 one tap, and shows the floor of the demodulation itself (the drift's
 resampler, and at 300 Hz the inter-carrier interference).
 
-================================= ====== ===== ======= ======= =======
+================================= ====== ===== ======= ======= 
 condition                         SNR    ports CRS     hold    extrap.
 ================================= ====== ===== ======= ======= =======
 flat, no drift                    40 dB  0, 1  −41.7   −41.8   −38.6
@@ -494,6 +494,24 @@ over the five symbols after symbol 8 for a straight line to follow it
 well. Hold is better only on a static channel with noise, by about 3 dB,
 because the weights of extrapolation (up to 1.71 and −0.71) raise the noise
 of the estimates. The interpolator therefore extrapolates.
+=======
+Gate-level tests
+~~~~~~~~~~~~~~~~
+
+``short_sfbc`` and ``short_mmse`` are not in the runner. ``make gl`` runs
+each of them on the RTL with the unit monitors and on the synthesized small
+build from X, and the accepted LLR beats of the two runs must be equal. Each
+test receives one subframe. Its transmitter stream starts 4,608 samples
+before subframe 1, and reception is enabled for subframe 1 right after the
+input, so no search and no idle subframe are simulated.
+
+============== ==================================================================
+test           content
+============== ==================================================================
+short_sfbc     two-port SFBC, 16QAM, every RB, over the multipath channel at 40 dB
+short_mmse     closed loop on two ports, two layers at PMI 0, 16QAM and 256QAM,
+               every RB, over the unitary profile at 30 dB
+============== ==================================================================
 
 Reference model
 ---------------

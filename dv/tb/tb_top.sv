@@ -220,6 +220,7 @@ module tb;
   bit isr_enable = 1;
   bit check_signs_default = 1;
   bit check_latency = 1;
+  longint stream_start = 0;
   real ber_limit[4];
   event search_done;
 
@@ -293,12 +294,12 @@ module tb;
     return driver0.errors;
   endfunction
 
-  function automatic void drv_start(int c, chandle handle);
+  function automatic void drv_start(int c, chandle handle, longint first_index);
 `ifdef MQR_BUILD_LARGE
-    if (c == 1) driver1.start(handle);
+    if (c == 1) driver1.start(handle, first_index);
     else
 `endif
-      driver0.start(handle);
+      driver0.start(handle, first_index);
   endfunction
 
   // registers
@@ -1291,6 +1292,7 @@ module tb;
 `include "tests_throughput.svh"
 `include "tests_accuracy.svh"
 `include "tests_cover2.svh"
+`include "tests_short.svh"
 
   initial begin
     direct_read = 0;
@@ -1410,6 +1412,7 @@ module tb;
         if (NC != 2) fail("large_accuracy runs on the large build only");
         else fork test_accuracy(); start_streams(); join
       end
+      "short_sfbc", "short_mmse": fork test_short(test_name); start_streams(); join
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
@@ -1429,7 +1432,7 @@ module tb;
   task automatic start_streams();
     for (int c = 0; c < NC; c++) wait (tx[c] != null);
     @(posedge clk);
-    for (int c = 0; c < NC; c++) drv_start(c, tx[c]);
+    for (int c = 0; c < NC; c++) drv_start(c, tx[c], stream_start);
   endtask
 
 endmodule
