@@ -151,6 +151,7 @@ module mqr_trk_walker (
   reg [`MQR_CTX_W-1:0] ctx_reg;
   reg [`MQR_SYM_W-1:0] nsym_reg;
   reg [`MQR_BW_W-1:0] rate_reg;
+  reg [4:0] step_sel_reg;
   reg [`MQR_BACKOFF_W-1:0] backoff_reg;
   reg cpext_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -191,6 +192,33 @@ module mqr_trk_walker (
         nsize = `MQR_NSIZE_2048;
       end
     endcase
+  end
+
+  // oscillator step one-hot by shift, registered with the rate so that the
+  // decode and its fan-out stay off the 32-bit accumulate
+  function [4:0] step_select;
+    input [`MQR_BW_W-1:0] bw;
+    begin
+      case (bw)
+        `MQR_BW_1M4: step_select = 5'b10000;
+        `MQR_BW_3M: step_select = 5'b01000;
+        `MQR_BW_5M: step_select = 5'b00100;
+        `MQR_BW_10M: step_select = 5'b00010;
+        default: step_select = 5'b00001;
+      endcase
+    end
+  endfunction
+
+  wire    [31:0] word_wide = {{(32 - `MQR_FREQ_W) {word[`MQR_FREQ_W-1]}}, word};
+  reg     [31:0] phase_step;
+  integer        step_bit;
+  always @(*) begin
+    phase_step = 32'd0;
+    for (step_bit = 0; step_bit < 5; step_bit = step_bit + 1) begin
+      if (step_sel_reg[step_bit]) begin
+        phase_step = phase_step | (word_wide << step_bit);
+      end
+    end
   end
 
   wire [COUNT_W-1:0] window_last = (11'd128 << nsize) - 1'b1;
@@ -328,6 +356,7 @@ module mqr_trk_walker (
       ctx_reg         <= {`MQR_CTX_W{1'b0}};
       nsym_reg        <= {`MQR_SYM_W{1'b0}};
       rate_reg        <= cfg_bw;
+      step_sel_reg    <= step_select(cfg_bw);
       backoff_reg     <= {`MQR_BACKOFF_W{1'b0}};
       cpext_reg       <= 1'b0;
       count_reg       <= {COUNT_W{1'b0}};
@@ -347,12 +376,13 @@ module mqr_trk_walker (
 
       // oscillator, advanced once per group while receiving
       if (head_valid && state_reg != IDLE) begin
-        phase_reg <= phase_reg + ({{8{word[`MQR_FREQ_W-1]}}, word} << shift);
+        phase_reg <= phase_reg + phase_step;
       end
 
       case (state_reg)
         IDLE: begin
           rate_reg <= cfg_bw;
+          step_sel_reg <= step_select(cfg_bw);
           if (starting) begin
             state_reg       <= SYNC1;
             sync_tau_reg    <= sync_dist;
@@ -402,6 +432,7 @@ module mqr_trk_walker (
             if (grant_hit) begin
               nsym_reg <= (grant_nsym > last_sym) ? last_sym + 1'b1 : grant_nsym;
               rate_reg <= grant_bw;
+              step_sel_reg <= step_select(grant_bw);
             end else begin
               nsym_reg <= 4'd0;
             end

@@ -136,7 +136,9 @@ module mqr_trk_walker_checker (
     input logic [ 3:0] pend_sf,
     input logic [ 3:0] pend_sym,
     input logic [10:0] count,
-    input logic [10:0] window_last
+    input logic [10:0] window_last,
+    input logic [ 2:0] shift,
+    input logic [ 4:0] step_sel
 );
 
   localparam logic [3:0] GRANT = 4'd5;
@@ -154,6 +156,8 @@ module mqr_trk_walker_checker (
   assert property (slip |-> $past(closing));
   a_window_count :
   assert property (state == OPEN |-> count <= window_last);
+  a_step_select :
+  assert property (step_sel == 5'b00001 << shift);
 
 endmodule
 
@@ -218,7 +222,9 @@ bind mqr_trk_walker mqr_trk_walker_checker u_checker (
     .pend_sf    (pend_sf),
     .pend_sym   (pend_sym),
     .count      (count_reg),
-    .window_last(window_last)
+    .window_last(window_last),
+    .shift      (shift),
+    .step_sel   (step_sel_reg)
 );
 
 bind mqr_trk_loop mqr_trk_loop_checker u_checker (
