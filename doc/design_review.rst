@@ -261,9 +261,10 @@ the specification as built, in the same way.
        occupant, compared by context and symbol. A data symbol's reference to
        a later CRS symbol of its own subframe never blocks it. Each slot has an
        estimate-done flag.
-     - top level: the RE buffer's directed gating tests at CRS symbols 4 and
-       8 with every slot busy and at a subframe boundary; the RE buffer's
-       proofs at its ports
+     - ``rb_gate_unit`` (symbols 4 and 8 written into the last free slot, a
+       subframe boundary, a drain, extended CP); top level: ``gating_1port``,
+       ``gating_4port``; the proof ``re_ports`` (bounded, see the known
+       issues)
    * - A folded solver whose latency rises past about 105 cycles for two
        layers (225 for four) lets the equalizer's 32-beat output FIFO credit
        hold the lane to about 4.9 cycles per RE, and the four-layer lane to
@@ -274,8 +275,10 @@ the specification as built, in the same way.
      - The solver has one fixed latency per build for every layer count,
        under a stated ceiling, and the output FIFO and its credit cover every
        RE in flight.
-     - the equalizer's RE rate at its ports for one to four layers on both
-       builds' parameters; a layer-change case in the solver bench
+     - ``eq_rate_unit`` and ``eq_rate_unit_small`` (the rate at the
+       equalizer's ports over a layer count that changes RE by RE),
+       ``eq_solve_unit`` and ``eq_solve_unit_small`` (narrow after wide and
+       the reverse at the closest spacing, flushes in mid-RE)
    * - Accuracy at 25 dB SNR leaves the datapath 7 % of the floating-point
        model's error power. At the top of the FFT window the CRS estimates
        saturate on REs about 5.5 dB above the symbol rms, which fading reaches
@@ -299,5 +302,5 @@ the specification as built, in the same way.
        only between its CRS symbol's take and its estimate-done pulse and read
        only after it, so the read keeps one per cycle at a fixed latency, and
        a port's two time neighbours sit in different banks.
-     - the interpolator's rate at its ports with four ports; ``make pnr`` of
-       the CRS estimator
+     - ``interp_unit`` (one RE per 2.66 cycles with four ports and two
+       taps); ``make pnr`` of the CRS estimator
