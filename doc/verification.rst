@@ -1087,7 +1087,7 @@ descriptor allows: four CRS ports, four layers of 256QAM on both codewords
 and every RB allocated, in 20 consecutive subframes per carrier. The
 carriers start in the same cycle, on cells 61 and 68, over the unitary
 profile at 30 dB SNR with offsets of +300 and +100 Hz and one sample clock
-2 ppm slow, so both loops run at ``LOOP_GAIN`` 0x4162 and the windows slip.
+10 ppm slow, so both loops run at ``LOOP_GAIN`` 0x4162 and the windows slip.
 The subframes cycle through closed loop at PMIs 0, 14, 6, 9, 3 and 12 and
 open loop. The LLR sink drops ``tready`` on a random 10 % of cycles, and
 every unit monitor compares its unit with the model throughout.
@@ -1108,29 +1108,30 @@ The test fails on any of these:
 
 The test prints the LLR count and the latency of every subframe, the slips,
 the FIFO peak and overflow count of every lane from ``LANE_STATUS``, and the
-worst latency. The full run takes about 8 minutes of processor time, so it
+worst latency. The full run takes about 11 minutes of processor time, so it
 runs only in ``make throughput``. ``make test`` runs
 ``large_throughput_short``, the same traffic for three subframes per
-carrier, which took 129 s.
+carrier, which took 100 s.
 
 ==================================== ============ ===============================================
 quantity                             limit        ``make throughput``
 ==================================== ============ ===============================================
-latency, worst subframe              30,720       30,145 cycles (carrier 1), 19,903 on carrier 0
+latency, worst subframe              30,720       28,182 cycles (carrier 1), 27,931 on carrier 0
 LLRs per carrier, 20 subframes       the records  8,158,208 on each carrier, every subframe equal
                                                   to its records (397,312 to 409,600)
 input FIFO peak (``PEAK``)           32           1 on lanes 0 to 4, 2 on lanes 5 to 7
 input overflows                      0            0 on every lane
-window slips per carrier             1.23 ± 1     1
-256QAM sign-error rate               3·10^-2      3.34·10^-3
+window slips per carrier             6.14 ± 1     6
+256QAM sign-error rate               3·10^-2      4.19·10^-3
 unit monitor mismatches              0            0
-run time                                          461 s on a shared machine
+run time                                          744 s on a shared machine
 ==================================== ============ ===============================================
 
-These figures were taken on the RTL before time interpolation. With time
-interpolation in the interpolator and the read gating of the RE buffer, the
-worst latency was 30,154 cycles, the 256QAM sign-error rate 3.49·10^-3, and
-every other figure was the same.
+These figures were taken on the RTL of this release with time
+interpolation, the FFT's token outside its size rule, the folded solver and
+the banked estimate store. Before time interpolation, at 2 ppm, the worst
+latency was 30,145 cycles, and at 10 ppm the 256QAM sign-error rate of the
+short form was 3.55·10^-2, above its limit.
 
 Accuracy measurement
 --------------------

@@ -39,14 +39,19 @@ Two builds ship from the parameterized top `mqr_rx`:
   per symbol chosen from its power and from the subcarriers its context
   marks as used, saturation instead of wrap-around, and a per-carrier count
   of saturated symbols (`FFT_SAT`).
-- RE buffer with window-ramp removal, CRS extraction for 1, 2 and 4 ports and
-  data-RE selection around CRS, PSS, SSS, PBCH and the control region.
-- CRS estimation (LS, noise variance, loop statistics), linear interpolation
-  in frequency across DC with band-edge extrapolation, and PDSCH power ratios
-  P_A and P_B.
+- RE buffer with window-ramp removal, CRS extraction for 1, 2 and 4 ports,
+  data-RE selection around CRS, PSS, SSS, PBCH and the control region, and
+  read gating that holds a data symbol until the later CRS symbol it is
+  interpolated from has its estimates.
+- CRS estimation (LS, noise variance, loop statistics) into a store banked by
+  port group and estimate slot on single-port macros, linear interpolation in
+  frequency across DC with band-edge extrapolation and in time between the
+  CRS symbols of each port group (extrapolated after the last), and PDSCH
+  power ratios P_A and P_B.
 - Equalization for a single port (receive combining), SFBC and SFBC-FSTD,
   and MMSE spatial multiplexing by LDLᴴ factorization for up to four layers
-  (two in the small build): closed loop with the two- and four-port
+  (two in the small build) in a folded solver that shares its multipliers
+  over the 4 or 8 cycles of an RE: closed loop with the two- and four-port
   codebooks, open loop with large-delay CDD, one or two codewords with their
   own modulations, and per-layer post-equalization SINR, into a 16-bit point
   word with an LSB of 2^-9 of unit average power.
@@ -72,24 +77,32 @@ make check
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
 synthesis tool's elaboration check for latches, loops and driver faults on
 both builds), `test` (the unit testbenches of the control unit, the FFT, the
-PSS correlator, the MMSE solver and the Gram accumulator, the top-level tests
-of `dv/run_tests.sh` with the unit-boundary monitors against the C model, and
-three search trials and four directed search cases with the PSS candidates
-and the SSS detector compared against the model), `formal` (the SymbiYosys tasks of `dv/formal`) and
-`mutants` (each of the 30 mutant rows against its catching test). The runs
-of `test` share one pool of slots, the longest first, and `.ci/run` starts
-every target of `check` at once. On a clean clone on 8 cores, `.ci/run`
-took 1,702 s (about 28 minutes).
+PSS correlator, the RE buffer, the interpolator, the MMSE solver, the Gram
+accumulator and the equalizer's MMSE rate, the self test of the NumPy model,
+the top-level tests of `dv/run_tests.sh` with the unit-boundary monitors
+against the C model, and three search trials and five directed search cases
+with the PSS candidates and the SSS detector compared against the model),
+`formal` (the SymbiYosys tasks of `dv/formal`) and `mutants` (each mutant
+row of `dv/mutants/mutants.tsv` against its catching test). The runs of
+`test` share one pool of a slot per core, the longest first, and `.ci/run`
+runs two make targets more than there are cores, so that the proofs and
+mutant rows fill the cores that the pool leaves idle. The simulations run at
+a lower priority than the proofs, whose time limits are wall-clock, and the
+mutant rows take the suite's own runs of their top-level tests as baselines.
+CI_FIGURES
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage, `make test-verilator` runs it under Verilator without
-coverage, `make search` measures the search target, `make synth`
+coverage, `make search` measures the search target, `make throughput` runs
+the 20-subframe throughput test, `make accuracy` compares the equalized
+SINR with the NumPy model (`dv/numpy`), `make time-rule` measures hold
+against extrapolation after the last CRS symbol on the C model, `make synth`
 synthesizes the large build, `make synth-equalizer` the equalizer alone,
-`make pnr` lays out the small build, `make gl`
-checks the synthesized small build (the reset from X in the simulator, one
-top-level test under Verilator), `make budget` prints the
-error budget of the equalized points on the C model, and `make
-mutants-prove` proves the equivalent mutant rows. The commands that name the
+`make pnr` lays out the small build, `make gl` checks the synthesized small
+build (the reset from X, and the one-subframe tests `short_sfbc` and
+`short_mmse` in the simulator with their LLR beats compared with the RTL's),
+`make budget` prints the error budget of the equalized points on the C
+model, and `make mutants-prove` proves the equivalent mutant rows. The commands that name the
 simulator, the synthesis tool, the router and the equivalence checker are in
 `tools/`, and `tools/README.rst` says which tool runs each step.
 
@@ -99,11 +112,13 @@ Release 1.0 is the small build end to end at 20 MHz, normal CP and FDD:
 search, tracking with both loops and slips, FFT, RE buffer, CRS estimation
 for 1, 2 and 4 ports, interpolation in frequency, single-port and SFBC
 equalization, all four modulations, control, and the LLR output. The large
-build runs the same features on both carriers. The results below were
-measured on this release. Its open items, among them the layout of two
-units, the coverage figures and the sign errors at 20 ppm of drift, are in
-the known-issues list, so the release criteria of the requirements are not
-all met yet.
+build runs the same features on both carriers, and adds MMSE spatial
+multiplexing for up to four layers with a folded solver, linear time
+interpolation, and the sustained-throughput and accuracy measurements. The
+results below were measured on the RTL described here. Its open items,
+among them the coverage over the whole suite and the layout of three units
+on this RTL, are in the known-issues list, so the release criteria of the
+requirements are not all met yet.
 
 ## Measured results
 
