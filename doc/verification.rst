@@ -1282,7 +1282,10 @@ Results
 ~~~~~~~
 
 The figures below come from ``make accuracy`` on the RTL with time
-interpolation in the interpolator and the RE buffer's gating for it. SINRs
+interpolation in the interpolator and the RE buffer's gating for it. The
+folded solver, the banked estimate store and the FFT's and interpolator's
+added register stages came later and change no value against the C model,
+but ``make accuracy`` was not run again on them. SINRs
 are in dB, one value per layer. Every unit monitor compared its unit with
 the C model throughout the runs and found no mismatch.
 
