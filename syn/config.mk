@@ -42,3 +42,10 @@ export PLACE_DENSITY ?= 0.55
 # leaves paths from rst_n out and its delays are taken back afterwards
 export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))pnr_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))pnr_floorplan_post.tcl
+
+# the RE buffer's wide context inputs reach the lane reader with hundreds of
+# hold violations after clock tree synthesis, more than the hold repair's
+# default buffer budget covers, so it runs again with a larger one
+ifeq ($(DESIGN_NAME),mqr_re_buffer)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_cts_post.tcl
+endif
