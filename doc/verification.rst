@@ -351,6 +351,20 @@ the ``re`` stream, and, up to the last LLR, the cycles in which each lane's
 ``re`` stream and each demapper output waited on their ready and those in
 which the LLR port waited on the sink.
 
+On this RTL the worst subframe ends at T + 28,181, on carrier 1. The eight
+symbol-13 items of the two carriers start 2,048 cycles apart from
+T + 1,960, each carrier's end-of-subframe token takes two cycles
+(T + 10,152 and T + 18,346), and carrier 1's last antenna leaves the FFT at
+about T + 18,345, against about T + 18,400 in the plan. Carrier 1's lane
+takes symbol 13 from T + 18,358 to T + 27,901, 9,543 cycles for 1,200 REs
+at 8 cycles each, and the last LLR leaves 280 cycles later, which is the
+latency of the interpolator, the equalizer with the folded solver, the
+demapper and the arbiter. The plan's T + 27,800 assumed that older-first
+arbitration ends both carriers together, but carrier 1's symbol 13 alone
+bounds the tail at about T + 28,000 plus those latencies. Symbols 8 to 10,
+which wait for CRS symbol 11, leave the lane before symbol 12 starts and add
+nothing to the tail.
+
 mmse_flat_points compares every beat of the ``eq`` stream of every carrier
 with the transmitted RE of the transmitter's records, as flat_points does,
 on every layer: I and Q of each layer below the layer count within one LSB,

@@ -89,7 +89,8 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-CI_FIGURES
+On a clean clone on 8 cores, with layout and synthesis runs at low
+priority beside it, `.ci/run` took 2,594 s (about 43 minutes).
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage, `make test-verilator` runs it under Verilator without
@@ -102,8 +103,8 @@ synthesizes the large build, `make synth-equalizer` the equalizer alone,
 build (the reset from X, and the one-subframe tests `short_sfbc` and
 `short_mmse` in the simulator with their LLR beats compared with the RTL's),
 `make budget` prints the error budget of the equalized points on the C
-model, and `make mutants-prove` proves the equivalent mutant rows. The commands that name the
-simulator, the synthesis tool, the router and the equivalence checker are in
+model, and `make mutants-prove` proves the equivalent mutant rows. The
+commands that name the simulator, the synthesis tool, the router and the equivalence checker are in
 `tools/`, and `tools/README.rst` says which tool runs each step.
 
 ## Release 1.0
@@ -127,171 +128,191 @@ the specification's limit.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 10,964 cycles worst over the top-level tests (`mmse_flat_points`, `mmse_cl4`, `mmse_port_change`), 9,972 without spatial multiplexing (`flat_points`, `flat_backoff`) | `make test` |
-| latency, large build, two aligned carriers | 30,720 cycles | 25,289 cycles worst over the large-build tests without spatial multiplexing (`large_drift_neg_flat`, `large_drift_neg_multipath`) | `make test` |
-| latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 30,143 cycles worst subframe (`large_mmse_latency`), 30,147 worst over every large-build spatial-multiplexing test (`large_mmse_flat_points`) | `make test` |
+| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 11,005 cycles worst over the top-level tests (`mmse_cl4`), 9,489 without spatial multiplexing (`flat_points`); the gating tests stall the sink past the limit on purpose and are not judged on it | `make test` |
+| latency, large build, two aligned carriers | 30,720 cycles | 23,253 cycles worst over the large-build tests without spatial multiplexing (`large_drift_neg_flat`, `large_drift_neg_multipath`) | `make test` |
+| latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 28,181 cycles worst subframe (`large_mmse_latency`), with its tail printed per FFT item, lane and output | `make test` |
+| sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,182 cycles worst | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
+| post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.04 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart (see `doc/verification.rst`, section Accuracy measurement) | `make accuracy` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
-| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.880 (`flat_points`), 0.977 (`flat_backoff`), 0.977 over every layer of one to two layers (`mmse_flat_points`), 1.039 with three and four layers (`large_mmse_flat_points`, missed) | `make test` |
+| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`), 0.726 (`flat_backoff`), 0.806 over every layer of one to two layers (`mmse_flat_points`), 0.731 with three and four layers (`large_mmse_flat_points`) | `make test` |
+| 16QAM sign errors at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | 1·10^-4 | 0 in every one of the 8 drift tests | `make test` |
+| window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in all 8 drift tests | `make test` |
+| channel estimate at 300 Hz Doppler, 4 ports, error against the transmitter's channel, interpolated (most recent CRS symbol alone in brackets) | | ports 0 and 1: −25.1 to −26.1 dB (−12.8 to −14.5 dB); ports 2 and 3: −16.0 to −16.6 dB (−8.9 to −9.6 dB) | `make test` (`large_doppler_flat`, `large_doppler_multipath`) |
+| MMSE RE rate at the equalizer's ports, layer count changing RE by RE, both builds' parameters | one RE per 4 cycles for 1 and 2 layers, per 8 for 3 and 4 | 3,000 REs accepted in exactly the sum of their periods and delivered at that pace | `make test` (`eq_rate_unit`, `eq_rate_unit_small`) |
+| use of every multiplier of the MMSE solver, four-layer REs at one per 8 cycles (large), two-layer REs at one per 4 (small) | at least half of the cycles | 50 % lowest (pivot, v and scale units) | `make test` (`eq_solve_unit`, `eq_solve_unit_small`) |
+| interpolator rate at its ports, 20 MHz | one RE per 4 cycles | 2.66 cycles per RE with 4 ports and two taps, 2.50 with 1 or 2 ports | `make test` (`interp_unit`) |
 | cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) | `make search` |
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
-| window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in all 8 drift tests | `make test` |
-| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count | proved | proved | `make formal` |
-| line and branch coverage of `rtl/` under Verilator | 90 % each | 98.1 % of lines, 95.2 % of branches over a partial run (14 top-level tests, the unit testbenches, one search case); SSS detector 81.7 % and 70.6 % | `make coverage` (partial, see below) |
-| deliberate one-line RTL faults (30 rows) caught | all, at most two waived | 24 caught, 3 proved equivalent by eqy and one (m04) by induction from reset, 2 waived (see below) | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +48.4 ps by the timing report (CRS estimator noise sum), +140.9 ps by the layout estimate (Gram accumulator), 1,706,371 cells | `make synth` |
-| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | −30.0 ps by the timing report (Gram stage), +8 ps by the layout estimate, 501,661 cells (missed, see below) | `make synth-equalizer` |
-| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | −60.1 ps by the timing report (MMSE solver, rounding of L), +6.0 ps by the layout estimate, 550,666 cells (missed, see below) | `make gl` (its synthesis step) |
-| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 10 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL | `make pnr` |
+| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries (bounded, 24 cycles), with its first beat covered at step 23 | proved | proved | `make formal` |
+| line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | not measured on this RTL (see the known issues); 98.1 % of lines and 95.2 % of branches over a partial run of an earlier RTL | `make coverage` |
+| deliberate one-line RTL faults (36 rows) caught | all, at most two waived | 32 caught, 3 proved equivalent by eqy and one (m04) by induction from reset, none waived | `make mutants`, `make mutants-prove` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +28.5 ps by the timing report (SSS detector transform product), 1,643,445 cells and 230 macros | `make synth` |
+| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
+| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +7.9 ps by the timing report (interpolator weight product), 593,558 cells | `make gl` (its synthesis step) |
+| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL; three of them on the RTL before their last timing stages (see the table) | `make pnr` |
+| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), 2,089 to 4,456 s each on a loaded machine, on the RTL before the interpolator's, FFT's and tracking unit's last timing stages | `make gl` |
 
-The search, synthesis and layout figures come from runs outside the
-per-landing CI. The search figure was taken on an earlier state of the
-search path, which this release does not change (see `doc/verification.rst`,
-section Search measurement). The synthesis figures came from the RTL of this
-release before the equalizer's beat exponents moved into a module of their
-own, which leaves the logic the same, and the layout figures from an
-earlier state of the RTL while it was changing, as the known issues say.
+The search, synthesis, layout, throughput, accuracy and gate-level figures
+come from runs outside the per-landing CI. The search figure was taken on an
+earlier state of the search path, which this release does not change (see
+`doc/verification.rst`, section Search measurement).
 
 `make pnr` lays out the small build unit by unit, because the synthesized
-small build is 550,666 cells. Each of the twelve unit instances of the top is
+small build is 593,558 cells. Each of the twelve unit instances of the top is
 run at full size and with the small build's parameters (`syn/pnr_units.txt`),
 from one flow config (`syn/config.mk`) and one SDC (`syn/mqr_rx.sdc`). No
-unit is reduced.
+unit is reduced. Slacks are in ps, cells are counted after synthesis.
+
+| unit | RTL | cells | macros | WC setup | WC hold | BC setup | BC hold | DRC | routed netlist |
+|---|---|---|---|---|---|---|---|---|---|
+| `mqr_llr_arbiter` | this release | 535 | 0 | 1,040.5 | 0.0 | 1,177.7 | 0.0 | 0 | equivalent |
+| `mqr_ctrl` | this release | 9,031 | 0 | 1,078.6 | 62.0 | 1,224.3 | 17.0 | 0 | equivalent |
+| `mqr_tracking` | before the registered step select | 22,589 | 2 | 657.4 | 42.3 | 1,119.0 | 15.0 | 0 | equivalent |
+| `mqr_demapper` | this release | 30,852 | 0 | 804.8 | 49.4 | 1,098.7 | 21.2 | 0 | equivalent |
+| `mqr_frontend` | this release | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
+| `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
+| `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
+| `mqr_re_buffer` | this release | 16,691 | 12 | 327.3 | 52.3 | 901.3 | 23.0 | 0 | equivalent |
+| `mqr_crs_est` | this release | 44,875 | 37 | 654.2 | 48.1 | 1,588.1 | 6.8 | 0 | equivalent |
+| `mqr_fft` | before the twiddle's data copies and saturation stage | 68,061 | 9 | 951.6 | 39.2 | 1,689.5 | 15.6 | 0 | equivalent |
+| `mqr_interp` | before the split tap amplitude product | 117,145 | 0 | 565.8 | 42.3 | 973.5 | 16.3 | 0 | equivalent |
+| `mqr_equalizer` | this release | 146,739 | 0 | 144.7 | 41.8 | 800.0 | 10.2 | 0 | equivalent |
+
+Every unit routed with no unrouted net. The RE buffer's hold repair runs a
+second time after clock tree synthesis with a larger buffer budget
+(`syn/pnr_cts_post.tcl`), because its wide context inputs left 349 hold
+endpoints failing at the default budget. The FFT keeps its delay lines of
+128 entries and more in single-port 256 × 128 macros, and the CRS estimator
+its estimates in eight banks per carrier on single-port 256 × 64 macros, so
+neither uses the register-file macros that failed to route before.
 
 ## Known issues
 
 Tests listed here run in `make test` and are reported as known issues
 without failing it.
 
+- The estimate guard of the RE buffer drops a symbol's references to its
+  estimate slots at the symbol's last read, while up to four of its beats
+  can still wait in the RE buffer's output queue and the interpolator's
+  input. If the LLR sink then stalls for about 0.57 ms, the carrier's next
+  eight symbols can enter the buffer, and the CRS symbol among them that
+  reuses the slot (symbol 7 of the next subframe, for the extrapolated
+  symbols 12 and 13) can overwrite those estimates before the waiting beats
+  read them. Those beats would then be equalized with the wrong channel.
+  This was found by reasoning, no test reaches it, and the fix is to hold
+  the references until the interpolator has read the symbol's last RE.
+- `large_mmse_multipath`: the 64QAM sign-error rate is 1.07·10^-3 against
+  the test's limit of 1·10^-3, over the subframes with fewer layers than
+  antennas. The equalizer and demapper agree bit for bit with the model.
+- `make coverage` has not been run over the whole suite on this RTL. The run
+  started on the previous RTL lost every search run that finds a cell to the
+  runner's one-hour wall limit while the machine was shared, so it gave no
+  figure and was stopped. The search runs under Verilator are now bounded by
+  the testbench's cycle watchdog instead. The coverage target now fails any
+  unit below 90 % as well as the total. The SSS detector stood at 81.7 % and
+  70.6 % over an earlier partial run; the new search cases `tdd`, `cp_ext`
+  and `tdd_cp_ext` find cells in the simulator, but their coverage effect is
+  not measured.
+- `make check` is bound by processor time. On a clean clone on this machine's
+  8 cores `.ci/run` took 17,071 s (285 minutes) of processor time, with layout
+  and synthesis runs at low priority beside it, against the 150 minutes aimed
+  at so that a two-core machine ends within CI's 120 minutes. The top-level
+  tests took 12,818 s of it and the search cases 1,681 s. On two cores it
+  would need about 140 minutes. The proofs `re_count` and `re_order` now run
+  on bitwuzla (125 s and 89 s instead of 525 s and 411 s), and the mutant rows
+  take the suite's runs of their top-level tests as baselines. Still open:
+  simulating no idle subframe before each reception, sharing compiled models
+  between runs, and the rows proved equivalent (m01, m02, m04, m22), which are
+  still simulated.
+- The proofs' time limits are wall-clock. On a heavily loaded machine
+  `ctrl_queue` took 1,215 s against its 1,200 s, and `re_count` on yices once
+  reached its 2,400 s, so a loaded machine can still fail them.
+- The RE buffer's proof at its own ports, `re_ports`, is bounded to 24 cycles
+  from reset and reaches only the first beat of one symbol. The order of
+  whole symbols and the bound on a complete symbol's first beat are checked
+  only in simulation, by the port checker bound in every test. The count
+  invariants of the unbounded RE buffer proofs are proved against the
+  design's own RE classification, and those proofs take one antenna and
+  fixed contexts.
+- The CRS estimate store keeps read and write apart by its banking and by
+  the RE buffer's estimate guard. Its bank assertion has never fired on a
+  real conflict, and no mutant row covers the new store. The large build's
+  store takes 128 macros of 256 × 64.
+- The interpolator has about twice its former cells (209,080 in the large
+  build alone), because each time tap has its own multipliers and brackets,
+  although one set could serve both taps over the four cycles of an RE.
+  `NSYM` 11 and extended CP are checked in the interpolator only by
+  `interp_unit` against an estimate store of the bench. The interpolator no
+  longer uses `s_re_est_slot`, which stays on its port list.
+- The folded solver's latency is 158 cycles in the large build and 76 in the
+  small one, and its tapped delay lines are about a quarter of the large
+  build's gates by the synthesis log's count.
+- Synthesis meets 307.2 MHz on both builds and on the equalizer alone, but
+  the slowest paths of the builds keep less than the 50 ps aimed at (small
+  build +7.9 ps at the interpolator's weight product, large build +28.5 ps
+  at the SSS detector's transform product).
+  Single paths move by up to about 150 ps between runs on nearly the same RTL.
+- At 300 Hz Doppler 16QAM makes sign errors at 1.8 to 2.0·10^-4, which the
+  Doppler tests print without judging, because the specification sets no
+  limit there. At 300 Hz the acquisition leaves the frequency 9 to 39 Hz off,
+  which the Doppler tests take into the true channel, comparing from
+  subframe 2 on.
+- `make accuracy` cannot hold the symbols at one place in the FFT window:
+  over the 300 Hz multipath channel each symbol and antenna fades across the
+  whole 6 dB window at either input level, so at most 0.07 % of the CRS
+  estimates saturated and the case of a symbol at the very top of the window
+  is not isolated. The model starts from the design's windowed and
+  derotated samples, so it does not judge the window placement, the slips or
+  the oscillator, the loops are off in its runs, and it ran on one pair of
+  seeds.
+- The reported SINR exceeds the measured post-equalization SINR by 2 to
+  7 dB in the design and in the model alike, because it takes the channel
+  estimate as exact, and the SFBC SINR word saturates at 30.1 dB.
+- The gating tests run on the small build only. With four ports CRS symbol 8
+  is never the first symbol left outside a full buffer, because the eight
+  slots then hold symbols 13 and 0 to 6, so symbol 7 waits first and 8
+  behind it. `make time-rule` works in double precision with no carrier
+  offset and no slip.
 - The FFT counts the control region of every symbol as fully used when it
   forms the shift. A cell that leaves most control REs empty can therefore
   still saturate the symbols of its control region, and no test covers it.
-- `make pnr` fails for the FFT and the CRS estimator. Both use many
-  `fakeregfile_128x64` macros, and the router leaves violations at their M4
-  pin edges: 868 to 990 on the FFT with halos of 2 and 12 µm, and 4,000 to
-  8,000 on the CRS estimator after three floorplans, so neither is routed
-  clean or timed. The tracking unit, with two such macros, routes clean only
-  with a 12 µm halo. The other ten units pass. The layout figures came from
-  an earlier state of the RTL while it was changing, and the FFT, tracking,
-  interpolator, equalizer and demapper changed after some of their runs.
-- The gate-level test of the synthesized small build has not completed. The
-  simulator runs the 550,222-cell netlist at about 200 cycles per second of
-  processor time (about two hours for `basic_sfbc`), and its two-state modes
-  were slower. `make gl` therefore runs the test under Verilator, whose
-  build of the netlist had not finished translating after about 40 minutes
-  of processor time on a loaded machine. The reset check from X passes on
-  that netlist, which was synthesized before the FFT's last twiddle stage
-  and the equalizer's module split. The testbench now keeps its internal
-  reads behind `MQR_MONITORS`; without it the tests check the LLR port,
-  counters and registers but not LLR values against the model, and a check
-  that needs an internal signal fails or says in the log that it did not
-  run.
-- `make coverage` is not part of `make check`, and no run of the whole suite
-  under Verilator has been made. Verilator runs the top-level tests 1.5 to
-  2.2 times slower than the simulator in processor time and builds each
-  top-level model in about 1,100 s, so the whole suite with its builds takes
-  about 32,500 s of processor time, which would take `make check` to 90 to
-  130 minutes on 8 cores, against CI's limit of 120. The partial figure
-  (98.1 % of lines, 95.2 % of branches) covers 14 top-level tests, the unit
-  testbenches and one search case. The SSS detector stands at 81.7 % and
-  70.6 % there, because no search run that finds a cell was among them. The
-  cover points are covergroups judged from the merged data, and the four new
-  tests `slip_later`, `slip_earlier`, `drain_quiet` and `large_mmse_ol3` hit
-  the bins that no earlier test reached (seen in the simulator), but their
-  figure over the whole suite under Verilator does not exist yet.
-- Of the suite, 14 top-level tests, every unit testbench and one search case
-  have run under Verilator. Eleven of those tests pass outright, and three
-  (`mmse_cl2`, `crs_edge_high`, `late_descriptor`) pass by their own verdict
-  but hit the FFT twiddle checker, whose bind in the sources of those models
-  predated its move to the twiddle multiplier's new register stage. The three
-  differences found were testbench faults and are fixed: Verilator 5.052
-  made a tracking-reference array a local of its clocked block (the cause of
-  the `timing_slip` mismatch), it drops the second of two non-blocking
-  writes to one variable in one time step from a suspended process (the
-  solver bench), and the search bench left two bus handshake inputs open,
-  which hid two of its checks in the simulator. Two tasks of
-  `tests_reset.svh` (`direct_write_word`, `enable_after_drain`) have the
-  same shape as the second fault; `drain_sweep` passes under Verilator with
-  them, and `search_reset` and `search_drain` were not run there.
+  The FFT bench checks the order of end-of-subframe tokens but not their
+  exact latency.
+- The gate-level tests `short_sfbc` and `short_mmse` check LLR values only
+  through the comparison with the RTL run, because the netlist carries no
+  unit monitors, and `basic_sfbc` is not run at gate level. The netlist they
+  ran on predates the last timing stages of the interpolator, the FFT and
+  the tracking unit.
+- The eqy proofs of the equivalent mutant rows m01, m02 and m22 were made on
+  the RTL of an earlier release, and the proof of m04 before the tracking
+  unit's registered step select. `make mutants-prove` was not run on this
+  RTL.
+- `search_reset` under Verilator ends at 21.8 million of its 22 million
+  cycles, so another random plan may exhaust its budget.
 - `drain`, `large_drain` and `large_reset` aim at LLRs in flight but reach
   that state only on some seeds, because they drain or reset a cycle or a
   write after any beat. On their fixed seeds `large_drain` meets a carrier
   that is still receiving and `large_reset` a busy pipeline. The in-flight
   states are hit by `drain_llr_hold` and `reset_llr_hold`.
-- `make check` is bound by processor time, and its longest single job is
-  the proof `re_count`, which took 1,524 s of wall time (724 s of processor
-  time) in the last CI run against its limit of 2,400 s. On a machine with
-  fewer cores it may reach that limit.
-- The RE buffer's count invariants are proved against the design's own RE
-  classification, which is checked against the model only in simulation.
-  Its progress rule bounds the gaps between beats of a symbol being read,
-  not the time from a complete symbol to its first beat, and ordering of
-  whole symbols through the buffer is not proved. The proofs take one
-  antenna, 1.4 MHz contexts and contexts that do not change, and the two
-  unbounded tasks each take 7 to 11 minutes of processor time.
-- `large_mmse_flat_points`: 4 of 205,336 REs land 1.003 to 1.039 LSB from
-  the transmitted point (limit 1 LSB), all in symbol 7 in open loop on four
-  ports with three or four layers. The equalizer and demapper agree bit for
-  bit with the model. An exact solve of the same equalizer inputs already
-  lands up to 0.555 LSB from the sent points, so most of the error comes
-  from the channel estimates of ports 2 and 3, which are six symbols old in
-  symbol 7 until time interpolation is built.
-- `large_mmse_multipath`: the 64QAM sign-error rate is 1.07·10^-3 against
-  the test's limit of 1·10^-3, over the subframes with fewer layers than
-  antennas. The equalizer and demapper agree bit for bit with the model.
-- The MMSE solver is a plain pipeline that takes an RE in every cycle,
-  although a lane needs one every four or eight cycles. It has 347,051 cells
-  per lane in the large build, and its multipliers are not shared across the
-  cycles of an RE.
-- The latency of the large build with spatial multiplexing on both carriers
-  reaches 30,147 cycles against 30,720, a margin of 573 cycles.
 - The two- and four-port codebooks and the PMI mapping were written from the
   standard without its text at hand. The transmitter and the C model were
   written separately and agree entry for entry with the RTL's table, which
   checks consistency but not the standard's text.
-- `drift_pos_flat`, `drift_neg_flat`, `drift_neg_multipath`,
-  `large_drift_pos_flat`, `large_drift_neg_flat`: at 20 ppm the 16QAM
-  sign-error rate is 2.0·10^-4 to 4.9·10^-4 (limit 1·10^-4). The slips are
-  right. The errors lie in symbols 3 and 10 near the band edges, which use
-  the estimate of a CRS symbol three symbols earlier and see 0.13 samples
-  more drift. Time interpolation, or removing that drift in the ramp
-  removal, is needed. At 40 ppm the slips are right but 16QAM errs at
-  1.5·10^-2.
-- The timing loop now keeps the first timing error of a reception as its
-  reference, so it follows the drift but no longer corrects a timing error
+- At 40 ppm the slips are right, and before time interpolation 16QAM erred
+  at 1.5·10^-2 there. It has not been measured since.
+- The timing loop keeps the first timing error of a reception as its
+  reference, so it follows the drift but does not correct a timing error
   left by the cell search.
 - Headroom at the top of the FFT window: OFDM bins leave 8.5 to 16.5 dB
   below full scale, not within 12 dB as aimed, to keep full-scale random
   input above 60 dB SQNR. At the top of that window the ramp removal clips
   256QAM corner points at channel gains about 4 dB above the symbol rms, and
-  the CRS estimate saturates on peaks about 5.5 dB above it. `basic_sfbc` and
-  `power_offset` each saturated one FFT symbol of a partial allocation until
-  the shift took the occupancy into account, and now saturate none, with
-  the same sign errors (`make test`).
-- The flat-channel bound holds with little margin (0.977 LSB worst). On one
-  of eleven transmitter seed bases tried on the model, the transmitter's own
-  4-port signal clipped at 16 bits and one RE landed 1.96 LSB off.
-- Synthesis timing at 307.2 MHz is met by the large build (+48.4 ps) but
-  missed by the small build (−60.1 ps, 20 endpoints, at the rounding shift
-  of the MMSE solver's L column, whose shift register drives 74 inputs) and
-  by the equalizer synthesized alone (−30.0 ps inside the Gram stage, where
-  synthesis joined the per-term operand registers into one with a fan-out
-  of 70). Both pass the layout estimate. Between runs on nearly the same
-  RTL single paths move by up to about 150 ps: the module split of the
-  equalizer took its own run from +63.9 to −30.0 ps, and keeping the Gram
-  stage's operand copies apart made it −130 ps, so that change was not
-  kept. The small build missed by 3.8 ps at the FFT's twiddle sum before
-  that sum got a register stage of its own.
-- Two mutant rows are waived and survive their tests: m09 (RE buffer: the
-  guard's group of extended-CP CRS symbols, which no test reaches until
-  extended CP is received) and m32 (equalizer: a fault that adds −1 to a
-  symbol sum of the two-layer solver ahead of its rounding by 16 fraction
-  bits, so it shows only when that fraction is exactly one half, which no
-  input of the solver's bench or the top-level tests met). The proofs of the
-  four equivalent rows run in `make mutants-prove`, outside CI, because a row
-  takes 5 to 22 minutes. The eqy proofs of m01, m02 and m22 were made on the
-  RTL of an earlier release, and the proof of m04 on this one.
+  the CRS estimate saturates on peaks about 5.5 dB above it.
+- On one of eleven transmitter seed bases tried on the model, the
+  transmitter's own 4-port signal clipped at 16 bits and one RE landed
+  1.96 LSB off.
 - The PSS correlator outputs are compared with the C model only in the PSS
   unit testbench (the ranked candidates are compared in every search run),
   and the SSS detector only at its ports.
@@ -306,7 +327,5 @@ without failing it.
   build only, and the specification does not state what a drain does to a
   search in progress.
 
-Not built yet, and so not claimed above: linear time interpolation, the
-second carrier's sustained-throughput and accuracy targets, the NumPy
-accuracy model, all bandwidths, extended CP and TDD at the top level, and
-log-domain RSRP, RSRQ and SINR.
+Not built yet, and so not claimed above: all bandwidths, extended CP and TDD
+at the top level, and log-domain RSRP, RSRQ and SINR.
