@@ -117,7 +117,7 @@ build runs the same features on both carriers, and adds MMSE spatial
 multiplexing for up to four layers with a folded solver, linear time
 interpolation, and the sustained-throughput and accuracy measurements. The
 results below were measured on the RTL described here. Its open items,
-among them the coverage over the whole suite and the layout of three units
+among them the coverage over the whole suite and the layout of two units
 on this RTL, are in the known-issues list, so the release criteria of the
 requirements are not all met yet.
 
@@ -151,7 +151,7 @@ the specification's limit.
 | setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +28.5 ps by the timing report (SSS detector transform product), 1,643,445 cells and 230 macros | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
 | setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +7.9 ps by the timing report (interpolator weight product), 593,558 cells | `make gl` (its synthesis step) |
-| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL; three of them on the RTL before their last timing stages (see the table) | `make pnr` |
+| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL; two of them on the RTL before their last timing stage (see the table) | `make pnr` |
 | gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), 2,089 to 4,456 s each on a loaded machine, on the RTL before the interpolator's, FFT's and tracking unit's last timing stages | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
@@ -177,7 +177,7 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 | `mqr_re_buffer` | this release | 16,691 | 12 | 327.3 | 52.3 | 901.3 | 23.0 | 0 | equivalent |
 | `mqr_crs_est` | this release | 44,875 | 37 | 654.2 | 48.1 | 1,588.1 | 6.8 | 0 | equivalent |
 | `mqr_fft` | before the twiddle's data copies and saturation stage | 68,061 | 9 | 951.6 | 39.2 | 1,689.5 | 15.6 | 0 | equivalent |
-| `mqr_interp` | before the split tap amplitude product | 117,145 | 0 | 565.8 | 42.3 | 973.5 | 16.3 | 0 | equivalent |
+| `mqr_interp` | this release | 118,006 | 0 | 543.9 | 48.4 | 969.3 | 15.3 | 0 | equivalent |
 | `mqr_equalizer` | this release | 146,739 | 0 | 144.7 | 41.8 | 800.0 | 10.2 | 0 | equivalent |
 
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
