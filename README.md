@@ -117,7 +117,7 @@ build runs the same features on both carriers, and adds MMSE spatial
 multiplexing for up to four layers with a folded solver, linear time
 interpolation, and the sustained-throughput and accuracy measurements. The
 results below were measured on the RTL described here. Its open items,
-among them the coverage over the whole suite and the layout of two units
+among them the coverage over the whole suite and the layout of the FFT
 on this RTL, are in the known-issues list, so the release criteria of the
 requirements are not all met yet.
 
@@ -151,7 +151,7 @@ the specification's limit.
 | setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +28.5 ps by the timing report (SSS detector transform product), 1,643,445 cells and 230 macros | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
 | setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +7.9 ps by the timing report (interpolator weight product), 593,558 cells | `make gl` (its synthesis step) |
-| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL; two of them on the RTL before their last timing stage (see the table) | `make pnr` |
+| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL; the FFT on the RTL before its last timing stage (see the table) | `make pnr` |
 | gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), 2,089 to 4,456 s each on a loaded machine, on the RTL before the interpolator's, FFT's and tracking unit's last timing stages | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
@@ -169,7 +169,7 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 |---|---|---|---|---|---|---|---|---|---|
 | `mqr_llr_arbiter` | this release | 535 | 0 | 1,040.5 | 0.0 | 1,177.7 | 0.0 | 0 | equivalent |
 | `mqr_ctrl` | this release | 9,031 | 0 | 1,078.6 | 62.0 | 1,224.3 | 17.0 | 0 | equivalent |
-| `mqr_tracking` | before the registered step select | 22,589 | 2 | 657.4 | 42.3 | 1,119.0 | 15.0 | 0 | equivalent |
+| `mqr_tracking` | this release | 22,576 | 2 | 644.0 | 48.8 | 1,110.5 | 11.0 | 0 | equivalent |
 | `mqr_demapper` | this release | 30,852 | 0 | 804.8 | 49.4 | 1,098.7 | 21.2 | 0 | equivalent |
 | `mqr_frontend` | this release | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
 | `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
