@@ -27,6 +27,7 @@ module mqr_interp #(
     input wire [NUM_ANTENNAS*`MQR_RE_W-1:0] est_rd_data,
     input wire [NUM_ANTENNAS*`MQR_EXP_W-1:0] est_rd_exp,
     input wire [`MQR_NOISE_W-1:0] est_rd_noise,
+    output wire est_release,
 
     output wire m_ch_valid,
     input wire m_ch_ready,
@@ -416,6 +417,19 @@ module mqr_interp #(
       .rsel (p0_alpha_sel_reg[2:0]),
       .alpha(rom_alpha)
   );
+
+  // a symbol's estimates are read once its last re leaves the read stage
+  reg est_release_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      est_release_reg <= 1'b0;
+    end else begin
+      est_release_reg <= f_move && f_side_reg[SIDE_LAST_LSB];
+    end
+  end
+
+  assign est_release = est_release_reg;
 
   // tap amplitudes: alpha * b as two partial products in stage p2 (b split at
   // bit 9), their sum and (alpha * b + 2^15) >>> 16 in f

@@ -29,7 +29,10 @@ module mqr_rb_est_guard #(
 
     input wire [IDX_W-1:0] head_idx,
     input wire free_entry,
+    input wire free_empty,
     output wire head_ready,
+
+    input wire est_release,
 
     input wire [NUM_ANTENNAS-1:0] lane_leading,
     input wire [NUM_ANTENNAS-1:0] lane_last_valid,
@@ -40,8 +43,16 @@ module mqr_rb_est_guard #(
 
   localparam integer NA = NUM_ANTENNAS;
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
-  localparam integer REF_W = 4;
+  localparam integer REF_W = 5;
   localparam integer EST_SLOTS = 8;
+  // symbols read but not yet released: the read register and output queue (4),
+  // the interpolator's skid (2), its stages up to the read stage (4), its
+  // release register and the one here
+  localparam integer HOLD_DEPTH = 12;
+  localparam integer HOLD_PTR_W = 4;
+  localparam integer HOLD_LEVEL_W = 4;
+  localparam integer HOLD_LAST = HOLD_DEPTH - 1;
+  localparam [HOLD_PTR_W-1:0] HOLD_LAST_PTR = HOLD_LAST[HOLD_PTR_W-1:0];
 
   function crs_group0;
     input [`MQR_SYM_W-1:0] sym;
@@ -192,11 +203,48 @@ module mqr_rb_est_guard #(
     end
   end
 
-  wire [EST_SLOTS-1:0] free_ref = free_entry ? entry_ref_reg[head_idx*EST_SLOTS+:EST_SLOTS] : {EST_SLOTS{1'b0}};
+  wire [EST_SLOTS-1:0] head_ref = entry_ref_reg[head_idx*EST_SLOTS+:EST_SLOTS];
+  wire [EST_SLOTS-1:0] free_ref = (free_entry && free_empty) ? head_ref : {EST_SLOTS{1'b0}};
   wire [EST_SLOTS-1:0] free_self = free_entry ? entry_self_reg[head_idx*EST_SLOTS+:EST_SLOTS] : {EST_SLOTS{1'b0}};
   wire [EST_SLOTS-1:0] alloc_take = alloc ? alloc_self : {EST_SLOTS{1'b0}};
   wire [EST_SLOTS-1:0] alloc_now = alloc ? alloc_ref_now : {EST_SLOTS{1'b0}};
   wire [EST_SLOTS-1:0] alloc_next = alloc ? alloc_ref_next : {EST_SLOTS{1'b0}};
+
+  // references of read symbols, held until the interpolator has read their estimates
+  reg release_reg;
+  reg [HOLD_DEPTH*EST_SLOTS-1:0] hold_ref_reg;
+  reg [HOLD_PTR_W-1:0] hold_wr_reg;
+  reg [HOLD_PTR_W-1:0] hold_rd_reg;
+  reg [HOLD_LEVEL_W-1:0] hold_level_reg;
+
+  wire hold_push = free_entry && !free_empty;
+  wire hold_pop = release_reg && (hold_level_reg != {HOLD_LEVEL_W{1'b0}});
+  wire [EST_SLOTS-1:0] release_ref = hold_pop ? hold_ref_reg[hold_rd_reg*EST_SLOTS+:EST_SLOTS] : {EST_SLOTS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      release_reg    <= 1'b0;
+      hold_wr_reg    <= {HOLD_PTR_W{1'b0}};
+      hold_rd_reg    <= {HOLD_PTR_W{1'b0}};
+      hold_level_reg <= {HOLD_LEVEL_W{1'b0}};
+    end else begin
+      release_reg <= est_release;
+      if (hold_push) begin
+        hold_wr_reg <= (hold_wr_reg == HOLD_LAST_PTR) ? {HOLD_PTR_W{1'b0}} : hold_wr_reg + 1'b1;
+      end
+      if (hold_pop) begin
+        hold_rd_reg <= (hold_rd_reg == HOLD_LAST_PTR) ? {HOLD_PTR_W{1'b0}} : hold_rd_reg + 1'b1;
+      end
+      hold_level_reg <= hold_level_reg + {{(HOLD_LEVEL_W - 1) {1'b0}}, hold_push} -
+          {{(HOLD_LEVEL_W - 1) {1'b0}}, hold_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_push) begin
+      hold_ref_reg[hold_wr_reg*EST_SLOTS+:EST_SLOTS] <= head_ref;
+    end
+  end
 
   // occupants of the estimate slots while their ring entries are unread
   reg [EST_SLOTS-1:0] occ_valid_reg;
@@ -235,7 +283,8 @@ module mqr_rb_est_guard #(
   end
 
   // reference counts per estimate slot: naming the occupant, and naming the next one,
-  // which become references to the occupant when it is taken
+  // which become references to the occupant when it is taken; a read symbol's
+  // references stay in the first count until its release
   reg [EST_SLOTS*REF_W-1:0] ref_now_reg;
   reg [EST_SLOTS*REF_W-1:0] ref_next_reg;
 
@@ -246,7 +295,8 @@ module mqr_rb_est_guard #(
     end else begin
       for (k = 0; k < EST_SLOTS; k = k + 1) begin
         ref_now_reg[k*REF_W+:REF_W] <= (alloc_take[k] ? ref_next_reg[k*REF_W+:REF_W] : ref_now_reg[k*REF_W+:REF_W]) +
-            {{(REF_W - 1) {1'b0}}, alloc_now[k]} - {{(REF_W - 1) {1'b0}}, free_ref[k]};
+            {{(REF_W - 1) {1'b0}}, alloc_now[k]} - {{(REF_W - 1) {1'b0}}, free_ref[k]} -
+            {{(REF_W - 1) {1'b0}}, release_ref[k]};
         ref_next_reg[k*REF_W+:REF_W] <= (alloc_take[k] ? {REF_W{1'b0}} : ref_next_reg[k*REF_W+:REF_W]) +
             {{(REF_W - 1) {1'b0}}, alloc_next[k]};
       end

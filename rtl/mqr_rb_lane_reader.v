@@ -32,6 +32,7 @@ module mqr_rb_lane_reader #(
     input wire [`MQR_SYM_W-1:0] est_done_sym,
     input wire [`MQR_CTX_W-1:0] est_done_ctx,
     input wire [`MQR_EST_SLOT_W-1:0] est_done_slot,
+    input wire est_release,
 
     output wire rd_en,
     output wire rd_bank,
@@ -535,7 +536,9 @@ module mqr_rb_lane_reader #(
       .est_done_slot  (est_done_slot),
       .head_idx       (head_idx),
       .free_entry     (free_entry),
+      .free_empty     (start_empty),
       .head_ready     (head_est_ready),
+      .est_release    (est_release),
       .lane_leading   (lane_leading),
       .lane_last_valid(last_valid_reg),
       .lane_last_sym  (last_sym_reg),

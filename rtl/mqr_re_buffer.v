@@ -35,6 +35,7 @@ module mqr_re_buffer #(
     input wire [NUM_CARRIERS*`MQR_SYM_W-1:0] est_done_sym,
     input wire [NUM_CARRIERS*`MQR_CTX_W-1:0] est_done_ctx,
     input wire [NUM_CARRIERS*`MQR_EST_SLOT_W-1:0] est_done_slot,
+    input wire [NUM_CARRIERS-1:0] est_release,
 
     output wire [NUM_CARRIERS-1:0] m_re_valid,
     input wire [NUM_CARRIERS-1:0] m_re_ready,
@@ -285,6 +286,7 @@ module mqr_re_buffer #(
           .est_done_sym (est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]),
           .est_done_ctx (est_done_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]),
           .est_done_slot(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W]),
+          .est_release  (est_release[c]),
           .rd_en        (rd_en),
           .rd_bank      (rd_bank),
           .rd_addr      (rd_addr),

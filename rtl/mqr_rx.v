@@ -175,6 +175,7 @@ module mqr_rx #(
   wire [    NC*NA*`MQR_RE_W-1:0] est_rd_data;
   wire [   NC*NA*`MQR_EXP_W-1:0] est_rd_exp;
   wire [     NC*`MQR_NOISE_W-1:0] est_rd_noise;
+  wire [                  NC-1:0] est_release;
 
   // re buffer to interpolators
   wire [                             NC-1:0] re_valid;
@@ -538,6 +539,7 @@ module mqr_rx #(
       .est_done_sym (est_done_sym),
       .est_done_ctx (est_done_ctx),
       .est_done_slot(est_done_slot),
+      .est_release  (est_release),
       .m_re_valid   (re_valid),
       .m_re_ready   (re_ready),
       .m_re_data    (re_data),
@@ -614,6 +616,7 @@ module mqr_rx #(
           .est_rd_data  (est_rd_data[c*NA*`MQR_RE_W+:NA*`MQR_RE_W]),
           .est_rd_exp   (est_rd_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W]),
           .est_rd_noise (est_rd_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]),
+          .est_release  (est_release[c]),
           .m_ch_valid   (ch_valid[c]),
           .m_ch_ready   (ch_ready[c]),
           .m_ch_y       (ch_y[c*NA*`MQR_RE_W+:NA*`MQR_RE_W]),

@@ -25,6 +25,8 @@ module mqr_interp_checker #(
     input logic [`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W-1:0] est_rd_addr,
     input logic f_valid_reg,
     input logic f_move,
+    input logic f_last,
+    input logic est_release,
     input logic credit_ok,
     input logic [`MQR_MAX_PORTS*2-1:0] f_used_reg,
     input logic [`MQR_MAX_PORTS*2*`MQR_EST_SLOT_W-1:0] f_slot_reg,
@@ -88,6 +90,13 @@ module mqr_interp_checker #(
   assert property (rd_valid_reg && rd_upper_reg |-> est_rd_exp ==
       est_exp_reg[rd_bracket_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
 
+  // a symbol is released once, in the cycle after its last re leaves the read
+  // stage with every read of that re issued
+  release_after_last :
+  assert property (est_release |-> $past(f_move && f_last && !flush));
+  last_released :
+  assert property (f_move && f_last |=> est_release);
+
   // busy covers every held beat
   busy_covers :
   assert property ((inflight_reg != '0) || m_ch_valid || f_valid_reg |-> ip_busy);
@@ -124,6 +133,8 @@ bind mqr_interp mqr_interp_checker #(
     .est_rd_addr   (est_rd_addr),
     .f_valid_reg   (f_valid_reg),
     .f_move        (f_move),
+    .f_last        (f_side_reg[SIDE_LAST_LSB]),
+    .est_release   (est_release),
     .credit_ok     (credit_ok),
     .f_used_reg    (f_used_reg),
     .f_slot_reg    (f_slot_reg),

@@ -183,3 +183,250 @@ bind mqr_re_buffer mqr_re_buffer_drain_checker #(
     .m_re_valid  (m_re_valid),
     .rb_busy     (rb_busy)
 );
+
+// no CRS symbol's estimates complete in a slot while a symbol that reads the
+// slot's older occupant is unreleased. Symbols are followed from the opening of
+// their ring entry to their release, or to their read when they carry no RE,
+// and their taps are derived from the tag and context (Interpolator, section
+// Taps), not from the estimate guard's counts
+module mqr_re_buffer_estimate_checker (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     clear,
+    input logic                                     cfg_cp_ext,
+    input logic [`MQR_NUM_CTX*`MQR_CTX_FIELD_W-1:0] ctx_table,
+    input logic                                     alloc,
+    input logic [                   `MQR_TAG_W-1:0] ev_tag,
+    input logic                                     free_entry,
+    input logic                                     start_empty,
+    input logic                                     est_done,
+    input logic [                   `MQR_SYM_W-1:0] est_done_sym,
+    input logic [                   `MQR_CTX_W-1:0] est_done_ctx,
+    input logic [              `MQR_EST_SLOT_W-1:0] est_done_slot,
+    input logic                                     est_release
+);
+
+  localparam int CTX_W = `MQR_CTX_FIELD_W;
+  localparam int SLOTS = 8;
+  localparam int NONE = -1;
+  localparam int UNKNOWN = -2;
+
+  typedef struct {
+    int seq;
+    bit freed;
+    int ctx;
+    int sym;
+    int tap_sym[SLOTS];
+    int tap_seq[SLOTS];
+  } symbol_t;
+
+  typedef struct {
+    int slot;
+    int seq;
+    int ctx;
+    int sym;
+  } occupant_t;
+
+  symbol_t symbols[$];
+  occupant_t estimating[$];
+  int occupant_seq[SLOTS];
+  int occupant_ctx[SLOTS];
+  int occupant_sym[SLOTS];
+  int next_seq;
+
+  // crs symbols of a group below nsym, and the estimate slot of ordinal i
+  function automatic int positions(input int group, input bit cp_ext, input int nsym,
+                                   input bit four, output int pos[4]);
+    int all[4];
+    int count;
+    count = 0;
+    if (group == 0) all = cp_ext ? '{0, 3, 6, 9} : '{0, 4, 7, 11};
+    else all = cp_ext ? '{1, 7, 99, 99} : '{1, 8, 99, 99};
+    if (group == 1 && !four) return 0;
+    for (int i = 0; i < 4; i++) begin
+      if (all[i] < nsym) begin
+        pos[count] = all[i];
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int slot_of(input int group, input int ordinal, input int ctx);
+    return 4 * group + ordinal + ((group == 1) ? 2 * (ctx % 2) : 0);
+  endfunction
+
+  function automatic int group_of(input int sym, input bit cp_ext);
+    return (sym == 1 || sym == (cp_ext ? 7 : 8)) ? 1 : 0;
+  endfunction
+
+  function automatic void record(input int k, input int s, input int ctx, input int sym);
+    occupant_seq[k] = s;
+    occupant_ctx[k] = ctx;
+    occupant_sym[k] = sym;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      symbols.delete();
+      estimating.delete();
+      for (int k = 0; k < SLOTS; k++) occupant_seq[k] = NONE;
+      next_seq = 0;
+    end else begin
+      // estimates complete: the occupant, then every unreleased reader of an older one
+      if (est_done) begin
+        int k;
+        int done_seq;
+        k = 4 * group_of(int'(est_done_sym), cfg_cp_ext) + int'(est_done_slot);
+        done_seq = NONE;
+        foreach (estimating[i]) begin
+          if (estimating[i].slot == k && estimating[i].ctx == int'(est_done_ctx) &&
+              estimating[i].sym == int'(est_done_sym)) begin
+            done_seq = estimating[i].seq;
+            estimating.delete(i);
+            break;
+          end
+        end
+        foreach (symbols[i]) begin
+          older_occupant_released :
+          assert (done_seq == NONE || symbols[i].tap_seq[k] < 0 || symbols[i].tap_seq[k] >= done_seq)
+          else
+            $error(
+                "estimates of ctx %0d sym %0d done in slot %0d while ctx %0d sym %0d, which reads sym %0d there, is unreleased",
+                est_done_ctx,
+                est_done_sym,
+                k,
+                symbols[i].ctx,
+                symbols[i].sym,
+                symbols[i].tap_sym[k]
+            );
+        end
+      end
+
+      // the oldest read symbol is released, a symbol with no re leaves at its read
+      if (est_release) begin
+        int found;
+        found = NONE;
+        foreach (symbols[i]) begin
+          if (symbols[i].freed) begin
+            found = i;
+            break;
+          end
+        end
+        release_pending :
+        assert (found != NONE)
+        else $error("est_release with no symbol read and unreleased");
+        if (found != NONE) symbols.delete(found);
+      end
+      if (free_entry) begin
+        foreach (symbols[i]) begin
+          if (!symbols[i].freed) begin
+            if (start_empty) symbols.delete(i);
+            else symbols[i].freed = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // a new ring entry: the slot it takes, then the occupants it reads
+      if (alloc) begin
+        logic [CTX_W-1:0] ctx_fields;
+        symbol_t entry;
+        bit cp_ext;
+        bit four;
+        int nsym;
+        int first_data;
+        int pos[4];
+        int count;
+        int ord[$];
+        entry.seq = next_seq;
+        entry.freed = 1'b0;
+        entry.ctx = int'(`MQR_TAG_CTX(ev_tag));
+        entry.sym = int'(`MQR_TAG_SYM(ev_tag));
+        ctx_fields = ctx_table[entry.ctx*CTX_W+:CTX_W];
+        cp_ext = `MQR_TAG_CPEXT(ev_tag);
+        four = (`MQR_CTX_PORTS(ctx_fields) == `MQR_PORTS_4);
+        nsym = int'(`MQR_CTX_NSYM(ctx_fields));
+        first_data = (`MQR_CTX_CFI(ctx_fields) == 0) ? 1 : int'(`MQR_CTX_CFI(ctx_fields));
+        next_seq++;
+        for (int k = 0; k < SLOTS; k++) begin
+          entry.tap_sym[k] = NONE;
+          entry.tap_seq[k] = NONE;
+        end
+        for (int g = 0; g < 2; g++) begin
+          count = positions(g, cp_ext, nsym, four, pos);
+          for (int i = 0; i < count; i++) begin
+            if (pos[i] == entry.sym) begin
+              occupant_t o;
+              o.slot = slot_of(g, i, entry.ctx);
+              o.seq  = entry.seq;
+              o.ctx  = entry.ctx;
+              o.sym  = entry.sym;
+              estimating.push_back(o);
+              record(o.slot, o.seq, o.ctx, o.sym);
+              foreach (symbols[j]) begin
+                if (symbols[j].ctx == entry.ctx && symbols[j].tap_sym[o.slot] == entry.sym &&
+                    symbols[j].tap_seq[o.slot] == NONE)
+                  symbols[j].tap_seq[o.slot] = entry.seq;
+              end
+            end
+          end
+        end
+        if (entry.sym >= first_data && (|`MQR_CTX_RB(ctx_fields))) begin
+          for (int g = 0; g < 2; g++) begin
+            count = positions(g, cp_ext, nsym, four, pos);
+            ord   = {};
+            if (count == 0) continue;
+            if (count == 1 || entry.sym < pos[0]) begin
+              ord.push_back(0);
+            end else if (entry.sym > pos[count-1]) begin
+              ord.push_back(count - 2);
+              ord.push_back(count - 1);
+            end else begin
+              for (int i = 0; i < count; i++) begin
+                if (pos[i] == entry.sym) begin
+                  ord.push_back(i);
+                end else if (i + 1 < count && pos[i] < entry.sym && entry.sym < pos[i+1]) begin
+                  ord.push_back(i);
+                  ord.push_back(i + 1);
+                end
+              end
+            end
+            foreach (ord[j]) begin
+              int k;
+              k = slot_of(g, ord[j], entry.ctx);
+              entry.tap_sym[k] = pos[ord[j]];
+              if (pos[ord[j]] > entry.sym) begin
+                entry.tap_seq[k] = NONE;
+              end else if (occupant_seq[k] != NONE && occupant_ctx[k] == entry.ctx &&
+                           occupant_sym[k] == pos[ord[j]]) begin
+                entry.tap_seq[k] = occupant_seq[k];
+              end else begin
+                entry.tap_seq[k] = UNKNOWN;
+              end
+            end
+          end
+        end
+        symbols.push_back(entry);
+      end
+    end
+  end
+
+endmodule
+
+bind mqr_rb_lane_reader mqr_re_buffer_estimate_checker u_estimate_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .cfg_cp_ext   (cfg_cp_ext),
+    .ctx_table    (ctx_table),
+    .alloc        (alloc),
+    .ev_tag       (ev_tag),
+    .free_entry   (free_entry),
+    .start_empty  (start_empty),
+    .est_done     (est_done),
+    .est_done_sym (est_done_sym),
+    .est_done_ctx (est_done_ctx),
+    .est_done_slot(est_done_slot),
+    .est_release  (est_release)
+);

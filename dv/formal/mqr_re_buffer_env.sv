@@ -26,8 +26,10 @@ module mqr_re_buffer_env #(
     input logic [              `MQR_EST_SLOT_W-1:0] est_done_slot,
     input logic                                     m_re_valid,
     input logic                                     m_re_ready,
+    input logic                                     m_re_last,
     input logic                                     m_re_eos,
     input logic [                   `MQR_TAG_W-1:0] m_re_tag,
+    input logic                                     est_release,
     input logic                                     watch_write,
     input logic [                   `MQR_ANT_W-1:0] watch_ant,
     input logic                                     w_bank,
@@ -225,6 +227,21 @@ module mqr_re_buffer_env #(
   m_done :
   assume property (@(posedge clk) !est_done || done_ok);
 
+  // interpolator: one release per symbol whose last beat has left, in order,
+  // with at most seven symbols between that beat and the release
+  logic [3:0] unreleased;
+  wire last_leaves = m_re_valid && m_re_ready && m_re_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) unreleased <= '0;
+    else unreleased <= unreleased + 4'(last_leaves) - 4'(est_release);
+  end
+
+  m_release :
+  assume property (@(posedge clk) !est_release || unreleased != 4'd0);
+  m_release_room :
+  assume property (@(posedge clk) !last_leaves || unreleased < 4'd7);
+
   // the word the port checker follows is the one kept by the watched address
   // of its antenna's and bank's store
   m_watch_word: assume property (@(posedge clk) !watch_write || ram_watch_write[{watch_ant[0], w_bank}]);
@@ -255,8 +272,10 @@ bind mqr_re_buffer mqr_re_buffer_env #(
     .est_done_slot(est_done_slot[0+:`MQR_EST_SLOT_W]),
     .m_re_valid   (m_re_valid[0]),
     .m_re_ready   (m_re_ready[0]),
+    .m_re_last    (m_re_last[0]),
     .m_re_eos     (m_re_eos[0]),
     .m_re_tag     (m_re_tag[0+:`MQR_TAG_W]),
+    .est_release  (est_release[0]),
     .watch_write  (u_ports_checker.g_carrier[0].u_port_checker.w1_write),
     .watch_ant    (u_ports_checker.watch_ant),
     .w_bank       (w_bank),

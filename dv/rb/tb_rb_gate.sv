@@ -2,8 +2,10 @@
 
 // RE buffer at its ports with 1.4 MHz symbols: an FFT that takes every free
 // slot, a CRS estimator that answers each CRS symbol after a random delay, and
-// a sink with a random ready. Expected REs and the estimates each symbol waits
-// for follow the specification, not the design.
+// an interpolator that holds six beats and releases each symbol after its last
+// beat, at a random rate. Expected REs, the estimates each symbol waits for and
+// the releases each CRS symbol waits for follow the specification, not the
+// design.
 module tb_rb_gate;
 
   parameter int NA = 2;
@@ -49,6 +51,7 @@ module tb_rb_gate;
   logic [`MQR_SYM_W-1:0] est_done_sym = '0;
   logic [`MQR_CTX_W-1:0] est_done_ctx = '0;
   logic [`MQR_EST_SLOT_W-1:0] est_done_slot = '0;
+  logic est_release = 1'b0;
 
   logic m_re_valid;
   logic m_re_ready = 1'b0;
@@ -93,6 +96,7 @@ module tb_rb_gate;
       .est_done_sym (est_done_sym),
       .est_done_ctx (est_done_ctx),
       .est_done_slot(est_done_slot),
+      .est_release  (est_release),
       .m_re_valid   (m_re_valid),
       .m_re_ready   (m_re_ready),
       .m_re_data    (m_re_data),
@@ -139,6 +143,10 @@ module tb_rb_gate;
     int drain_at;
     int gap_max;
     int full_sym;
+    int hold_subframe;
+    int hold_sym;
+    int hold_cycles;
+    int reuse_sym;
   } scenario_t;
 
   scenario_t sc;
@@ -240,6 +248,78 @@ module tb_rb_gate;
     return (r * 16 + sf) * 16 + sym;
   endfunction
 
+  // estimate slots that a data symbol reads, 4 per group, and the crs symbol it
+  // reads in each (section Taps of the interpolator)
+  function automatic void taps_of(input int ctx, input int sym, output int slots[$], output int taps[$]);
+    slots = {};
+    taps  = {};
+    for (int g = 0; g < 2; g++) begin
+      int pos[$];
+      int ord[$];
+      int n;
+      if (g == 1 && sc.ports[ctx] != 4) continue;
+      crs_positions(g, sc.cp_ext, sc.nsym[ctx], pos);
+      n = pos.size();
+      if (n == 0) continue;
+      if (n == 1 || sym < pos[0]) begin
+        ord.push_back(0);
+      end else if (sym > pos[n-1]) begin
+        ord.push_back(n - 2);
+        ord.push_back(n - 1);
+      end else begin
+        for (int i = 0; i < n; i++) begin
+          if (pos[i] == sym) begin
+            ord.push_back(i);
+          end else if (i + 1 < n && pos[i] < sym && sym < pos[i+1]) begin
+            ord.push_back(i);
+            ord.push_back(i + 1);
+          end
+        end
+      end
+      foreach (ord[j]) begin
+        slots.push_back(4 * g + ord[j] + ((g == 1) ? 2 * (ctx % 2) : 0));
+        taps.push_back(pos[ord[j]]);
+      end
+    end
+  endfunction
+
+  // data symbols from their first bin until their release
+  typedef struct {
+    int key;
+    int sf;
+    int sym;
+    int slots[$];
+    int taps[$];
+  } reader_t;
+
+  reader_t readers[$];
+  longint release_time[int];
+  int reuse_checks = 0;
+  int waiting_key = -1;
+
+  function automatic bit released(input int key);
+    return release_time.exists(key) && release_time[key] < cycle;
+  endfunction
+
+  // a crs symbol is taken only when no unreleased symbol reads the older
+  // occupant of its estimate slot (RE buffer, section Estimate guard)
+  function automatic void check_reuse(input int ctx, input int sf, input int sym);
+    int slot;
+    slot = -1;
+    if (is_crs(0, sc.cp_ext, sc.nsym[ctx], sc.ports[ctx], sym)) slot = est_slot_of(ctx, sym);
+    else if (is_crs(1, sc.cp_ext, sc.nsym[ctx], sc.ports[ctx], sym)) slot = 4 + est_slot_of(ctx, sym);
+    if (slot < 0) return;
+    reuse_checks++;
+    foreach (readers[i]) begin
+      if (released(readers[i].key)) continue;
+      foreach (readers[i].slots[j]) begin
+        check(readers[i].slots[j] != slot || (readers[i].sf == sf && readers[i].taps[j] == sym), $sformatf(
+              "sf %0d sym %0d taken into estimate slot %0d while sf %0d sym %0d, unreleased, reads sym %0d there",
+              sf, sym, slot, readers[i].sf, readers[i].sym, readers[i].taps[j]));
+      end
+    end
+  endfunction
+
   // expected output: symbols with data REs and tokens, in order
   typedef struct {
     bit token;
@@ -281,8 +361,21 @@ module tb_rb_gate;
     building.sf = sf;
     building.sym = sym;
     data_scs(ctx, sf, sym, building.scs);
+    if (building.scs.size() != 0) begin
+      reader_t r;
+      r.key = key_of(run, sf, sym);
+      r.sf  = sf;
+      r.sym = sym;
+      taps_of(ctx, sym, r.slots, r.taps);
+      readers.push_back(r);
+    end
     for (int a = 0; a < NA; a++) begin
+      if (a == 0) waiting_key = key_of(run, sf, sym);
       while (!rb_slot_free[a]) @(posedge clk);
+      if (a == 0) begin
+        waiting_key = -1;
+        check_reuse(ctx, sf, sym);
+      end
       fft_slot_take[a] <= 1'b1;
       @(posedge clk);
       fft_slot_take[a] <= 1'b0;
@@ -381,13 +474,56 @@ module tb_rb_gate;
     end
   end
 
-  // a sink with a random ready and a stall
+  // interpolator: its skid and stages up to the read stage hold six beats, a
+  // beat leaves the read stage at the sink's rate, and a symbol is released in
+  // the cycle after its last beat leaves. A stall stops the input and the read
+  // stage, a hold only the read stage
+  localparam int IP_BEATS = 6;
+
+  typedef struct {
+    bit last;
+    int key;
+  } ip_beat_t;
+
+  ip_beat_t ip_pipe[$];
   longint stall_from = 0;
   longint stall_until = 0;
+  longint hold_until = 0;
+  int hold_key = -1;
+  int hold_waiting = -1;
+  longint hold_released = 0;
   wire [3:0] ring_used;
+
   always @(posedge clk) begin
-    if (cycle >= stall_from && cycle < stall_until) m_re_ready <= 1'b0;
-    else m_re_ready <= ($urandom_range(0, 99) < sc.ready_pct);
+    bit stalled;
+    stalled = cycle >= stall_from && cycle < stall_until;
+    est_release <= 1'b0;
+    if (!cfg_input_en) begin
+      ip_pipe.delete();
+      readers.delete();
+    end else begin
+      if (m_re_valid && m_re_ready && `MQR_TAG_EPOCH(m_re_tag) == cfg_epoch) begin
+        ip_beat_t b;
+        b.last = m_re_last;
+        b.key  = key_of(run, int'(`MQR_TAG_SF(m_re_tag)), int'(`MQR_TAG_SYM(m_re_tag)));
+        ip_pipe.push_back(b);
+        if (b.last && b.key == hold_key) hold_until = cycle + 64'(sc.hold_cycles);
+      end
+      if (ip_pipe.size() != 0 && cycle >= hold_until && !stalled && $urandom_range(0, 99) < sc.ready_pct) begin
+        ip_beat_t b;
+        b = ip_pipe.pop_front();
+        if (b.last) begin
+          est_release <= 1'b1;
+          release_time[b.key] = cycle + 1;
+          if (b.key == hold_key) begin
+            hold_waiting  = waiting_key;
+            hold_released = cycle + 1;
+          end
+        end
+      end
+      while (readers.size() != 0 && released(readers[0].key)) void'(readers.pop_front());
+    end
+    m_re_ready <= (ip_pipe.size() < IP_BEATS) && !stalled;
   end
 
   // output check
@@ -499,6 +635,9 @@ module tb_rb_gate;
     int drain_bin;
     sc = s;
     run++;
+    hold_key = (s.hold_sym >= 0) ? key_of(run, (s.first_sf + s.hold_subframe) % 10, s.hold_sym) : -1;
+    hold_waiting = -1;
+    reuse_checks = 0;
     last_slot_syms.delete();
     boundary_held = 0;
     estimated_unread_max = 0;
@@ -554,9 +693,19 @@ module tb_rb_gate;
         send_token(ctx, sf);
       end
     end
-    while (expected.size() != 0) @(posedge clk);
+    while (expected.size() != 0 || ip_pipe.size() != 0) @(posedge clk);
     repeat (20) @(posedge clk);
     check(!rb_busy, $sformatf("%s: busy after its last beat", s.name));
+    check(readers.size() == 0, $sformatf("%s: %0d symbols never released", s.name, readers.size()));
+    if (s.hold_sym >= 0) begin
+      int reuse_key;
+      reuse_key = key_of(run, (s.first_sf + s.hold_subframe + 1) % 10, s.reuse_sym);
+      check(hold_waiting == reuse_key, $sformatf(
+            "%s: the fft was not waiting to take symbol %0d of the next subframe at the release", s.name, s.reuse_sym));
+      check(release_time.exists(reuse_key), $sformatf("%s: symbol %0d never released", s.name, s.reuse_sym));
+      $display("%s: sf %0d sym %0d released at cycle %0d after a hold of %0d cycles, with the fft waiting on the symbol %0d after it",
+               s.name, (s.first_sf + s.hold_subframe) % 10, s.hold_sym, hold_released, s.hold_cycles, s.reuse_sym);
+    end
     if (s.full_sym >= 0) begin
       int full_syms[$];
       foreach (last_slot_syms[k]) full_syms.push_back(k);
@@ -565,8 +714,8 @@ module tb_rb_gate;
       $display("%s: symbols written into the last free slot: %p", s.name, full_syms);
     end
     $display(
-        "%s: done at cycle %0d, %0d symbols and %0d tokens out, %0d waits for a later crs symbol, %0d subframe starts behind unread symbols, at most %0d estimates waiting",
-        s.name, cycle, symbols_done, tokens_done, waits_beyond, boundary_held, estimated_unread_max);
+        "%s: done at cycle %0d, %0d symbols and %0d tokens out, %0d waits for a later crs symbol, %0d subframe starts behind unread symbols, at most %0d estimates waiting, %0d crs takes checked against releases",
+        s.name, cycle, symbols_done, tokens_done, waits_beyond, boundary_held, estimated_unread_max, reuse_checks);
     cfg_input_en <= 1'b0;
     repeat (10) @(posedge clk);
   endtask
@@ -591,6 +740,10 @@ module tb_rb_gate;
     s.drain_at = -1;
     s.gap_max = 20;
     s.full_sym = -1;
+    s.hold_subframe = 0;
+    s.hold_sym = -1;
+    s.hold_cycles = 0;
+    s.reuse_sym = -1;
     return s;
   endfunction
 
@@ -665,6 +818,16 @@ module tb_rb_gate;
     s.done_min = 1500;
     s.done_max = 2500;
     s.full_sym = 7;
+    run_scenario(s);
+
+    // the last beats of symbol 13 wait in the interpolator for 20,000 cycles:
+    // symbol 7 of the next subframe refills the estimate slot of symbol 7,
+    // which symbol 13 extrapolates from, and must wait for the release
+    s = base("release_hold", 1'b0, 1, 1);
+    s.subframes = 2;
+    s.hold_sym = 13;
+    s.hold_cycles = 20000;
+    s.reuse_sym = 7;
     run_scenario(s);
 
     // shorter downlink parts: symbol 8 is past the last group 1 symbol, and
