@@ -310,6 +310,7 @@ module mqr_interp #(
 
   // read stage
   wire f_move;
+  wire f_reads_done;
   wire f_ready = !f_valid_reg || f_move;
   wire p2_ready = !p2_valid_reg || f_ready;
   wire p1_ready = !p1_valid_reg || p2_ready;
@@ -337,6 +338,7 @@ module mqr_interp #(
       .f_closes    (f_side_reg[SIDE_LAST_LSB] || f_side_reg[SIDE_EOS_LSB]),
       .f_credit    (credit_ok),
       .f_move      (f_move),
+      .f_reads_done(f_reads_done),
       .est_rd_en   (est_rd_en),
       .est_rd_addr (est_rd_addr),
       .est_rd_data (est_rd_data),
@@ -418,14 +420,23 @@ module mqr_interp #(
       .alpha(rom_alpha)
   );
 
-  // a symbol's estimates are read once its last re leaves the read stage
-  reg est_release_reg;
+  // release of a symbol's estimates, once the last read of its last re is
+  // issued; that re may still wait in the read stage for a credit
+  reg  est_release_reg;
+  reg  release_sent_reg;
+  wire release_now = f_reads_done && f_side_reg[SIDE_LAST_LSB] && !release_sent_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      est_release_reg <= 1'b0;
+    if (!rst_n || flush) begin
+      est_release_reg  <= 1'b0;
+      release_sent_reg <= 1'b0;
     end else begin
-      est_release_reg <= f_move && f_side_reg[SIDE_LAST_LSB];
+      est_release_reg <= release_now;
+      if (f_move) begin
+        release_sent_reg <= 1'b0;
+      end else if (release_now) begin
+        release_sent_reg <= 1'b1;
+      end
     end
   end
 

@@ -15,6 +15,7 @@ module mqr_ip_fetch #(
     input wire f_closes,
     input wire f_credit,
     output wire f_move,
+    output wire f_reads_done,
 
     output wire est_rd_en,
     output wire [`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W-1:0] est_rd_addr,
@@ -69,6 +70,7 @@ module mqr_ip_fetch #(
 
   // the fifo credit gates only the move, so reads go out while it waits
   assign f_move = f_valid && pending_le1 && f_credit && !flush;
+  assign f_reads_done = f_valid && pending_le1 && !flush;
 
   // lowest pending read
   reg [ NUM_READS-1:0] grant;

@@ -26,6 +26,8 @@ module mqr_interp_checker #(
     input logic f_valid_reg,
     input logic f_move,
     input logic f_last,
+    input logic f_reads_done,
+    input logic release_now,
     input logic est_release,
     input logic credit_ok,
     input logic [`MQR_MAX_PORTS*2-1:0] f_used_reg,
@@ -90,12 +92,19 @@ module mqr_interp_checker #(
   assert property (rd_valid_reg && rd_upper_reg |-> est_rd_exp ==
       est_exp_reg[rd_bracket_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
 
-  // a symbol is released once, in the cycle after its last re leaves the read
-  // stage with every read of that re issued
-  release_after_last :
-  assert property (est_release |-> $past(f_move && f_last && !flush));
+  // a symbol is released once, in the cycle after the last read of its last re
+  // is issued, and before that re leaves the read stage
+  int releases_ahead;
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) releases_ahead <= 0;
+    else releases_ahead <= releases_ahead + int'(release_now) - int'(f_move && f_last);
+  end
+  release_after_reads :
+  assert property (est_release |-> $past(f_valid_reg && f_last && f_reads_done && !flush));
+  release_once :
+  assert property (releases_ahead == 0 || releases_ahead == 1);
   last_released :
-  assert property (f_move && f_last |=> est_release);
+  assert property (f_move && f_last |-> releases_ahead == 1 || release_now);
 
   // busy covers every held beat
   busy_covers :
@@ -134,6 +143,8 @@ bind mqr_interp mqr_interp_checker #(
     .f_valid_reg   (f_valid_reg),
     .f_move        (f_move),
     .f_last        (f_side_reg[SIDE_LAST_LSB]),
+    .f_reads_done  (f_reads_done),
+    .release_now   (release_now),
     .est_release   (est_release),
     .credit_ok     (credit_ok),
     .f_used_reg    (f_used_reg),
