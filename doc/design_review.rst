@@ -304,3 +304,22 @@ the specification as built, in the same way.
        a port's two time neighbours sit in different banks.
      - ``interp_unit`` (one RE per 2.66 cycles with four ports and two
        taps); ``make pnr`` of the CRS estimator
+   * - One port, normal CP, and an LLR sink that stalls for about 0.57 ms
+       while the last beats of symbol 13 wait in the RE buffer's output queue
+       and the interpolator's input. The estimate guard dropped a symbol's
+       references at its last read, so the carrier's next eight symbols enter
+       the buffer, and symbol 7 of the next subframe, which refills the
+       estimate slot that symbols 12 and 13 extrapolate from, is estimated
+       into the store before the waiting beats read it. They are equalized
+       with the wrong channel.
+     - high
+     - The interpolator pulses ``est_release`` once it has issued the last
+       estimate read of a symbol's last RE. The guard keeps the references of
+       each read symbol with data REs in a queue of 12, sized from the places
+       a read but unreleased symbol can occupy, and subtracts them at the
+       release. A symbol with no data REs still drops its references at its
+       read.
+     - ``rb_gate_unit`` (``release_hold``, and every CRS take checked against
+       the releases in every scenario); the bound checker
+       ``mqr_re_buffer_estimate_checker`` in every test; top level:
+       ``gating_1port``, ``gating_4port``

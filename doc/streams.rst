@@ -133,7 +133,10 @@ low), ``est_rd_exp`` and ``est_rd_noise`` are valid three cycles after
 ``est_rd_en`` (the read latency, fixed), and hold until the next read
 returns. A read can be issued every cycle. ``est_done`` pulses when the
 estimates of a CRS symbol are complete for every antenna, with its symbol,
-context and slot.
+context and slot. ``est_release`` of a lane pulses once per symbol with data
+REs, in symbol order, in the cycle after the lane's interpolator has issued
+the last estimate read of the symbol, and goes to the RE buffer, which may
+then let the symbol's estimate slots be refilled.
 
 Drain
 -----

@@ -1006,7 +1006,9 @@ antenna 0. A context is in use from the first bin of its subframe until its
 token leaves ``m_re``, and its fields do not change while it is in use. The
 CRS estimator pulses ``est_done`` for each CRS symbol, with the slot of its
 own rule, at any time after both antennas have written it and in symbol
-order. The input enable, epoch, cell ID, CP and duplex mode do not change.
+order. The interpolator pulses ``est_release`` only while a symbol whose last
+beat has left ``m_re`` is unreleased, and takes no last beat while seven are.
+The input enable, epoch, cell ID, CP and duplex mode do not change.
 
 The output of the ramp removal is cut free, because the model checks its
 arithmetic in simulation, and the proof follows the stored word from the
@@ -1054,7 +1056,8 @@ symbol (at most 10), and the wait counter plus that bound never exceeds 24.
 
 ``re_bounded`` still checks every rule to 20 cycles from reset, with the
 reader's own estimate guard and count and without the further constraints
-above. ``re_count`` and ``re_order`` run on bitwuzla, which took 125 s and
+above. The lane reader's ``est_release`` is a free input in these tasks, and
+a pulse with no held references is ignored by the guard. ``re_count`` and ``re_order`` run on bitwuzla, which took 125 s and
 89 s of processor time for them against 666 s and 404 s on yices, and the
 other tasks keep yices, because bitwuzla was not faster there. The RE buffer
 tasks took, each run alone by the command of its ``make formal-`` target on

@@ -33,6 +33,7 @@ port                       dir    description
                                   after ``est_rd_en``
 ``est_rd_exp``             in     estimate exponent of each antenna
 ``est_rd_noise``           in     noise variance of the CRS symbol
+``est_release``            out    the estimates of a symbol have been read
 ``m_ch_*``                 out    ``ch`` stream (see the internal streams)
 ``ip_busy``                out    the unit holds work of the carrier
 ========================== ====== =================================================
@@ -313,6 +314,38 @@ RE of a symbol with four ports and two taps needs 16 reads. Inside a fully
 allocated symbol, the brackets of the two taps of a port move at
 subcarriers three apart, so with four ports and two taps four of every six
 REs need no read and the other two need four each.
+
+Estimate release
+----------------
+
+``est_release`` tells the RE buffer that the unit has issued every estimate
+read of a symbol, so that the estimate slots the symbol reads may be
+refilled (RE buffer, section Estimate guard). It is high for one cycle, in
+the cycle after the last read of the symbol's last RE (the beat accepted with
+``s_re_last``) is issued. When that RE needs no read, because its brackets
+are already loaded, the pulse comes in the cycle after the RE reaches the
+read stage. Reads are issued in beat order, so no read of the symbol follows
+the pulse. The pulse comes once per symbol and in symbol order, also when
+the RE waits in the read stage for an output FIFO credit.
+
+No other beat gives a pulse:
+
+* An end-of-subframe token gives none.
+* A symbol with no data REs sends no beat and gets none. The RE buffer drops
+  its references when it reads it.
+* A beat dropped as stale at the input, or flushed from the pipeline by an
+  epoch change, gives none. A pulse already due in the cycle of the epoch
+  change still appears, and the RE buffer, which clears the carrier's guard
+  in that cycle, ignores it.
+
+The pulse does not wait for the read data, which returns three cycles after
+each read. A slot freed by the release is written again only after the FFT
+has taken the CRS symbol that reuses it and that symbol's CRS REs have
+reached the CRS estimator, at least a symbol of FFT output later.
+
+The bound checker asserts that every pulse follows a cycle in which the read
+stage held a last RE with all its reads issued, and that every last RE is
+released exactly once, no later than the cycle it leaves the read stage.
 
 Flow control, drain and latency
 -------------------------------
