@@ -135,8 +135,8 @@ returns. A read can be issued every cycle. ``est_done`` pulses when the
 estimates of a CRS symbol are complete for every antenna, with its symbol,
 context and slot. ``est_release`` of a lane pulses once per symbol with data
 REs, in symbol order, in the cycle after the lane's interpolator has issued
-the last estimate read of the symbol, and goes to the RE buffer, which may
-then let the symbol's estimate slots be refilled.
+every estimate read of the symbol, and goes to the RE buffer, which may then
+let the estimate slots that the symbol reads be refilled.
 
 Drain
 -----

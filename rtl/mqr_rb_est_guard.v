@@ -219,7 +219,17 @@ module mqr_rb_est_guard #(
 
   wire hold_push = free_entry && !free_empty;
   wire hold_pop = release_reg && (hold_level_reg != {HOLD_LEVEL_W{1'b0}});
-  wire [EST_SLOTS-1:0] release_ref = hold_pop ? hold_ref_reg[hold_rd_reg*EST_SLOTS+:EST_SLOTS] : {EST_SLOTS{1'b0}};
+  reg [EST_SLOTS-1:0] release_ref;
+  integer h;
+
+  always @(*) begin
+    release_ref = {EST_SLOTS{1'b0}};
+    for (h = 0; h < HOLD_DEPTH; h = h + 1) begin
+      if (hold_pop && (hold_rd_reg == h[HOLD_PTR_W-1:0])) begin
+        release_ref = hold_ref_reg[h*EST_SLOTS+:EST_SLOTS];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -241,8 +251,10 @@ module mqr_rb_est_guard #(
   end
 
   always @(posedge clk) begin
-    if (hold_push) begin
-      hold_ref_reg[hold_wr_reg*EST_SLOTS+:EST_SLOTS] <= head_ref;
+    for (h = 0; h < HOLD_DEPTH; h = h + 1) begin
+      if (hold_push && (hold_wr_reg == h[HOLD_PTR_W-1:0])) begin
+        hold_ref_reg[h*EST_SLOTS+:EST_SLOTS] <= head_ref;
+      end
     end
   end
 
