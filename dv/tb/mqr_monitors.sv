@@ -1483,6 +1483,13 @@ module mqr_monitors
   logic [NA*`MQR_EXP_W-1:0] est_model_exp[NC][4][4];
   logic [`MQR_NOISE_W-1:0] est_model_noise[NC][4][4];
   bit est_model_valid[NC][4][4];
+  // the CRS symbol whose estimates the model of a slot holds, and the model it replaced,
+  // which the last REs of the subframe before may still name; -1 for none
+  int est_model_owner[NC][4][4];
+  logic [NA*`MQR_RE_W-1:0] est_prev[NC][4][4][200];
+  logic [NA*`MQR_EXP_W-1:0] est_prev_exp[NC][4][4];
+  logic [`MQR_NOISE_W-1:0] est_prev_noise[NC][4][4];
+  int est_prev_owner[NC][4][4];
 
   logic [NA*`MQR_RE_W-1:0] est_seen[NC][4][4][200];
   logic [NA*`MQR_EXP_W-1:0] est_seen_exp[NC][4][4];
@@ -1495,6 +1502,25 @@ module mqr_monitors
   localparam integer EST_RD_LATENCY = 3;
   logic [NC-1:0] est_rd_pending[EST_RD_LATENCY];
   logic [EST_ADDR_W-1:0] est_rd_addr_q[EST_RD_LATENCY][NC];
+
+  function automatic int crs_key(input int epoch, input int ctx, input int sf, input int sym);
+    return (epoch << 12) | (ctx << 8) | (sf << 4) | sym;
+  endfunction
+
+  function automatic string crs_name(input int key);
+    if (key < 0) return "none";
+    return $sformatf("epoch %0d ctx %0d sf %0d sym %0d", (key >> 12) & 1, (key >> 8) & 3, (key >> 4) & 15, key & 15);
+  endfunction
+
+  function automatic void est_forget(input int c);
+    for (int p = 0; p < 4; p++)
+      for (int s = 0; s < 4; s++) begin
+        est_model_valid[c][p][s] = 0;
+        est_model_owner[c][p][s] = -1;
+        est_prev_owner[c][p][s] = -1;
+        for (int m = 0; m < 200; m++) est_seen_valid[c][p][s][m] = 0;
+      end
+  endfunction
 
   task automatic crs_take();
     int carrier;
@@ -1588,6 +1614,14 @@ module mqr_monitors
 
     for (int a = 0; a < NA; a++) exps[a*`MQR_EXP_W+:`MQR_EXP_W] = symbol.exp[a][`MQR_EXP_W-1:0];
     for (int p = 2 * symbol.group; p < 2 * symbol.group + 2; p++) begin
+      if (est_model_owner[c][p][slot] >= 0) begin
+        for (int m = 0; m < 200; m++) est_prev[c][p][slot][m] = est_model[c][p][slot][m];
+        est_prev_exp[c][p][slot] = est_model_exp[c][p][slot];
+        est_prev_noise[c][p][slot] = est_model_noise[c][p][slot];
+      end
+      est_prev_owner[c][p][slot] = est_model_owner[c][p][slot];
+      est_model_owner[c][p][slot] = crs_key(tag_epoch(symbol.tag), tag_ctx(symbol.tag), tag_sf(symbol.tag),
+                                            tag_sym(symbol.tag));
       for (int m = 0; m < 2 * symbol.nrb; m++)
         for (int a = 0; a < NA; a++)
           est_model[c][p][slot][m][a*`MQR_RE_W+:`MQR_RE_W] =
@@ -1643,21 +1677,13 @@ module mqr_monitors
       for (int c = 0; c < NC; c++) begin
         crs_symbols[c].delete();
         mqr_dpi_crs_clear(c);
-        for (int p = 0; p < 4; p++)
-          for (int s = 0; s < 4; s++) begin
-            est_model_valid[c][p][s] = 0;
-            for (int m = 0; m < 200; m++) est_seen_valid[c][p][s][m] = 0;
-          end
+        est_forget(c);
       end
     end else begin
       for (int c = 0; c < NC; c++)
         if (carrier_clear[c]) begin
           mqr_dpi_crs_clear(c);
-          for (int p = 0; p < 4; p++)
-            for (int s = 0; s < 4; s++) begin
-              est_model_valid[c][p][s] = 0;
-              for (int m = 0; m < 200; m++) est_seen_valid[c][p][s][m] = 0;
-            end
+          est_forget(c);
         end
       for (int c = 0; c < NC; c++) if (est_rd_pending[EST_RD_LATENCY-1][c]) crs_check_read(c);
       if (enabled[U_CRS]) begin
@@ -1717,6 +1743,7 @@ module mqr_monitors
     int cell_id;
     int nsym;
     int noise_slot;
+    logic [`MQR_NOISE_W-1:0] noise_expected;
     bit missing;
     tag = ch_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
     if (stale(c, tag_epoch(tag))) return;
@@ -1745,6 +1772,7 @@ module mqr_monitors
     cell_id = int'(cfg_cell_id[c*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]);
     missing = 0;
     noise_slot = 0;
+    noise_expected = '0;
     for (int i = 0; i < 32; i++) begin
       exp[i] = 0;
       h0_re[i] = 0;
@@ -1766,29 +1794,72 @@ module mqr_monitors
       for (int t = 0; t < taps; t++) begin
         int slot;
         int m;
+        int named;
+        logic [NA*`MQR_RE_W-1:0] lower_all;
+        logic [NA*`MQR_RE_W-1:0] upper_all;
+        logic [NA*`MQR_EXP_W-1:0] exp_all;
         slot = (tap_slot >> (8 * t)) & 'hFF;
         m = mqr_dpi_interp_m(p, cell_id, tag_cpext(beat.tag), (tap_sym >> (8 * t)) & 'hFF,
                              int'(`MQR_CTX_BW(ctx)), beat.sc);
+        named = crs_key(tag_epoch(beat.tag), tag_ctx(beat.tag), tag_sf(beat.tag), (tap_sym >> (8 * t)) & 'hFF);
         if (m < 0 || m + 1 >= 200 || !est_seen_valid[c][p][slot][m] ||
             !est_seen_valid[c][p][slot][m+1]) begin
           missing = 1;
           fail(U_IP, transactions[U_IP], $sformatf(
                "sym %0d sc %0d port %0d tap %0d slot %0d: estimates m %0d and %0d were never read",
                tag_sym(beat.tag), beat.sc, p, t, slot, m, m + 1));
-        end else begin
-          for (int a = 0; a < NA; a++) begin
-            logic [`MQR_RE_W-1:0] lower;
-            logic [`MQR_RE_W-1:0] upper;
-            int i;
-            i = a * 8 + p * 2 + t;
-            lower = est_seen[c][p][slot][m][a*`MQR_RE_W+:`MQR_RE_W];
-            upper = est_seen[c][p][slot][m+1][a*`MQR_RE_W+:`MQR_RE_W];
-            exp[i] = sext(64'(est_seen_exp[c][p][slot][a*`MQR_EXP_W+:`MQR_EXP_W]), `MQR_EXP_W);
-            h0_re[i] = re_i(lower);
-            h0_im[i] = re_q(lower);
-            h1_re[i] = re_i(upper);
-            h1_im[i] = re_q(upper);
+          continue;
+        end
+        lower_all = est_seen[c][p][slot][m];
+        upper_all = est_seen[c][p][slot][m+1];
+        exp_all = est_seen_exp[c][p][slot];
+        // the channel is expected from the estimates of the CRS symbol that the tap names,
+        // which the slot may no longer hold when the RE leaves
+        if (enabled[U_CRS]) begin
+          if (est_model_owner[c][p][slot] == named) begin
+            lower_all = est_model[c][p][slot][m];
+            upper_all = est_model[c][p][slot][m+1];
+            exp_all = est_model_exp[c][p][slot];
+            if (p == 0 && t == 0) noise_expected = est_model_noise[c][p][slot];
+          end else if (est_prev_owner[c][p][slot] == named) begin
+            lower_all = est_prev[c][p][slot][m];
+            upper_all = est_prev[c][p][slot][m+1];
+            exp_all = est_prev_exp[c][p][slot];
+            if (p == 0 && t == 0) noise_expected = est_prev_noise[c][p][slot];
+          end else begin
+            missing = 1;
+            fail(U_IP, transactions[U_IP], $sformatf(
+                 "sym %0d sc %0d port %0d tap %0d slot %0d: the model holds no estimates of %s (slot holds %s, before it %s)",
+                 tag_sym(beat.tag), beat.sc, p, t, slot, crs_name(named), crs_name(est_model_owner[c][p][slot]),
+                 crs_name(est_prev_owner[c][p][slot])));
+            continue;
           end
+          `MON_CHECK(U_IP, transactions[U_IP], $sformatf(
+                     "sym %0d sc %0d port %0d tap %0d slot %0d: estimate m %0d of %s as read",
+                     tag_sym(beat.tag), beat.sc, p, t, slot, m, crs_name(named)), lower_all,
+                     est_seen[c][p][slot][m]);
+          `MON_CHECK(U_IP, transactions[U_IP], $sformatf(
+                     "sym %0d sc %0d port %0d tap %0d slot %0d: estimate m %0d of %s as read",
+                     tag_sym(beat.tag), beat.sc, p, t, slot, m + 1, crs_name(named)), upper_all,
+                     est_seen[c][p][slot][m+1]);
+          `MON_CHECK(U_IP, transactions[U_IP], $sformatf(
+                     "sym %0d sc %0d port %0d tap %0d slot %0d: estimate exponents of %s as read",
+                     tag_sym(beat.tag), beat.sc, p, t, slot, crs_name(named)), exp_all, est_seen_exp[c][p][slot]);
+        end else if (p == 0 && t == 0) begin
+          noise_expected = est_seen_noise[c][0][noise_slot];
+        end
+        for (int a = 0; a < NA; a++) begin
+          logic [`MQR_RE_W-1:0] lower;
+          logic [`MQR_RE_W-1:0] upper;
+          int i;
+          i = a * 8 + p * 2 + t;
+          lower = lower_all[a*`MQR_RE_W+:`MQR_RE_W];
+          upper = upper_all[a*`MQR_RE_W+:`MQR_RE_W];
+          exp[i] = sext(64'(exp_all[a*`MQR_EXP_W+:`MQR_EXP_W]), `MQR_EXP_W);
+          h0_re[i] = re_i(lower);
+          h0_im[i] = re_q(lower);
+          h1_re[i] = re_i(upper);
+          h1_im[i] = re_q(upper);
         end
       end
     end
@@ -1813,8 +1884,7 @@ module mqr_monitors
                    re_pack(out_re[a*4+p], out_im[a*4+p]),
                    ch_h[((c*NA+a)*`MQR_MAX_PORTS+p)*`MQR_RE_W+:`MQR_RE_W]);
     end
-    `MON_CHECK(U_IP, transactions[U_IP], "noise", est_seen_noise[c][0][noise_slot],
-               ch_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]);
+    `MON_CHECK(U_IP, transactions[U_IP], "noise", noise_expected, ch_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]);
       if (ip_accuracy_on) begin
       ip_accuracy_t record;
       record.c = c;
