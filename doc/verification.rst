@@ -310,6 +310,15 @@ gating_4port      small   the same on four ports with SFBC-FSTD, the stalls from
                           13, 13 and 13, so that symbol 7 and then CRS symbol 8 wait outside a
                           full buffer while data symbols 2 to 7 wait for symbol 8; at least
                           one stall must leave symbol 7 or 8 outside
+stall_reuse       small   one port at cell 101, QPSK: the LLR sink held low from the RE of symbol
+                          13 with 38, 40 or 42 REs behind it, in three subframes, until the next
+                          subframe's CRS symbol 7, which takes slot 2 that symbol 13 extrapolates
+                          from, is estimated or 1,000 samples after its input ended; at least one
+                          stall must leave the read of CRS index 199 of slot 2 for symbol 13
+                          unissued when that input ends, and the taps of every RE must read the
+                          estimates of the CRS symbols they name
+stall_reuse_4port small   the same on four ports with SFBC-FSTD at cell 98, where ports 0 and 1
+                          read slot 2 and ports 2 and 3 the slot pair of their own context
 throughput\*      large   ``large_throughput_short``: the traffic of section Sustained
                           throughput for three subframes per carrier; ``large_throughput``,
                           its full form of 20 subframes, runs only in ``make throughput``
@@ -680,8 +689,9 @@ monitor                input transaction         output transaction and what is 
                                                  antenna's estimate, the exponents and the
                                                  noise word
 ``interp``             an ``re`` beat and the    the channel of every antenna and port, the
-                       estimates read for it     antenna exponents, the noise word, and the
-                                                 RE fields passed through
+                       model's estimates of the  antenna exponents, the noise word, and the
+                       CRS symbols that its      RE fields passed through; the estimates
+                       taps name                 read on ``est_rd`` for each tap
 ``equalizer``          ``ch`` beats, paired as   the symbol and SINR of every layer (zero
                        the mode requires, and    above the layer count), sideband fields
                        the subframe's RE count   and tokens;
@@ -709,13 +719,19 @@ monitor                input transaction         output transaction and what is 
                                                  ``ch``, ``eq``, ``dm``, ``m_axis_llr``)
 ====================== ========================= =============================================
 
-The interpolator is checked against the estimates that it read on
-``est_rd``, and the CRS estimator against the model's own estimates, so an
-error in the estimate store shows in the ``crs_est`` monitor alone. The
-monitor forms the taps of every port from the time rule of the Interpolator
-section (the symbol, the context's number of downlink symbols and its
-number), and each tap's bracket from the tap's own CRS symbol, and fails an
-RE whose estimates of some tap were never read from that tap's slot.
+The CRS estimator is checked against the model's own estimates on every read
+of a completed slot. The monitor forms the taps of every port from the time
+rule of the Interpolator section (the symbol, the context's number of
+downlink symbols and its number), and each tap's bracket from the tap's own
+CRS symbol, and fails an RE whose estimates of some tap were never read from
+that tap's slot. The expected channel is formed from the model's estimates
+of the CRS symbol that each tap names (its context, subframe and symbol).
+The monitor keeps them for the present occupant of every slot and for the
+one before it, because the last REs of a subframe can leave the interpolator
+after the next subframe's CRS symbol has taken their slot. The estimates
+last read on ``est_rd`` at the tap's addresses must equal them, so a read
+that returns a later occupant of the slot fails in the ``interp`` monitor,
+where the ``crs_est`` monitor sees a correct read of that occupant.
 
 The tracking monitor runs the timer of the tracking specification on every
 group head that the unit accepts, with the CP correlation of the acquisition

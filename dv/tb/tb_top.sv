@@ -1292,6 +1292,7 @@ module tb;
 `include "tests_throughput.svh"
 `include "tests_accuracy.svh"
 `include "tests_cover2.svh"
+`include "tests_stall.svh"
 `include "tests_short.svh"
 
   initial begin
@@ -1407,6 +1408,8 @@ module tb;
       end
       "gating_1port": fork test_gating(1); start_streams(); join
       "gating_4port": fork test_gating(4); start_streams(); join
+      "stall_reuse": fork test_stall_reuse(1, 101); start_streams(); join
+      "stall_reuse_4port": fork test_stall_reuse(4, 98); start_streams(); join
       "large_throughput", "large_throughput_short": fork run_throughput(test_name); start_streams(); join
       "large_accuracy": begin
         if (NC != 2) fail("large_accuracy runs on the large build only");

@@ -1,0 +1,180 @@
+  // LLR sink stalls that hold the last REs of symbol 13 short of the interpolator's
+  // estimate reads while the next subframe's CRS symbol 7 arrives, which takes estimate
+  // slot 2 of port group 0 that symbol 13 extrapolates from
+
+  localparam int REUSE_SYM = 7;
+  localparam int REUSE_SLOT = 2;
+  localparam int REUSE_LAST_SYM = 13;
+  // the highest CRS index of a 20 MHz symbol, read by the last bracket of the band
+  localparam int REUSE_TOP_M = 199;
+  // samples after the end of the reusing symbol's input at which a stall ends at the latest
+  localparam int REUSE_MARGIN = 1000;
+  localparam int REUSE_ADDR_W = `MQR_PORT_W + `MQR_EST_SLOT_W + `MQR_CRS_IDX_W;
+
+  typedef struct {
+    int lead;
+    longint start;
+    longint last_out;
+    longint taken;
+    longint ended;
+    int accepted;
+    int waiting;
+    int waiting_sc;
+    int pending_at_take;
+    int pending_at_end;
+  } reuse_stall_t;
+
+  // REs of symbol 13 whose channel has not appeared on ch, from the left field of the
+  // newest one that has, and the subcarrier of the first of them
+  task automatic reuse_watch_ch(int c, int sf, inout reuse_stall_t r);
+`ifdef MQR_MONITORS
+    logic [`MQR_TAG_W-1:0] tag = dut.u_rx.u_monitors.ch_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
+    if (dut.u_rx.u_monitors.ch_valid[c] && !dut.u_rx.u_monitors.ch_eos[c] && `MQR_TAG_SF(tag) == sf &&
+        `MQR_TAG_SYM(tag) == REUSE_LAST_SYM) begin
+      int left = int'(dut.u_rx.u_monitors.ch_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]);
+      if (left < r.waiting) begin
+        r.waiting = left;
+        r.waiting_sc = int'(dut.u_rx.u_monitors.ch_sc[c*`MQR_SC_W+:`MQR_SC_W]) + 1;
+      end
+    end
+`endif
+  endtask
+
+  // the sink drops ready when the RE buffer hands out the RE of symbol 13 of subframe
+  // seq that has lead REs behind it, and raises it once CRS symbol 7 of the next
+  // subframe is estimated, or REUSE_MARGIN samples after its input ended. Symbol 13
+  // reads index REUSE_TOP_M of slot 2 of each port of group 0 from one of its last 12
+  // REs, and pending holds the ports whose read has not been issued yet
+  task automatic reuse_stall(int c, int seq, int lead, int ports, output reuse_stall_t r);
+    int sf = (first_sf[c] + seq) % 10;
+    int next_sf = (first_sf[c] + seq + 1) % 10;
+    longint input_end = window_centre(seq + 1, REUSE_SYM) + 1024;
+    longint limit = longint'(seq + 2) * spsf;
+    int next_ctx = -1;
+    int pending = ports == 1 ? 1 : 3;
+    bit done = 0;
+    r.lead = lead;
+    r.start = -1;
+    r.last_out = -1;
+    r.taken = -1;
+    r.ended = -1;
+    r.accepted = 0;
+    r.waiting = 1 << 20;
+    r.waiting_sc = 0;
+    r.pending_at_take = 0;
+    r.pending_at_end = 0;
+`ifdef MQR_MONITORS
+    if (lead < 12) begin
+      fail($sformatf("a stall from %0d REs before the end of a symbol can follow its last reads", lead));
+      return;
+    end
+    forever begin
+      logic [`MQR_TAG_W-1:0] tag;
+      @(posedge clk);
+      reuse_watch_ch(c, sf, r);
+      tag = dut.u_rx.u_monitors.re_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
+      if (dut.u_rx.u_monitors.re_valid[c] && dut.u_rx.u_monitors.re_ready[c] && !dut.u_rx.u_monitors.re_eos[c] &&
+          `MQR_TAG_SF(tag) == sf && `MQR_TAG_SYM(tag) == REUSE_LAST_SYM &&
+          int'(dut.u_rx.u_monitors.re_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]) == lead)
+        break;
+      if (drv_position(c) > limit) begin
+        fail($sformatf("carrier %0d: sf %0d sym %0d never handed out the RE with %0d behind it", c, sf,
+                       REUSE_LAST_SYM, lead));
+        return;
+      end
+    end
+    decoder.hold_ready_low = 1 << 30;
+    r.start = cycle;
+    if (lead == 0) r.last_out = cycle;
+
+    while (!done) begin
+      logic [`MQR_TAG_W-1:0] tag;
+      logic [REUSE_ADDR_W-1:0] address;
+      @(posedge clk);
+      tag = dut.u_rx.u_monitors.re_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
+      if (dut.u_rx.u_monitors.re_valid[c] && dut.u_rx.u_monitors.re_ready[c]) begin
+        r.accepted++;
+        if (!dut.u_rx.u_monitors.re_eos[c] && dut.u_rx.u_monitors.re_last[c] && `MQR_TAG_SF(tag) == sf &&
+            `MQR_TAG_SYM(tag) == REUSE_LAST_SYM)
+          r.last_out = cycle;
+      end
+      reuse_watch_ch(c, sf, r);
+      address = dut.u_rx.u_monitors.est_rd_addr[c*REUSE_ADDR_W+:REUSE_ADDR_W];
+      if (dut.u_rx.u_monitors.est_rd_en[c] && address[REUSE_ADDR_W-1-:`MQR_PORT_W] < 2 &&
+          address[`MQR_CRS_IDX_W+:`MQR_EST_SLOT_W] == REUSE_SLOT && address[`MQR_CRS_IDX_W-1:0] == REUSE_TOP_M)
+        pending &= ~(1 << address[REUSE_ADDR_W-1-:`MQR_PORT_W]);
+      tag = dut.u_rx.u_monitors.crs_tag;
+      if (dut.u_rx.u_monitors.crs_valid && `MQR_TAG_CARRIER(tag) == c && `MQR_TAG_SF(tag) == next_sf &&
+          `MQR_TAG_SYM(tag) == REUSE_SYM && r.taken < 0) begin
+        r.taken = cycle;
+        next_ctx = int'(`MQR_TAG_CTX(tag));
+        r.pending_at_take = pending;
+      end
+      if (next_ctx >= 0 && dut.u_rx.u_monitors.est_done[c] &&
+          int'(dut.u_rx.u_monitors.est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]) == REUSE_SYM &&
+          int'(dut.u_rx.u_monitors.est_done_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]) == next_ctx)
+        done = 1;
+      if (drv_position(c) >= input_end + REUSE_MARGIN) done = 1;
+      if (cycle - r.start > 2 * SUBFRAME_CYCLES) begin
+        fail($sformatf("carrier %0d: the stall from sf %0d sym %0d never ended", c, sf, REUSE_LAST_SYM));
+        done = 1;
+      end
+    end
+    if (drv_position(c) < input_end)
+      fail($sformatf("carrier %0d: the stall from sf %0d sym %0d ended before the input of sf %0d sym %0d", c, sf,
+                     REUSE_LAST_SYM, next_sf, REUSE_SYM));
+    decoder.hold_ready_low = 0;
+    r.ended = cycle;
+    r.pending_at_end = pending;
+
+    $display("reuse: sf %0d sym %0d: ready low from the RE with %0d behind it for %0d cycles, %0d REs taken from the RE buffer after it",
+             sf, REUSE_LAST_SYM, lead, r.ended - r.start, r.accepted);
+    if (r.last_out < 0) $display("reuse:   its last RE stayed in the RE buffer");
+    else $display("reuse:   its last RE left the RE buffer at +%0d", r.last_out - r.start);
+    $display("reuse:   %0s REs of it (sc %0d up) without a channel on ch at the end, index %0d of slot %0d %0s",
+             r.waiting >= (1 << 20) ? "all" : $sformatf("%0d", r.waiting), r.waiting_sc, REUSE_TOP_M, REUSE_SLOT,
+             pending == 0 ? "read by every port" : $sformatf("unread by ports %b", pending));
+    if (r.taken < 0)
+      $display("reuse:   CRS symbol %0d of sf %0d did not reach the estimator during the stall", REUSE_SYM, next_sf);
+    else
+      $display("reuse:   CRS symbol %0d of sf %0d reached the estimator at +%0d, %0s", REUSE_SYM, next_sf,
+               r.taken - r.start, r.pending_at_take == 0 ? "after the reads of its slot" :
+               $sformatf("before the read of ports %b", r.pending_at_take));
+    $display("reuse:   state %s", r.pending_at_end != 0 ? "reached" : "not reached");
+`else
+    fail("the streams inside the receiver place the stall and were not seen without MQR_MONITORS");
+`endif
+  endtask
+
+  // one port: symbol 13 extrapolates from CRS symbols 7 and 11 in slots 2 and 3; four
+  // ports: the same for ports 0 and 1, with ports 2 and 3 on the slot pair of their context
+  task automatic test_stall_reuse(int ports, int cell_id);
+    int leads[$];
+    int last_seq;
+    int reached = 0;
+    int taken = 0;
+    reuse_stall_t r;
+    // about 36 REs leave the RE buffer after ready drops, so these keep the last 2 to 6
+    // REs of symbol 13 in the RE buffer, and the RE that reads index 199 short of the
+    // interpolator's read stage
+    leads = '{38, 40, 42};
+    last_seq = leads.size() + 1;
+    check_latency = 0;
+    plan[0].push_back(idle_plan(ports));
+    for (int i = 1; i <= last_seq; i++) plan[0].push_back(sf_plan(ports, ports == 1 ? 0 : 1, 0, all_rbs()));
+    open_transmitter(0, cell_id, 2, CHANNEL_MULTIPATH, 5.0, 300.0, 0.0, 40.0);
+    initialize();
+    start_carrier(0, 1, last_seq);
+    foreach (leads[i]) begin
+      reuse_stall(0, i + 1, leads[i], ports, r);
+      if (r.pending_at_end != 0) reached++;
+      if (r.pending_at_take != 0) taken++;
+    end
+    wait fork;
+    check_carrier(0, "after the run");
+    $display("reuse: %0d of %0d stalls held a read of slot %0d by symbol %0d past the input of CRS symbol %0d, which took the slot first in %0d",
+             reached, leads.size(), REUSE_SLOT, REUSE_LAST_SYM, REUSE_SYM, taken);
+    if (reached == 0)
+      fail($sformatf("no stall held a read of slot %0d by symbol %0d past the input of CRS symbol %0d", REUSE_SLOT,
+                     REUSE_LAST_SYM, REUSE_SYM));
+  endtask
