@@ -40,6 +40,13 @@
 `endif
   endtask
 
+  function automatic string reuse_ports(int mask);
+    string text = "";
+    for (int p = 0; p < 2; p++)
+      if (mask[p]) text = {text, text == "" ? "" : " and ", $sformatf("%0d", p)};
+    return text;
+  endfunction
+
   // the sink drops ready when the RE buffer hands out the RE of symbol 13 of subframe
   // seq that has lead REs behind it, and raises it once CRS symbol 7 of the next
   // subframe is estimated, or REUSE_MARGIN samples after its input ended. Symbol 13
@@ -133,13 +140,13 @@
     else $display("reuse:   its last RE left the RE buffer at +%0d", r.last_out - r.start);
     $display("reuse:   %0s REs of it (sc %0d up) without a channel on ch at the end, index %0d of slot %0d %0s",
              r.waiting >= (1 << 20) ? "all" : $sformatf("%0d", r.waiting), r.waiting_sc, REUSE_TOP_M, REUSE_SLOT,
-             pending == 0 ? "read by every port" : $sformatf("unread by ports %b", pending));
+             pending == 0 ? "read by every port" : {"unread by port ", reuse_ports(pending)});
     if (r.taken < 0)
       $display("reuse:   CRS symbol %0d of sf %0d did not reach the estimator during the stall", REUSE_SYM, next_sf);
     else
       $display("reuse:   CRS symbol %0d of sf %0d reached the estimator at +%0d, %0s", REUSE_SYM, next_sf,
                r.taken - r.start, r.pending_at_take == 0 ? "after the reads of its slot" :
-               $sformatf("before the read of ports %b", r.pending_at_take));
+               {"before the read of port ", reuse_ports(r.pending_at_take)});
     $display("reuse:   state %s", r.pending_at_end != 0 ? "reached" : "not reached");
 `else
     fail("the streams inside the receiver place the stall and were not seen without MQR_MONITORS");
