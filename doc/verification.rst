@@ -409,6 +409,25 @@ the stall is the one that waited outside the full buffer, and the test prints
 it with the symbol in which the lane stopped. The stalls break the latency
 limit by design, so these two tests do not check it.
 
+The stall_reuse tests drop ``tready`` when the RE buffer hands out the RE of
+symbol 13 that has 38, 40 or 42 REs behind it on ``re``. About 36 more REs
+leave the RE buffer before the backpressure reaches it, so the last 2 to 6
+REs of the symbol stay in the RE buffer, and the RE that reads CRS index 199
+of slot 2 last (subcarrier 1193 at both cells) waits ahead of the interpolator's
+read stage. The stall ends at the ``est_done`` of the next subframe's CRS
+symbol 7, or 1,000 samples after that symbol's input ended when the estimate
+guard keeps it out, so that the FFT is never held long enough to overflow
+the input. A stall reaches the state that the test is for when, at its end,
+the read of index 199 of slot 2 for some port of group 0 has not been
+issued on ``est_rd``, and the test fails if no stall reaches it. Each stall
+prints where the symbol's last RE was, how many of its REs had no channel
+on ``ch``, and whether symbol 7 reached the estimator before that read, in
+which case the interpolator monitor finds the later occupant's estimates in
+the read. The subframes are QPSK, because with the modulations of the gating
+tests the one-port test exceeded the 16QAM and 64QAM sign-error limits over
+its channel with every monitor clean. These tests do not check the latency
+limit either.
+
 The first subframe after reception starts is received on the initial
 frequency word alone, because the CP correlation measures the offset during
 it. Where that word is off by more than a few hundred hertz (search_lock,
