@@ -305,8 +305,8 @@ the specification as built, in the same way.
      - ``interp_unit`` (one RE per 2.66 cycles with four ports and two
        taps); ``make pnr`` of the CRS estimator
    * - One port, normal CP, and an LLR sink that stalls for about 0.57 ms
-       while the last beats of symbol 13 wait in the RE buffer's output queue
-       and the interpolator's input. The estimate guard dropped a symbol's
+       while the last REs of symbol 13 wait in the RE buffer's output queue
+       and ahead of the interpolator's estimate reads. The estimate guard dropped a symbol's
        references at its last read, so the carrier's next eight symbols enter
        the buffer, and symbol 7 of the next subframe, which refills the
        estimate slot that symbols 12 and 13 extrapolate from, is estimated
@@ -322,4 +322,6 @@ the specification as built, in the same way.
      - ``rb_gate_unit`` (``release_hold``, and every CRS take checked against
        the releases in every scenario); the bound checker
        ``mqr_re_buffer_estimate_checker`` in every test; top level:
+       ``stall_reuse`` and ``stall_reuse_4port``, whose stalls reach the
+       case and which failed on the guard before the fix, and
        ``gating_1port``, ``gating_4port``
