@@ -79,6 +79,7 @@ flat_backoff     small 26  5000000
 basic_single     small 11  2500000
 cfo_half_spacing small 24  2000000
 pss_unit         unit  1   0
+sss_unit         unit  1   0
 fft_unit         unit  1   0
 fft_unit_small   unit  2   0
 eq_solve_unit    unit  1   0
@@ -118,6 +119,7 @@ unit_words() {
     fft_unit) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT" ;;
     fft_unit_small) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT -G NUM_CARRIERS=1 -G NUM_ANTENNAS=2 --two-state=random:2 --two-state-module mqr_fft" ;;
     pss_unit) echo "$root/dv/pss/tb_pss.f tb_pss $root/dv/pss/tb_pss.c $root/dv/model/mqr_model_pss.c +seed=1" ;;
+    sss_unit) echo "$root/dv/sss/tb_sss.f tb_sss $tx_sources $(echo $model_sources) +seed=1" ;;
     rb_gate_unit) echo "$root/dv/rb/tb_rb_gate.f tb_rb_gate" ;;
     eq_gram_unit) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c" ;;
     eq_gram_unit_small) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_eq_gram" ;;
