@@ -175,6 +175,13 @@ interp_unit       (unit)  the interpolator alone over an estimate store of the b
                           specification
 numpy_selftest    (NumPy) the floating-point model against direct formulas (section Accuracy
                           measurement)
+sss_unit          (unit)  the SSS detector alone on the 1.92 Msps stream of the transmitter at
+                          1.4 MHz, four antennas: FDD and TDD with both CP types, a wrong root,
+                          offsets beyond the fine estimate on both sides, a cell near full
+                          scale, a clipped interferer, H of 1, 2 and 12, an abort, a restart
+                          and an empty list; cell ID, CP type and frame time against the
+                          transmitter and every result against the model (SSS detector
+                          specification, section Testbench)
 basic_single      small   timing loaded directly, single port, QPSK to 256QAM, one partial
                           allocation
 basic_sfbc        small   the same with two-port SFBC

@@ -289,6 +289,51 @@ Model interface
                        int start_instant, int num_cands,
                        const mqr_pss_cand_t *cands, mqr_sss_result_t *result);
 
+Testbench
+---------
+
+The unit testbench ``dv/sss/tb_sss.sv`` (``sss_unit`` in ``make test``)
+drives ``mqr_sss_detect`` with four antennas. Its search stream is the
+transmitter of the top-level testbench at 1.4 MHz, whose 128-point symbols
+at 1.92 Msps are the search stream itself, with one instant every 160
+cycles and the antennas in consecutive cycles. The testbench writes the
+candidate list itself, from the PSS time that follows from the
+transmitter's first subframe, so that a candidate can carry a wrong root or
+a wrong hypothesis. Each search is judged against the transmitter (cell ID,
+CP type, frame time within 16 Ts) and compared with the model through the
+SSS monitor of the top-level testbench, and the bound checkers run with it.
+
+========================== ========================================================
+scenario                   content
+========================== ========================================================
+fdd_ranked                 FDD, normal CP, the PSS 1,205 Ts into its half-frame so
+                           that the SSS window starts in the half-frame before, 2
+                           kHz; a wrong root, the true candidate, and the true
+                           candidate at the -9 kHz hypothesis, whose estimate
+                           clamps at +4
+tdd_extended_second_half   TDD, extended CP, +8.5 kHz, H = 1, the first capture in
+                           the half-frame of subframe 5; the 0 Hz hypothesis, whose
+                           estimate clamps at +4, and the +9 kHz one
+tdd_normal_first_half      TDD, normal CP, -8.5 kHz over a fading channel, the
+                           first capture in the half-frame of subframe 0; the 0 Hz
+                           hypothesis, whose estimate clamps at -4, and the -9 kHz
+                           one
+full_scale_long            FDD, extended CP, the cell at full scale at 30 dB SNR,
+                           H = 12 (eight captures); the metrics and their sums clamp
+interferer                 FDD, normal CP, a tone of 46,000 clipped to 16 bits on
+                           subcarrier 5 after the +9 kHz hypothesis: the derotated
+                           samples, the bins and the channel estimates clamp; a
+                           cell may be missed, but no other cell may be reported
+abort_in_transform         an abort 2,000 Ts after the first capture ended
+restart_while_armed        a start while the second capture waits for its window
+empty_list                 a list without candidates
+========================== ========================================================
+
+The clamp of ``Zs`` is never reached. The 62 bins of a 128-sample window
+hold at most 2^39 of energy, so ``|Z|`` stays below about 2^27 on four
+antennas, against 2^29 for the clamp. Its two arms are excluded from
+coverage, with this reason.
+
 Numbers
 -------
 

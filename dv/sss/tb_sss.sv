@@ -16,6 +16,7 @@ module tb_sss;
                                               output int lane2, output int lane3);
   import "DPI-C" function int mqr_tx_dpi_samples_per_subframe(input chandle tx);
   import "DPI-C" function void mqr_tx_dpi_release(input chandle tx, input int seq);
+  import "DPI-C" function int mqr_model_sss_trace(input int k, output int unsigned words[32]);
 
   localparam int NUM_ANTENNAS = 4;
   localparam int INSTANT_CYCLES = 160;
@@ -109,6 +110,8 @@ module tb_sss;
 
   int passed;
   int failed;
+  longint cycle;
+  bit activity;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -322,6 +325,20 @@ module tb_sss;
     return halfframes < 2 ? 2 : halfframes > 8 ? 8 : halfframes;
   endfunction
 
+  // the model's view of every candidate of the last search, for the log
+  function automatic void show_trace();
+    int unsigned words[32];
+    string estimates;
+    for (int k = 0; k < cand_count; k++) begin
+      if (mqr_model_sss_trace(k, words) == 0) continue;
+      estimates = "";
+      for (int i = 0; i < int'(words[7]); i++) estimates = {estimates, $sformatf(" %0d", int'(words[9+3*i]))};
+      $display("  candidate %0d: best %0d, %0s, cell %0d, half %0d, cp %0d, estimates%0s", k, words[0],
+               words[6] ? "passes" : "fails", 3 * words[3] + (cell_id % 3 + cand_root_step[k]) % 3, words[4],
+               words[5], estimates);
+    end
+  endfunction
+
   // one search from its start to sss_done, judged against the transmitter's cell and the model
   task automatic detect(string name, int halfframes, int half, int outcome);
     int compared = mqr_monitors_pkg::sss_compared;
@@ -382,6 +399,7 @@ module tb_sss;
                            error_ts <= TOLERANCE_TS && error_ts >= -TOLERANCE_TS),
             $sformatf("%s: no cell but the transmitted one", name));
     endcase
+    show_trace();
     check(mqr_monitors_pkg::sss_compared == compared + 1, $sformatf("%s: result compared with the model", name));
     check(mqr_monitors_pkg::sss_mismatched == mismatched, $sformatf("%s: result equal to the model", name));
   endtask
@@ -476,8 +494,6 @@ module tb_sss;
   end
 
   // cycle watchdog over the whole bench, and any output of a stopped search
-  longint cycle;
-  bit activity;
   always @(posedge clk) begin
     cycle++;
     if (sss_done || sss_busy) activity = 1;
