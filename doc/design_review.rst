@@ -116,8 +116,7 @@ not pass yet, and is in the README's list of known issues.
      - high
      - Four estimate slots per port, and a CRS symbol enters the FFT only when
        an estimate slot is free.
-     - top level: extended CP with four ports under a long stall (*open*,
-       later release)
+     - top level: ``gating_ext_4port``
    * - A search-stream burst after backpressure or an input overflow reaches
        the PSS correlators faster than one instant per 145 cycles.
      - medium

@@ -317,6 +317,10 @@ gating_4port      small   the same on four ports with SFBC-FSTD, the stalls from
                           13, 13 and 13, so that symbol 7 and then CRS symbol 8 wait outside a
                           full buffer while data symbols 2 to 7 wait for symbol 8; at least
                           one stall must leave symbol 7 or 8 outside
+gating_ext_4port  small   extended CP, four-port SFBC-FSTD over the multipath profile, the LLR
+                          sink held low from symbol 10, 11 and 11 of three subframes until the
+                          RE buffer is full; at least one stall must leave CRS symbol 6 or 7
+                          of the next subframe outside, every LLR against the model
 throughput\*      large   ``large_throughput_short``: the traffic of section Sustained
                           throughput for three subframes per carrier; ``large_throughput``,
                           its full form of 20 subframes, runs only in ``make throughput``

@@ -43,6 +43,7 @@ large_doppler_flat      large 94  2800000
 large_doppler_multipath large 95  2800000
 gating_1port            small 96  3500000
 gating_4port            small 97  3500000
+gating_ext_4port        small 98  3000000
 large_throughput_short  large 96  2000000
 mmse_flat_points        small 78  4000000
 mmse_port_change        small 79  4000000

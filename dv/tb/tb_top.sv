@@ -215,6 +215,7 @@ module tb;
   int spsf = 30720;
   real cfo_hz[NC];
   real freq_init_hz[NC];
+  bit cp_ext;
   int irq_events[32];
   int peak_seen[L];
   bit isr_enable = 1;
@@ -380,7 +381,7 @@ module tb;
 
   task automatic open_transmitter(int c, int cell_id, int sf0, int profile, real doppler, real cfo, real drift,
                                   real snr);
-    tx[c] = mqr_tx_dpi_new(seed * 2 + c, 5, 0, cell_id, NA, sf0);
+    tx[c] = mqr_tx_dpi_new(seed * 2 + c, 5, int'(cp_ext), cell_id, NA, sf0);
     if (tx[c] == null) fail("transmitter refused its set-up");
     mqr_tx_dpi_channel(tx[c], profile, doppler, cfo, drift, snr, 12.0);
     first_sf[c] = sf0;
@@ -398,7 +399,7 @@ module tb;
 
   task automatic configure_carrier(int c, int cell_id);
     int base = carrier_base(c);
-    reg_write(base + REG_CELL_CFG, cell_id | (5 << 16));
+    reg_write(base + REG_CELL_CFG, cell_id | (int'(cp_ext) << 12) | (5 << 16));
     reg_write(base + REG_GAIN, gain_word);
     reg_write(base + REG_DC_SHIFT, dc_shift);
     reg_write(base + REG_LLR_SCALE, llr_scale);
@@ -432,7 +433,7 @@ module tb;
     plan_t p = plan[c][seq];
     int base = carrier_base(c);
     int sf = (first_sf[c] + seq) % 10;
-    int cfg0 = sf | (14 << 4) | (5 << 8) | (ports_code(p.ports) << 11) | (p.cfi << 13) | (p.scheme << 16) |
+    int cfg0 = sf | ((cp_ext ? 12 : 14) << 4) | (5 << 8) | (ports_code(p.ports) << 11) | (p.cfi << 13) | (p.scheme << 16) |
         ((p.layers - 1) << 18) | (p.mod0 << 20) | (p.mod1 << 22) | (p.pmi << 24) | (p.pa << 28);
     reg_write(base + REG_DESC_CFG0, cfg0);
     reg_write(base + REG_DESC_CFG1, p.pb);
@@ -1406,6 +1407,7 @@ module tb;
         else fork test_doppler(CHANNEL_MULTIPATH); start_streams(); join
       end
       "gating_1port": fork test_gating(1); start_streams(); join
+      "gating_ext_4port": fork test_gating_ext(); start_streams(); join
       "gating_4port": fork test_gating(4); start_streams(); join
       "large_throughput", "large_throughput_short": fork run_throughput(test_name); start_streams(); join
       "large_accuracy": begin

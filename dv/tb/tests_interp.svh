@@ -319,6 +319,31 @@
       fail($sformatf("no stall left %s outside a full RE buffer", ports == 1 ? "CRS symbol 4" : "symbol 7 or 8"));
   endtask
 
+  // extended CP on four ports: stalls from the last symbols of a subframe fill the RE
+  // buffer while CRS symbols 6 and 7 of the next subframe wait, and every LLR must still match
+  task automatic test_gating_ext();
+    int triggers[3] = '{10, 11, 11};
+    int last_seq = 5;
+    int hits = 0;
+    cp_ext = 1;
+    check_latency = 0;
+    plan[0].push_back(idle_plan(4));
+    for (int i = 1; i <= last_seq; i++) plan[0].push_back(sf_plan(4, 1, i % 4, all_rbs()));
+    open_transmitter(0, 94, 2, CHANNEL_MULTIPATH, 5.0, 300.0, 0.0, 40.0);
+    initialize();
+    start_carrier(0, 1, last_seq);
+    foreach (triggers[i]) begin
+      int held_sf;
+      int held_sym;
+      gating_stall(0, i + 2, triggers[i], held_sf, held_sym);
+      if (held_sf == (first_sf[0] + i + 2) % 10 && (held_sym == 6 || held_sym == 7)) hits++;
+    end
+    wait fork;
+    check_carrier(0, "after the run");
+    $display("gating: %0d of %0d stalls left CRS symbol 6 or 7 outside a full buffer", hits, $size(triggers));
+    if (hits == 0) fail("no stall left CRS symbol 6 or 7 outside a full RE buffer");
+  endtask
+
   // the tail of the worst subframe of the latency test, relative to its last input sample
   task automatic latency_breakdown(int worst_c, int worst_seq);
     longint t = drv_last_sample(worst_c, worst_seq);
