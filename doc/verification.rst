@@ -913,6 +913,11 @@ top-level tests, the nine unit testbenches (the two FFT benches before the
 FFT's last twiddle register stage) and the search case ``no_cell``. It is 98.1 % of lines and 95.2 % of branches, and every unit
 but the SSS detector (81.7 % and 70.6 %) is above 90 %. The SSS detector
 needs the search runs that find a cell, which were not among them.
+``sss_unit`` alone, run under Verilator, hits all 363 lines and all 252
+branches of the SSS detector that are not excluded. Before the exclusions of
+its two unreachable state-machine defaults and of the ``Zs`` clamp (SSS
+detector specification, section Testbench), it hits 365 of 371 lines and
+every branch.
 
 Formal proofs
 -------------
