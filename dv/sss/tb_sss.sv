@@ -1,22 +1,60 @@
 `include "mqr_defs.vh"
 
 module tb_sss;
-  import "DPI-C" function chandle mqr_tx_dpi_new(input int seed, input int bw, input int cp_ext, input int cell_id,
-                                                 input int num_rx, input int first_sf);
-  import "DPI-C" function void mqr_tx_dpi_channel(input chandle tx, input int profile, input real doppler_hz,
-                                                  input real cfo_hz, input real drift_ppm, input real snr_db,
-                                                  input real backoff_db);
-  import "DPI-C" function void mqr_tx_dpi_tdd(input chandle tx, input int tdd);
-  import "DPI-C" function int mqr_tx_dpi_push(input chandle tx, input int ports, input int cfi, input int scheme,
-                                              input int layers, input int mod0, input int mod1, input int pmi,
-                                              input int pa, input int pb, input int rb0, input int rb1,
-                                              input int rb2, input int rb3);
+  import "DPI-C" function chandle mqr_tx_dpi_new(
+    input int seed,
+    input int bw,
+    input int cp_ext,
+    input int cell_id,
+    input int num_rx,
+    input int first_sf
+  );
+  import "DPI-C" function void mqr_tx_dpi_channel(
+    input chandle tx,
+    input int profile,
+    input real doppler_hz,
+    input real cfo_hz,
+    input real drift_ppm,
+    input real snr_db,
+    input real backoff_db
+  );
+  import "DPI-C" function void mqr_tx_dpi_tdd(
+    input chandle tx,
+    input int tdd
+  );
+  import "DPI-C" function int mqr_tx_dpi_push(
+    input chandle tx,
+    input int ports,
+    input int cfi,
+    input int scheme,
+    input int layers,
+    input int mod0,
+    input int mod1,
+    input int pmi,
+    input int pa,
+    input int pb,
+    input int rb0,
+    input int rb1,
+    input int rb2,
+    input int rb3
+  );
   import "DPI-C" function string mqr_tx_dpi_error(input chandle tx);
-  import "DPI-C" function int mqr_tx_dpi_step(input chandle tx, output int lane0, output int lane1,
-                                              output int lane2, output int lane3);
+  import "DPI-C" function int mqr_tx_dpi_step(
+    input chandle tx,
+    output int lane0,
+    output int lane1,
+    output int lane2,
+    output int lane3
+  );
   import "DPI-C" function int mqr_tx_dpi_samples_per_subframe(input chandle tx);
-  import "DPI-C" function void mqr_tx_dpi_release(input chandle tx, input int seq);
-  import "DPI-C" function int mqr_model_sss_trace(input int k, output int unsigned words[32]);
+  import "DPI-C" function void mqr_tx_dpi_release(
+    input chandle tx,
+    input int seq
+  );
+  import "DPI-C" function int mqr_model_sss_trace(
+    input int k,
+    output int unsigned words[32]
+  );
 
   localparam int NUM_ANTENNAS = 4;
   localparam int INSTANT_CYCLES = 160;
@@ -104,9 +142,7 @@ module tb_sss;
   );
 
   // every result against the model
-  bind mqr_sss_detect mqr_sss_monitor #(
-      .NUM_ANTENNAS(NUM_ANTENNAS)
-  ) u_sss_monitor (.*);
+  bind mqr_sss_detect mqr_sss_monitor #(.NUM_ANTENNAS(NUM_ANTENNAS)) u_sss_monitor (.*);
 
   int passed;
   int failed;
@@ -166,10 +202,10 @@ module tb_sss;
   // an interferer on top of the cell, with the sum clipped as the converter would
   function automatic int with_tone(int word, int ant, longint n);
     real phase;
-    int value_i;
-    int value_q;
+    int  value_i;
+    int  value_q;
     if (tone_amplitude == 0.0) return word;
-    phase = 2.0 * 3.14159265358979 * (tone_hz * real'(n) / 1.92e6 + 0.21 * ant);
+    phase   = 2.0 * 3.14159265358979 * (tone_hz * real'(n) / 1.92e6 + 0.21 * ant);
     value_i = clip16(real'($signed(word[15:0])) + tone_amplitude * $cos(phase));
     value_q = clip16(real'($signed(word[31:16])) + tone_amplitude * $sin(phase));
     return {value_q[15:0], value_i[15:0]};
@@ -227,8 +263,8 @@ module tb_sss;
 
   // a new transmitter from the next instant on; with pss_target at 0 or above, from the
   // instant that puts its pss at that time in the half-frame
-  task automatic new_cell(int seed, int id, int sf0, bit tdd_mode, bit extended, real cfo_hz, real snr_db,
-                          real backoff_db, int profile, int pss_target);
+  task automatic new_cell(int seed, int id, int sf0, bit tdd_mode, bit extended, real cfo_hz,
+                          real snr_db, real backoff_db, int profile, int pss_target);
     chandle handle;
     longint lead_samples;
     longint first;
@@ -244,7 +280,8 @@ module tb_sss;
     // subframe 0 of the transmitter starts (10 - first_sf) mod 10 subframes after its first sample
     lead_samples = longint'((10 - sf0) % 10) * mqr_tx_dpi_samples_per_subframe(handle);
     if (pss_target >= 0) begin
-      if ((pss_target - FIRST_TS - pss_ts) % SAMPLE_TS != 0) $fatal(1, "pss target %0d off the sample grid", pss_target);
+      if ((pss_target - FIRST_TS - pss_ts) % SAMPLE_TS != 0)
+        $fatal(1, "pss target %0d off the sample grid", pss_target);
       first = ((pss_target - FIRST_TS - pss_ts) / SAMPLE_TS - lead_samples) % SAMPLES_PER_HALF_FRAME;
       first = instant + 1 + ((first - instant - 1) % SAMPLES_PER_HALF_FRAME + SAMPLES_PER_HALF_FRAME) %
           SAMPLES_PER_HALF_FRAME;
@@ -253,9 +290,10 @@ module tb_sss;
     next_tx = handle;
     wait (next_tx == null);
     frame_start_ts = instant_ts(tx_first_instant + lead_samples) % FRAME_TS;
-    $display("cell %0d, first subframe %0d, %0s, %0s CP, CFO %0.0f Hz, SNR %0.1f dB, backoff %0.1f dB, frame start %0d Ts",
-             id, sf0, tdd_mode ? "TDD" : "FDD", extended ? "extended" : "normal", cfo_hz, snr_db, backoff_db,
-             frame_start_ts);
+    $display(
+        "cell %0d, first subframe %0d, %0s, %0s CP, CFO %0.0f Hz, SNR %0.1f dB, backoff %0.1f dB, frame start %0d Ts",
+        id, sf0, tdd_mode ? "TDD" : "FDD", extended ? "extended" : "normal", cfo_hz, snr_db,
+        backoff_db, frame_start_ts);
   endtask
 
   // time in frame of the stream, relative to the cell's frame start
@@ -278,7 +316,8 @@ module tb_sss;
     longint first = (pss_ts - lead - WINDOW_MARGIN_TS + FRAME_TS) % FRAME_TS;
     longint now = frame_position();
     longint point = first + (half == 1 ? HALF_FRAME_TS : 0);
-    if (half == ANY_HALF && (point - now + FRAME_TS) % FRAME_TS >= HALF_FRAME_TS) point += HALF_FRAME_TS;
+    if (half == ANY_HALF && (point - now + FRAME_TS) % FRAME_TS >= HALF_FRAME_TS)
+      point += HALF_FRAME_TS;
     point = point % FRAME_TS;
     wait_frame_point(point);
     window_ts = point + WINDOW_MARGIN_TS;
@@ -307,11 +346,11 @@ module tb_sss;
     int root = cell_id % 3;
     for (int k = 0; k < cand_count; k++) begin
       @(posedge clk);
-      s_cand_valid  <= 1'b1;
-      s_cand_idx    <= k[`MQR_CAND_IDX_W-1:0];
-      s_cand_root   <= `MQR_ROOT_W'((root + cand_root_step[k]) % 3);
+      s_cand_valid <= 1'b1;
+      s_cand_idx <= k[`MQR_CAND_IDX_W-1:0];
+      s_cand_root <= `MQR_ROOT_W'((root + cand_root_step[k]) % 3);
       s_cand_time   <= `MQR_TIME_W'((true_pss_time() + cand_shift[k] + HALF_FRAME_TS) % HALF_FRAME_TS);
-      s_cand_fhyp   <= cand_fhyp[k][`MQR_FHYP_W-1:0];
+      s_cand_fhyp <= cand_fhyp[k][`MQR_FHYP_W-1:0];
       s_cand_metric <= `MQR_METRIC_W'(1000 - k);
     end
     @(posedge clk);
@@ -332,10 +371,11 @@ module tb_sss;
     for (int k = 0; k < cand_count; k++) begin
       if (mqr_model_sss_trace(k, words) == 0) continue;
       estimates = "";
-      for (int i = 0; i < int'(words[7]); i++) estimates = {estimates, $sformatf(" %0d", int'(words[9+3*i]))};
-      $display("  candidate %0d: best %0d, %0s, cell %0d, half %0d, cp %0d, estimates%0s", k, words[0],
-               words[6] ? "passes" : "fails", 3 * words[3] + (cell_id % 3 + cand_root_step[k]) % 3, words[4],
-               words[5], estimates);
+      for (int i = 0; i < int'(words[7]); i++)
+      estimates = {estimates, $sformatf(" %0d", int'(words[9+3*i]))};
+      $display("  candidate %0d: best %0d, %0s, cell %0d, half %0d, cp %0d, estimates%0s", k,
+               words[0], words[6] ? "passes" : "fails",
+               3 * words[3] + (cell_id % 3 + cand_root_step[k]) % 3, words[4], words[5], estimates);
     end
   endfunction
 
@@ -365,7 +405,7 @@ module tb_sss;
       #(2 * limit);
     join_any
     disable fork;
-    done = sss_done;
+    done   = sss_done;
     waited = cycle - started;
     check(done, $sformatf("%s: sss_done within %0d cycles", name, limit));
     if (!done) return;
@@ -382,26 +422,30 @@ module tb_sss;
     error_ts = longint'(frame_time) - expected_time;
     if (error_ts > FRAME_TS / 2) error_ts -= FRAME_TS;
     if (error_ts < -FRAME_TS / 2) error_ts += FRAME_TS;
-    $display("%s: found %0d cell %0d cp_ext %0d frame time %0d (expected %0d) metric %0d after %0d cycles", name,
-             found, found_cell, found_cp_ext, frame_time, expected_time, metric, waited);
+    $display(
+        "%s: found %0d cell %0d cp_ext %0d frame time %0d (expected %0d) metric %0d after %0d cycles",
+        name, found, found_cell, found_cp_ext, frame_time, expected_time, metric, waited);
     case (outcome)
       EXPECT_CELL: begin
         check(found, $sformatf("%s: a cell found", name));
-        check(found && found_cell == cell_id, $sformatf("%s: cell %0d, transmitted %0d", name, found_cell,
-                                                             cell_id));
+        check(found && found_cell == cell_id, $sformatf(
+              "%s: cell %0d, transmitted %0d", name, found_cell, cell_id));
         check(found && found_cp_ext == cp_ext, $sformatf("%s: CP type", name));
-        check(found && error_ts <= TOLERANCE_TS && error_ts >= -TOLERANCE_TS,
-              $sformatf("%s: frame time off by %0d Ts", name, error_ts));
+        check(found && error_ts <= TOLERANCE_TS && error_ts >= -TOLERANCE_TS, $sformatf(
+              "%s: frame time off by %0d Ts", name, error_ts));
       end
       EXPECT_NONE: check(!found, $sformatf("%s: no cell", name));
       default:
-      check(!found || (found_cell == cell_id && found_cp_ext == cp_ext &&
+      check(
+          !found || (found_cell == cell_id && found_cp_ext == cp_ext &&
                            error_ts <= TOLERANCE_TS && error_ts >= -TOLERANCE_TS),
-            $sformatf("%s: no cell but the transmitted one", name));
+          $sformatf("%s: no cell but the transmitted one", name));
     endcase
     show_trace();
-    check(mqr_monitors_pkg::sss_compared == compared + 1, $sformatf("%s: result compared with the model", name));
-    check(mqr_monitors_pkg::sss_mismatched == mismatched, $sformatf("%s: result equal to the model", name));
+    check(mqr_monitors_pkg::sss_compared == compared + 1, $sformatf(
+          "%s: result compared with the model", name));
+    check(mqr_monitors_pkg::sss_mismatched == mismatched, $sformatf(
+          "%s: result equal to the model", name));
   endtask
 
   // a search stopped while it waits for or works on a capture, stop_ts after the window
