@@ -327,10 +327,9 @@ module tb_sss;
     return int'((frame_start_ts + pss_ts) % HALF_FRAME_TS);
   endfunction
 
-  // candidate list: root step from the true root, time shift from the true pss, fhyp
+  // candidate list at the true pss time: root step from the true root, and fhyp
   int cand_count;
   int cand_root_step[8];
-  int cand_shift[8];
   int cand_fhyp[8];
 
   task automatic start_search(int halfframes);
@@ -349,7 +348,7 @@ module tb_sss;
       s_cand_valid <= 1'b1;
       s_cand_idx <= k[`MQR_CAND_IDX_W-1:0];
       s_cand_root <= `MQR_ROOT_W'((root + cand_root_step[k]) % 3);
-      s_cand_time   <= `MQR_TIME_W'((true_pss_time() + cand_shift[k] + HALF_FRAME_TS) % HALF_FRAME_TS);
+      s_cand_time <= `MQR_TIME_W'(true_pss_time());
       s_cand_fhyp <= cand_fhyp[k][`MQR_FHYP_W-1:0];
       s_cand_metric <= `MQR_METRIC_W'(1000 - k);
     end
@@ -471,11 +470,10 @@ module tb_sss;
     check(!sss_found, $sformatf("%s: no cell held", name));
   endtask
 
-  function automatic void candidates(int count, int roots[8], int shifts[8], int fhyps[8]);
+  function automatic void candidates(int count, int roots[8], int fhyps[8]);
     cand_count = count;
     for (int k = 0; k < 8; k++) begin
       cand_root_step[k] = roots[k];
-      cand_shift[k] = shifts[k];
       cand_fhyp[k] = fhyps[k];
     end
   endfunction
@@ -493,41 +491,41 @@ module tb_sss;
     // the half-frame before: a wrong root, the true candidate, and the true candidate under
     // the wrong hypothesis, whose estimate clamps and which can only lose
     new_cell(seed, 301, 3, 0, 0, 2000.0, 10.0, 12.0, CHANNEL_FLAT, 1205);
-    candidates(3, '{1, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 1, 0, 0, 0, 0, 0, 0});
+    candidates(3, '{1, 0, 0, 0, 0, 0, 0, 0}, '{1, 1, 0, 0, 0, 0, 0, 0});
     detect("fdd_ranked", 2, ANY_HALF, EXPECT_CELL);
 
     // TDD, extended CP, the first capture in the half-frame of subframe 5; an offset
     // above the estimate's range, and H below the least count of captures
     new_cell(seed + 1, 89, 7, 1, 1, 8500.0, 10.0, 12.0, CHANNEL_FLAT, -1);
-    candidates(2, '{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 2, 0, 0, 0, 0, 0, 0});
+    candidates(2, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 2, 0, 0, 0, 0, 0, 0});
     detect("tdd_extended_second_half", 1, 1, EXPECT_CELL);
 
     // TDD, normal CP, the first capture in subframe 0's half-frame, and an offset
     // below the estimate's range
     new_cell(seed + 2, 17, 0, 1, 0, -8500.0, 10.0, 12.0, CHANNEL_FLAT_FADING, -1);
-    candidates(2, '{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 0, 0, 0, 0, 0, 0, 0});
+    candidates(2, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 0, 0, 0, 0, 0, 0, 0});
     detect("tdd_normal_first_half", 2, 0, EXPECT_CELL);
 
     // FDD, extended CP, a cell near full scale: the metrics clamp; H above the most captures
     new_cell(seed + 3, 500, 5, 0, 1, -1000.0, 30.0, 0.0, CHANNEL_FLAT, -1);
-    candidates(1, '{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 0, 0, 0, 0, 0, 0, 0});
+    candidates(1, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 0, 0, 0, 0, 0, 0, 0});
     detect("full_scale_long", 12, ANY_HALF, EXPECT_CELL);
 
     // a clipped interferer on one subcarrier: capture, bins and estimates clamp
     new_cell(seed + 4, 0, 1, 0, 0, 0.0, 10.0, 12.0, CHANNEL_FLAT, -1);
     tone_amplitude = 46000.0;
     tone_hz = 84000.0;
-    candidates(1, '{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0}, '{2, 0, 0, 0, 0, 0, 0, 0});
+    candidates(1, '{0, 0, 0, 0, 0, 0, 0, 0}, '{2, 0, 0, 0, 0, 0, 0, 0});
     detect("interferer", 2, ANY_HALF, EXPECT_NO_FALSE_CELL);
     tone_amplitude = 0.0;
 
     // stops: an abort in the first capture's transform, a restart while the second
     // capture waits, then an empty list
     new_cell(seed + 5, 250, 9, 0, 0, 500.0, 10.0, 12.0, CHANNEL_FLAT, -1);
-    candidates(2, '{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 1, 0, 0, 0, 0, 0, 0});
+    candidates(2, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 1, 0, 0, 0, 0, 0, 0});
     stopped("abort_in_transform", 2, SSS_LEAD_FDD_TS + 2048 + 2000, 0);
     stopped("restart_while_armed", 2, HALF_FRAME_TS / 2, 1);
-    candidates(0, '{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0});
+    candidates(0, '{0, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0, 0, 0});
     detect("empty_list", 2, ANY_HALF, EXPECT_NONE);
 
     check(tx_errors == 0, $sformatf("%0d transmitter errors", tx_errors));
