@@ -917,7 +917,10 @@ needs the search runs that find a cell, which were not among them.
 branches of the SSS detector that are not excluded. Before the exclusions of
 its two unreachable state-machine defaults and of the ``Zs`` clamp (SSS
 detector specification, section Testbench), it hits 365 of 371 lines and
-every branch.
+every branch. The search cases ``cp_ext`` and ``tdd_cp_ext`` of ``make
+coverage``, run alone under Verilator, give the SSS detector 95.3 % of its
+lines and 98.8 % of its branches after the exclusions. They took 3,005 s and
+2,589 s of processor time (12.8 and 13.3 million cycles) on a loaded machine.
 
 Formal proofs
 -------------
