@@ -175,6 +175,13 @@ interp_unit       (unit)  the interpolator alone over an estimate store of the b
                           specification
 numpy_selftest    (NumPy) the floating-point model against direct formulas (section Accuracy
                           measurement)
+sss_unit          (unit)  the SSS detector alone on the 1.92 Msps stream of the transmitter at
+                          1.4 MHz, four antennas: FDD and TDD with both CP types, a wrong root,
+                          offsets beyond the fine estimate on both sides, a cell near full
+                          scale, a clipped interferer, H of 1, 2 and 12, an abort, a restart
+                          and an empty list; cell ID, CP type and frame time against the
+                          transmitter and every result against the model (SSS detector
+                          specification, section Testbench)
 basic_single      small   timing loaded directly, single port, QPSK to 256QAM, one partial
                           allocation
 basic_sfbc        small   the same with two-port SFBC
@@ -319,6 +326,10 @@ stall_reuse       small   one port at cell 101, QPSK: the LLR sink held low from
                           estimates of the CRS symbols they name
 stall_reuse_4port small   the same on four ports with SFBC-FSTD at cell 98, where ports 0 and 1
                           read slot 2 and ports 2 and 3 the slot pair of their own context
+gating_ext_4port  small   extended CP, four-port SFBC-FSTD over the multipath profile, the LLR
+                          sink held low from symbol 10, 11 and 11 of three subframes until the
+                          RE buffer is full; at least one stall must leave CRS symbol 6 or 7
+                          of the next subframe outside, every LLR against the model
 throughput\*      large   ``large_throughput_short``: the traffic of section Sustained
                           throughput for three subframes per carrier; ``large_throughput``,
                           its full form of 20 subframes, runs only in ``make throughput``
@@ -937,6 +948,14 @@ top-level tests, the nine unit testbenches (the two FFT benches before the
 FFT's last twiddle register stage) and the search case ``no_cell``. It is 98.1 % of lines and 95.2 % of branches, and every unit
 but the SSS detector (81.7 % and 70.6 %) is above 90 %. The SSS detector
 needs the search runs that find a cell, which were not among them.
+``sss_unit`` alone, run under Verilator, hits all 363 lines and all 252
+branches of the SSS detector that are not excluded. Before the exclusions of
+its two unreachable state-machine defaults and of the ``Zs`` clamp (SSS
+detector specification, section Testbench), it hits 365 of 371 lines and
+every branch. The search cases ``cp_ext`` and ``tdd_cp_ext`` of ``make
+coverage``, run alone under Verilator, give the SSS detector 95.3 % of its
+lines and 98.8 % of its branches after the exclusions. They took 3,005 s and
+2,589 s of processor time (12.8 and 13.3 million cycles) on a loaded machine.
 
 Formal proofs
 -------------

@@ -45,6 +45,7 @@ gating_1port            small 96  3500000
 gating_4port            small 97  3500000
 stall_reuse             small 98  2200000
 stall_reuse_4port       small 99  2200000
+gating_ext_4port        small 98  3000000
 large_throughput_short  large 96  2000000
 mmse_flat_points        small 78  4000000
 mmse_port_change        small 79  4000000
@@ -81,6 +82,7 @@ flat_backoff     small 26  5000000
 basic_single     small 11  2500000
 cfo_half_spacing small 24  2000000
 pss_unit         unit  1   0
+sss_unit         unit  1   0
 fft_unit         unit  1   0
 fft_unit_small   unit  2   0
 eq_solve_unit    unit  1   0
@@ -120,6 +122,7 @@ unit_words() {
     fft_unit) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT" ;;
     fft_unit_small) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT -G NUM_CARRIERS=1 -G NUM_ANTENNAS=2 --two-state=random:2 --two-state-module mqr_fft" ;;
     pss_unit) echo "$root/dv/pss/tb_pss.f tb_pss $root/dv/pss/tb_pss.c $root/dv/model/mqr_model_pss.c +seed=1" ;;
+    sss_unit) echo "$root/dv/sss/tb_sss.f tb_sss $tx_sources $(echo $model_sources) +seed=1" ;;
     rb_gate_unit) echo "$root/dv/rb/tb_rb_gate.f tb_rb_gate" ;;
     eq_gram_unit) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c" ;;
     eq_gram_unit_small) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_eq_gram" ;;
