@@ -49,6 +49,7 @@ module mqr_re_buffer_port_checker #(
   localparam int CTX_W = `MQR_CTX_FIELD_W;
   localparam int SYM_W = `MQR_SYM_W;
   localparam int LEFT_W = `MQR_RE_LEFT_W;
+  localparam int SC_W = `MQR_SC_W;
 `ifdef FORMAL
   // the proof runs 1.4 MHz contexts
   localparam int NSC_MAX = 72;
@@ -120,6 +121,15 @@ module mqr_re_buffer_port_checker #(
           !(crs0 && ports != `MQR_PORTS_1 && 2'(sc % 3) == mod3) && !(crs1 && 2'(sc % 3) == mod3) &&
           !(central && sc >= c0 && sc <= c0 + 71);
     end
+  endfunction
+
+  // crs symbols (RE buffer, section CRS handoff)
+  function automatic logic crs_symbol(input logic [CTX_W-1:0] ctx, input logic [SYM_W-1:0] sym, input logic cp_ext);
+    logic [SYM_W-1:0] nsymb;
+    logic [SYM_W-1:0] l;
+    nsymb = cp_ext ? 4'd6 : 4'd7;
+    l = (sym >= nsymb) ? sym - nsymb : sym;
+    return (l == 4'd0) || (l == nsymb - 4'd3) || (l == 4'd1 && `MQR_CTX_PORTS(ctx) == `MQR_PORTS_4);
   endfunction
 
   function automatic logic [LEFT_W-1:0] ones(input logic [NSC_MAX-1:0] mask);
@@ -198,12 +208,25 @@ module mqr_re_buffer_port_checker #(
   logic [2:0] tokens_waiting;
   logic [2:0] w1_tokens;
   logic [7:0] first_wait;
+  logic [SC_W-1:0] w1_last_sc;
+  logic [LEFT_W-1:0] w1_last_left;
+
+  // the latest crs symbol and its estimate, so that a symbol is complete only
+  // once every crs symbol ahead of it in the ring is estimated
+  logic crs_seen;
+  logic crs_done;
+  logic [`MQR_CTX_W+SYM_W-1:0] crs_id;
+  logic w1_before_done;
+  logic [`MQR_CTX_W+SYM_W-1:0] w1_before_id;
 
   wire [CTX_W-1:0] bin_ctx = ctx_table[`MQR_TAG_CTX(s_bin_tag)*CTX_W+:CTX_W];
   wire [NSC_MAX-1:0] bin_mask = data_mask(
       bin_ctx, `MQR_TAG_SF(s_bin_tag), `MQR_TAG_SYM(s_bin_tag), cfg_cp_ext, cfg_tdd, cell_mod6, cell_mod3
   );
   wire bin_has_data = |bin_mask;
+  wire bin_crs = crs_symbol(bin_ctx, `MQR_TAG_SYM(s_bin_tag), cfg_cp_ext);
+  wire [`MQR_CTX_W+SYM_W-1:0] done_id = {est_done_ctx, est_done_sym};
+  wire crs_done_now = crs_done || (est_done && done_id == crs_id);
   wire pick = bin_new && bin_has_data && !w1_valid && watch_pick;
 
   wire w1_beat = leave && !m_re_eos && w1_valid && out_id == w1_id;
@@ -229,7 +252,7 @@ module mqr_re_buffer_port_checker #(
   wire est_hit1 = est_done && w1_valid && est_done_ctx == w1_id[ID_W-1-:`MQR_CTX_W] && w1_need1[SYM_W] &&
       est_done_sym == w1_need1[SYM_W-1:0];
   wire w1_complete = w1_valid && &w1_written && (!w1_need0[SYM_W] || w1_need0_done) &&
-      (!w1_need1[SYM_W] || w1_need1_done) && !w1_prev_open && w1_tokens == 3'd0;
+      (!w1_need1[SYM_W] || w1_need1_done) && w1_before_done && !w1_prev_open && w1_tokens == 3'd0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -239,7 +262,17 @@ module mqr_re_buffer_port_checker #(
       w1_prev_open <= 1'b0;
       tokens_waiting <= '0;
       first_wait <= '0;
+      crs_seen <= 1'b0;
+      crs_done <= 1'b0;
     end else begin
+      if (bin_new && bin_crs) begin
+        crs_seen <= 1'b1;
+        crs_done <= 1'b0;
+        crs_id   <= {`MQR_TAG_CTX(s_bin_tag), `MQR_TAG_SYM(s_bin_tag)};
+      end else if (est_done && done_id == crs_id) begin
+        crs_done <= 1'b1;
+      end
+
       // the latest data symbol before the pair
       if (bin_new && bin_has_data) begin
         prev_open <= 1'b1;
@@ -274,6 +307,8 @@ module mqr_re_buffer_port_checker #(
         w1_prev_open <= prev_open && !(leave && !m_re_eos && m_re_last && out_id == prev_id);
         w1_prev_id <= prev_id;
         w1_tokens <= tokens_waiting - 3'(leave && m_re_eos);
+        w1_before_done <= !crs_seen || crs_done_now;
+        w1_before_id <= crs_id;
       end else if (w1_valid) begin
         if (bin_new && bin_has_data && !w2_valid) begin
           w2_valid <= 1'b1;
@@ -282,12 +317,15 @@ module mqr_re_buffer_port_checker #(
         if (bin_last && bin_count == w1_count + 4'd1) w1_written[bin_ant] <= 1'b1;
         if (est_hit0) w1_need0_done <= 1'b1;
         if (est_hit1) w1_need1_done <= 1'b1;
+        if (est_done && done_id == w1_before_id) w1_before_done <= 1'b1;
         if (w1_write) begin
           w1_word_valid <= 1'b1;
           w1_word <= w_data;
         end
         if (w1_beat) begin
           w1_started <= 1'b1;
+          w1_last_sc <= m_re_sc;
+          w1_last_left <= m_re_left;
           if (m_re_sc == w1_sc) w1_sc_seen <= 1'b1;
           if (m_re_last) w1_finished <= 1'b1;
         end
@@ -317,6 +355,14 @@ module mqr_re_buffer_port_checker #(
   assert property (@(posedge clk) !rst_n || !w1_beat || !m_re_last || w1_sc_seen || m_re_sc == w1_sc || !watch_data);
   f_word :
   assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != w1_sc || !w1_word_valid || beat_word == w1_word);
+  f_written_first :
+  assert property (@(posedge clk) !rst_n || !w1_write || !w1_sc_seen);
+  f_sc_rising :
+  assert property (@(posedge clk) !rst_n || !w1_beat || !w1_started || m_re_sc > w1_last_sc);
+  f_left_step :
+  assert property (@(posedge clk) !rst_n || !w1_beat || !w1_started || m_re_left == w1_last_left - 1'b1);
+  f_last_flag :
+  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_last == (m_re_left == '0));
   f_after_end :
   assert property (@(posedge clk) !rst_n || !w1_beat || !w1_finished);
   f_pair_order :
@@ -345,6 +391,17 @@ module mqr_re_buffer_port_checker #(
   assert property (w1_beat && m_re_last && watch_data |-> w1_sc_seen || m_re_sc == w1_sc);
   word_kept :
   assert property (w1_beat && m_re_sc == w1_sc && w1_word_valid |-> beat_word == w1_word);
+
+  written_first :
+  assert property (w1_write |-> !w1_sc_seen);
+
+  // REs of the symbol by ascending subcarrier, each with one RE fewer left
+  sc_rising :
+  assert property (w1_beat && w1_started |-> m_re_sc > w1_last_sc);
+  left_step :
+  assert property (w1_beat && w1_started |-> m_re_left == w1_last_left - 1'b1);
+  last_flag :
+  assert property (w1_beat |-> m_re_last == (m_re_left == '0));
 
   // whole symbols in order
   after_end :
