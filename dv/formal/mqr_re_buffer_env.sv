@@ -18,6 +18,7 @@ module mqr_re_buffer_env #(
     input logic                                     s_bin_last,
     input logic                                     s_bin_eos,
     input logic [                   `MQR_TAG_W-1:0] s_bin_tag,
+    input logic [              `MQR_BIN_IDX_W-1:0] s_bin_index,
     input logic [                 NUM_ANTENNAS-1:0] fft_slot_take,
     input logic [                 NUM_ANTENNAS-1:0] rb_slot_free,
     input logic                                     est_done,
@@ -93,8 +94,11 @@ module mqr_re_buffer_env #(
 
   m_tag :
   assume property (@(posedge clk) !s_bin_valid || tag_ok);
+  m_index :
+  assume property (@(posedge clk) !s_bin_valid || s_bin_index < `MQR_BIN_IDX_W'(128));
   m_bin_flags :
   assume property (@(posedge clk) !s_bin_valid || !s_bin_eos || (!s_bin_first && !s_bin_last));
+
 
   // one symbol per take and antenna, bins of one symbol not interleaved with
   // another's; a symbol may skip bins, which only widens the proof
@@ -110,6 +114,13 @@ module mqr_re_buffer_env #(
   logic last_valid;
   logic [ID_W-1:0] last_id;
   logic [15:0][NA-1:0] done_mask;
+
+  // a symbol counts as written once its last bin reaches the write stage, 7
+  // cycles after the port, because the CRS estimator sees its REs only then
+  localparam int WRITE_DELAY = 7;
+  logic [WRITE_DELAY-1:0] last_delay;
+  logic [WRITE_DELAY-1:0][3:0] last_index;
+  logic [WRITE_DELAY-1:0][`MQR_ANT_W-1:0] last_ant;
 
   wire [3:0] ant_count = count[ant*4+:4];
   wire is_new = ant_count == new_count;
@@ -134,6 +145,7 @@ module mqr_re_buffer_env #(
       in_use <= '0;
       token_sent <= 1'b0;
       done_mask <= '0;
+      last_delay <= '0;
     end else begin
       for (int a = 0; a < NA; a++) begin
         logic first;
@@ -155,7 +167,10 @@ module mqr_re_buffer_env #(
         done_mask[new_count] <= '0;
         if (!last_valid || last_of_subframe) token_sent <= 1'b0;
       end
-      if (bin_symbol && s_bin_last) done_mask[ant_count-4'd1][ant] <= 1'b1;
+      last_delay <= {last_delay[WRITE_DELAY-2:0], bin_symbol && s_bin_last};
+      last_index <= {last_index[WRITE_DELAY-2:0], ant_count - 4'd1};
+      last_ant <= {last_ant[WRITE_DELAY-2:0], ant};
+      if (last_delay[WRITE_DELAY-1]) done_mask[last_index[WRITE_DELAY-1]][last_ant[WRITE_DELAY-1]] <= 1'b1;
       if (s_bin_valid && s_bin_eos) token_sent <= 1'b1;
       if (m_re_valid && m_re_ready && m_re_eos) in_use[`MQR_TAG_CTX(m_re_tag)] <= 1'b0;
     end
@@ -187,9 +202,32 @@ module mqr_re_buffer_env #(
 
   m_sequence :
   assume property (@(posedge clk) !bin_opens || (is_new ? new_ok : old_ok));
+  m_downlink :
+  assume property (@(posedge clk) !bin_opens || bin_sym < nsym_of(ctx_now[bin_ctx_sel]));
   m_context_free :
   assume property (@(posedge clk) !(bin_opens && is_new && (bin_sym == 4'd0 || !last_valid)) ||
       !in_use[bin_ctx_sel]);
+
+`ifdef RB_FFT_STREAM
+  // bins as the FFT streams them: bit-reversed, so bins of consecutive cycles
+  // lie in opposite halves of the band and their writes in opposite banks, and
+  // at least 8 cycles between new symbols, because a symbol at 1.4 MHz has 128
+  // bins and the RE count takes 8 cycles
+  logic bin_prev;
+  logic index_msb_prev;
+  logic [2:0] since_new;
+  always_ff @(posedge clk) begin
+    bin_prev <= rst_n && bin_symbol;
+    index_msb_prev <= s_bin_index[6];
+    if (!rst_n) since_new <= 3'd7;
+    else if (bin_opens && is_new) since_new <= '0;
+    else if (since_new != 3'd7) since_new <= since_new + 3'd1;
+  end
+  m_alternate :
+  assume property (@(posedge clk) !(bin_prev && bin_symbol) || s_bin_index[6] != index_msb_prev);
+  m_symbol_gap :
+  assume property (@(posedge clk) !(bin_opens && is_new) || since_new == 3'd7);
+`endif
 
   // a token on antenna 0 once the last symbol of a subframe is written there
   wire [`MQR_SF_W-1:0] bin_sf = s_bin_tag[`MQR_TAG_SF_LSB+:`MQR_SF_W];
@@ -247,6 +285,7 @@ bind mqr_re_buffer mqr_re_buffer_env #(
     .s_bin_last   (s_bin_last),
     .s_bin_eos    (s_bin_eos),
     .s_bin_tag    (s_bin_tag),
+    .s_bin_index  (s_bin_index),
     .fft_slot_take(fft_slot_take[0+:NUM_ANTENNAS]),
     .rb_slot_free (rb_slot_free[0+:NUM_ANTENNAS]),
     .est_done     (est_done[0]),
