@@ -16,7 +16,9 @@ setundef -undriven -anyseq
 # the ramp removal is checked bit for bit against the model in simulation; the
 # proof follows the stored word from the write to the beat
 cutpoint w:rot_data
-delete -output mqr_re_buffer/m_crs_data mqr_re_buffer/m_crs_idx mqr_re_buffer/m_crs_port mqr_re_buffer/m_crs_tag mqr_re_buffer/m_crs_valid mqr_re_buffer/m_crs_last mqr_re_buffer/rb_busy mqr_re_buffer/m_re_exp mqr_re_buffer/m_re_est_slot
+# the bound on the first beat is checked by re_ports_progress
+chformal -remove c:*f_first_beat* c:*c_word* %u
+delete -output mqr_re_buffer/m_re_* mqr_re_buffer/rb_slot_free mqr_re_buffer/m_crs_* mqr_re_buffer/rb_busy
 opt_clean
 memory_map
 techmap
