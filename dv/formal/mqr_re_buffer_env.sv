@@ -280,6 +280,18 @@ module mqr_re_buffer_env #(
   m_release_room :
   assume property (@(posedge clk) !last_leaves || unreleased < 4'd7);
 
+`ifdef RB_FFT_STREAM
+  // and releases the oldest of them within 16 cycles
+  localparam int RELEASE_MAX = 16;
+  logic [4:0] release_wait;
+  always_ff @(posedge clk) begin
+    if (!rst_n || est_release || unreleased == '0) release_wait <= '0;
+    else release_wait <= release_wait + 5'd1;
+  end
+  m_release_time :
+  assume property (@(posedge clk) unreleased == '0 || release_wait < 5'(RELEASE_MAX) || est_release);
+`endif
+
   // the word the port checker follows is the one kept by the watched address
   // of its antenna's and bank's store
   m_watch_word: assume property (@(posedge clk) !watch_write || ram_watch_write[{watch_ant[0], w_bank}]);
