@@ -7,7 +7,9 @@ timeout 1200
 abc bmc3
 
 [script]
-# bins arrive as the FFT streams them (RB_FFT_STREAM in the environment)
+# A data symbol can be complete from step 6, so depth 36 checks the bound of
+# 24 cycles for every symbol that is complete by step 11. Bins arrive as the
+# FFT streams them (RB_FFT_STREAM in the environment).
 read_slang -DFORMAL -DRB_FFT_STREAM -I. -G NUM_CARRIERS=1 -G NUM_ANTENNAS=2 mqr_ram_sp_watch.sv mqr_fifo.v mqr_rb_bin_map.v mqr_rb_ramp_table.v mqr_rb_ramp.v mqr_rb_slot_store.v mqr_rb_re_class.v mqr_rb_re_count.v mqr_rb_est_guard.v mqr_rb_lane_reader.v mqr_re_buffer.v mqr_re_buffer_port_checker.sv mqr_re_buffer_env.sv --top mqr_re_buffer
 prep -top mqr_re_buffer
 flatten
