@@ -921,68 +921,74 @@ cycle they describe. A task passes only when every property holds. A
 counterexample, an induction step that fails, an error or the time limit of
 20 minutes fails the target.
 
-================ ============================== ===============================================
-task             unit, size and method          properties
-================ ============================== ===============================================
-``ctrl_queue``   ``mqr_ctrl_queue``, four       a reference queue written from the control
-                 entries and four contexts,     unit's specification (sections Subframe
-                 unbounded (``abc pdr``)        decision and Contexts) agrees with the design
-                                                on the level, the drops, the underrun and
-                                                no-context events of every decision, the grant
-                                                and its context two cycles after every request,
-                                                and the fields of every context in use; a grant
-                                                never names a context that was in use at its
-                                                decision; at the ports, a granted context is
-                                                never granted again before it is freed or the
-                                                carrier goes idle
-``llr_arbiter``  ``mqr_llr_arbiter``, two       every beat taken from a lane and not dropped
-                 lanes, unbounded (``abc pdr``) leaves on ``m_axis_llr`` exactly once and in
-                                                order, and nothing else leaves; at most two
-                                                beats are held; a group keeps its lane; the
-                                                first beat of a group is offered in the next
-                                                cycle; tokens are taken at once; the lane in
-                                                progress moves whenever the output has room,
-                                                and a new group starts whenever a beat waits
-                                                and the output can take it
-``re_buffer``    ``mqr_rb_lane_reader``, one    no lane holds more than 8 slots, no ring entry
-                 antenna, contexts of 1.4 MHz,  is opened again before it has been read, and
-                 unbounded (k-induction of      the output queue never overflows; only the
-                 depth 3, ``smtbmc``)           last beat of a symbol has no group left
-``re_bounded``   the same unit and size,        the properties of ``re_buffer``, and besides:
-                 bounded to 20 cycles from      inside a symbol each beat has one group fewer
-                 reset (``smtbmc``)             left and a higher subcarrier than the one
-                                                before; while the sink is ready a symbol being
-                                                read issues a group at least every 24 cycles
-                                                (every 112 cycles at 20 MHz in simulation)
-``re_count``     the same unit and size,        the invariants of the RE count: every counted
-                 unbounded (k-induction of      ring entry holds the number of data REs that
-                 depth 1, ``smtbmc``)           the RE classification gives for its tag and
-                                                context, only the entry being counted is not
-                                                counted, the count in progress holds the sum
-                                                of the blocks it has passed, and the symbol
-                                                being read has been counted
-``re_order``     the same unit and size,        the order and progress rules of
-                 unbounded (k-induction of      ``re_bounded``
-                 depth 1, ``smtbmc``)
-``re_ports``     ``mqr_re_buffer``, one         on a freely chosen data symbol and the next
-                 carrier, two antennas,         data symbol: every beat of the symbol is a
-                 contexts of 1.4 MHz that       data RE of it by the rule of section Data REs
-                 change at subframe             of the RE buffer, the first beat counts all of
-                 boundaries, bounded to 24      them, a freely chosen subcarrier leaves exactly
-                 cycles from reset (``abc       once when it is a data RE, with the word stored
-                 bmc3``)                        for it on a freely chosen antenna, and not at
-                                                all otherwise; no beat of the symbol leaves
-                                                after its last, and no beat of the next data
-                                                symbol before it; once the symbol is complete
-                                                (both antennas written, the estimates it waits
-                                                for done, the data symbol before it and the
-                                                tokens before it gone), its first beat leaves
-                                                within 24 cycles in which the sink is ready
-                                                (124 in simulation, for up to 100 empty
-                                                resource blocks)
-``re_cover``     the same, covers to 24 cycles  the first beat of a watched symbol with the
-                 (``smtbmc``)                   watched word, reached in step 23
-================ ============================== ===============================================
+===================== ============================== ===============================================
+task                  unit, size and method          properties
+===================== ============================== ===============================================
+``ctrl_queue``        ``mqr_ctrl_queue``, four       a reference queue written from the control
+                      entries and four contexts,     unit's specification (sections Subframe
+                      unbounded (``abc pdr``)        decision and Contexts) agrees with the design
+                                                     on the level, the drops, the underrun and
+                                                     no-context events of every decision, the grant
+                                                     and its context two cycles after every request,
+                                                     and the fields of every context in use; a grant
+                                                     never names a context that was in use at its
+                                                     decision; at the ports, a granted context is
+                                                     never granted again before it is freed or the
+                                                     carrier goes idle
+``llr_arbiter``       ``mqr_llr_arbiter``, two       every beat taken from a lane and not dropped
+                      lanes, unbounded (``abc pdr``) leaves on ``m_axis_llr`` exactly once and in
+                                                     order, and nothing else leaves; at most two
+                                                     beats are held; a group keeps its lane; the
+                                                     first beat of a group is offered in the next
+                                                     cycle; tokens are taken at once; the lane in
+                                                     progress moves whenever the output has room,
+                                                     and a new group starts whenever a beat waits
+                                                     and the output can take it
+``re_buffer``         ``mqr_rb_lane_reader``, one    no lane holds more than 8 slots, no ring entry
+                      antenna, contexts of 1.4 MHz,  is opened again before it has been read, and
+                      unbounded (k-induction of      the output queue never overflows; only the
+                      depth 3, ``smtbmc``)           last beat of a symbol has no group left
+``re_bounded``        the same unit and size,        the properties of ``re_buffer``, and besides:
+                      bounded to 20 cycles from      inside a symbol each beat has one group fewer
+                      reset (``smtbmc``)             left and a higher subcarrier than the one
+                                                     before; while the sink is ready a symbol being
+                                                     read issues a group at least every 24 cycles
+                                                     (every 112 cycles at 20 MHz in simulation)
+``re_count``          the same unit and size,        the invariants of the RE count: every counted
+                      unbounded (k-induction of      ring entry holds the number of data REs that
+                      depth 1, ``smtbmc``)           the RE classification gives for its tag and
+                                                     context, only the entry being counted is not
+                                                     counted, the count in progress holds the sum
+                                                     of the blocks it has passed, and the symbol
+                                                     being read has been counted
+``re_order``          the same unit and size,        the order and progress rules of
+                      unbounded (k-induction of      ``re_bounded``
+                      depth 1, ``smtbmc``)
+``re_ports``          ``mqr_re_buffer``, one         on a freely chosen data symbol and the next
+                      carrier, two antennas,         data symbol: every beat of the symbol is a
+                      contexts of 1.4 MHz that       data RE of it by the rule of section Data REs
+                      change at subframe             of the RE buffer, the first beat counts all of
+                      boundaries, bounded to 24      them, each later beat has a higher subcarrier
+                      cycles from reset (``abc       and one RE fewer left than the beat before, and
+                      bmc3``)                        only the last has none left; a freely chosen
+                                                     subcarrier leaves exactly once when it is a
+                                                     data RE, with the word stored for it on a
+                                                     freely chosen antenna, is not written again
+                                                     after it has left, and does not leave at all
+                                                     otherwise; no beat of the symbol leaves after
+                                                     its last, and no beat of the next data symbol
+                                                     before it
+``re_ports_progress`` the same as ``re_ports``,      once the symbol is complete (both antennas
+                      bins streamed as the FFT       written, the estimates it waits for and those
+                      does, bounded to 36 cycles     of every CRS symbol ahead of it done, the data
+                      (``abc bmc3``)                 symbol before it and the tokens before it
+                                                     gone), its first beat leaves within 24 cycles
+                                                     in which the sink is ready (124 in simulation,
+                                                     for up to 100 empty resource blocks)
+``re_cover``          the same as ``re_ports``,      the first beat of a watched symbol with the
+                      covers to 24 cycles            watched word, reached in step 23
+                      (``smtbmc``)
+===================== ============================== ===============================================
 
 The proofs constrain their inputs as the units around them behave. The queue
 sees subframe numbers from 0 to 9, and a carrier that is never idle and live
@@ -993,22 +999,33 @@ bits of each descriptor, and the arbiter proof the low byte of each beat's
 data besides its user, last and keep fields. The other bits pass through the
 same multiplexers.
 
-``re_ports`` drives the RE buffer at its own ports from
-``dv/formal/mqr_re_buffer_env.sv``. The FFT takes a slot only when it is free
+``re_ports`` and ``re_ports_progress`` drive the RE buffer at its own ports
+from ``dv/formal/mqr_re_buffer_env.sv``. The FFT delivers
+the bins of 128 points, takes a slot only when it is free
 and writes one symbol per take, the symbols of different antennas are not
 interleaved, and every antenna brings the same symbols in the same order.
 Each new symbol follows the one before in its subframe, or opens the next
 subframe in the next context round robin, which must be free. The first
-symbol after reset may be any symbol of its subframe, and a symbol may skip
+symbol after reset may be any downlink symbol of its subframe, and a symbol may skip
 any of its bins. Both only widen the proof, and they let a symbol with data
 pass within its depth. A token follows the last symbol of a subframe on
 antenna 0. A context is in use from the first bin of its subframe until its
 token leaves ``m_re``, and its fields do not change while it is in use. The
 CRS estimator pulses ``est_done`` for each CRS symbol, with the slot of its
-own rule, at any time after both antennas have written it and in symbol
-order. The interpolator pulses ``est_release`` only while a symbol whose last
-beat has left ``m_re`` is unreleased, and takes no last beat while seven are.
-The input enable, epoch, cell ID, CP and duplex mode do not change.
+own rule, in symbol order and at any time after the last bin of the symbol
+has reached the write stage on both antennas, because only then can its CRS
+REs have reached the estimator. The interpolator pulses ``est_release`` only
+while a symbol whose last beat has left ``m_re`` is unreleased, and takes no
+last beat while seven are. The input enable, epoch, cell ID, CP and duplex
+mode do not change.
+
+``re_ports_progress`` also streams the bins as the FFT does. Bins of
+consecutive cycles lie in opposite halves of the band, as bit-reversed bins
+do, so their writes alternate banks, and the first bins of two new symbols
+are at least 8 cycles apart, because a symbol at 1.4 MHz has 128 bins. The
+interpolator releases the oldest unreleased symbol within 16 cycles. Without
+the first two, writes could hold a read back for as long as the FFT writes
+one bank, and a new symbol could restart the RE count of the one before.
 
 The output of the ramp removal is cut free, because the model checks its
 arithmetic in simulation, and the proof follows the stored word from the
@@ -1060,36 +1077,54 @@ above. The lane reader's ``est_release`` is a free input in these tasks, and
 a pulse with no held references is ignored by the guard. ``re_count`` and ``re_order`` run on bitwuzla, which took 125 s and
 89 s of processor time for them against 666 s and 404 s on yices, and the
 other tasks keep yices, because bitwuzla was not faster there. The RE buffer
-tasks took, each run alone by the command of its ``make formal-`` target on
-a machine shared with other jobs:
+tasks took by the command of their ``make formal-`` targets on a machine
+shared with other jobs, each run alone except ``re_ports``,
+``re_ports_progress`` and ``re_cover``, which ran beside one other proof:
 
-============== ================ =========
-task           processor time   wall time
-============== ================ =========
-``re_buffer``  36 s             192 s
-``re_bounded`` 160 s            785 s
-``re_ports``   153 s            496 s
-``re_cover``   134 s            415 s
-``re_count``   668 s (yices)    2,182 s
-``re_order``   441 s (yices)    1,942 s
-============== ================ =========
+===================== ================ =========
+task                  processor time   wall time
+===================== ================ =========
+``re_buffer``         36 s             192 s
+``re_bounded``        160 s            785 s
+``re_ports``          253 s            392 s
+``re_ports_progress`` 160 s            289 s
+``re_cover``          187 s            251 s
+``re_count``          668 s (yices)    2,182 s
+``re_order``          441 s (yices)    1,942 s
+===================== ================ =========
 
 An earlier run of ``re_count`` on yices, with more jobs beside it, reached
 its limit of 2,400 s of wall time in the induction step.
 
 The count invariants tie the count to the design's own RE classification,
-not to the specification. ``re_ports`` ties the beats of a symbol to the
-specification's rule, but only to 24 cycles from reset. The shortest path to
-the first beat of a watched symbol takes 23 of them (``re_cover``), so the
-proof checks the first beat of a symbol that starts the run, with its RE
-class, its count and its word. It reaches neither a second data symbol nor a
-complete symbol that waits long enough for the bound on its first beat to
-matter. The order of whole symbols and that bound are therefore checked only
-in simulation, where the port checker is bound in the RE buffer testbench
-and in every top-level test. The solver takes about a second for each of
-the first 22 steps and minutes for step 23, once a beat can leave, so a
-deeper bound does not fit in CI. The unbounded tasks still take one antenna
-and contexts that do not change.
+not to the specification. The tasks at the RE buffer's ports tie the beats to
+the specification's rule, but they are bounded, and none of them is
+unbounded yet. ``abc pdr`` had decided no property of ``re_ports`` (about
+3,500 latches) when it was stopped after 330 s, and on the order rule alone
+(about 2,750 latches) it reached its limit of 700 s undecided, as did a run
+of 450 s after signal correspondence. The invariants that k-induction would
+need at the ports (the ring's entries against the symbols of the
+environment, the reader's stages and the output queue against the watched
+pair and RE) are not written.
+
+The depths reach little beyond the first beat. The shortest path to the
+first beat of a watched symbol takes 23 cycles (``re_cover``), so ``re_ports``
+checks the first beat of a symbol that starts the run, with its RE class, its
+count, its word and the rule that the word is not written after it. The
+rules between beats of one symbol (a higher subcarrier, one RE fewer left, no
+repeated subcarrier, every data RE by the last beat) need a second beat, and
+the order of whole symbols needs a beat of a second data symbol. A lane takes
+the slot of its next symbol only once the first bin of the one before has
+reached the write stage, and with the RE count, the read masks and the
+estimate guard cut free, 24 cycles still held no beat of a second data
+symbol (a planted swap of two symbols went unnoticed). ``re_ports_progress`` reaches the bound on
+the first beat for a symbol that is complete by step 11, in effect the first
+data symbol after reset. These rules are therefore checked at the ports only
+in simulation, where the port checker is bound in the RE buffer testbench and
+in every top-level test. The solver takes seconds for each step until a beat
+can leave and minutes for each step after, so a deeper bound does not fit
+in CI. The unbounded tasks of
+the lane reader still take one antenna and contexts that do not change.
 
 While it was written, the arbiter proof found two faults of the
 design: a group that took its lane before its first beat moved, and a first
