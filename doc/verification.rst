@@ -978,6 +978,15 @@ task                  unit, size and method          properties
                                                      otherwise; no beat of the symbol leaves after
                                                      its last, and no beat of the next data symbol
                                                      before it
+``re_ports_beats``    the same as ``re_ports``,      the rules of ``re_ports`` that need neither
+                      bounded to 27 cycles (``abc    the word nor the RE class: each later beat
+                      bmc3``)                        of the symbol has a higher subcarrier and one
+                                                     RE fewer left, only the last has none left,
+                                                     the chosen subcarrier leaves at most once and
+                                                     is not written after it has left, and whole
+                                                     symbols leave in order
+``re_ports_last``     the same as ``re_ports``,      only the last beat of the symbol has no RE
+                      unbounded (``abc pdr``)        left
 ``re_ports_progress`` the same as ``re_ports``,      once the symbol is complete (both antennas
                       bins streamed as the FFT       written, the estimates it waits for and those
                       does, bounded to 36 cycles     of every CRS symbol ahead of it done, the data
@@ -999,8 +1008,8 @@ bits of each descriptor, and the arbiter proof the low byte of each beat's
 data besides its user, last and keep fields. The other bits pass through the
 same multiplexers.
 
-``re_ports`` and ``re_ports_progress`` drive the RE buffer at its own ports
-from ``dv/formal/mqr_re_buffer_env.sv``. The FFT delivers
+``re_cover`` and the tasks whose names begin with ``re_ports`` drive the RE
+buffer at its own ports from ``dv/formal/mqr_re_buffer_env.sv``. The FFT delivers
 the bins of 128 points, takes a slot only when it is free
 and writes one symbol per take, the symbols of different antennas are not
 interleaved, and every antenna brings the same symbols in the same order.
@@ -1078,8 +1087,8 @@ a pulse with no held references is ignored by the guard. ``re_count`` and ``re_o
 89 s of processor time for them against 666 s and 404 s on yices, and the
 other tasks keep yices, because bitwuzla was not faster there. The RE buffer
 tasks took by the command of their ``make formal-`` targets on a machine
-shared with other jobs, each run alone except ``re_ports``,
-``re_ports_progress`` and ``re_cover``, which ran beside one other proof:
+shared with other jobs, each run alone except the tasks at the RE buffer's
+ports, which ran beside one other proof:
 
 ===================== ================ =========
 task                  processor time   wall time
@@ -1087,6 +1096,8 @@ task                  processor time   wall time
 ``re_buffer``         36 s             192 s
 ``re_bounded``        160 s            785 s
 ``re_ports``          253 s            392 s
+``re_ports_beats``    235 s            291 s
+``re_ports_last``     212 s            253 s
 ``re_ports_progress`` 160 s            289 s
 ``re_cover``          187 s            251 s
 ``re_count``          668 s (yices)    2,182 s
@@ -1096,35 +1107,36 @@ task                  processor time   wall time
 An earlier run of ``re_count`` on yices, with more jobs beside it, reached
 its limit of 2,400 s of wall time in the induction step.
 
-The count invariants tie the count to the design's own RE classification,
-not to the specification. The tasks at the RE buffer's ports tie the beats to
-the specification's rule, but they are bounded, and none of them is
-unbounded yet. ``abc pdr`` had decided no property of ``re_ports`` (about
-3,500 latches) when it was stopped after 330 s, and on the order rule alone
-(about 2,750 latches) it reached its limit of 700 s undecided, as did a run
-of 450 s after signal correspondence. The invariants that k-induction would
-need at the ports (the ring's entries against the symbols of the
-environment, the reader's stages and the output queue against the watched
-pair and RE) are not written.
+The count invariants tie the count to the design's own RE classification, not
+to the specification. The tasks at the RE buffer's ports tie the beats to the
+specification's rule, and only the last-flag rule is unbounded there
+(``re_ports_last``, whose invariant ``abc pdr`` finds in under 4 minutes). ``abc
+pdr`` had decided no property of ``re_ports`` (about 3,500 latches) when it
+was stopped after 330 s, on the order rule alone (about 2,750 latches) it
+reached its limit of 700 s undecided, as did a run of 450 s after signal
+correspondence. The invariants that k-induction would need at the ports (the
+ring's entries against the symbols of the environment, the reader's stages and
+the output queue against the watched pair and RE) are not written.
 
-The depths reach little beyond the first beat. The shortest path to the
-first beat of a watched symbol takes 23 cycles (``re_cover``), so ``re_ports``
+The depths reach little beyond the first beat. The shortest path to the first
+beat of a watched symbol takes 23 cycles (``re_cover``), so ``re_ports``
 checks the first beat of a symbol that starts the run, with its RE class, its
-count, its word and the rule that the word is not written after it. The
-rules between beats of one symbol (a higher subcarrier, one RE fewer left, no
-repeated subcarrier, every data RE by the last beat) need a second beat, and
-the order of whole symbols needs a beat of a second data symbol. A lane takes
-the slot of its next symbol only once the first bin of the one before has
-reached the write stage, and with the RE count, the read masks and the
-estimate guard cut free, 24 cycles still held no beat of a second data
-symbol (a planted swap of two symbols went unnoticed). ``re_ports_progress`` reaches the bound on
-the first beat for a symbol that is complete by step 11, in effect the first
-data symbol after reset. These rules are therefore checked at the ports only
-in simulation, where the port checker is bound in the RE buffer testbench and
-in every top-level test. The solver takes seconds for each step until a beat
-can leave and minutes for each step after, so a deeper bound does not fit
-in CI. The unbounded tasks of
-the lane reader still take one antenna and contexts that do not change.
+count and its word. The rules between beats of one symbol need a second beat,
+and ``re_ports_beats``, which leaves out the word and the RE class, reaches
+the first four beats of the symbol (steps 23 to 26). The rule that every data
+RE has left by the last beat needs a whole symbol, at least 8 beats at 1.4
+MHz, and the order of whole symbols needs a beat of a second data symbol. A
+lane takes the slot of its next symbol only once the first bin of the one
+before has reached the write stage, and with the RE count, the read masks and
+the estimate guard cut free, 24 cycles still held no beat of a second data
+symbol (a planted swap of two symbols went unnoticed). ``re_ports_progress``
+reaches the bound on the first beat for a symbol that is complete by step 11,
+in effect the first data symbol after reset. Beyond these depths the rules are
+checked at the ports only in simulation, where the port checker is bound in
+the RE buffer testbench and in every top-level test. The solver takes seconds
+for each step until a beat can leave and minutes for each step after, so a
+deeper bound does not fit in CI. The unbounded tasks of the lane reader still
+take one antenna and contexts that do not change.
 
 While it was written, the arbiter proof found two faults of the
 design: a group that took its lane before its first beat moved, and a first
