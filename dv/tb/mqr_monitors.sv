@@ -2381,20 +2381,22 @@ module mqr_monitors
         stream_rule("m_axis_llr", -1, llr_hold, m_axis_llr_tvalid, 192'(llr_payload),
                     192'({m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser}));
       end
+      // a payload is compared only in the cycle after a stall, so it is kept only then
       td_hold <= td_valid && !td_ready;
-      td_payload <= {td_lane, td_data, td_first, td_last, td_eos, td_tag};
+      if (td_valid && !td_ready) td_payload <= {td_lane, td_data, td_first, td_last, td_eos, td_tag};
       for (int c = 0; c < NC; c++) begin
         re_hold[c] <= re_valid[c] && !re_ready[c];
         ch_hold[c] <= ch_valid[c] && !ch_ready[c];
         eq_hold[c] <= eq_valid[c] && !eq_ready[c];
         dm_hold[c] <= dm_valid[c] && !dm_ready[c];
-        re_payload[c] <= re_word(c);
-        ch_payload[c] <= ch_word(c);
-        eq_payload[c] <= eq_word(c);
-        dm_payload[c] <= dm_word(c);
+        if (re_valid[c] && !re_ready[c]) re_payload[c] <= re_word(c);
+        if (ch_valid[c] && !ch_ready[c]) ch_payload[c] <= ch_word(c);
+        if (eq_valid[c] && !eq_ready[c]) eq_payload[c] <= eq_word(c);
+        if (dm_valid[c] && !dm_ready[c]) dm_payload[c] <= dm_word(c);
       end
       llr_hold <= m_axis_llr_tvalid && !m_axis_llr_tready;
-      llr_payload <= {m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser};
+      if (m_axis_llr_tvalid && !m_axis_llr_tready)
+        llr_payload <= {m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser};
     end
   end
 

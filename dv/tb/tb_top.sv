@@ -221,6 +221,7 @@ module tb;
   bit check_signs_default = 1;
   bit check_latency = 1;
   longint stream_start = 0;
+  bit early_stream = 1;
   real ber_limit[4];
   event search_done;
 
@@ -491,10 +492,11 @@ module tb;
     reg_write(carrier_base(c) + REG_FREQ_INIT, freq_word(freq_init_hz[c]));
   endtask
 
+  // a stream that began STREAM_LEAD ahead of subframe 1 is still in time for it
   function automatic int next_seq(int c);
     longint position = drv_position(c);
     int seq = int'(position / spsf) + 1;
-    if (position % spsf > spsf * 6 / 10) seq++;
+    if (position % spsf > spsf * 6 / 10 && !(stream_start > 0 && position < spsf)) seq++;
     return seq;
   endfunction
 
@@ -598,6 +600,11 @@ module tb;
     for (int c = 0; c < NC; c++)
       open_transmitter(c, cell_id + 7 * c, sf0, CHANNEL_MULTIPATH, 5.0, 300.0 - 200.0 * c, 0.0, 40.0);
   endtask
+
+  // samples of subframe 0 that reach the receiver ahead of subframe 1: the
+  // receive enable is due 4,096 samples ahead, and the bring-up before it
+  // took under 300
+  localparam int STREAM_LEAD = 5120;
 
   // tests
 
@@ -1382,7 +1389,10 @@ module tb;
           "large_drift_neg_flat", "large_drift_pos_multipath", "large_drift_neg_multipath":
       fork run_drift(); start_streams(); join
       "overflow": fork test_overflow(); start_streams(); join
-      "search_lock": fork test_search_lock(); start_streams(); join
+      "search_lock": begin
+        early_stream = 0;
+        fork test_search_lock(); start_streams(); join
+      end
       "ahead_stall": fork test_ahead_stall(); start_streams(); join
       "slip_later", "slip_earlier", "drain_quiet", "large_mmse_ol3": fork run_cover2(test_name); start_streams(); join
       "reset_fft": fork test_reset_mid("fft"); start_streams(); join
@@ -1394,8 +1404,14 @@ module tb;
         else fork test_drain_mid("llr", NC - 1); start_streams(); join
       end
       "drain_sweep", "drain_sweep2", "drain_sweep3": fork test_drain_sweep(5); start_streams(); join
-      "search_reset": fork test_search_event(1); start_streams(); join
-      "search_drain": fork test_search_event(0); start_streams(); join
+      "search_reset": begin
+        early_stream = 0;
+        fork test_search_event(1); start_streams(); join
+      end
+      "search_drain": begin
+        early_stream = 0;
+        fork test_search_event(0); start_streams(); join
+      end
       "mmse_cl2", "mmse_cl4", "mmse_ol", "mmse_multipath", "mmse_port_change", "mmse_rank_one", "mmse_flat_points",
           "large_mmse_cl2", "large_mmse_cl4", "large_mmse_ol", "large_mmse_multipath", "large_mmse_port_change",
           "large_mmse_rank_one", "large_mmse_flat_points", "large_mmse_latency":
@@ -1428,10 +1444,13 @@ module tb;
     $finish;
   end
 
-  // streams start once the transmitters exist, all carriers in the same cycle
+  // streams start once the transmitters exist, all carriers in the same cycle.
+  // Subframe 0 carries no traffic, so the stream skips most of it: the
+  // samples ahead of the start are drawn and dropped by the driver
   task automatic start_streams();
     for (int c = 0; c < NC; c++) wait (tx[c] != null);
     @(posedge clk);
+    if (early_stream && stream_start == 0) stream_start = spsf - STREAM_LEAD;
     for (int c = 0; c < NC; c++) drv_start(c, tx[c], stream_start);
   endtask
 
