@@ -112,11 +112,21 @@ has disabled the input or reset the block. The frame offset is taken from
 the index of the first sample accepted after the input enable, since the
 sample counter is 0 until then.
 
-The software model configures each carrier, loads the timing directly or
-from a cell search, pushes every descriptor half a subframe before its
-subframe starts, and sets the receive enable half a subframe before the first
-received subframe. An interrupt service process reads ``IRQ_PENDING``,
-counts each source and clears it by a W1C write, with a latency of 200 to 500
+Subframe 0 of every plan carries no traffic, so the stream of a test begins
+5,120 samples ahead of subframe 1. The transmitter draws the samples ahead of
+that point and drops them, so the signal is the same as from sample 0. The
+cell searches, ``large_throughput`` and ``large_accuracy`` start their stream
+at sample 0.
+
+The software model configures each carrier, loads the timing directly or from
+a cell search, pushes every descriptor half a subframe before its subframe
+starts (at once where that point has passed), and sets the receive enable
+before the first received subframe. The enable must be written at least 4,096
+samples ahead of that subframe, and a later write fails the test. After the
+early start the bring-up takes under 300 samples. A bring-up after a reset or
+a drain starts reception at the first subframe that begins at least 40 % of a
+subframe later. An interrupt service process reads ``IRQ_PENDING``, counts
+each source and clears it by a W1C write, with a latency of 200 to 500
 cycles. The AXI4-Lite model checks that a response holds until accepted.
 
 In the basic, drain and large tests the software model reads ``LANE_STATUS``
@@ -151,9 +161,12 @@ C model at the top level, because it offers no end-to-end function.
 For every subframe the testbench records the cycle of its last input sample
 and of its last LLR, fails the test if the difference exceeds 30,720 cycles
 (the specification's latency limit), and reports the largest difference.
-Every test ends at its cycle budget, and a test that reaches it fails. Every
-test starts the receiver from a random state and checks that each ready and
-valid output is low in every cycle that follows a clock edge in reset.
+Every test ends at its cycle budget, and a test that reaches it fails. A
+budget of ``dv/run_tests.sh`` is about 25 % above the cycles of the test's
+passing run, so a hung run ends soon after the point where it should have
+finished. Every test starts the receiver from a random state and checks that
+each ready and valid output is low in every cycle that follows a clock edge
+in reset.
 
 Tests
 -----

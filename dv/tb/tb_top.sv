@@ -1423,8 +1423,14 @@ module tb;
       end
       "gating_1port": fork test_gating(1); start_streams(); join
       "gating_4port": fork test_gating(4); start_streams(); join
-      "large_throughput", "large_throughput_short": fork run_throughput(test_name); start_streams(); join
+      "large_throughput", "large_throughput_short": begin
+        // the full run keeps the start of its published figures (Top-level verification, Sustained throughput)
+        if (test_name == "large_throughput") early_stream = 0;
+        fork run_throughput(test_name); start_streams(); join
+      end
       "large_accuracy": begin
+        // likewise for the accuracy figures
+        early_stream = 0;
         if (NC != 2) fail("large_accuracy runs on the large build only");
         else fork test_accuracy(); start_streams(); join
       end
