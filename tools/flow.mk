@@ -7,6 +7,10 @@ ELAB = gatesyn lint --rules chip --no-latches $(addprefix --ours ,$(wildcard dv/
 # run one SystemVerilog test: file list, C sources, top, seed, extra words
 SIM_RUN = $(CURDIR)/tools/sim_run.sh
 
+# the C sources of the runs are built once for the whole build folder, the
+# mutants' copies included; sim_run.sh keys each library by its text
+export SIM_DPI_DIR ?= $(abspath $(BUILD_DIR))/dpi
+
 # synthesis of one top at the slow corner, RAM macros kept as black boxes:
 # top, output folder, threads, then sources (.v or .f); modules that the
 # sources leave out are read from rtl/
