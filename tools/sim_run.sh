@@ -41,8 +41,11 @@ if [ ${#sources[@]} -gt 0 ]; then
     words+=(-sv_lib "$library")
 fi
 
-# one thread a run, because the runners keep every core busy with runs and
-# more threads only cost processor time there
+# one thread a run, for the simulation and for the build, because the runners
+# keep every core busy with runs and more threads only cost processor time
+# there: the build's own threads added 15 to 35 % to the processor time of
+# a top-level test
 # SIM_STOP_AFTER_ERRORS ends a run at that many errors
 exec poppy sim -F "$filelist" --top "$top" --seed "$seed" --threads "${SIM_THREADS:-1}" \
+    --build-threads "${SIM_BUILD_THREADS:-1}" \
     ${SIM_STOP_AFTER_ERRORS:+--stop-after-errors "$SIM_STOP_AFTER_ERRORS"} "${words[@]}" >"$log" 2>&1
