@@ -66,8 +66,9 @@ module mqr_ctrl_queue_checker (
     stop_pos = 3'd0;
     matched = 1'b0;
     for (int i = DEPTH - 1; i >= 0; i--) begin
-      int distance;
-      distance = (int'(model_req_sf) - int'(`MQR_CTX_SF(model_entry[i])) + 10) % 10;
+      // five bits, because a 32-bit remainder multiplied the proof's logic tenfold
+      logic [4:0] distance;
+      distance = (5'(model_req_sf) + 5'd10 - 5'(`MQR_CTX_SF(model_entry[i]))) % 5'd10;
       if (i < model_level && !(distance >= 1 && distance <= 5)) begin
         stop_found = 1'b1;
         stop_pos = 3'(i);
