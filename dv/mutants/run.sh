@@ -16,16 +16,19 @@ only=" $* "
 # every other unit are listed, not run
 units_run="ctrl fft pss arbiter demapper equalizer interp crs_est frontend tracking sss re_buffer"
 
-# unit testbenches: name, file list, top, unit top for the build check,
-# wall-clock limit in seconds, then the rest of the simulator words
+# unit testbenches: name, the test of dv/run_tests.sh with the same words and
+# seed, seed, file list, top, unit top for the build check, wall-clock limit in
+# seconds, then the rest of the simulator words (@models: the C model sources)
 unit_tests="
-tb_ctrl  dv/ctrl/ctrl.f   tb_ctrl  mqr_ctrl        300  -
-tb_fft   dv/fft/tb_fft.f  tb_fft   mqr_fft         900  dv/fft/fft_ref.c dv/model/mqr_model_fft.c -Idv/model +define+MQR_FFT_BITEXACT
-tb_pss   dv/pss/tb_pss.f  tb_pss   mqr_pss_search  900  dv/pss/tb_pss.c dv/model/mqr_model_pss.c -Idv/model
-tb_interp dv/interp/tb_interp.f tb_interp mqr_interp  300  dv/interp/tb_interp.c dv/model/mqr_model_interp.c dv/model/mqr_model_rb.c -Idv/model
-tb_rb_gate dv/rb/tb_rb_gate.f tb_rb_gate mqr_re_buffer 300 -
-tb_eq_solve_small dv/eq/tb_eq_solve.f tb_eq_solve mqr_eq_solve 900 dv/eq/tb_eq_solve.c dv/model/mqr_model_mmse.c dv/model/mqr_model_eq.c -Idv/model -G MAX_LAYERS=2
+tb_ctrl  ctrl_large  1 dv/ctrl/ctrl.f   tb_ctrl  mqr_ctrl        300  -
+tb_fft   fft_unit    1 dv/fft/tb_fft.f  tb_fft   mqr_fft         900  dv/fft/fft_ref.c dv/model/mqr_model_fft.c -Idv/model +define+MQR_FFT_BITEXACT
+tb_pss   pss_unit    1 dv/pss/tb_pss.f  tb_pss   mqr_pss_search  900  dv/pss/tb_pss.c dv/model/mqr_model_pss.c +seed=1
+tb_interp interp_unit 1 dv/interp/tb_interp.f tb_interp mqr_interp  300  dv/interp/tb_interp.c dv/model/mqr_model_interp.c dv/model/mqr_model_rb.c -Idv/model
+tb_rb_gate rb_gate_unit 1 dv/rb/tb_rb_gate.f tb_rb_gate mqr_re_buffer 300 -
+tb_eq_rate eq_rate_unit 1 dv/eq_rate/tb_eq_rate.f tb_eq_rate mqr_equalizer 300 -
+tb_eq_solve_small eq_solve_unit_small 2 dv/eq/tb_eq_solve.f tb_eq_solve mqr_eq_solve 900 dv/eq/tb_eq_solve.c @models -Idv/model -G MAX_LAYERS=2 --two-state=random:2 --two-state-module mqr_eq_solve
 "
+model_sources=$(cd "$root" && ls dv/model/mqr_model_*.c | grep -v selftest | tr '\n' ' ')
 top_limit=3600
 
 mkdir -p "$out"
@@ -48,10 +51,11 @@ run_test() {
     local spec name filelist top unit_top limit rc
     spec=$(test_line "$test")
     if [ -n "$spec" ]; then
-        read -r name filelist top unit_top limit words <<<"$spec"
+        read -r name _ seed filelist top unit_top limit words <<<"$spec"
         [ "$words" = "-" ] && words=""
+        words=${words//@models/$model_sources}
         # shellcheck disable=SC2086
-        (cd "$copy" && timeout "$limit" "$sim" "$log" "$filelist" "$top" 1 $words)
+        (cd "$copy" && timeout "$limit" "$sim" "$log" "$filelist" "$top" "$seed" $words)
         rc=$?
         if [ "$rc" = 124 ]; then
             echo timeout
@@ -80,7 +84,7 @@ build_ok() {
     local spec name filelist top unit_top limit kind
     spec=$(test_line "$test")
     if [ -n "$spec" ]; then
-        read -r name filelist top unit_top limit _ <<<"$spec"
+        read -r name _ _ filelist top unit_top limit _ <<<"$spec"
     else
         kind=$(awk -v name="$test" '$1 == name && NF == 4 { print $2 }' "$copy/dv/run_tests.sh")
         [ -n "$kind" ] || return 1
@@ -104,7 +108,7 @@ run_row() {
         echo "line gone" >"$out/$id.result"
         return
     fi
-    filelist=$(test_line "$test" | awk '{ print $2 }')
+    filelist=$(test_line "$test" | awk '{ print $4 }')
     if [ -n "$filelist" ] && ! grep -q "/$(basename "$file")\$" "$copy/$filelist"; then
         echo "not in the file list of $test" >"$out/$id.result"
         return
@@ -122,29 +126,63 @@ run_row() {
     esac
 }
 
+# a row proved equivalent is not simulated unless it is named: the run checks
+# only that its old text still applies, and make mutants-prove holds the proof
+apply_row() {
+    local id=$1 file=$2 line=$3 old=$4 new=$5
+    local copy=$out/$id note
+    rm -rf "$copy"
+    mkdir -p "$copy/$(dirname "$file")"
+    cp "$root/$file" "$copy/$file"
+    if note=$(apply_fault "$copy/$file" "$line" "$old" "$new"); then
+        echo "applies${note:+ ($note)}, not simulated" >"$out/$id.result"
+    else
+        echo "line gone" >"$out/$id.result"
+    fi
+}
+
+simulated() {
+    [[ $1 != equivalent* ]] || [[ $only == *" $2 "* ]]
+}
+
 rows=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF == 10')
 waived=$(echo "$rows" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
+selected=$(echo "$rows" | awk -F'\t' -v units=" $units_run " -v only="$only" \
+    'index(units, " " $2 " ") && (only == "  " || index(only, " " $1 " "))')
 
-# every test a selected row needs must pass on the unmodified sources first
-needed=$(echo "$rows" | awk -F'\t' -v units=" $units_run " -v only="$only" \
-    'index(units, " " $2 " ") && (only == "  " || index(only, " " $1 " ")) { print $9 }' | sort -u)
-# make check runs the same top-level tests on the same sources, seeds and budgets, so their results
-# there, in SUITE_DIR, stand for the baselines. A result counts only when it was written after this run
-# started, and none within the limit fails the baseline
+# the tests of the simulated rows must pass on the unmodified sources
+needed=$(while IFS=$'\t' read -r id _ _ _ _ _ _ _ test status; do
+    [ -n "$id" ] && simulated "$status" "$id" && echo "$test"
+done <<<"$selected" | sort -u)
+
+# make check runs the same tests on the same sources, seeds and budgets, so their results there, in
+# SUITE_DIR, stand for the baselines. A result counts only when it was written after this run started,
+# and none within the limit fails the baseline
 suite_limit=${SUITE_WAIT_LIMIT:-7200}
 : >"$out/started"
 
+# name of a test in dv/run_tests.sh, for a unit bench the suite's run of it
+suite_name() {
+    local spec
+    spec=$(test_line "$1")
+    if [ -n "$spec" ]; then
+        echo "$spec" | awk '{ print $2 }'
+    else
+        echo "$1"
+    fi
+}
+
 from_suite() {
-    [ -z "$(test_line "$1")" ] && [ -n "${SUITE_DIR:-}" ]
+    [ -n "${SUITE_DIR:-}" ] && [ "$(suite_name "$1")" != - ]
 }
 
 suite_result() {
-    local test=$1 file=${SUITE_DIR:-}/$1.status waited=0
-    from_suite "$test" || return 1
+    local test=$1 file waited=0
+    file=${SUITE_DIR:-}/$(suite_name "$test").status
     while ! [ "$file" -nt "$out/started" ]; do
         if [ "$waited" -ge "$suite_limit" ]; then
             echo "no result of $test in $(dirname "$file") within $suite_limit s" >"$out/base_$test.result"
-            return 0
+            return
         fi
         sleep 10
         waited=$((waited + 10))
@@ -154,22 +192,17 @@ suite_result() {
     else
         echo "fail in the suite's run, $file" >"$out/base_$test.result"
     fi
-    cp "${file%.*}.time" "$out/base_$test.length" 2>/dev/null || echo 0 >"$out/base_$test.length"
     echo "$file" >"$out/base_$test.source"
-    return 0
 }
 
 run_base() {
-    local test=$1 start=$SECONDS
-    rm -f "$out/base_$test.source"
-    suite_result "$test" && return
+    local test=$1
     fresh_copy "$out/base_$test"
     if build_ok "$out/base_$test" "$test" "$out/base_$test.build.log"; then
         run_test "$out/base_$test" "$test" "$out/base_$test.log" >"$out/base_$test.result"
     else
         echo "build error" >"$out/base_$test.result"
     fi
-    echo "$((SECONDS - start))" >"$out/base_$test.length"
 }
 
 # wall and processor seconds of a baseline run or a row, in NAME.time and NAME.cpu
@@ -184,56 +217,68 @@ processor() {
     awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$out/$1.cpu" 2>/dev/null
 }
 
-# the waits for the suite's results take no job
-rm -f "$out"/base_*.result "$out"/base_*.length "$out"/base_*.source
-running=0
-for test in $needed; do
-    from_suite "$test" && continue
-    timed "base_$test" run_base "$test" &
-    running=$((running + 1))
-    if [ "$running" -ge "$jobs" ]; then
-        wait -n
-        running=$((running - 1))
+# length estimate of a test: the cycle budget of a top-level test, or the
+# wall-clock limit of a unit bench, which puts the unit benches last
+estimate() {
+    local spec
+    spec=$(test_line "$1")
+    if [ -n "$spec" ]; then
+        echo "$spec" | awk '{ print $7 }'
+    else
+        awk -v name="$1" '$1 == name && NF == 4 { print $4 * ($2 == "large" ? 2 : 1) }' "$root/dv/run_tests.sh"
     fi
-done
-wait
-for test in $needed; do
-    [ -f "$out/base_$test.result" ] || timed "base_$test" run_base "$test" &
-done
-wait
-baseline_bad=0
-for test in $needed; do
-    if [ "$(cat "$out/base_$test.result")" != pass ]; then
-        echo "baseline $test: $(cat "$out/base_$test.result"), log $out/base_$test.log"
-        baseline_bad=1
-    fi
-done
-if [ "$baseline_bad" = 1 ]; then
-    echo "0 passed, 0 failed"
-    echo "no mutant was run, because a test fails on the unmodified sources"
-    exit 1
-fi
+}
 
-# rows whose test ran longest on the unmodified sources start first
-sorted=$(while IFS= read -r row; do
-    test=$(echo "$row" | cut -f9)
-    printf '%s\t%s\n' "$(cat "$out/base_$test.length" 2>/dev/null || echo 0)" "$row"
-done <<<"$rows" | sort -t$'\t' -k1,1rn -s | cut -f2-)
+rm -f "$out"/base_*.result "$out"/base_*.source "$out"/base_*.time "$out"/base_*.cpu
+while IFS=$'\t' read -r id _; do
+    [ -n "$id" ] && rm -f "$out/$id.result" "$out/$id.time" "$out/$id.cpu"
+done <<<"$rows"
 
-running=0
+# the baselines not taken from the suite and the simulated rows share the jobs,
+# longest first, and no row waits for its baseline
+jobs_list=$(
+    for test in $needed; do
+        from_suite "$test" || printf '%s\tbase\t%s\n' "$(estimate "$test")" "$test"
+    done
+    while IFS=$'\t' read -r id unit file line class operator old new test status; do
+        [ -z "$id" ] && continue
+        simulated "$status" "$id" || continue
+        printf '%s\trow\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(estimate "$test")" "$id" "$file" "$line" "$old" "$new" "$test"
+    done <<<"$selected"
+)
+jobs_list=$(echo "$jobs_list" | sort -t$'\t' -k1,1rn -s | cut -f2-)
+
 while IFS=$'\t' read -r id unit file line class operator old new test status; do
     [ -z "$id" ] && continue
-    rm -f "$out/$id.result" "$out/$id.time" "$out/$id.cpu"
-    [ "$only" != "  " ] && [[ $only != *" $id "* ]] && continue
-    case " $units_run " in *" $unit "*) ;; *) continue ;; esac
-    timed "$id" run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+    simulated "$status" "$id" || apply_row "$id" "$file" "$line" "$old" "$new"
+done <<<"$selected"
+
+running=0
+while IFS=$'\t' read -r kind name file line old new test; do
+    [ -z "$kind" ] && continue
+    if [ "$kind" = base ]; then
+        timed "base_$name" run_base "$name" &
+    else
+        timed "$name" run_row "$name" "$file" "$line" "$old" "$new" "$test" &
+    fi
     running=$((running + 1))
     if [ "$running" -ge "$jobs" ]; then
         wait -n
         running=$((running - 1))
     fi
-done <<<"$sorted"
+done <<<"$jobs_list"
 wait
+
+# the waits for the suite's results take no job
+for test in $needed; do
+    from_suite "$test" && suite_result "$test" &
+done
+wait
+
+declare -A baseline
+for test in $needed; do
+    baseline[$test]=$(cat "$out/base_$test.result" 2>/dev/null || echo "no result")
+done
 
 killed=0
 failed=0
@@ -251,8 +296,20 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
     fi
     result=$(cat "$out/$id.result")
     case $result in
+    applies*)
+        result="$result, $status"
+        excused=$((excused + 1))
+        echo "$where: $result"
+        continue
+        ;;
     killed*)
-        killed=$((killed + 1))
+        # a kill counts only when the test passes without the fault
+        if [ "${baseline[$test]}" = pass ]; then
+            killed=$((killed + 1))
+        else
+            result="$result, no kill: $test fails on the unmodified sources"
+            failed=$((failed + 1))
+        fi
         ;;
     survived* | timeout*)
         if [[ $status == waived* || $status == equivalent* ]]; then
@@ -270,9 +327,9 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
 done <<<"$rows"
 for test in $needed; do
     if [ -f "$out/base_$test.source" ]; then
-        echo "baseline $test: the suite's run, $(cat "$out/base_$test.source")"
+        echo "baseline $test: ${baseline[$test]}, the suite's run, $(cat "$out/base_$test.source")"
     else
-        echo "baseline $test: $(cat "$out/base_$test.time") s, $(processor "base_$test") s of processor time"
+        echo "baseline $test: ${baseline[$test]}, $(cat "$out/base_$test.time") s, $(processor "base_$test") s of processor time, log $out/base_$test.log"
     fi
 done
 
