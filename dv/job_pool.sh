@@ -1,19 +1,23 @@
 #!/usr/bin/env bash
 # usage: job_pool.sh WORDS...   (as a runner's SIM_RUN or SIM_TB)
 # runs $POOL_COMMAND WORDS... on one of $POOL_SLOTS slots shared by every
-# runner that names the same $POOL_DIR; without POOL_DIR it runs at once
+# runner that names the same $POOL_DIR; without POOL_DIR it runs at once.
+# POOL_TIMEOUT limits the run in seconds, the wait for a slot not counted, and
+# a run stopped by it exits with 124
 set -uo pipefail
 
 command=${POOL_COMMAND:?POOL_COMMAND must name the simulator command}
+limit=()
+[ -n "${POOL_TIMEOUT:-}" ] && limit=(timeout "$POOL_TIMEOUT")
 if [ -z "${POOL_DIR:-}" ]; then
-    exec "$command" "$@"
+    exec "${limit[@]}" "$command" "$@"
 fi
 pool=$POOL_DIR
 slots=${POOL_SLOTS:-$(nproc)}
 mkdir -p "$pool/queue"
 
 # length estimate from the cycle budget, doubled on the large build. The
-# search runner's time limit also counts the wait, so its runs go first
+# search runs are the longest single runs, so they go first
 estimate=1000000
 large=1
 for word in "$@"; do
@@ -62,7 +66,7 @@ while :; do
 
                 # this shell holds the slot and the command gets no copy of its lock, so
                 # that a process the command leaves behind cannot keep the slot
-                POOL_DIR="" "$command" "$@" 9>&- &
+                POOL_DIR="" "${limit[@]}" "$command" "$@" 9>&- &
                 child=$!
                 trap 'kill -TERM "$child" 2>/dev/null' TERM INT
                 while :; do
