@@ -26,6 +26,13 @@ tdd_cp_ext 47 +snr=10 +halfframes=1 +threshold=128 +tdd +cp_ext
 "
 cases=${CASES:-}
 
+# the limit of a run through the job pool leaves out its wait for a slot
+run_limit=(timeout "$trial_timeout")
+if [ "$(basename "$sim")" = job_pool.sh ]; then
+    run_limit=()
+    export POOL_TIMEOUT=$trial_timeout
+fi
+
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"
 model_sources=$(ls "$root"/dv/model/mqr_model_*.c | grep -v selftest)
 mkdir -p "$build"
@@ -38,7 +45,7 @@ run_one() {
     local log="$build/$name.log"
     local line rc=0 cpu TIMEFORMAT='%U %S'
     # shellcheck disable=SC2086
-    { time timeout "$trial_timeout" "$sim" "$log" "$root/dv/search/tb_search.f" tb_search "$seed" $tx_sources \
+    { time "${run_limit[@]}" "$sim" "$log" "$root/dv/search/tb_search.f" tb_search "$seed" $tx_sources \
         $model_sources --threads 1 "+seed=$seed" "$@" ${SEARCH_ARGS:-} 2>&3 || rc=$?; } 3>&2 2>"$build/$name.cpu"
     cpu=$(awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$build/$name.cpu")
     line=$(grep -m1 "^TRIAL " "$log")

@@ -20,6 +20,7 @@ module tb_search;
   localparam int SAMPLE_PERIOD = 10;
   localparam int FRAME_TS = 307200;
   localparam int SUBFRAME_CYCLES = 307200;
+  localparam int SETUP_SAMPLES = 100;
 
   // registers
   localparam int REG_IRQ_STATUS = 'h004;
@@ -216,10 +217,24 @@ module tb_search;
     end
   endtask
 
+  // next sample, with the subframes it needs pushed and the spent ones released
+  task automatic draw_sample(output int value[4]);
+    int seq;
+    if ((position + 1) % spsf == 0) begin
+      seq = int'((position + 1) / spsf);
+      push_subframes(seq + 1);
+      if (seq >= 2) mqr_tx_dpi_release(tx, seq - 2);
+    end
+    if (mqr_tx_dpi_step(tx, value[0], value[1], value[2], value[3]) != 0) begin
+      $error("transmitter failed: %s", mqr_tx_dpi_error(tx));
+      tx_errors++;
+    end
+    position = position + 1;
+  endtask
+
   always @(posedge clk) begin
     logic [LANES-1:0] taken;
     int value[4];
-    int seq;
     cycle <= cycle + 1;
     taken = rx_tvalid & rx_tready;
     if (taken != '0 && taken != rx_tvalid) split++;
@@ -229,16 +244,7 @@ module tb_search;
     if (streaming) begin
       if (timer == 0) begin
         if (base_index >= 0 && (rx_tvalid & ~taken) != '0) missed++;
-        if ((position + 1) % spsf == 0) begin
-          seq = int'((position + 1) / spsf);
-          push_subframes(seq + 1);
-          if (seq >= 2) mqr_tx_dpi_release(tx, seq - 2);
-        end
-        if (mqr_tx_dpi_step(tx, value[0], value[1], value[2], value[3]) != 0) begin
-          $error("transmitter failed: %s", mqr_tx_dpi_error(tx));
-          tx_errors++;
-        end
-        position = position + 1;
+        draw_sample(value);
         for (int lane = 0; lane < NUM_ANTENNAS; lane++) rx_tdata[32*lane+:32] <= value[lane];
         rx_tvalid <= {{(LANES - NUM_ANTENNAS) {1'b0}}, {NUM_ANTENNAS{1'b1}}};
         timer = SAMPLE_PERIOD - 1;
@@ -278,12 +284,18 @@ module tb_search;
   endfunction
 
   task automatic set_up();
+    int skipped[4];
     tx = mqr_tx_dpi_new(seed, BW_20MHZ, int'(cp_ext), cell_id, NUM_ANTENNAS, first_sf);
     if (tx == null) $fatal(1, "transmitter refused its set-up");
     mqr_tx_dpi_tdd(tx, int'(tdd));
     mqr_tx_dpi_channel(tx, profile, doppler_hz, cfo_hz, 0.0, snr_db, 12.0);
     spsf = mqr_tx_dpi_samples_per_subframe(tx);
     push_subframes(1);
+
+    // the carrier takes no sample before its enable, so the samples skipped
+    // are drawn in zero time, but for the last SETUP_SAMPLES, which stream
+    // during the reset and the register writes as before
+    while (position < skip_samples - SETUP_SAMPLES) draw_sample(skipped);
 
     rst_n = 0;
     repeat (20) @(posedge clk);
@@ -299,6 +311,7 @@ module tb_search;
     reg_write(REG_SEARCH_CFG, 0 | (halfframes << 8) | (threshold << 16));
 
     // random frame timing: the counter starts at the first sample after the enable
+    if (skip_samples > SETUP_SAMPLES && position >= skip_samples) $fatal(1, "the set-up outlasted the %0d samples streamed before the enable", SETUP_SAMPLES);
     while (position < skip_samples) @(posedge clk);
     reg_write(CARRIER0 + REG_CTRL, 1);
     while (base_index < 0) @(posedge clk);
