@@ -991,7 +991,11 @@ per take, writes that alternate banks, and contexts and an input enable that
 do not change. The queue proof follows the subframe field and four payload
 bits of each descriptor, and the arbiter proof the low byte of each beat's
 data besides its user, last and keep fields. The other bits pass through the
-same multiplexers.
+same multiplexers. The reference queue takes the distance between subframe
+numbers modulo 10 in five bits, because a 32-bit remainder made the queue
+proof's logic about ten times larger. With it the proof took 43 s of
+processor time against 184 s before, at the same size and with the same
+properties (``make formal-ctrl_queue`` on a shared machine).
 
 ``re_ports`` drives the RE buffer at its own ports from
 ``dv/formal/mqr_re_buffer_env.sv``. The FFT takes a slot only when it is free
@@ -1092,6 +1096,77 @@ While it was written, the arbiter proof found two faults of the
 design: a group that took its lane before its first beat moved, and a first
 beat that waited in the skid register when a drain landed. Both are fixed
 (Design review).
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 36 deliberate one-line
+faults of the RTL, each applied to its own copy of the sources and never to
+the design. A row keeps the old text, the new text and the test that catches
+it, which is the shortest test that does: a unit testbench where one catches
+the row, else the shortest top-level test. The test must fail by one of its
+checks or by its cycle watchdog, and its first error ends the run. A build
+error or the wall-clock limit is no kill.
+
+======================= ======================================================
+test                    rows
+======================= ======================================================
+``tb_ctrl``             m06, m07, m19, m25
+``tb_fft``              m14, m15, m31
+``tb_pss``              m18, m26
+``tb_interp``           m21, m28, m33 to m38
+``tb_rb_gate``          m09, m29
+``tb_eq_solve_small``   m32
+``basic_single``        m10 to m13, m16, m17, m20, m30
+``basic_sfbc``          m03
+``drain``               m24
+``search_lock``         m08, m23
+proved equivalent       m01, m02, m04, m22
+======================= ======================================================
+
+The equalizer's rate bench passed with m03 in place and the RE buffer bench
+with m10, so those rows keep their top-level tests. ``make mutants`` does not
+simulate the four rows proved equivalent unless they are named. It checks
+that their old text still applies, and ``make mutants-prove`` holds their
+proofs.
+
+Run time
+--------
+
+``.ci/run`` runs ``make check`` on a clean clone, with one pool slot per core
+(``nproc``) and two make jobs more than there are cores. The pool starts the
+search runs first and then the tests of the suite, longest first. The mutant
+rows run beside the pool, three jobs for every eight cores and at least one,
+also longest first, and they do not wait for the suite's runs that stand for
+their baselines. The proofs run at normal priority and every simulation at
+nice 10, so a proof takes a core when it needs one and its wall-clock limit
+holds on two cores. The limit of a search run counts from the moment it holds
+a pool slot.
+
+The processor time of each part on a machine shared with other jobs is
+given below. The earlier figures of ``mutants``, ``search-ci`` and the suite
+come from one run of ``.ci/run`` on 8 cores, and the others from each
+target run alone. Of ``formal``, ``ctrl_queue`` went from 184 s to between
+43 s and 54 s. ``mutants`` was measured as ``make check`` runs it, with the
+suite's results as its baselines. The search runs need nearly all of their
+cycles, because each acquires a cell over several half-frames. The samples
+that the transmitter sends before the carrier is enabled are now drawn in zero
+time, which leaves every result line as it was. ``no_cell`` took 67 s and
+trial 3 took 192 s, against 71 s and 202 s before, and the figure for all
+eight runs is scaled from these two. Asked to keep its compiled work
+between runs, the simulator kept nothing between two runs of the search
+bench and saved no time, so each run still builds its own model.
+
+=============== =================== =================== ==========================
+part            before              now                 measured by
+=============== =================== =================== ==========================
+``lint``        32 s                32 s                ``make lint``
+``elab``        3 s                 3 s                 ``make elab``
+``formal``      1,041 s             about 910 s         ``make formal-``\ *task*
+``mutants``     1,483 s             775 s               ``make mutants``
+``search-ci``   1,680 s             about 1,650 s       ``make search-ci``
+suite           12,815 s            not measured here   ``make test-suite``
+=============== =================== =================== ==========================
 
 Sustained throughput
 --------------------
