@@ -1139,9 +1139,12 @@ search runs first and then the tests of the suite, longest first. The mutant
 rows run beside the pool, three jobs for every eight cores and at least one,
 also longest first, and they do not wait for the suite's runs that stand for
 their baselines. The proofs run at normal priority and every simulation at
-nice 10, so a proof takes a core when it needs one and its wall-clock limit
-holds on two cores. The limit of a search run counts from the moment it holds
-a pool slot.
+nice 10, so a proof takes a core when it needs one. Run by ``make formal
+mutants`` with two make jobs on two cores of a shared machine, beside
+simulations at nice 10 and jobs of other users, the eight proofs took at most
+277 s of wall time (``re_ports``, 204 s of processor time) against limits of
+1,200 s and more. The limit of a search run counts from the moment it holds a
+pool slot.
 
 The processor time of each part on a machine shared with other jobs is
 given below. The earlier figures of ``mutants``, ``search-ci`` and the suite
