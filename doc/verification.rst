@@ -1124,8 +1124,8 @@ test                    rows
 proved equivalent       m01, m02, m04, m22
 ======================= ======================================================
 
-The equalizer's rate bench passed with m03 in place and the RE buffer bench
-with m10, so those rows keep their top-level tests. ``make mutants`` does not
+The equalizer's rate bench passed with m03 in place, the RE buffer bench
+with m10 and ``drain_quiet`` with m24, so those rows keep their longer tests. ``make mutants`` does not
 simulate the four rows proved equivalent unless they are named. It checks
 that their old text still applies, and ``make mutants-prove`` holds their
 proofs.
