@@ -10,7 +10,8 @@ all: check
 
 # .ci/run starts every target of check at once. The runs of test share one
 # pool of slots, and the mutants and proofs run beside it. The mutant rows take
-# the results of test as their baselines, where the tests are the same.
+# the results of test as their baselines, unit benches included, and do not
+# wait for them.
 # Coverage runs the
 # suite again under Verilator at two to three times the processor time, which
 # would take check past the CI's time limit, so it runs outside check
