@@ -1154,11 +1154,12 @@ target run alone. Of ``formal``, ``ctrl_queue`` went from 184 s to between
 suite's results as its baselines. The search runs need nearly all of their
 cycles, because each acquires a cell over several half-frames. The samples
 that the transmitter sends before the carrier is enabled are now drawn in zero
-time, which leaves every result line as it was. ``no_cell`` took 67 s and
-trial 3 took 192 s, against 71 s and 202 s before, and the figure for all
-eight runs is scaled from these two. Asked to keep its compiled work
-between runs, the simulator kept nothing between two runs of the search
-bench and saved no time, so each run still builds its own model.
+time, which leaves every result line as it was. The eight runs took 1,591 s,
+run two at a time by the runner of ``make search-ci``, against 1,680 s in
+``.ci/run``, a difference within the spread of processor time between runs
+on a loaded machine. Asked to keep its compiled work between runs, the
+simulator kept nothing between two runs of the search bench and saved no
+time, so each run still builds its own model.
 
 =============== =================== =================== ==========================
 part            before              now                 measured by
@@ -1167,7 +1168,7 @@ part            before              now                 measured by
 ``elab``        3 s                 3 s                 ``make elab``
 ``formal``      1,041 s             about 910 s         ``make formal-``\ *task*
 ``mutants``     1,483 s             775 s               ``make mutants``
-``search-ci``   1,680 s             about 1,650 s       ``make search-ci``
+``search-ci``   1,680 s             1,591 s             ``make search-ci``
 suite           12,815 s            not measured here   ``make test-suite``
 =============== =================== =================== ==========================
 
