@@ -42,7 +42,9 @@ Two builds ship from the parameterized top `mqr_rx`:
 - RE buffer with window-ramp removal, CRS extraction for 1, 2 and 4 ports,
   data-RE selection around CRS, PSS, SSS, PBCH and the control region, and
   read gating that holds a data symbol until the later CRS symbol it is
-  interpolated from has its estimates.
+  interpolated from has its estimates, and an estimate guard that keeps a
+  CRS symbol out of an estimate slot until the interpolator has released
+  every symbol that reads the slot's older occupant.
 - CRS estimation (LS, noise variance, loop statistics) into a store banked by
   port group and estimate slot on single-port macros, linear interpolation in
   frequency across DC with band-edge extrapolation and in time between the
@@ -117,9 +119,8 @@ build runs the same features on both carriers, and adds MMSE spatial
 multiplexing for up to four layers with a folded solver, linear time
 interpolation, and the sustained-throughput and accuracy measurements. The
 results below were measured on the RTL described here. Its open items,
-among them the coverage over the whole suite and the layout of the FFT
-on this RTL, are in the known-issues list, so the release criteria of the
-requirements are not all met yet.
+among them the coverage over the whole suite, are in the known-issues list,
+so the release criteria of the requirements are not all met yet.
 
 ## Measured results
 
@@ -145,14 +146,14 @@ the specification's limit.
 | cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) | `make search` |
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
-| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries (bounded, 24 cycles), with its first beat covered at step 23 | proved | proved | `make formal` |
+| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | not measured on this RTL (see the known issues); 98.1 % of lines and 95.2 % of branches over a partial run of an earlier RTL | `make coverage` |
-| deliberate one-line RTL faults (36 rows) caught | all, at most two waived | 32 caught, 3 proved equivalent by eqy and one (m04) by induction from reset, none waived | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +28.5 ps by the timing report (SSS detector transform product), 1,643,445 cells and 230 macros | `make synth` |
+| deliberate one-line RTL faults (36 rows) caught | all, at most two waived | 32 caught, 3 proved equivalent by eqy and one (m04) by 2-induction from reset, none waived, all proofs rerun on this RTL | `make mutants`, `make mutants-prove` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +33.4 ps by the timing report (interpolator tap amplitude product), 1,643,817 cells and 230 macros | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
-| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +7.9 ps by the timing report (interpolator weight product), 593,558 cells | `make gl` (its synthesis step) |
-| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL; the FFT on the RTL before its last timing stage (see the table) | `make pnr` |
-| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), 2,089 to 4,456 s each on a loaded machine, on the RTL before the interpolator's, FFT's and tracking unit's last timing stages | `make gl` |
+| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 591,254 cells and 77 macros, on the RTL before the estimate guard's held references | `make gl` (its synthesis step) |
+| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL (see the table) | `make pnr` |
+| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), 6,997 and 6,879 s side by side on a heavily loaded machine, on the RTL before the estimate guard's held references | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
 come from runs outside the per-landing CI. The search figure was taken on an
@@ -174,16 +175,17 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 | `mqr_frontend` | this release | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
 | `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
 | `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
-| `mqr_re_buffer` | this release | 16,691 | 12 | 327.3 | 52.3 | 901.3 | 23.0 | 0 | equivalent |
+| `mqr_re_buffer` | this release | 17,213 | 12 | 785.1 | 47.7 | 1,059.1 | 21.3 | 0 | equivalent |
 | `mqr_crs_est` | this release | 44,875 | 37 | 654.2 | 48.1 | 1,588.1 | 6.8 | 0 | equivalent |
-| `mqr_fft` | before the twiddle's data copies and saturation stage | 68,061 | 9 | 951.6 | 39.2 | 1,689.5 | 15.6 | 0 | equivalent |
-| `mqr_interp` | this release | 118,006 | 0 | 543.9 | 48.4 | 969.3 | 15.3 | 0 | equivalent |
+| `mqr_fft` | this release | 69,812 | 9 | 701.1 | 41.0 | 1,579.8 | 14.8 | 0 | equivalent |
+| `mqr_interp` | this release | 117,988 | 0 | 437.6 | 47.6 | 1,011.6 | 19.4 | 0 | equivalent |
 | `mqr_equalizer` | this release | 146,739 | 0 | 144.7 | 41.8 | 800.0 | 10.2 | 0 | equivalent |
 
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
 second time after clock tree synthesis with a larger buffer budget
-(`syn/pnr_cts_post.tcl`), because its wide context inputs left 349 hold
-endpoints failing at the default budget. The FFT keeps its delay lines of
+(`syn/pnr_cts_post.tcl`), because its wide context inputs have left hundreds
+of hold endpoints failing at the default budget. On this RTL the first repair
+cleared all 1,564 failing endpoints and the second found none. The FFT keeps its delay lines of
 128 entries and more in single-port 256 × 128 macros, and the CRS estimator
 its estimates in eight banks per carrier on single-port 256 × 64 macros, so
 neither uses the register-file macros that failed to route before.
