@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-"""usage: faults.py candidates ROOT
-       faults.py pick ROOT SHUFFLED TABLE [RETIRED]
+"""usage: faults.py draws
+       faults.py seed DRAW
+       faults.py candidates ROOT DRAW
+       faults.py pick DRAW ROOT SHUFFLED TABLE [RETIRED]
 """
 import os
 import re
@@ -9,8 +11,16 @@ import sys
 TABLE_NOTE = "# deliberate test bugs, each applied by dv/mutants/run.sh to a copy of rtl/ and never to the design"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
 
-TOTAL = 30
-CONTROL_TOTAL = 15
+# each draw: seed string, files (None for every unit file), rows, control rows, first id
+DRAWS = {
+    1: ("marquetry-rx mutants", None, 30, 15, 1),
+    2: ("marquetry-rx mutants, second draw",
+        ("mqr_rb_est_guard.v", "mqr_rb_lane_reader.v", "mqr_rb_bin_map.v", "mqr_rb_re_count.v",
+         "mqr_crs_store.v", "mqr_crs_prev.v", "mqr_fft_occupancy.v", "mqr_sss_freq_est.v",
+         "mqr_interp.v", "mqr_ip_align.v", "mqr_ip_fetch.v", "mqr_ip_locate.v", "mqr_ip_mac.v",
+         "mqr_ip_port.v", "mqr_ip_taps.v", "mqr_ip_weights.v"),
+        8, 4, 39),
+}
 
 # unit by file name prefix, first match wins
 UNITS = [
@@ -33,6 +43,7 @@ NOT_UNITS = {"mqr_fifo.v", "mqr_skid.v", "mqr_ram_sp.v", "mqr_ram_2p.v", "mqr_rx
 
 # catching test of units without a testbench of their own
 UNIT_TESTS = {"ctrl": "tb_ctrl", "fft": "tb_fft", "pss": "tb_pss"}
+SECOND_UNIT_TESTS = {"interp": "tb_interp", "re_buffer": "tb_rb_gate"}
 SEARCH_FILES = ("mqr_fe_search.v", "mqr_fe_halfband.v")
 SEARCH_TEST = "search_lock"
 TOP_TEST = "basic_single"
@@ -100,9 +111,11 @@ def unit_of(name):
     return None
 
 
-def test_of(unit, name):
+def test_of(unit, name, draw):
     if unit in UNIT_TESTS:
         return UNIT_TESTS[unit]
+    if draw > 1 and unit in SECOND_UNIT_TESTS:
+        return SECOND_UNIT_TESTS[unit]
     if name in SEARCH_FILES or unit == "sss":
         return SEARCH_TEST
     return TOP_TEST
@@ -196,11 +209,12 @@ def line_class(text):
     return "control" if parts & CONTROL_WORDS else "datapath"
 
 
-def unit_files(root):
+def unit_files(root, draw):
     rtl = os.path.join(root, "rtl")
+    files = DRAWS[draw][1]
     for name in sorted(os.listdir(rtl)):
         unit = unit_of(name)
-        if unit is None:
+        if unit is None or (files is not None and name not in files):
             continue
         path = os.path.join(rtl, name)
         with open(path) as handle:
@@ -210,8 +224,8 @@ def unit_files(root):
         yield unit, name, lines
 
 
-def candidates(root):
-    for unit, name, lines in unit_files(root):
+def candidates(root, draw):
+    for unit, name, lines in unit_files(root, draw):
         block = False
         for number, text in enumerate(lines, 1):
             if "/*" in text:
@@ -225,25 +239,25 @@ def candidates(root):
             print("\t".join([unit, name, str(number), line_class(text)]))
 
 
-def quotas(counts, control_counts):
+def quotas(counts, control_counts, total_rows, control_rows):
     units = sorted(counts)
     share = {u: 1 for u in units}
-    spare = TOTAL - len(units)
+    spare = total_rows - len(units)
     total = sum(counts.values())
     exact = {u: spare * counts[u] / total for u in units}
     for u in units:
         share[u] += int(exact[u])
-    left = TOTAL - sum(share.values())
+    left = total_rows - sum(share.values())
     for u in sorted(units, key=lambda u: (-(exact[u] - int(exact[u])), u))[:left]:
         share[u] += 1
 
     control = {u: share[u] // 2 for u in units}
     odd = [u for u in units if share[u] % 2]
     odd.sort(key=lambda u: (-control_counts[u] / counts[u], u))
-    for u in odd[:CONTROL_TOTAL - sum(control.values())]:
+    for u in odd[:control_rows - sum(control.values())]:
         control[u] += 1
-    if sum(control.values()) != CONTROL_TOTAL:
-        sys.exit("the unit shares cannot hold %d control lines" % CONTROL_TOTAL)
+    if sum(control.values()) != control_rows:
+        sys.exit("the unit shares cannot hold %d control lines" % control_rows)
     return {(u, "control"): control[u] for u in units} | {(u, "datapath"): share[u] - control[u] for u in units}
 
 
@@ -260,10 +274,23 @@ def read_rows(path):
     return rows
 
 
-def pick(root, shuffled, table, retired):
+def draw_of(row):
+    # a row of a later draw is known by its id, and a replacement takes the draw of the row it replaces
+    number = int(row["id"][1:])
+    for draw, (_, _, total_rows, _, first_id) in DRAWS.items():
+        if draw > 1 and first_id <= number < first_id + total_rows:
+            return draw
+    if "replaces " in row["status"]:
+        return draw_of({"id": row["status"].split("replaces ", 1)[1].split()[0].rstrip(",;"), "status": ""})
+    return 1
+
+
+def pick(draw, root, shuffled, table, retired):
     rows = read_rows(table)
     gone = read_rows(retired)
     taken = {(r["file"], r["old"]) for r in rows + gone}
+    _, _, total_rows, control_rows, first_id = DRAWS[draw]
+    next_id = max([int(r["id"][1:]) for r in rows + gone] + [0]) + 1
 
     drawn = []
     with open(shuffled) as handle:
@@ -271,22 +298,27 @@ def pick(root, shuffled, table, retired):
             unit, name, number, kind = text.rstrip("\n").split("\t")
             drawn.append((unit, name, int(number), kind))
 
-    # the first draw fills every share; a later one only replaces retired rows
-    if not rows and not gone:
+    # a draw fills every share once; after that it only replaces its own retired rows
+    if draw == 1:
+        made = bool(rows or gone)
+    else:
+        made = any(int(r["id"][1:]) >= first_id for r in rows + gone)
+    if not made:
+        if next_id != first_id:
+            sys.exit("draw %d starts at m%02d, but the next free id is m%02d" % (draw, first_id, next_id))
         counts = {}
         control_counts = {}
         for unit, _, _, kind in drawn:
             counts[unit] = counts.get(unit, 0) + 1
             control_counts[unit] = control_counts.get(unit, 0) + (kind == "control")
-        slots = [(unit, kind, "") for (unit, kind), n in sorted(quotas(counts, control_counts).items())
-                 for _ in range(n)]
+        shares = quotas(counts, control_counts, total_rows, control_rows)
+        slots = [(unit, kind, "") for (unit, kind), n in sorted(shares.items()) for _ in range(n)]
     else:
         replaced = {r["status"].split("replaces ", 1)[1] for r in rows + gone if "replaces " in r["status"]}
-        slots = [(r["unit"], r["class"], r["id"]) for r in gone if r["id"] not in replaced]
+        slots = [(r["unit"], r["class"], r["id"]) for r in gone if r["id"] not in replaced and draw_of(r) == draw]
 
     sources = {}
     added = []
-    next_id = max([int(r["id"][1:]) for r in rows + gone] + [0]) + 1
     for position, (unit, name, number, kind) in enumerate(drawn):
         open_slots = [slot for slot in slots if slot[:2] == (unit, kind)]
         if not open_slots:
@@ -302,8 +334,10 @@ def pick(root, shuffled, table, retired):
         operator, new = choices[position % len(choices)]
         slot = open_slots[0]
         status = "drawn, replaces " + slot[2] if slot[2] else "drawn"
+        if draw == 2 and not slot[2]:
+            status = "drawn, second draw"
         added.append(["m%02d" % next_id, unit, "rtl/" + name, str(number), kind, operator, old, new.strip(),
-                      test_of(unit, name), status])
+                      test_of(unit, name, draw), status])
         taken.add(("rtl/" + name, old))
         slots.remove(slot)
         next_id += 1
@@ -318,13 +352,17 @@ def pick(root, shuffled, table, retired):
             handle.write("\t".join(COLUMNS) + "\n")
         for row in added:
             handle.write("\t".join(row) + "\n")
-    print("%d rows added, %d kept" % (len(added), len(rows)))
+    print("draw %d: %d rows added, %d kept" % (draw, len(added), len(rows)))
 
 
 if __name__ == "__main__":
-    if len(sys.argv) == 3 and sys.argv[1] == "candidates":
-        candidates(sys.argv[2])
-    elif len(sys.argv) in (5, 6) and sys.argv[1] == "pick":
-        pick(sys.argv[2], sys.argv[3], sys.argv[4], sys.argv[5] if len(sys.argv) == 6 else "")
+    if len(sys.argv) == 2 and sys.argv[1] == "draws":
+        print(" ".join(str(draw) for draw in sorted(DRAWS)))
+    elif len(sys.argv) == 3 and sys.argv[1] == "seed":
+        print(DRAWS[int(sys.argv[2])][0])
+    elif len(sys.argv) == 4 and sys.argv[1] == "candidates":
+        candidates(sys.argv[2], int(sys.argv[3]))
+    elif len(sys.argv) in (6, 7) and sys.argv[1] == "pick":
+        pick(int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5], sys.argv[6] if len(sys.argv) == 7 else "")
     else:
         sys.exit(__doc__.strip())
