@@ -1217,7 +1217,7 @@ beat that waited in the skid register when a drain landed. Both are fixed
 Mutants
 -------
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 36 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds 44 deliberate one-line
 faults of the RTL, each applied to its own copy of the sources and never to
 the design. A row keeps the old text, the new text and the test that catches
 it, which is the shortest test that does: a unit testbench where one catches
@@ -1229,12 +1229,13 @@ error or the wall-clock limit is no kill.
 test                    rows
 ======================= ======================================================
 ``tb_ctrl``             m06, m07, m19, m25
-``tb_fft``              m14, m15, m31
+``tb_fft``              m14, m15, m31, m46
 ``tb_pss``              m18, m26
-``tb_interp``           m21, m28, m33 to m38
-``tb_rb_gate``          m09, m29
+``tb_interp``           m21, m28, m33 to m38, m42, m43
+``tb_rb_gate``          m09, m29, m39, m40, m44
 ``tb_eq_solve_small``   m32
-``basic_single``        m10 to m13, m16, m17, m20, m30
+``tb_sss``              m45
+``basic_single``        m10 to m13, m16, m17, m20, m30, m41
 ``basic_sfbc``          m03
 ``drain``               m24
 ``search_lock``         m08, m23
@@ -1242,10 +1243,20 @@ proved equivalent       m01, m02, m04, m22
 ======================= ======================================================
 
 The equalizer's rate bench passed with m03 in place, the RE buffer bench
-with m10 and ``drain_quiet`` with m24, so those rows keep their longer tests. ``make mutants`` does not
-simulate the four rows proved equivalent unless they are named. It checks
-that their old text still applies, and ``make mutants-prove`` holds their
-proofs.
+with m10 and ``drain_quiet`` with m24, so those rows keep their longer tests.
+``make mutants`` does not simulate the four rows proved equivalent unless
+they are named. It checks that their old text still applies, and
+``make mutants-prove`` holds their proofs. No row is waived.
+
+Rows m39 to m46 come from a second draw over the RTL written after the first
+(the estimate guard, lane reader, bin map and RE count of the RE buffer, the
+CRS estimate and previous-symbol stores, the FFT occupancy unit, the
+interpolator and the SSS frequency estimator), with its own seed and the same
+operators. Each was
+killed at its first failure. Run by ``dv/mutants/run.sh`` with their ids,
+the script of ``make mutants``, they took 47 s of processor time together,
+at most 18 s a row (m41, the one row without a unit testbench). This adds to
+the ``mutants`` figure below, which was measured before them.
 
 Run time
 --------
