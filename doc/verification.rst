@@ -1254,8 +1254,9 @@ CRS estimate and previous-symbol stores, the FFT occupancy unit, the
 interpolator and the SSS frequency estimator), with its own seed and the same
 operators. Each was
 killed at its first failure. Run by ``dv/mutants/run.sh`` with their ids,
-the script of ``make mutants``, they took 47 s of processor time together,
-at most 18 s a row (m41, the one row without a unit testbench). This adds to
+the script of ``make mutants``, they took 47 s of processor time together
+in one run and 48 s in another, at most 19 s a row (m41, the one row without
+a unit testbench). This adds to
 the ``mutants`` figure below, which was measured before them.
 
 Run time
