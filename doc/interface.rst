@@ -300,12 +300,15 @@ register                  bits   field            description
 ``SSS_RESULT``            0      ``FOUND``        a cell was detected
 ``SSS_RESULT``            1      ``CP_EXT``       the detected cell uses extended CP
 ``SSS_RESULT``            24:16  ``CELL_ID``      physical cell ID, 0 to 503
-``SSS_TIME``              18:0   ``TIME``         sample counter value of the frame start, in Ts
+``SSS_TIME``              18:0   ``TIME``         time in frame of the first sample of subframe 0, in
+                                                    Ts, 0 to 307199
 ``SSS_METRIC``            23:0   ``METRIC``       detection metric
 ``CAND_INFO[i]``          0      ``VALID``        the entry holds a candidate of the last search
 ``CAND_INFO[i]``          5:4    ``ROOT``         PSS root, N_ID^(2) 0 to 2
-``CAND_INFO[i]``          9:8    ``FHYP``         frequency hypothesis index, as the PSS searcher reports it
-``CAND_TIME[i]``          18:0   ``TIME``         sample counter value of the PSS peak, in Ts
+``CAND_INFO[i]``          9:8    ``FHYP``         frequency hypothesis: 0 for -9 kHz, 1 for 0 Hz, 2 for
+                                                    +9 kHz
+``CAND_TIME[i]``          18:0   ``TIME``         time in the half-frame of the first useful sample of
+                                                    the PSS symbol, in Ts, 0 to 153599
 ``CAND_METRIC[i]``        23:0   ``METRIC``       combined correlation metric
 ========================= ====== ================ ======================================================
 
@@ -440,7 +443,9 @@ of the clearing write is counted after the clear, so no event is lost.
 one count per symbol as its last bin leaves the FFT (FFT specification,
 section Saturation count).
 
-``TRK_COUNT`` holds the 29-bit sample counter in bits 28:0, ``TRK_FREQ`` the
+``TRK_COUNT`` holds the 29-bit sample counter in bits 28:0, with the frame
+count (0 to 1023) in bits 28:19 and the time in frame in Ts (0 to 307199) in
+bits 18:0. ``TRK_FREQ`` holds the
 signed 24-bit frequency word in bits 23:0, and ``TRK_TIMING`` the signed
 16-bit timing error in bits 15:0. ``MEAS_RSRP`` and ``MEAS_RSSI`` are loaded
 from the CRS estimator's sums, and ``MEAS_SINR`` from the equalizer's
@@ -478,10 +483,18 @@ from the cycle that its ``s_axil_bvalid`` rises:
   back at context 0.
 
 ``IDLE`` is set in the cycle after a cycle in which ``INPUT_EN`` is 0, no
-unit reports work of the carrier and no write sets ``INPUT_EN``. Its rise sets the ``IDLE`` interrupt. A write that sets
-``INPUT_EN`` while ``IDLE`` is 0 is refused with ``SLVERR`` and changes
-neither bit. A write that sets ``INPUT_EN`` while ``IDLE`` is 1 enables the
-carrier, and ``RX_EN`` can be set in the same write.
+unit reports work of the carrier and no write sets ``INPUT_EN``. Its rise
+sets the ``IDLE`` interrupt. A write with ``INPUT_EN`` 1 to a carrier whose
+``INPUT_EN`` is 0 is refused with ``SLVERR`` while ``IDLE`` reads 0, and
+changes neither bit. While ``IDLE`` reads 1 it enables the carrier, and
+``RX_EN`` can be set in the same write. A write with ``INPUT_EN`` 1 to a
+carrier that is already enabled is accepted and only loads ``RX_EN``, and a
+write with ``INPUT_EN`` 0 to a disabled carrier changes nothing and is no
+drain.
+
+Clearing ``RX_EN`` while ``INPUT_EN`` stays 1 is no drain. Reception stops at
+the next subframe boundary, the current subframe and its LLRs complete, and
+the epoch, the queue and the contexts are kept.
 
 A drain keeps the carrier's configuration, counters, measurements and
 staging registers, and keeps descriptors pushed after the drain write.
@@ -641,7 +654,7 @@ case                                               response outcome
 ================================================== ======== ==============================================
 unmapped address, or a carrier or lane not built   SLVERR   read returns 0, write has no effect
 write to an RO register                            SLVERR   no effect
-``CTRL`` sets ``INPUT_EN`` while ``IDLE`` is 0     SLVERR   no effect
+``CTRL`` enables a disabled carrier, ``IDLE`` 0    SLVERR   no effect
 ``CELL_CFG`` with cell ID above 503 or BW above 5  SLVERR   no effect
 ``FRAME_OFFSET`` above 307199                      SLVERR   no effect
 ``SEARCH_CFG`` illegal or while a search is busy   SLVERR   no effect
@@ -663,7 +676,8 @@ Concurrent requests
 -------------------
 
 A write is counted in the cycle in which it takes effect, the cycle before
-its ``s_axil_bvalid`` rises. A subframe request is decided in the cycle
+its ``s_axil_bvalid`` rises. The slave executes at most one write per cycle,
+so two register writes never meet. A subframe request is decided in the cycle
 after the subframe boundary that raises it, and its grant is seen one cycle
 later. The cycle-level rules are given in the control unit specification.
 
@@ -681,11 +695,18 @@ W1C write in the cycle its source sets the bit               the bit stays set
 clearing write to a counter in the cycle of an event         the counter reads 1 (or the number of events) afterwards
 search start while a search is busy                          refused with SLVERR
 search start and abort in one write                          the abort is issued and the start is ignored
-search result or candidate in the cycle a start is executed  discarded, the start clears the results
+search result or candidate in the cycle a start is executed  discarded, the start clears the results, and no
+                                                             ``SEARCH_DONE`` or ``PSS_DONE`` interrupt is set
+loss of an instant reported as a start is executed           counted in ``SEARCH_OVERRUNS`` and sets ``SEARCH_LOST``,
+                                                             but ``OVERRUN`` stays clear
+abort while no search is busy                                ``OKAY``, no effect
 register write in the cycle a request is decided             the request reads only the queue and the contexts, so no
                                                              register write changes its result
 staging write after a push                                   the queued copy keeps the pushed value
 overflow on a lane in the cycle its count is cleared         the count reads 1 afterwards
+read and write of a register executed in one cycle           the read returns the value before the write
+requests of both carriers in the same cycle                  each is decided on its own queue and contexts, in
+                                                             any order
 ============================================================ ===============================================================
 
 Not yet built
