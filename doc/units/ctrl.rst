@@ -22,6 +22,59 @@ module                       contents
 ``mqr_ctrl_queue``           four-entry descriptor queue, subframe decision, context table
 ============================ ===============================================================
 
+Ports
+-----
+
+The AXI4-Lite ports and ``irq`` are those of the external interface.
+Carrier c of a per-carrier port takes bits ``[c·W +: W]``. ``NC`` is
+``NUM_CARRIERS`` and ``L`` the number of input lanes.
+
+========================= ===== ================= ==========================================================
+port                      dir   width             description
+========================= ===== ================= ==========================================================
+``cfg_input_en``          out   NC                ``INPUT_EN``
+``cfg_rx_en``             out   NC                ``RX_EN``
+``cfg_epoch``             out   NC                ``EPOCH``
+``cfg_cell_id``           out   9 per carrier     ``CELL_ID``
+``cfg_cp_ext``            out   NC                ``CP_EXT`` of ``CELL_CFG``
+``cfg_tdd``               out   NC                ``TDD`` of ``CELL_CFG``
+``cfg_bw``                out   3 per carrier     ``BW`` of ``CELL_CFG``
+``cfg_frame_offset``      out   19 per carrier    ``FRAME_OFFSET``
+``cfg_freq_init``         out   24 per carrier    ``FREQ_INIT``
+``cfg_backoff``           out   10 per carrier    ``BACKOFF``
+``cfg_freq_gain_p/i``     out   4 per carrier     ``FREQ_P`` and ``FREQ_I`` of ``LOOP_GAIN``
+``cfg_time_gain_p/i``     out   4 per carrier     ``TIME_P`` and ``TIME_I`` of ``LOOP_GAIN``
+``cfg_gain``              out   16 per carrier    ``GAIN``
+``cfg_dc_shift``          out   4 per carrier     ``DC_SHIFT``
+``cfg_llr_scale``         out   8 per carrier     ``LLR_SCALE``
+``cfg_search_start``      out   1                 one-cycle pulse of ``START``
+``cfg_search_abort``      out   1                 one-cycle pulse of ``ABORT``
+``cfg_search_carrier``    out   1                 ``CARRIER`` of ``SEARCH_CFG``
+``cfg_search_halfframes`` out   4                 ``HALFFRAMES`` of ``SEARCH_CFG``
+``cfg_search_thresh``     out   8                 ``THRESHOLD`` of ``SEARCH_CFG``
+``pss_*``                 in                      candidates, done, busy, overrun and failure of the PSS searcher
+``sss_*``                 in                      result, done and busy of the SSS detector
+``trk_sf_req``            in    NC                subframe request of the tracking unit
+``trk_sf_num``            in    4 per carrier     subframe number of the request
+``ctx_grant_valid``       out   NC                grant of a request
+``ctx_grant_hit``         out   NC                the grant has a context
+``ctx_grant_ctx``         out   2 per carrier     granted context, 0 without a hit
+``ctx_table``             out   133 per context   fields of every context, entry carrier × 4 + ctx
+``ctx_rb_count``          out   7 per context     allocated RB count of every context
+``arb_ctx_free``          in    NC                context freed by the output arbiter
+``arb_ctx_free_ctx``      in    2 per carrier     context that is freed
+``unit_busy``             in    NC                some unit holds work of the carrier
+``fe_fifo_peak``          in    6 per lane        ``PEAK`` of ``LANE_STATUS``
+``fe_overflow``           in    L                 one pulse per dropped sample
+``trk_count``             in    29 per carrier    ``TRK_COUNT``
+``trk_freq``              in    24 per carrier    ``TRK_FREQ``
+``trk_timing``            in    16 per carrier    ``TRK_TIMING``
+``trk_slip``              in    NC                pulse counted in ``TRK_SLIPS``
+``fft_sat``               in    NC                pulse counted in ``FFT_SAT``
+``crs_meas_*``            in                      valid, RSRP and RSSI sums of the CRS estimator, 32 bits each
+``eq_meas_*``             in                      valid and wideband SINR of the equalizer, 32 bits
+========================= ===== ================= ==========================================================
+
 Register access
 ---------------
 

@@ -5,6 +5,50 @@ Each carrier lane ends in a soft demapper (``mqr_demapper``) that turns the
 equalized layers of one RE into max-log LLRs, one 64-bit beat per layer. The
 output arbiter (``mqr_llr_arbiter``) merges the lanes onto ``m_axis_llr``.
 
+Ports
+-----
+
+``mqr_demapper`` serves one carrier lane. ``MAX_LAYERS`` is 4 in the large
+build and 2 in the small build.
+
+==================== ===== ========================= ============================================
+port                 dir   width                     description
+==================== ===== ========================= ============================================
+``cfg_input_en``     in    1                         carrier input enable
+``cfg_epoch``        in    1                         carrier epoch
+``cfg_llr_scale``    in    8                         ``LLR_SCALE`` of the carrier
+``ctx_table``        in                              the carrier's four subframe contexts
+``s_eq_*``           in                              ``eq`` stream from the equalizer
+``m_dm_valid``       out   1                         beat valid
+``m_dm_ready``       in    1                         beat accepted
+``m_dm_data``        out   64                        eight LLRs, the first in bits 7:0
+``m_dm_keep``        out   8                         one bit per LLR byte
+``m_dm_last``        out   1                         last beat of the carrier symbol
+``m_dm_user``        out   11                        ``tuser`` of the beat
+``m_dm_group_last``  out   1                         last beat of the RE's group
+``m_dm_eos``         out   1                         end-of-subframe token, no data
+``m_dm_ctx``         out   2                         context of the beat's subframe
+``m_dm_left``        out   ``MQR_RE_LEFT_W`` (11)    REs of the symbol after this one
+``dm_busy``          out   1                         the unit holds work of the carrier
+==================== ===== ========================= ============================================
+
+``mqr_llr_arbiter`` takes the ``dm`` stream of every lane, lane c in bits
+``[c·W +: W]`` of each ``s_dm_*`` port, and drives ``m_axis_llr`` of the
+external interface.
+
+======================== ===== ================= ==============================================
+port                     dir   width             description
+======================== ===== ================= ==============================================
+``cfg_input_en``         in    NUM_CARRIERS      input enable of each carrier
+``cfg_epoch``            in    NUM_CARRIERS      epoch of each carrier
+``s_dm_*``               in                      ``dm`` stream of each lane, as above
+``m_axis_llr_*``         out                     LLR stream of the external interface
+``arb_ctx_free``         out   NUM_CARRIERS      one-cycle pulse as a token of the carrier is
+                                                 consumed while its input enable is set
+``arb_ctx_free_ctx``     out   2 per carrier     context freed, valid with the pulse
+``arb_busy``             out   NUM_CARRIERS      the arbiter holds work of the carrier
+======================== ===== ================= ==============================================
+
 Layers and modulation
 ---------------------
 
@@ -102,6 +146,8 @@ lane. With one carrier the lane is always granted.
 
 A token beat at the head of a lane is consumed without any output, and in that
 cycle ``arb_ctx_free`` pulses for the token's carrier with its context number.
+While the carrier's input enable is clear the pulse is held low, because a
+drain frees the contexts when the carrier goes idle.
 A group whose first beat is stale is consumed without output. A group that has
 started on ``m_axis_llr`` is always completed, even if its carrier's epoch
 changes meanwhile. ``m_axis_llr`` comes from a registered output stage with a

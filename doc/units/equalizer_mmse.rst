@@ -264,23 +264,23 @@ multipliers.
 ===================== ======================================= =========================
 unit                  operations                              multipliers
 ===================== ======================================= =========================
-pivot                 floor, ``norm16`` and reciprocal of      2 (in the reciprocal)
+pivot                 floor, ``norm16`` and reciprocal of     2 (in the reciprocal)
                       every pivot of every column
-l                     one component of ``L_ij`` per cycle      1 per column, column 2
+l                     one component of ``L_ij`` per cycle     1 per column, column 2
                                                               shares column 1's
-dot, per column       trailing update, forward substitution    2 per unit
+dot, per column       trailing update, forward substitution   2 per unit
                       and inverse factor, one component per
                       unit and cycle
-v                     ``u_i·R_i`` (I and Q) and ``nm·R_i``     3
+v                     ``u_i·R_i`` (I and Q) and ``nm·R_i``    3
                       of one layer per cycle
-pool                  ``|M_il|²`` of every pair, then          2 per unit
+pool                  ``|M_il|²`` of every pair, then         2 per unit
                       ``conj(M_il)·v_i`` (I, then Q)
-g                     ``m_il·r_i`` of one pair per cycle       1 (large build), on the
+g                     ``m_il·r_i`` of one pair per cycle      1 (large build), on the
                                                               pool (small build)
-sum                   ``N_l`` and ``q_l`` of one layer per      none
+sum                   ``N_l`` and ``q_l`` of one layer per    none
                       cycle
-scale                 bias, SINR and symbol of one layer per   3, and 2 in each of two
-                      cycle                                    reciprocals
+scale                 bias, SINR and symbol of one layer per  3, and 2 in each of two
+                      cycle                                   reciprocals
 ===================== ======================================= =========================
 
 The pivot unit serves every column. Column j starts at a time that is j

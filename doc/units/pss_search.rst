@@ -40,6 +40,8 @@ port                      dir meaning
 ``m_cand_metric``         out combined metric of the candidate, 24 bits unsigned
 ``pss_done``              out one-cycle pulse after the last candidate
 ``pss_busy``              out a search is in progress
+``pss_overrun``           out one-cycle pulse in the cycle after an instant is lost
+``pss_failed``            out high with a ``pss_done`` that ends a failed search
 ========================= === =========================================================
 
 ``cfg_search_halfframes`` and ``cfg_search_thresh`` are sampled in the cycle
