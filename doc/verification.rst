@@ -195,9 +195,39 @@ sss_unit          (unit)  the SSS detector alone on the 1.92 Msps stream of the 
                           and an empty list; cell ID, CP type and frame time against the
                           transmitter and every result against the model (SSS detector
                           specification, section Testbench)
+pss_unit          (unit)  the PSS searcher alone on a transmitted PSS over two antennas: aborts
+                          and a restart before and during the first half-frame, the candidate
+                          ranks and ``pss_done`` after the last, every correlator output and
+                          every candidate against the model
+fft_unit\*        (unit)  ``fft_unit`` with the large build's parameters and ``fft_unit_small``
+                          with the small build's: every symbol against a double-precision DFT
+                          and the model, the SQNR limits, the saturation count and the token
+                          order (FFT specification, section Testbench)
+rb_gate_unit      (unit)  the RE buffer alone with one carrier and two antennas at 1.4 MHz: data
+                          REs, read gating, the estimate guard and its held references (RE
+                          buffer specification, section Testbench)
+eq_gram_unit\*    (unit)  ``eq_gram_unit`` (four antennas, four layers) and
+                          ``eq_gram_unit_small`` (two and two): the precoding and Gram stages
+                          against ``dv/eq_gram/gram_ref.c``, a reference written from the
+                          equalizer specification, over 4,000 cases
+eq_solve_unit\*   (unit)  ``eq_solve_unit`` (four layers) and ``eq_solve_unit_small`` (two): the
+                          MMSE solver against the model bit for bit and against a
+                          double-precision solution, with resets as an epoch change gives them
+                          (Equalizer: spatial multiplexing, section Error budget)
+eq_rate_unit\*    (unit)  ``eq_rate_unit`` (four antennas, four layers) and
+                          ``eq_rate_unit_small`` (two and two): the MMSE RE rate, order and
+                          latency at the equalizer's ports (Equalizer, section Rates and
+                          ordering)
+ctrl_large        (unit)  the control unit alone with the large build's parameters against a
+                          cycle-level reference model (Control unit, section Testbench)
+ctrl_small        (unit)  the same with the small build's parameters
+model_selftest    (C)     the stand-alone checks of the C model (``mqr_model_selftest.c``,
+                          section Reference model)
 basic_single      small   timing loaded directly, single port, QPSK to 256QAM, one partial
                           allocation
 basic_sfbc        small   the same with two-port SFBC
+power_offset      small   basic_sfbc with P_A of -3 dB (code 2) and P_B code 2, so that the PDSCH
+                          lies below the CRS power
 flat_noiseless    small   flat noiseless channel, SFBC, every modulation, no sign error allowed
 flat_points       small   flat noiseless channel at cell 0 (a CRS on the lowest subcarrier), one
                           port, two-port SFBC and four-port SFBC-FSTD at every modulation, the
@@ -314,7 +344,7 @@ slip_earlier      small   the same 80 ppm fast, with earlier slips
 drain_quiet       small   a drain during an empty-allocation subframe with no LLR in flight;
                           ``CTRL``, ``EPOCH``, an empty queue, ``IDLE`` with every context free,
                           its interrupt and a FIFO peak of 0, then reception again
-large_doppler_\*  large   ``large_doppler_flat`` and ``large_doppler_multipath``: four-port
+large_doppler\_\* large   ``large_doppler_flat`` and ``large_doppler_multipath``: four-port
                           SFBC-FSTD, 16QAM, at 300 Hz Doppler over the flat fading or the
                           multipath profile at 40 dB SNR on both carriers; the interpolated
                           channel of each port group against the transmitter's true channel,
@@ -535,7 +565,7 @@ column is the error in the CRS symbols of the group, where both rules take
 one tap, and shows the floor of the demodulation itself (the drift's
 resampler, and at 300 Hz the inter-carrier interference).
 
-================================= ====== ===== ======= ======= 
+================================= ====== ===== ======= ======= =======
 condition                         SNR    ports CRS     hold    extrap.
 ================================= ====== ===== ======= ======= =======
 flat, no drift                    40 dB  0, 1  −41.7   −41.8   −38.6
@@ -560,7 +590,7 @@ over the five symbols after symbol 8 for a straight line to follow it
 well. Hold is better only on a static channel with noise, by about 3 dB,
 because the weights of extrapolation (up to 1.71 and −0.71) raise the noise
 of the estimates. The interpolator therefore extrapolates.
-=======
+
 Gate-level tests
 ~~~~~~~~~~~~~~~~
 
@@ -986,7 +1016,8 @@ checkers of invariants that are not bound in simulation. Their invariants are
 immediate assertions, so that an induction step of depth 1 sees them in the
 cycle they describe. A task passes only when every property holds. A
 counterexample, an induction step that fails, an error or the time limit of
-20 minutes fails the target.
+the task (20 minutes, and 40 minutes for ``re_count`` and ``re_order``) fails
+the target.
 
 ===================== ============================== ===============================================
 task                  unit, size and method          properties
@@ -1258,7 +1289,8 @@ also longest first, and they do not wait for the suite's runs that stand for
 their baselines. The proofs run at normal priority and every simulation at
 nice 10, so a proof takes a core when it needs one. Run by ``make formal
 mutants`` with two make jobs on two cores of a shared machine, beside
-simulations at nice 10 and jobs of other users, the eight proofs took at most
+simulations at nice 10 and jobs of other users, the eight proofs of that time
+(before ``re_ports_beats``, ``re_ports_last`` and ``re_ports_progress``) took at most
 277 s of wall time (``re_ports``, 204 s of processor time) against limits of
 1,200 s and more. The limit of a search run counts from the moment it holds a
 pool slot.
@@ -1587,8 +1619,9 @@ Search measurement
 The cell-search target is measured on the large build, whose search path
 has four antennas. The testbench ``dv/search/tb_search.sv`` resets
 ``mqr_rx_large``, drives carrier 0 from the transmitter and runs one search
-through the registers, as software would. One trial takes 11 to 12 million
-cycles, so the trials run outside ``make test``, one simulator process each.
+through the registers, as software would. One trial takes up to about 12
+million cycles (section Results), so the trials run outside ``make test``,
+one simulator process each.
 
 ============================ ============================================================
 item                         value
@@ -1680,9 +1713,10 @@ variable           default       meaning
 ``CASES``                        directed cases to run besides the trials
 ================== ============= =================================================
 
-The testbench takes ``+seed``, and ``+snr``, ``+halfframes``,
+The testbench takes ``+seed``, and ``+snr``, ``+cfo``, ``+halfframes``,
 ``+threshold``, ``+channel=multipath``, ``+doppler``, ``+watchdog``,
-``+tdd`` and ``+cp_ext`` to change the conditions above. Results are counted only under the conditions
+``+tdd``, ``+cp_ext``, ``+searches``, ``+abort_in_sss`` and ``+expect_none``
+to change the conditions above. Results are counted only under the conditions
 in the table.
 
 Results
