@@ -323,7 +323,8 @@ SSS detector finishes again.
 ====== ============== ====== ===============================================================
 bits   field          access description
 ====== ============== ====== ===============================================================
-5:0    ``PEAK``       RO     input FIFO peak level, as kept by the front end
+5:0    ``PEAK``       RO     highest level of the lane's input FIFO of 32 samples since
+                             the carrier's ``INPUT_EN`` was set, 0 while it is clear
 31:16  ``OVERFLOWS``  RC     number of overflowed samples, saturating at 65535
 ====== ============== ====== ===============================================================
 
@@ -716,6 +717,8 @@ The following are specified for later releases and are not in this one:
 
 * conversion of RSRP, RSSI, RSRQ and wideband SINR to a log domain, and an
   RSRQ register. ``MEAS_*`` hold raw values.
-* bandwidths other than 20 MHz, extended CP and TDD reception in the receive
-  path. The registers and
-  descriptor fields for them exist and are validated now.
+* reception at bandwidths other than 20 MHz, with extended CP and in TDD.
+  The units of the receive path take these settings, and the registers and
+  descriptor fields for them exist and are validated now, but the top-level
+  tests receive only 20 MHz FDD, with normal CP apart from one test of the
+  RE buffer's read gating (``gating_ext_4port``).
