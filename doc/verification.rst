@@ -171,10 +171,15 @@ in reset.
 Tests
 -----
 
-``make test`` runs ``dv/run_tests.sh``, which runs every test on its fixed
-seed in parallel, the longest first, and prints one line per test and a
-final count. Tests that are expected to fail are listed with a reason in the
-runner, are reported as known issues and do not fail the run.
+``make test`` runs ``dv/run_tests.sh`` (``make test-suite``) and the search
+runs of ``make search-ci`` (section Search measurement). The runner runs
+every test on its fixed seed in parallel, the longest first, and prints one
+line per test and a final count. Tests that are expected to fail are listed with a reason in the
+runner, are reported as known issues and do not fail the run. The runner
+lists one, ``large_mmse_multipath``, whose 64QAM sign-error rate of
+1.07·10^-3 over the subframes with fewer layers than antennas exceeds the
+test's limit of 10^-3, while the equalizer and demapper agree bit for bit
+with the model.
 
 ================= ======= ======================================================================
 test              build   content
