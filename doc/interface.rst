@@ -8,12 +8,19 @@ which holds the configuration of each carrier, the cell-search results, the
 status and error counters, and a queue of subframe descriptors per carrier.
 Two builds are shipped from the same top module.
 
-======== ================== ================== ================ =================
-build    ``NUM_CARRIERS``   ``NUM_ANTENNAS``   ``MAX_LAYERS``   ``AXIL_ADDR_W``
-======== ================== ================== ================ =================
-large    2                  4                  4                12
-small    1                  2                  2                12
-======== ================== ================== ================ =================
+======== ================ ================== ================== ================ =================
+build    wrapper          ``NUM_CARRIERS``   ``NUM_ANTENNAS``   ``MAX_LAYERS``   ``AXIL_ADDR_W``
+======== ================ ================== ================== ================ =================
+large    ``mqr_rx_large`` 2                  4                  4                12
+small    ``mqr_rx_small`` 1                  2                  2                12
+======== ================ ================== ================== ================ =================
+
+Each wrapper instantiates ``mqr_rx`` with the parameters of its build and
+has the ports of ``mqr_rx`` below at those widths, with no parameter of its
+own. The sources of a build are listed in ``rtl/mqr_rx_large.f`` and
+``rtl/mqr_rx_small.f``, which differ only in their wrapper. The RAM macros
+that the memories instantiate are not among them, and their simulation
+models are listed in ``dv/macros/macros.f``.
 
 Clock and reset
 ---------------
