@@ -79,8 +79,9 @@ make check
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
 synthesis tool's elaboration check for latches, loops and driver faults on
 both builds), `test` (the unit testbenches of the control unit, the FFT, the
-PSS correlator, the RE buffer, the interpolator, the MMSE solver, the Gram
-accumulator and the equalizer's MMSE rate, the self test of the NumPy model,
+PSS correlator, the SSS detector, the RE buffer, the interpolator, the MMSE
+solver, the Gram accumulator and the equalizer's MMSE rate, the self tests of
+the C model, the transmitter and the NumPy model,
 the top-level tests of `dv/run_tests.sh` with the unit-boundary monitors
 against the C model, and three search trials and five directed search cases
 with the PSS candidates and the SSS detector compared against the model),
@@ -148,7 +149,7 @@ the specification's limit.
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | not measured on this RTL (see the known issues); 98.1 % of lines and 95.2 % of branches over a partial run of an earlier RTL | `make coverage` |
-| deliberate one-line RTL faults (36 rows) caught | all, at most two waived | 32 caught, 3 proved equivalent by eqy and one (m04) by 2-induction from reset, none waived, all proofs rerun on this RTL | `make mutants`, `make mutants-prove` |
+| deliberate one-line RTL faults (44 rows, two draws) caught | all, at most two waived | 40 caught, 3 proved equivalent by eqy and one (m04) by 2-induction from reset, none waived; the four proofs were rerun on the RTL of this release | `make mutants`, `make mutants-prove` |
 | setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +33.4 ps by the timing report (interpolator tap amplitude product), 1,643,817 cells and 230 macros | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
 | setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 591,254 cells and 77 macros, on the RTL before the estimate guard's held references | `make gl` (its synthesis step) |
@@ -195,16 +196,6 @@ neither uses the register-file macros that failed to route before.
 Tests listed here run in `make test` and are reported as known issues
 without failing it.
 
-- The estimate guard of the RE buffer drops a symbol's references to its
-  estimate slots at the symbol's last read, while up to four of its beats
-  can still wait in the RE buffer's output queue and the interpolator's
-  input. If the LLR sink then stalls for about 0.57 ms, the carrier's next
-  eight symbols can enter the buffer, and the CRS symbol among them that
-  reuses the slot (symbol 7 of the next subframe, for the extrapolated
-  symbols 12 and 13) can overwrite those estimates before the waiting beats
-  read them. Those beats would then be equalized with the wrong channel.
-  This was found by reasoning, no test reaches it, and the fix is to hold
-  the references until the interpolator has read the symbol's last RE.
 - `large_mmse_multipath`: the 64QAM sign-error rate is 1.07·10^-3 against
   the test's limit of 1·10^-3, over the subframes with fewer layers than
   antennas. The equalizer and demapper agree bit for bit with the model.
@@ -231,30 +222,45 @@ without failing it.
 - The proofs' time limits are wall-clock. On a heavily loaded machine
   `ctrl_queue` took 1,215 s against its 1,200 s, and `re_count` on yices once
   reached its 2,400 s, so a loaded machine can still fail them.
-- The RE buffer's proof at its own ports, `re_ports`, is bounded to 24 cycles
-  from reset and reaches only the first beat of one symbol. The order of
-  whole symbols and the bound on a complete symbol's first beat are checked
-  only in simulation, by the port checker bound in every test. The count
-  invariants of the unbounded RE buffer proofs are proved against the
-  design's own RE classification, and those proofs take one antenna and
-  fixed contexts.
+- At the RE buffer's own ports only the last flag is proved unbounded
+  (`re_ports_last`). The rules of a symbol's first beat hold to 24 cycles
+  from reset (`re_ports`), the rules between beats to 27 cycles over the
+  first four beats (`re_ports_beats`), and a complete symbol's first beat
+  within 24 ready cycles to 36 cycles (`re_ports_progress`, with the oldest
+  unreleased symbol released within 16 cycles as an assumption). The
+  property-directed proof of the whole port set stayed undecided after 330 s
+  and 700 s, and an unbounded proof of the order of whole symbols by
+  composition with the count invariants was tried and not finished, so
+  whole-symbol order and every written RE leaving exactly once are checked at
+  the ports only in simulation, by the port checker bound in every test. The
+  count invariants of the unbounded lane-reader proofs are proved against
+  the design's own RE classification, with one antenna and fixed contexts.
 - The CRS estimate store keeps read and write apart by its banking and by
   the RE buffer's estimate guard. Its bank assertion has never fired on a
-  real conflict, and no mutant row covers the new store. The large build's
-  store takes 128 macros of 256 × 64.
+  real conflict. One mutant row (m41) covers the store and is caught only by
+  a top-level test, because the CRS estimator has no testbench of its own.
+  The large build's store takes 128 macros of 256 × 64.
+- The second mutant draw left out the MMSE solver and the CRS estimator's
+  pass, combine and estimate files, which came after the first draw too.
+  m44 (the bin map's CRS shift) is caught only by the cycle watchdog of the
+  RE buffer bench, which flags no wrong shift itself. m33 to m38 were added
+  with the interpolator outside any draw, and four of them use faults that
+  are not in the draw's operator list.
 - The interpolator has about twice its former cells (209,080 in the large
   build alone), because each time tap has its own multipliers and brackets,
   although one set could serve both taps over the four cycles of an RE.
-  `NSYM` 11 and extended CP are checked in the interpolator only by
-  `interp_unit` against an estimate store of the bench. The interpolator no
+  `NSYM` 11 is checked in the interpolator only by `interp_unit` against an
+  estimate store of the bench, and extended CP at the top level only by
+  `gating_ext_4port`. The interpolator no
   longer uses `s_re_est_slot`, which stays on its port list.
 - The folded solver's latency is 158 cycles in the large build and 76 in the
   small one, and its tapped delay lines are about a quarter of the large
   build's gates by the synthesis log's count.
 - Synthesis meets 307.2 MHz on both builds and on the equalizer alone, but
   the slowest paths of the builds keep less than the 50 ps aimed at (small
-  build +7.9 ps at the interpolator's weight product, large build +28.5 ps
-  at the SSS detector's transform product).
+  build +32.9 ps at the CRS estimator's noise sum, large build +33.4 ps at
+  the interpolator's tap amplitude product, then +48.4 ps at the CRS
+  estimator's noise sum).
   Single paths move by up to about 150 ps between runs on nearly the same RTL.
 - At 300 Hz Doppler 16QAM makes sign errors at 1.8 to 2.0·10^-4, which the
   Doppler tests print without judging, because the specification sets no
@@ -287,10 +293,6 @@ without failing it.
   unit monitors, and `basic_sfbc` is not run at gate level. The netlist they
   ran on predates the last timing stages of the interpolator, the FFT and
   the tracking unit.
-- The eqy proofs of the equivalent mutant rows m01, m02 and m22 were made on
-  the RTL of an earlier release, and the proof of m04 before the tracking
-  unit's registered step select. `make mutants-prove` was not run on this
-  RTL.
 - `search_reset` under Verilator ends at 21.8 million of its 22 million
   cycles, so another random plan may exhaust its budget.
 - `drain`, `large_drain` and `large_reset` aim at LLRs in flight but reach
@@ -329,5 +331,14 @@ without failing it.
   build only, and the specification does not state what a drain does to a
   search in progress.
 
-Not built yet, and so not claimed above: all bandwidths, extended CP and TDD
-at the top level, and log-domain RSRP, RSRQ and SINR.
+- The SSS detector clamps its group statistic Zs at 2^29, which no input can
+  reach because |Z| stays below 2^27, so the clamp is specified but never
+  taken, and its branch is excluded from coverage with that reason.
+- A search start that meets a reported loss or a result in the same cycle
+  is specified in `doc/interface.rst`, but no test drives it.
+
+Not built yet, and so not claimed above: reception at bandwidths other than
+20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
+every size), and log-domain RSRP, RSRQ and SINR. Extended CP is received at
+the top level only in the small build's four-port gating test
+`gating_ext_4port`, so it is not claimed for the other modes.
