@@ -24,6 +24,8 @@ typedef struct {
     int seq;
     int sf;
     mqr_tx_subframe config;
+    int sparse_control;
+    double amplitude;
     cplx *grid;                 /* [port][sym][sc] */
     mqr_tx_group *groups;
     int num_groups;
@@ -51,6 +53,8 @@ struct mqr_tx {
     cplx gain[MQR_TX_MAX_RX][MQR_TX_MAX_PORTS][MAX_TAPS];
     double scale;
     int last_ports;
+    int sparse_control;
+    double level_db;
 
     subframe_record *records;
     int num_records, cap_records;
@@ -199,6 +203,16 @@ void mqr_tx_set_tdd(mqr_tx *tx, int tdd)
     tx->tdd = tdd != 0;
 }
 
+void mqr_tx_set_control(mqr_tx *tx, int sparse)
+{
+    tx->sparse_control = sparse != 0;
+}
+
+void mqr_tx_set_level(mqr_tx *tx, double level_db)
+{
+    tx->level_db = level_db;
+}
+
 mqr_tx *mqr_tx_new(uint64_t seed, int bw, int cp_ext, int cell_id, int num_rx, int first_sf)
 {
     mqr_tx *tx;
@@ -324,6 +338,23 @@ static int pdsch_re(const mqr_tx *tx, const mqr_tx_subframe *config, int sym, in
     return 1;
 }
 
+/* the four REGs of the PCFICH in symbol 0, 3GPP TS 36.211, sections 6.2.4 and 6.7.4. A REG of symbol 0
+   skips the CRS places of ports 0 and 1 whatever the port count. */
+static int pcfich_re(const mqr_tx *tx, int sc)
+{
+    int k_bar = 6 * (tx->cell_id % (2 * tx->nrb));
+    int i;
+
+    if (sc % 3 == tx->cell_id % 6 % 3)
+        return 0;
+    for (i = 0; i < 4; i++) {
+        int first = (k_bar + (i * tx->nrb / 2) * 6) % tx->nsc;
+        if (sc >= first && sc < first + 6)
+            return 1;
+    }
+    return 0;
+}
+
 static void random_qpsk(mqr_tx *tx, cplx *value)
 {
     unsigned bits = (unsigned)(next_random(&tx->rng_bits) & 3u);
@@ -418,6 +449,8 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
     rec->sf = (tx->first_sf + rec->seq) % 10;
     rec->config = *config;
     rec->config.sf = rec->sf;
+    rec->sparse_control = tx->sparse_control;
+    rec->amplitude = pow(10.0, tx->level_db / 20.0);
     config = &rec->config;
     grid = (cplx *)calloc((size_t)MQR_TX_MAX_PORTS * tx->nsym * tx->nsc, sizeof(cplx));
     rec->grid = grid;
@@ -485,11 +518,15 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
                 if (mqr_tx_crs_port(tx->cell_id, 4, tx->cp_ext, sym, sc) < 0)
                     random_qpsk(tx, grid_at(tx, grid, 0, sym, sc));
 
-    /* control region */
+    /* control region, random QPSK on port 0 */
     for (sym = 0; sym < config->cfi; sym++)
-        for (sc = 0; sc < tx->nsc; sc++)
-            if (mqr_tx_crs_port(tx->cell_id, config->ports, tx->cp_ext, sym, sc) < 0)
-                random_qpsk(tx, grid_at(tx, grid, 0, sym, sc));
+        for (sc = 0; sc < tx->nsc; sc++) {
+            if (mqr_tx_crs_port(tx->cell_id, config->ports, tx->cp_ext, sym, sc) >= 0)
+                continue;
+            if (rec->sparse_control && (sym != 0 || !pcfich_re(tx, sc)))
+                continue;
+            random_qpsk(tx, grid_at(tx, grid, 0, sym, sc));
+        }
 
     /* PDSCH */
     for (sym = config->cfi; sym < tx->nsym; sym++) {
@@ -694,8 +731,8 @@ static void modulate_subframe(mqr_tx *tx, int seq)
             for (sc = 0; sc < tx->nsc; sc++) {
                 cplx *value = grid_at(tx, rec->grid, p, sym, sc);
                 int bin = sc < 6 * tx->nrb ? n_fft - 6 * tx->nrb + sc : sc - 6 * tx->nrb + 1;
-                re[bin] = value->re;
-                im[bin] = value->im;
+                re[bin] = value->re * rec->amplitude;
+                im[bin] = value->im * rec->amplitude;
             }
             mqr_tx_fft(re, im, n_fft, 1);
             for (i = 0; i < cp; i++) {

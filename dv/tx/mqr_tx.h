@@ -69,6 +69,11 @@ void mqr_tx_free(mqr_tx *tx);
 void mqr_tx_set_channel(mqr_tx *tx, const mqr_tx_channel *channel);
 /* TDD places the PSS and SSS of frame structure type 2; every subframe stays a downlink subframe */
 void mqr_tx_set_tdd(mqr_tx *tx, int tdd);
+/* for the subframes pushed after the call: the control region holds only the CRS and the PCFICH (random
+   QPSK on port 0), and the transmit level is raised by level_db, which mqr_tx_scale and
+   mqr_tx_true_channel leave out */
+void mqr_tx_set_control(mqr_tx *tx, int sparse);
+void mqr_tx_set_level(mqr_tx *tx, double level_db);
 const char *mqr_tx_error(const mqr_tx *tx);
 
 /* queue the next subframe of the stream; returns its sequence number or -1 */

@@ -31,6 +31,16 @@ void mqr_tx_dpi_tdd(void *handle, int tdd)
     mqr_tx_set_tdd((mqr_tx *)handle, tdd);
 }
 
+void mqr_tx_dpi_control(void *handle, int sparse)
+{
+    mqr_tx_set_control((mqr_tx *)handle, sparse);
+}
+
+void mqr_tx_dpi_level(void *handle, double level_db)
+{
+    mqr_tx_set_level((mqr_tx *)handle, level_db);
+}
+
 int mqr_tx_dpi_push(void *handle, int ports, int cfi, int scheme, int layers, int mod0, int mod1, int pmi, int pa,
                     int pb, int rb0, int rb1, int rb2, int rb3)
 {

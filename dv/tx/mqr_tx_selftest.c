@@ -614,6 +614,98 @@ static void check_tdd_sync(int cp_ext)
     mqr_tx_free(tx);
 }
 
+/* sparse control region: CRS and the 16 PCFICH REs in symbol 0, nothing else before the PDSCH, and the level
+   of each subframe as set when it was pushed */
+static void check_sparse_control(int cell_id, int ports)
+{
+    const int bw = 5, cfi = 3;
+    const double levels[2] = {0.0, 3.0};
+    mqr_tx *tx = mqr_tx_new(31u, bw, 0, cell_id, 1, 1);
+    mqr_tx_subframe config;
+    int nrb = mqr_tx_nrb(bw), nsc = 12 * nrb, n_fft = mqr_tx_fft_size(bw);
+    int spsf = mqr_tx_samples_per_subframe(tx);
+    uint32_t *stream = malloc((size_t)spsf * sizeof(uint32_t));
+    double *re = malloc((size_t)n_fft * sizeof(double));
+    double *im = malloc((size_t)n_fft * sizeof(double));
+    double symbol0_power[2];
+    double power[1200];
+    int expected[1200];
+    int seq;
+
+    memset(&config, 0, sizeof(config));
+    config.ports = ports;
+    config.cfi = cfi;
+    config.scheme = ports == 1 ? MQR_TX_SCHEME_SINGLE : MQR_TX_SCHEME_TXDIV;
+    config.layers = 1;
+    config.pa = 4;
+    config.pb = ports == 1 ? 0 : 1;
+    config.rb[0] = 0xFFFFFFFFu;
+    config.rb[1] = 0xFFFFFFFFu;
+    config.rb[2] = 0xFFFFFFFFu;
+    config.rb[3] = 0xFu;
+    mqr_tx_set_control(tx, 1);
+    for (seq = 0; seq < 2; seq++) {
+        mqr_tx_set_level(tx, levels[seq]);
+        expect(mqr_tx_push(tx, &config) == seq, mqr_tx_error(tx), seq, ports);
+    }
+
+    for (seq = 0; seq < 2; seq++) {
+        int i, sym, offset = 0;
+        double unit = 0.0;
+        for (i = 0; i < spsf; i++) {
+            uint32_t sample[4];
+            mqr_tx_step(tx, sample);
+            stream[i] = sample[0];
+        }
+        for (sym = 0; sym <= cfi; sym++) {
+            int cp = mqr_tx_cp_length(n_fft, 0, sym % 7);
+            int k, used = 0, misplaced = 0;
+            double sum = 0.0;
+            for (i = 0; i < n_fft; i++) {
+                re[i] = (int16_t)(stream[offset + cp + i] & 0xFFFFu);
+                im[i] = (int16_t)(stream[offset + cp + i] >> 16);
+            }
+            mqr_tx_fft(re, im, n_fft, 0);
+            for (k = 0; k < nsc; k++) {
+                int bin = k < 6 * nrb ? n_fft - 6 * nrb + k : k - 6 * nrb + 1;
+                expected[k] = sym == cfi;
+                if (sym == 0) {
+                    int reg;
+                    for (reg = 0; reg < 4; reg++) {
+                        int first = (6 * (cell_id % (2 * nrb)) + 6 * (reg * nrb / 2)) % nsc;
+                        if (k >= first && k < first + 6 && k % 3 != cell_id % 3)
+                            expected[k] = 1;
+                    }
+                    if (mqr_tx_crs_port(cell_id, ports, 0, 0, k) >= 0)
+                        expected[k] = 1;
+                }
+                power[k] = re[bin] * re[bin] + im[bin] * im[bin];
+                if (expected[k]) {
+                    used++;
+                    sum += power[k];
+                }
+            }
+            if (sym == 0) {
+                expect(used == 2 * nrb * (ports == 1 ? 1 : 2) + 16, "sparse symbol 0 RE count", used, ports);
+                unit = sum / used;
+                symbol0_power[seq] = unit;
+            }
+            for (k = 0; k < nsc; k++)
+                if (expected[k] ? power[k] < 0.25 * unit : power[k] > 1e-3 * unit)
+                    misplaced++;
+            expect(misplaced == 0, "sparse control RE placement", sym, ports);
+            offset += cp + n_fft;
+        }
+        mqr_tx_record_release(tx, seq);
+    }
+    expect(fabs(10.0 * log10(symbol0_power[1] / symbol0_power[0]) - (levels[1] - levels[0])) < 0.01,
+           "subframe level", (int)levels[1], ports);
+    free(stream);
+    free(re);
+    free(im);
+    mqr_tx_free(tx);
+}
+
 int main(void)
 {
     int mod;
@@ -643,6 +735,9 @@ int main(void)
     run_case(14, 4, MQR_TX_SCHEME_OLSM, 4, 0, 2, 4, 9, 1);
     check_tdd_sync(0);
     check_tdd_sync(1);
+    check_sparse_control(0, 1);
+    check_sparse_control(157, 2);
+    check_sparse_control(205, 1);
     printf("transmitter self test: %d failures\n", failures);
     return failures ? 1 : 0;
 }
