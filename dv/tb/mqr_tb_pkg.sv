@@ -10,6 +10,8 @@ package mqr_tb_pkg;
                                               input int layers, input int mod0, input int mod1, input int pmi,
                                               input int pa, input int pb, input int rb0, input int rb1,
                                               input int rb2, input int rb3);
+  import "DPI-C" function void mqr_tx_dpi_control(input chandle tx, input int sparse);
+  import "DPI-C" function void mqr_tx_dpi_level(input chandle tx, input real level_db);
   import "DPI-C" function string mqr_tx_dpi_error(input chandle tx);
   import "DPI-C" function int mqr_tx_dpi_step(input chandle tx, output int lane0, output int lane1,
                                               output int lane2, output int lane3);
@@ -72,6 +74,7 @@ package mqr_tb_pkg;
   localparam int REG_MEAS_RSRP = 'h060;
   localparam int REG_MEAS_RSSI = 'h064;
   localparam int REG_MEAS_SINR = 'h068;
+  localparam int REG_FFT_SAT = 'h06C;
   localparam int REG_DESC_CFG0 = 'h080;
   localparam int REG_DESC_CFG1 = 'h084;
   localparam int REG_DESC_RB0 = 'h088;
@@ -113,6 +116,8 @@ package mqr_tb_pkg;
     bit late;       // pushed after its own subframe boundary
     bit expect_out; // the sink expects its LLR groups
     bit check_signs;
+    bit sparse_control; // CRS and PCFICH alone in the control region
+    real level_db;      // transmit level above the channel's
   } plan_t;
 
   function automatic int ports_code(int ports);

@@ -391,6 +391,8 @@ module tb;
     freq_init_hz[c] = cfo;
     for (int s = 0; s < plan[c].size(); s++) begin
       plan_t p = plan[c][s];
+      mqr_tx_dpi_control(tx[c], p.sparse_control);
+      mqr_tx_dpi_level(tx[c], p.level_db);
       if (mqr_tx_dpi_push(tx[c], p.ports, p.cfi, p.scheme, p.layers, p.mod0, p.mod1, p.pmi, p.pa, p.pb, p.rb[31:0],
                           p.rb[63:32], p.rb[95:64], {28'd0, p.rb[99:96]}) != s)
         fail($sformatf("transmitter refused subframe %0d: %s", s, mqr_tx_dpi_error(tx[c])));
@@ -1302,6 +1304,7 @@ module tb;
 `include "tests_cover2.svh"
 `include "tests_stall.svh"
 `include "tests_short.svh"
+`include "tests_control.svh"
 
   initial begin
     direct_read = 0;
@@ -1440,6 +1443,11 @@ module tb;
         else fork test_accuracy(); start_streams(); join
       end
       "short_sfbc", "short_mmse": fork test_short(test_name); start_streams(); join
+      "sparse_control": begin
+        for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
+        fork test_sparse_control(); start_streams(); join
+        report_flat_points();
+      end
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
