@@ -605,7 +605,13 @@ subcarriers must lie within 1 dB of the range of the bandwidth table in
 section Scan and normalization, and no such symbol may saturate. The
 testbench also checks the bin order, flags, tags and latency, oldest-first
 starts, token order, the drain of a carrier, a reset with every stage full,
-and the items that must never come out. The sustained test runs every lane
+and the items that must never come out. The latency of a token is checked
+exactly at sizes 128, 512 and 2048. A token that arrives right behind a
+symbol must leave in the cycle after the symbol's last bin, and a token alone
+in an idle unit must leave Na + 49 cycles after its start. The start of such
+a token is taken as its arrival plus the delay from the arrival of a symbol's
+last sample to its ``fft_slot_take`` in the same idle unit, because the
+scheduler treats the two entries alike once they are valid. The sustained test runs every lane
 of the large build at one sample per 10 cycles with 144-sample gaps for the
 cyclic prefix, and requires that no input beat waits. Every context is a
 full 20 MHz allocation in these tests, so c is 0. A last test runs

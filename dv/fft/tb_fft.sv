@@ -181,6 +181,9 @@ module tb_fft;
     longint                       take_cycle             = -1;
     bit                           started;
     bit                           done;
+    // for a token: the symbol it follows straight away, or a symbol that entered an idle unit as it does
+    Item                          follows;
+    Item                          idle_reference;
   endclass
 
   typedef struct {
@@ -720,6 +723,22 @@ module tb_fft;
       end
     end
     check(ok, $sformatf("token %0d of carrier %0d in order", token.key, token.carrier));
+    if (token.follows != null) begin
+      automatic longint expected = token.follows.take_cycle + 2 * token.follows.size + LATENCY;
+      $display("token %0d after symbol %0d (N %0d): out at %0d, symbol's last bin at %0d", token.key,
+               token.follows.key, token.follows.size, cycle, expected - 1);
+      check(cycle == expected, $sformatf(
+            "token %0d out in the cycle after the last bin of symbol %0d", token.key, token.follows.key));
+    end
+    if (token.idle_reference != null) begin
+      automatic Item reference = token.idle_reference;
+      automatic longint start = token.complete_cycle + reference.take_cycle - reference.complete_cycle;
+      $display("token %0d alone: accepted at %0d, out at %0d, %0d cycles after its start at %0d", token.key,
+               token.complete_cycle, cycle, cycle - start, start);
+      check(cycle == start + reference.size + LATENCY, $sformatf(
+            "token %0d out %0d cycles after its start, expected Na + %0d = %0d", token.key, cycle - start,
+            LATENCY, reference.size + LATENCY));
+    end
     token.done = 1'b1;
   endfunction
 
@@ -960,6 +979,24 @@ module tb_fft;
     void'(add_token(0, base + 300));
     void'(add_symbol(1, 0, KIND_RANDOM, 0, base + 400, 1));
     run_until_done("token order", 50_000);
+
+    // token latency: a token right behind a symbol leaves in the cycle after its last bin, and a token
+    // alone in an idle unit starts as late after its arrival as a symbol does and leaves Na + LATENCY
+    // cycles after its start, Na the size of the symbol before it
+    reset_dut(8, 50, 50);
+    base = cycle + 10;
+    for (int t = 0; t < 3; t++) begin
+      automatic int nsize = 2 * t;
+      automatic int lane = (t == 1) ? LANES - 1 : 0;
+      automatic int size = 128 << nsize;
+      automatic Item symbol = add_symbol(lane, nsize, KIND_RANDOM, 0, base, 1);
+      automatic Item token = add_token(lane / NUM_ANTENNAS, base + size);
+      token.follows = symbol;
+      token = add_token(lane / NUM_ANTENNAS, base + 3 * size + 300);
+      token.idle_reference = symbol;
+      base += 3 * size + 600;
+    end
+    run_until_done("token latency", 50_000);
 
     // every lane at one sample per 10 cycles, aligned carriers, 20 MHz symbols with tokens
     reset_dut(8, 100, 100);
