@@ -43,6 +43,13 @@ assumes. A spatial-multiplexing precoder keeps its own scale factors, so the
 ports of one RE share the PDSCH power, as the equalizer's precoding
 specification assumes.
 
+A subframe can also be sent with a sparse control region and at a level of
+its own. A sparse control region holds the CRS and the PCFICH alone, and its
+other REs stay empty. The PCFICH takes the four REGs of symbol 0 that 3GPP
+TS 36.211 gives it (sections 6.2.4 and 6.7.4) and carries random QPSK on
+port 0, as the full control region does. The level is added in dB to the
+transmit signal of the subframe and is not part of the true channel.
+
 For every subframe the transmitter records each PDSCH RE in output order
 (symbols in time order, REs by ascending subcarrier, layers in order) with
 its bits, and the number of RE groups of each symbol. A self test
@@ -52,7 +59,10 @@ the CRS positions, the PSS root and spot values of the modulation tables.
 Spatial multiplexing is decoded there by zero forcing over the unitary
 channel below, and the self test also checks that every legal precoder has
 orthogonal columns of power 1/υ, hand-computed entries of the codebooks, the
-open-loop cycling and the layer-to-codeword table.
+open-loop cycling and the layer-to-codeword table. For a sparse control
+region with CFI 3 it checks, with one port and with two, that symbol 0 holds
+exactly the CRS and the 16 PCFICH REs, that symbols 1 and 2 are empty, and
+that a subframe pushed 3 dB higher arrives 3 dB higher.
 
 Channel
 -------
@@ -205,6 +215,14 @@ flat_points       small   flat noiseless channel at cell 0 (a CRS on the lowest 
                           point within one LSB of its transmitted point, the worst reported
 flat_backoff      small   the same at cell 503 (a CRS on the highest subcarrier), with the
                           backoffs in another order
+sparse_control    small   flat noiseless channel at cell 150, CFI 3, every RB, a control region
+                          of CRS and PCFICH alone; two-port SFBC and one port at 16QAM to
+                          256QAM, four subframes at the level of the flat tests and four at
+                          levels that put symbol 0 just below the top of the FFT window; no
+                          sign error, every equalized point within one LSB of its transmitted
+                          point, ``FFT_SAT`` equal to the saturated symbols on the ``bin``
+                          stream, and symbol 0 of every subframe at the upper level within
+                          0.5 dB of the top of the window (see below)
 unscheduled       small   five empty-allocation subframes between scheduled ones, more than the
                           four contexts, then 64QAM on the six central RBs of subframe 0, whose
                           symbols take FFT occupancy terms 2 and 5, and 11 in empty subframes
@@ -451,6 +469,29 @@ the read. The subframes are QPSK, because with the modulations of the gating
 tests the one-port test exceeded the 16QAM and 64QAM sign-error limits over
 its channel with every monitor clean. These tests do not check the latency
 limit either.
+
+sparse_control takes the power and peak of every symbol at the FFT input
+from the ``td`` stream and places the symbol in the FFT window by the rule
+of the FFT section (section Scan and normalization). Symbol 0 holds 216 used
+REs with one port and 416 with two, and the levels of 4.30 dB and 1.45 dB
+above that of the flat tests put it 0.10 dB below the top of the window on
+both antennas. For every subframe the test prints that position, the
+``fft_sat`` marks of each symbol and the number of CRS estimates whose
+least-squares products leave 18 bits, with the reference symbols taken from
+the C model, and it prints the sign-error rates of each level apart.
+
+On this RTL no symbol saturated in the FFT, and ``FFT_SAT`` read 0. In both
+one-port subframes at the top of the window 200 of the 400 CRS estimates of
+symbol 0 saturated, and no other CRS symbol lost an estimate. No sign error
+was made at either level. The channel of symbol 3 is interpolated from
+symbols 0 and 4, so its equalized points lay up to 2.51 LSB (256QAM) and
+1.98 LSB (64QAM) from the transmitted points, against the one LSB of
+flat_points, and no other symbol had a point beyond one LSB. Every unit
+monitor agreed with the C model bit for bit, so the test is listed as a
+known issue of the FFT's occupancy rule, which counts the control region as
+fully used. On the flat channel the bins of symbol 0 stay near 2^16.6,
+below the bin word, so the test does not reach a symbol that the FFT itself
+saturates.
 
 The first subframe after reception starts is received on the initial
 frequency word alone, because the CP correlation measures the offset during

@@ -136,7 +136,7 @@ the specification's limit.
 | post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.04 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart (see `doc/verification.rst`, section Accuracy measurement) | `make accuracy` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
-| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`), 0.726 (`flat_backoff`), 0.806 over every layer of one to two layers (`mmse_flat_points`), 0.731 with three and four layers (`large_mmse_flat_points`) | `make test` |
+| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`), 0.726 (`flat_backoff`), 0.806 over every layer of one to two layers (`mmse_flat_points`), 0.731 with three and four layers (`large_mmse_flat_points`); 2.51 in symbol 3 of the one-port subframes of `sparse_control` at the top of the FFT window (a known issue) | `make test` |
 | 16QAM sign errors at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | 1·10^-4 | 0 in every one of the 8 drift tests | `make test` |
 | window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in all 8 drift tests | `make test` |
 | channel estimate at 300 Hz Doppler, 4 ports, error against the transmitter's channel, interpolated (most recent CRS symbol alone in brackets) | | ports 0 and 1: −25.1 to −26.1 dB (−12.8 to −14.5 dB); ports 2 and 3: −16.0 to −16.6 dB (−8.9 to −9.6 dB) | `make test` (`large_doppler_flat`, `large_doppler_multipath`) |
@@ -277,11 +277,15 @@ without failing it.
   slots then hold symbols 13 and 0 to 6, so symbol 7 waits first and 8
   behind it. `make time-rule` works in double precision with no carrier
   offset and no slip.
-- The FFT counts the control region of every symbol as fully used when it
-  forms the shift. A cell that leaves most control REs empty can therefore
-  still saturate the symbols of its control region, and no test covers it.
-  The FFT bench checks the order of end-of-subframe tokens but not their
-  exact latency.
+- `sparse_control`: the FFT counts the control region of every symbol as
+  fully used when it forms the shift. With a control region of CRS and
+  PCFICH alone, symbol 0 of a one-port subframe at the top of the FFT window
+  saturates 200 of its 400 CRS estimates, and the equalized points of
+  symbol 3, which is interpolated from it, lie up to 2.51 LSB from the
+  transmitted points against the limit of 1 LSB. No sign error is made, and
+  every unit agrees bit for bit with the model. On the test's flat channel
+  the FFT itself saturated no symbol, so a faded channel that lifts a bin of
+  such a symbol beyond the bin word is not covered.
 - The gate-level tests `short_sfbc` and `short_mmse` check LLR values only
   through the comparison with the RTL run, because the netlist carries no
   unit monitors, and `basic_sfbc` is not run at gate level. The netlist they
