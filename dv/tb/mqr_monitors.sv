@@ -724,6 +724,9 @@ module mqr_monitors
   mon_fe_sample fe_arrived[LANES];
   mon_fe_sample fe_expect[LANES][$];
   mon_srch_sample srch_expect[`MQR_MAX_ANTENNAS][$];
+  // the model's estimates of every CRS symbol at est_done, when the testbench opens it
+  int est_dump_file = 0;
+
   int fe_acc_i[LANES];
   int fe_acc_q[LANES];
   int fe_stamp[LANES];
@@ -1613,6 +1616,15 @@ module mqr_monitors
                      tag_ctx(symbol.tag), noise, freq_re, freq_im, time_re, time_im, rsrp, rssi);
 
     for (int a = 0; a < NA; a++) exps[a*`MQR_EXP_W+:`MQR_EXP_W] = symbol.exp[a][`MQR_EXP_W-1:0];
+    if (est_dump_file != 0)
+      for (int a = 0; a < NA; a++)
+        for (int p = 2 * symbol.group; p < 2 * symbol.group + 2; p++) begin
+          $fwrite(est_dump_file, "%0d %0d %0d %0d %0d %0d %0d", c, tag_sf(symbol.tag), tag_sym(symbol.tag), a, p,
+                  symbol.exp[a], noise);
+          for (int m = 0; m < 2 * symbol.nrb; m++)
+            $fwrite(est_dump_file, " %0d %0d", symbol.h_re[a][p][m], symbol.h_im[a][p][m]);
+          $fwrite(est_dump_file, "\n");
+        end
     for (int p = 2 * symbol.group; p < 2 * symbol.group + 2; p++) begin
       if (est_model_owner[c][p][slot] >= 0) begin
         for (int m = 0; m < 200; m++) est_prev[c][p][slot][m] = est_model[c][p][slot][m];

@@ -32,6 +32,9 @@ module mqr_tb_llr_sink #(
   longint bits_unchecked;
   longint zero_llrs;
 
+  // every checked beat with its bits and LLRs, when the testbench opens it
+  int dump_file = 0;
+
   // previous cycle for the stream rules
   logic stalled;
   logic [63:0] held_data;
@@ -176,6 +179,12 @@ module mqr_tb_llr_sink #(
           bits_unchecked++;
         end
       end
+    end
+    if (dump_file != 0) begin
+      $fwrite(dump_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", carrier, beat.seq, beat.sf, beat.sym, beat.layer,
+              beat.modulation, beat.nbits, beat.check_signs, beat.bits);
+      for (int i = 0; i < 8; i++) $fwrite(dump_file, " %0d", $signed(tdata[8*i+:8]));
+      $fwrite(dump_file, "\n");
     end
     group_open[carrier] = beat.group_end ? 0 : group_open[carrier] + 1;
     if (beat.group_end) groups_seen++;

@@ -1324,6 +1324,9 @@ module tb;
     void'($value$plusargs("loop_gain=%h", loop_gain));
     void'($value$plusargs("slip_loop_gain=%h", slip_loop_gain));
     void'($value$plusargs("search_threshold=%d", search_threshold));
+    // stream data of any test for the NumPy model, outside the accuracy runs
+    void'($value$plusargs("dump_dir=%s", dump_dir));
+    if (dump_dir != "" && test_name != "large_accuracy") void'(acc_open(dump_dir));
     void'($urandom(seed));
     ber_limit[0] = 0.0;
     ber_limit[1] = 1e-4;
@@ -1447,6 +1450,10 @@ module tb;
       int value;
       reg_read(REG_LANE_STATUS + 4 * lane, value);
       $display("lane %0d: input FIFO peak %0d", lane, value[5:0]);
+    end
+    if (dump_dir != "" && test_name != "large_accuracy") begin
+      acc_close();
+      acc_write_plan(dump_dir, test_name, 0.0, 0);
     end
     report();
     $display("finished at cycle %0d", cycle);

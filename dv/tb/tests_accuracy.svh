@@ -5,6 +5,7 @@
   localparam real ACCURACY_DOPPLER_HZ = 300.0;
 
   bit acc_dump = 0;
+  string dump_dir = "";
   int acc_td_file;
   int acc_crs_file;
   int acc_ch_file;
@@ -85,16 +86,63 @@
   end
 `endif
 
+  // stream files, with the LLR beats and the CRS estimates for +dump_dir
+  function automatic bit acc_open(string dir);
+    acc_td_file = $fopen({dir, "/td.txt"}, "w");
+    acc_crs_file = $fopen({dir, "/crs.txt"}, "w");
+    acc_ch_file = $fopen({dir, "/ch.txt"}, "w");
+    acc_eq_file = $fopen({dir, "/eq.txt"}, "w");
+    acc_sat_file = $fopen({dir, "/sat.txt"}, "w");
+    if (acc_td_file == 0 || acc_crs_file == 0 || acc_ch_file == 0 || acc_eq_file == 0 || acc_sat_file == 0) begin
+      fail($sformatf("cannot write the stream files under %s", dir));
+      return 0;
+    end
+`ifdef MQR_MONITORS
+    if (dump_dir != "") begin
+      decoder.dump_file = $fopen({dir, "/llr.txt"}, "w");
+      dut.u_rx.u_monitors.est_dump_file = $fopen({dir, "/est.txt"}, "w");
+      if (decoder.dump_file == 0 || dut.u_rx.u_monitors.est_dump_file == 0) begin
+        fail($sformatf("cannot write the LLR and estimate files under %s", dir));
+        return 0;
+      end
+    end
+`else
+    fail("the stream data are read inside the receiver and were not written without MQR_MONITORS");
+`endif
+    acc_dump = 1;
+    return 1;
+  endfunction
+
+  task automatic acc_close();
+    acc_dump = 0;
+    $fclose(acc_td_file);
+    $fclose(acc_crs_file);
+    $fclose(acc_ch_file);
+    $fclose(acc_eq_file);
+    $fclose(acc_sat_file);
+`ifdef MQR_MONITORS
+    if (dump_dir != "") begin
+      $fclose(decoder.dump_file);
+      $fclose(dut.u_rx.u_monitors.est_dump_file);
+      decoder.dump_file = 0;
+      dut.u_rx.u_monitors.est_dump_file = 0;
+    end
+`endif
+  endtask
+
   // the run's settings and the transmitter's records, for the model
-  task automatic acc_write_plan(string dir, string mode, real backoff_db);
+  task automatic acc_write_plan(string dir, string mode, real backoff_db, bit accuracy_run = 1);
     int file = $fopen({dir, "/plan.txt"}, "w");
     int sym, sc, layers, bits, nbits;
     if (file == 0) begin
       fail($sformatf("cannot write %s/plan.txt", dir));
       return;
     end
-    $fwrite(file, "mode %s\nseed %0d\nbackoff %.3f\nsnr %.1f\ndoppler %.1f\nantennas %0d\n", mode, seed, backoff_db,
-            ACCURACY_SNR_DB, ACCURACY_DOPPLER_HZ, NA);
+    if (accuracy_run)
+      $fwrite(file, "mode %s\nseed %0d\nbackoff %.3f\nsnr %.1f\ndoppler %.1f\nantennas %0d\n", mode, seed, backoff_db,
+              ACCURACY_SNR_DB, ACCURACY_DOPPLER_HZ, NA);
+    else
+      $fwrite(file, "mode %s\nseed %0d\nantennas %0d\n", mode, seed, NA);
     for (int c = 0; c < NC; c++) begin
       $fwrite(file, "carrier %0d %0d %0d %0d\n", c, cell_id_of[c], first_sf[c], seed * 2 + c);
       for (int s = 1; s < plan[c].size(); s++) begin
@@ -150,19 +198,7 @@
       mqr_tx_dpi_channel(tx[c], CHANNEL_MULTIPATH, ACCURACY_DOPPLER_HZ, 300.0 - 200.0 * c, 0.0, ACCURACY_SNR_DB,
                          backoff_db);
     end
-    acc_td_file = $fopen({dir, "/td.txt"}, "w");
-    acc_crs_file = $fopen({dir, "/crs.txt"}, "w");
-    acc_ch_file = $fopen({dir, "/ch.txt"}, "w");
-    acc_eq_file = $fopen({dir, "/eq.txt"}, "w");
-    acc_sat_file = $fopen({dir, "/sat.txt"}, "w");
-    if (acc_td_file == 0 || acc_crs_file == 0 || acc_ch_file == 0 || acc_eq_file == 0 || acc_sat_file == 0) begin
-      fail($sformatf("cannot write the stream files under %s", dir));
-      return;
-    end
-`ifndef MQR_MONITORS
-    fail("the stream data are read inside the receiver and were not written without MQR_MONITORS");
-`endif
-    acc_dump = 1;
+    if (!acc_open(dir)) return;
     initialize();
     for (int c = 0; c < NC; c++) begin
       automatic int cc = c;
@@ -179,10 +215,6 @@
       read_counter(c, 'h06C, value);
       $display("accuracy: carrier %0d: FFT_SAT %0d", c, value);
     end
-    $fclose(acc_td_file);
-    $fclose(acc_crs_file);
-    $fclose(acc_ch_file);
-    $fclose(acc_eq_file);
-    $fclose(acc_sat_file);
+    acc_close();
     acc_write_plan(dir, mode, backoff_db);
   endtask

@@ -161,6 +161,10 @@
     int reached = 0;
     int taken = 0;
     reuse_stall_t r;
+    // probes of the channel: +reuse_mod_cycle turns the modulation over QPSK to 256QAM
+    // subframe by subframe, and +reuse_no_stall leaves the sink to its random drop
+    bit mod_cycle = $test$plusargs("reuse_mod_cycle");
+    bit no_stall = $test$plusargs("reuse_no_stall");
     // about 36 REs leave the RE buffer after ready drops, so these keep the last 2 to 6
     // REs of symbol 13 in the RE buffer, and the RE that reads index 199 short of the
     // interpolator's read stage
@@ -168,11 +172,14 @@
     last_seq = leads.size() + 1;
     check_latency = 0;
     plan[0].push_back(idle_plan(ports));
-    for (int i = 1; i <= last_seq; i++) plan[0].push_back(sf_plan(ports, ports == 1 ? 0 : 1, 0, all_rbs()));
+    for (int i = 1; i <= last_seq; i++)
+      plan[0].push_back(sf_plan(ports, ports == 1 ? 0 : 1, mod_cycle ? (i - 1) % 4 : 0, all_rbs()));
     open_transmitter(0, cell_id, 2, CHANNEL_MULTIPATH, 5.0, 300.0, 0.0, 40.0);
     initialize();
     start_carrier(0, 1, last_seq);
+    if (no_stall) $display("reuse: no stall, probe of the channel alone");
     foreach (leads[i]) begin
+      if (no_stall) break;
       reuse_stall(0, i + 1, leads[i], ports, r);
       if (r.pending_at_end != 0) reached++;
       if (r.pending_at_take != 0) taken++;
@@ -181,7 +188,7 @@
     check_carrier(0, "after the run");
     $display("reuse: %0d of %0d stalls held a read of slot %0d by symbol %0d past the input of CRS symbol %0d, which took the slot first in %0d",
              reached, leads.size(), REUSE_SLOT, REUSE_LAST_SYM, REUSE_SYM, taken);
-    if (reached == 0)
+    if (reached == 0 && !no_stall)
       fail($sformatf("no stall held a read of slot %0d by symbol %0d past the input of CRS symbol %0d", REUSE_SLOT,
                      REUSE_LAST_SYM, REUSE_SYM));
   endtask
