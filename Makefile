@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test test-suite test-verilator throughput accuracy coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget time-rule $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab test test-suite test-verilator throughput accuracy coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget time-rule stage-swap $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -61,6 +61,11 @@ throughput:
 # SINR of the equalized points against the NumPy model, every mode at two input levels
 accuracy:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/numpy/run_accuracy.sh
+
+# sign errors of the multipath and stall tests with the design's values put
+# into the NumPy model stage by stage
+stage-swap:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) dv/numpy/run_stage_swap.sh
 
 # every test of the suite by default
 VERILATOR_TESTS ?=
