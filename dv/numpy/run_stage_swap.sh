@@ -70,6 +70,12 @@ status=0
         python3 "$root/dv/numpy/stage_swap.py" "$build/$name" || failed=1
         echo
     done <<<"$runs"
+    # the multipath seeds together
+    if [ "$(echo "$multipath_seeds" | wc -w)" -gt 1 ]; then
+        folders=$(for seed in $multipath_seeds; do echo "$build/mmse_multipath_$seed"; done)
+        # shellcheck disable=SC2086
+        python3 "$root/dv/numpy/stage_swap.py" $folders || failed=1
+    fi
     exit $failed
 } | tee "$build/stage_swap.txt"
 [ "${PIPESTATUS[0]}" -eq 0 ] || status=1

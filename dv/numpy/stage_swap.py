@@ -79,6 +79,26 @@ STAGE_DIFFERENCES = (
 )
 
 
+# taps of the multipath profile (Top-level verification, section Channel): delay in
+# samples and power in dB
+PROFILE = ((0, 0.0), (2, -1.0), (6, -2.0), (12, -3.0), (24, -8.0), (48, -17.2), (80, -20.8))
+
+
+def curvature_db(draws=2000):
+    """Second difference of the profile's channel over CRS six subcarriers apart, over 6,
+    against the channel power, with every tap faded at random."""
+    generator = np.random.default_rng(1)
+    delay = np.array([d for d, _ in PROFILE])
+    power = 10.0 ** (np.array([p for _, p in PROFILE]) / 10.0)
+    power /= power.sum()
+    phase = np.exp(-2j * np.pi * np.outer(6 * np.arange(model.NUM_CRS), delay) / model.FFT_SIZE)
+    gains = np.sqrt(power / 2.0) * (generator.standard_normal((draws, delay.size)) +
+                                    1j * generator.standard_normal((draws, delay.size)))
+    h = gains @ phase.T
+    second = h[:, :-2] - 2.0 * h[:, 1:-1] + h[:, 2:]
+    return 10.0 * np.log10(np.mean(np.abs(second) ** 2) / 6.0 / np.mean(np.abs(h) ** 2))
+
+
 def dimension_levels(nbits):
     """Odd levels of one dimension and, per bit of the dimension, the mask of levels whose bit is 1."""
     half = nbits // 2
@@ -401,6 +421,7 @@ def main():
           f"{10 * np.log10(np.mean(noise[:, 0] / noise[:, 2])):+.2f} dB, design "
           f"{10 * np.log10(np.mean(noise[:, 1] / noise[:, 2])):+.2f} dB, design against model "
           f"{10 * np.log10(np.mean(noise[:, 1] / noise[:, 0])):+.3f} dB")
+    print(f"second-difference term of the multipath profile alone over its channel power: {curvature_db():.1f} dB")
     return 0
 
 
