@@ -449,8 +449,9 @@ on ``ch``, and whether symbol 7 reached the estimator before that read, in
 which case the interpolator monitor finds the later occupant's estimates in
 the read. The subframes are QPSK, because with the modulations of the gating
 tests the one-port test exceeded the 16QAM and 64QAM sign-error limits over
-its channel with every monitor clean. These tests do not check the latency
-limit either.
+its channel with every monitor clean. Those errors are zero LLRs of the
+demapper and do not depend on the stalls (section Sign errors by stage).
+These tests do not check the latency limit either.
 
 The first subframe after reception starts is received on the initial
 frequency word alone, because the CP correlation measures the offset during
@@ -1580,6 +1581,171 @@ window placement, the slips and the oscillator are not judged by this
 target (the tracking monitor compares them with the C model). The loops are
 off in the accuracy runs. Only the 20 MHz FDD normal-CP condition above was
 run, on one pair of seeds.
+
+Sign errors by stage
+--------------------
+
+``make stage-swap`` (``dv/numpy/run_stage_swap.sh``) finds the stage that
+raises a sign-error rate while every unit monitor is clean. It runs
+large_mmse_multipath on seed 76 (``MULTIPATH_SEEDS`` names more) and
+stall_reuse on seed 98 with ``+reuse_mod_cycle``, which sends QPSK, 16QAM,
+64QAM and 256QAM in subframes 1 to 4, once with its stalls and once with
+``+reuse_no_stall``. Each run takes ``+dump_dir``, which writes the files of
+section Stream data and two more: ``est.txt``, the estimates and noise word of
+every CRS symbol as the CRS estimator monitor's model forms them and compares
+them with every read, and ``llr.txt``, every LLR beat that the sink checked. A
+run counts when it ends with its verdict and with no error but a sign-error
+limit.
+
+``dv/numpy/stage_swap.py`` puts each run through the model of section Model
+in chains that take the design's values up to one stage and the model's
+after it. A float chain decides each bit by the nearest constellation point,
+which is the sign of a max-log LLR. The design's rate is counted from its LLR
+beats as the sink counts it, with a zero LLR as an error, and the script
+fails unless that count equals the run's log. It also replays the integer
+steps of the demapper section on the design's equalized and SINR words, fails
+unless they give the design's LLRs, and repeats them with the changes of the
+last table. The thermal noise per RE is measured in the FFT bins outside the
+used band, 100 bins clear of each edge, where the transmitter puts noise
+alone. On seed 76 of large_mmse_multipath the CRS power lies 39.1 to 40.6 dB
+above it, as the SNR of 40 dB requires.
+
+Results
+~~~~~~~
+
+Over the subframes that large_mmse_multipath checks, seed 76 gives 619,872
+bits of 64QAM and 309,248 of 256QAM. QPSK and 16QAM make no error at any
+stage. SINR is the post-equalization SINR of section Model over the REs of the
+modulation.
+
+========================= ============= ========== ========= ============== ========== =========
+design values up to       64QAM errors  rate       SINR (dB) 256QAM errors  rate       SINR (dB)
+========================= ============= ========== ========= ============== ========== =========
+none (float model)        105           1.69·10^-4 31.87     135            4.37·10^-4 33.44
+FFT bins                  106           1.71·10^-4 31.87     134            4.33·10^-4 33.44
+LS estimates              106           1.71·10^-4 31.87     134            4.33·10^-4 33.44
+noise variance            106           1.71·10^-4 31.87     134            4.33·10^-4 33.44
+interpolator              106           1.71·10^-4 31.87     134            4.33·10^-4 33.44
+MMSE solve, bias removal  106           1.71·10^-4 31.87     134            4.33·10^-4 33.43
+demapper                  663           1.07·10^-3 31.87     492            1.59·10^-3 33.43
+========================= ============= ========== ========= ============== ========== =========
+
+The interpolator forms the frequency and time weights of a tap in one
+product, so the two do not appear apart at any port. Its channel is compared with
+the model's interpolation of the design's estimates in the symbols that take
+one time tap and in those that take two. Each stage's output differs from the
+model's on the same input by:
+
+=========================== ============================ ====================
+output                      large_mmse_multipath, seed   stall_reuse, seed 98
+                            76
+=========================== ============================ ====================
+FFT bins, data REs          −90.0 dB                     −89.6 dB
+FFT bins, CRS REs           −90.2 dB                     −89.8 dB
+LS estimates                exact                        exact
+noise variance              −0.004 dB                    −0.003 dB
+channel, one time tap       −102.1 dB                    −103.7 dB
+channel, two time taps      −91.3 dB                     −94.0 dB
+equalized points            −62.0 dB                     −62.0 dB
+=========================== ============================ ====================
+
+The noise variance row is the mean ratio of the design's noise word to the
+model's, and the others are the squared difference over the power. The
+equalized points differ by the rounding into their 2^-9 word.
+
+The demapper adds 557 errors to the 106 of the equalized points. Of its 650
+zero LLRs, 557 belong to bits whose nearest point was right. Zero LLRs come
+from REs with a low SINR word, because step 5 of the demapper rounds an LLR
+within ±0.5 to zero with ``LLR_SCALE`` at 1.0. The SINR words
+are low because the noise variance of the CRS estimator section takes the
+curvature of the channel over six subcarriers as noise. On this profile at
+40 dB it lies 13.3 to 14.7 dB above the thermal noise in the design and in
+the model alike, which lowers every SINR word and LLR magnitude by as much.
+The taps of section Channel alone, faded at random, give a second-difference
+term 26.1 dB below the channel power over CRS six subcarriers apart, which is
+13.9 dB above a noise 40 dB down. The decisions hardly depend on it. With the thermal noise the model makes
+114 64QAM errors instead of 105 on seed 76, and 305 instead of 383 over the
+six seeds below.
+
+Six seeds of the same test, from the same target with ``MULTIPATH_SEEDS``
+set to 76 to 81, give:
+
+==== ============ ============ ================ ================ =============
+seed design rate  float model  design zero LLRs zero LLR takes   thermal noise
+                                                the sign of Δ
+==== ============ ============ ================ ================ =============
+76   1.07·10^-3   1.69·10^-4   650              1.74·10^-4       2.02·10^-4
+77   6.00·10^-4   1.73·10^-4   348              1.74·10^-4       1.03·10^-4
+78   4.36·10^-4   1.03·10^-4   251              1.06·10^-4       7.26·10^-5
+79   5.60·10^-4   1.29·10^-4   332              1.32·10^-4       1.13·10^-4
+80   3.07·10^-5   1.61·10^-6   19               1.61·10^-6       3.23·10^-6
+81   1.02·10^-4   4.19·10^-5   49               4.52·10^-5       4.03·10^-5
+==== ============ ============ ================ ================ =============
+
+All rates are of 64QAM. The last two columns replay the demapper on the
+design's words with a zero LLR given the sign of its bit metric, and with the
+SINR of the design's channel over the thermal noise. Over the six seeds the
+float model makes 383 64QAM errors in 3,719,232 bits (1.03·10^-4), so a
+floating-point receiver of the specified algorithm meets the limit of section
+Testbench on this channel with margin. Seed 78 saturated 5 of its 672 FFT
+symbols, which sets its data-RE bin difference at −63.7 dB and changes no
+decision.
+
+In stall_reuse every stream file and every LLR is identical with and
+without the stalls, so the stalls play no part. The channel does not reach
+the limits either:
+
+========================= ============ ============ ============ ============
+design values up to       16QAM errors rate         64QAM errors rate
+========================= ============ ============ ============ ============
+none (float model)        1            1.81·10^-5   42           5.13·10^-4
+equalizer (MRC)           1            1.81·10^-5   43           5.25·10^-4
+demapper                  19           3.44·10^-4   600          7.32·10^-3
+========================= ============ ============ ============ ============
+
+The run checks 55,200 bits of 16QAM and 81,936 of 64QAM, at a
+post-equalization SINR of 29.4 to 29.5 dB. The stages before the equalizer
+give the float model's counts, as in large_mmse_multipath. All 19 16QAM
+errors of the design and 599 of its 600 64QAM errors are zero LLRs, and the
+noise word lies 14.3 dB above the thermal noise.
+
+``make stage-swap`` took 306 s of processor time and 170 s of wall time, its
+three runs side by side on a shared machine, and 1,220 s and 611 s with the
+six seeds.
+
+Demapper changes
+~~~~~~~~~~~~~~~~
+
+These rates come from the demapper's steps replayed on the design's words,
+not from a changed RTL:
+
+===================================== =========================== ===========================
+demapper                              large_mmse_multipath, seed  stall_reuse, seed 98,
+                                      76, 64QAM                   16QAM and 64QAM
+===================================== =========================== ===========================
+as specified, ``LLR_SCALE`` 1.0       1.07·10^-3                  3.44·10^-4, 7.32·10^-3
+a zero LLR takes the sign of Δ        1.74·10^-4                  1.81·10^-5, 5.25·10^-4
+``LLR_SCALE`` 4.0                     2.94·10^-4                  5.43·10^-5, 1.59·10^-3
+SINR over the thermal noise           2.02·10^-4                  1.81·10^-5, 6.10·10^-4
+===================================== =========================== ===========================
+
+Giving a zero LLR the sign of its bit metric Δ (±1 when Δ is not zero) brings
+both tests within their limits and to the float model's rate, at the cost of
+a compare per LLR. A larger ``LLR_SCALE`` alone does not. A noise variance
+that excludes the channel's curvature would also meet both limits, but the
+bins outside the used band measure it only where the noise is white across
+the sampled band, as it is in this transmitter.
+
+Not measured
+~~~~~~~~~~~~
+
+As in section Accuracy measurement, the chains start from the design's
+windowed and derotated samples. The specification does not say how a zero
+LLR counts, and the sink counts it as an error. The thermal noise of the
+tables is measured from the samples, not taken from the transmitter. The stall_reuse figures are from one seed and
+one order of modulations. The probe that first found them sent its
+modulations in another order and reported 2.7·10^-4 and 7.9·10^-3. The
+demapper changes were not run in the RTL.
 
 Search measurement
 ------------------

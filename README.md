@@ -99,7 +99,9 @@ branch coverage, `make test-verilator` runs it under Verilator without
 coverage, `make search` measures the search target, `make throughput` runs
 the 20-subframe throughput test, `make accuracy` compares the equalized
 SINR with the NumPy model (`dv/numpy`), `make time-rule` measures hold
-against extrapolation after the last CRS symbol on the C model, `make synth`
+against extrapolation after the last CRS symbol on the C model, `make
+stage-swap` puts the design's values into the NumPy model stage by stage to
+find where sign errors arise, `make synth`
 synthesizes the large build, `make synth-equalizer` the equalizer alone,
 `make pnr` lays out the small build, `make gl` checks the synthesized small
 build (the reset from X, and the one-subframe tests `short_sfbc` and
@@ -134,6 +136,7 @@ the specification's limit.
 | latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 28,181 cycles worst subframe (`large_mmse_latency`), with its tail printed per FFT item, lane and output | `make test` |
 | sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,182 cycles worst | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
 | post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.04 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart (see `doc/verification.rst`, section Accuracy measurement) | `make accuracy` |
+| 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.07·10^-3 with a zero LLR counted as an error, against 1.69·10^-4 for the NumPy model on the same samples, which every design stage up to the equalized points keeps within one error in 619,872 bits | `make stage-swap` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
 | equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`), 0.726 (`flat_backoff`), 0.806 over every layer of one to two layers (`mmse_flat_points`), 0.731 with three and four layers (`large_mmse_flat_points`) | `make test` |
@@ -208,6 +211,15 @@ without failing it.
 - `large_mmse_multipath`: the 64QAM sign-error rate is 1.07·10^-3 against
   the test's limit of 1·10^-3, over the subframes with fewer layers than
   antennas. The equalizer and demapper agree bit for bit with the model.
+  A floating-point receiver of the specified algorithm makes 1.69·10^-4 on
+  the same samples, and every stage up to the equalized points keeps that
+  rate. The excess comes from the demapper, which rounds LLRs within ±0.5
+  to zero, and the sink counts a zero as an error. Those LLRs are small because
+  the CRS noise variance reads the channel's curvature as noise, 14 dB above
+  the thermal noise on this channel. The same cause makes the 16QAM and 64QAM
+  sign errors of `stall_reuse` with every modulation, and the stalls have no
+  part in them. The figures are in Top-level verification, section Sign
+  errors by stage (`make stage-swap`).
 - `make coverage` has not been run over the whole suite on this RTL. The run
   started on the previous RTL lost every search run that finds a cell to the
   runner's one-hour wall limit while the machine was shared, so it gave no
