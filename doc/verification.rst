@@ -1663,7 +1663,11 @@ curvature of the channel over six subcarriers as noise. On this profile at
 the model alike, which lowers every SINR word and LLR magnitude by as much.
 The taps of section Channel alone, faded at random, give a second-difference
 term 26.1 dB below the channel power over CRS six subcarriers apart, which is
-13.9 dB above a noise 40 dB down. The decisions hardly depend on it. With the thermal noise the model makes
+13.9 dB above a noise 40 dB down. On seed 76 the mean SINR word of the
+checked subframes therefore lies 9.1, 7.9 and 6.2 dB below the measured SINR
+of the design's points with one, two and three layers, where section
+Accuracy measurement finds it above at 25 dB SNR. The decisions hardly
+depend on it. With the thermal noise the model makes
 114 64QAM errors instead of 105 on seed 76, and 305 instead of 383 over the
 six seeds below.
 

@@ -204,6 +204,8 @@ def analyze(directory):
     demap_errors = {name: np.zeros(4, dtype=np.int64) for name, _, _, _ in DEMAPPERS}
     demap_zeros = {name: np.zeros(4, dtype=np.int64) for name, _, _, _ in DEMAPPERS}
     demap_mismatch = 0
+    # mean SINR word and the measured SINR of the design's points, by layer count
+    reported = {}
     # squared difference of each stage's output from the model's on the same input, and the power
     difference = {name: np.zeros(2) for name in STAGE_DIFFERENCES}
 
@@ -302,6 +304,10 @@ def analyze(directory):
             differ(name, h_design[keep][:, :, :ports], h_float[keep][:, :, :ports])
         differ("equalized points", x_design, equalize(context, h_design, y_design, noise_design)[0])
 
+        entry = reported.setdefault(layers, np.zeros(4))
+        entry += (np.sum(eq[:, 6:6 + 3 * layers:3]) * accuracy.SINR_LSB, count * layers,
+                  np.sum(np.abs(points) ** 2), np.sum(np.abs(x_design - points) ** 2))
+
         # the equalizer's words again, from the design's ch beats and the guard-band noise
         x_guard, sinr_guard = equalize(context, h_design, y_design, np.full(count, guard))
         words = {"design": [], "guard": []}
@@ -373,7 +379,8 @@ def analyze(directory):
         raise ValueError(f"{directory}: {demap_mismatch} LLRs of the demapper's steps differ from the design's")
     return {"names": names, "errors": errors, "bits": bits, "signal": signal, "distortion": distortion,
             "zeros": zeros, "zeros_right": zeros_right, "noise": np.array(noise_ratio),
-            "demap_errors": demap_errors, "demap_zeros": demap_zeros, "difference": difference}
+            "demap_errors": demap_errors, "demap_zeros": demap_zeros, "difference": difference,
+            "reported": reported}
 
 
 def main():
@@ -421,6 +428,11 @@ def main():
           f"{10 * np.log10(np.mean(noise[:, 0] / noise[:, 2])):+.2f} dB, design "
           f"{10 * np.log10(np.mean(noise[:, 1] / noise[:, 2])):+.2f} dB, design against model "
           f"{10 * np.log10(np.mean(noise[:, 1] / noise[:, 0])):+.3f} dB")
+    print("mean SINR word against the measured SINR of the design's points, checked subframes by layer count")
+    for layers in sorted({k for r in results for k in r["reported"]}):
+        words, count, power, error = sum(r["reported"][layers] for r in results if layers in r["reported"])
+        print(f"{layers} layers: reported {10 * np.log10(words / count):.2f} dB, measured "
+              f"{10 * np.log10(power / error):.2f} dB")
     print(f"second-difference term of the multipath profile alone over its channel power: {curvature_db():.1f} dB")
     return 0
 

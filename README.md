@@ -283,7 +283,10 @@ without failing it.
   seeds.
 - The reported SINR exceeds the measured post-equalization SINR by 2 to
   7 dB in the design and in the model alike, because it takes the channel
-  estimate as exact, and the SFBC SINR word saturates at 30.1 dB.
+  estimate as exact, and the SFBC SINR word saturates at 30.1 dB. Over the
+  multipath profile at 40 dB SNR it lies 6 to 9 dB below the measured SINR
+  instead, because the CRS noise variance there is mostly the channel's
+  curvature.
 - The gating tests run on the small build only. With four ports CRS symbol 8
   is never the first symbol left outside a full buffer, because the eight
   slots then hold symbols 13 and 0 to 6, so symbol 7 waits first and 8
