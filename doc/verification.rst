@@ -1666,7 +1666,8 @@ term 26.1 dB below the channel power over CRS six subcarriers apart, which is
 13.9 dB above a noise 40 dB down. On seed 76 the mean SINR word of the
 checked subframes therefore lies 9.1, 7.9 and 6.2 dB below the measured SINR
 of the design's points with one, two and three layers, where section
-Accuracy measurement finds it above at 25 dB SNR. The decisions hardly
+Accuracy measurement finds it above at 25 dB SNR. Over the six seeds below
+the differences are 10.2, 7.3 and 5.3 dB. The decisions hardly
 depend on it. With the thermal noise the model makes
 114 64QAM errors instead of 105 on seed 76, and 305 instead of 383 over the
 six seeds below.

@@ -284,8 +284,8 @@ without failing it.
 - The reported SINR exceeds the measured post-equalization SINR by 2 to
   7 dB in the design and in the model alike, because it takes the channel
   estimate as exact, and the SFBC SINR word saturates at 30.1 dB. Over the
-  multipath profile at 40 dB SNR it lies 6 to 9 dB below the measured SINR
-  instead, because the CRS noise variance there is mostly the channel's
+  multipath profile at 40 dB SNR it lies 5 to 10 dB below the measured SINR
+  instead (six seeds of `large_mmse_multipath`, `make stage-swap`), because the CRS noise variance there is mostly the channel's
   curvature.
 - The gating tests run on the small build only. With four ports CRS symbol 8
   is never the first symbol left outside a full buffer, because the eight
