@@ -200,7 +200,6 @@ def analyze(directory):
     zeros = np.zeros(4, dtype=np.int64)
     zeros_right = np.zeros(4, dtype=np.int64)
     noise_ratio = []
-    llr_next = {}
     demap_errors = {name: np.zeros(4, dtype=np.int64) for name, _, _, _ in DEMAPPERS}
     demap_zeros = {name: np.zeros(4, dtype=np.int64) for name, _, _, _ in DEMAPPERS}
     demap_mismatch = 0
@@ -228,7 +227,6 @@ def analyze(directory):
             raise ValueError(f"{directory}: carrier {c} subframe {seq}: LLR beats differ from the records")
         if not np.any(mine[:, 7]):
             continue
-        llr_next[(c, seq)] = mine
 
         bins = {}
         guard = []
