@@ -109,6 +109,7 @@ module mqr_rb_lane_reader #(
   reg [NA*SEQ_W-1:0] wr_seq_reg;
   reg [NA*HELD_W-1:0] held_reg;
   reg [NA-1:0] pending_reg;
+  reg [NA-1:0] writing_reg;
   reg [NA-1:0] first_seen_reg;
   reg [NA-1:0] last_valid_reg;
   reg [NA*`MQR_SYM_W-1:0] last_sym_reg;
@@ -471,6 +472,7 @@ module mqr_rb_lane_reader #(
       wr_seq_reg     <= {(NA * SEQ_W) {1'b0}};
       held_reg       <= {(NA * HELD_W) {1'b0}};
       pending_reg    <= {NA{1'b0}};
+      writing_reg    <= {NA{1'b0}};
       first_seen_reg <= {NA{1'b0}};
       last_valid_reg <= {NA{1'b0}};
       last_sym_reg   <= {(NA * `MQR_SYM_W) {1'b0}};
@@ -495,11 +497,13 @@ module mqr_rb_lane_reader #(
         end
         if (ev_symbol && (ev_ant_index == a)) begin
           if (ev_first) begin
+            writing_reg[a] <= 1'b1;
             last_valid_reg[a] <= 1'b1;
             last_sym_reg[a*`MQR_SYM_W+:`MQR_SYM_W] <= ev_sym;
             last_ctx_reg[a*`MQR_CTX_W+:`MQR_CTX_W] <= ev_ctx_sel;
           end
           if (ev_last) begin
+            writing_reg[a] <= 1'b0;
             wr_seq_reg[a*SEQ_W+:SEQ_W] <= ev_seq + {{(SEQ_W - 1) {1'b0}}, 1'b1};
           end
         end
@@ -550,7 +554,8 @@ module mqr_rb_lane_reader #(
   generate
     for (g = 0; g < NA; g = g + 1) begin : g_lane
       wire room = (held_reg[g*HELD_W+:HELD_W] < SLOTS[HELD_W-1:0]);
-      assign lane_leading[g] = (wr_seq_reg[g*SEQ_W+:SEQ_W] == alloc_seq_reg);
+      // a lane still writing the newest entry leads, because its next take opens a new entry
+      assign lane_leading[g] = (wr_seq_reg[g*SEQ_W+:SEQ_W] + {{(SEQ_W - 1) {1'b0}}, writing_reg[g]} == alloc_seq_reg);
       assign rb_slot_free[g] = cfg_input_en && !clear && room && !pending_reg[g] && !lane_block[g];
       assign wr_slot[g*3+:3] = wr_seq_reg[g*SEQ_W+:IDX_W];
     end
