@@ -147,6 +147,7 @@ module tb_rb_gate;
     int hold_sym;
     int hold_cycles;
     int reuse_sym;
+    int early_bin;
   } scenario_t;
 
   scenario_t sc;
@@ -354,8 +355,14 @@ module tb_rb_gate;
   endfunction
 
   bit drained;
+  bit taken_ahead;
+  int early_takes = 0;
 
-  task automatic send_symbol(input int ctx, input int sf, input int sym, input int drain_bin);
+  // with early_bin set, antenna 0's slot for the next symbol of the subframe is
+  // taken from that bin of the present symbol on, as the shared fft commits a
+  // lane's next item once the take of its present one has closed
+  task automatic send_symbol(input int ctx, input int sf, input int sym, input int drain_bin,
+                             input int next_sym = -1);
     building.token = 1'b0;
     building.ctx = ctx;
     building.sf = sf;
@@ -370,15 +377,19 @@ module tb_rb_gate;
       readers.push_back(r);
     end
     for (int a = 0; a < NA; a++) begin
-      if (a == 0) waiting_key = key_of(run, sf, sym);
-      while (!rb_slot_free[a]) @(posedge clk);
-      if (a == 0) begin
-        waiting_key = -1;
-        check_reuse(ctx, sf, sym);
+      if (a == 0 && taken_ahead) begin
+        taken_ahead = 1'b0;
+      end else begin
+        if (a == 0) waiting_key = key_of(run, sf, sym);
+        while (!rb_slot_free[a]) @(posedge clk);
+        if (a == 0) begin
+          waiting_key = -1;
+          check_reuse(ctx, sf, sym);
+        end
+        fft_slot_take[a] <= 1'b1;
+        @(posedge clk);
+        fft_slot_take[a] <= 1'b0;
       end
-      fft_slot_take[a] <= 1'b1;
-      @(posedge clk);
-      fft_slot_take[a] <= 1'b0;
       repeat ($urandom_range(0, 3)) @(posedge clk);
       for (int i = 0; i < NBIN; i++) begin
         logic [6:0] k;
@@ -386,9 +397,20 @@ module tb_rb_gate;
         int s;
         if (drain_bin >= 0 && a == NA - 1 && i == drain_bin) begin
           drained = 1'b1;
+          taken_ahead = 1'b0;
           s_bin_valid <= 1'b0;
           return;
         end
+
+        // take ahead
+        fft_slot_take[0] <= 1'b0;
+        if (a == 0 && sc.early_bin >= 0 && i >= sc.early_bin && next_sym >= 0 && !taken_ahead && rb_slot_free[0]) begin
+          check_reuse(ctx, sf, next_sym);
+          fft_slot_take[0] <= 1'b1;
+          taken_ahead = 1'b1;
+          early_takes++;
+        end
+
         k = bit_reverse(7'(i));
         value = {$urandom, $urandom};
         s_bin_valid <= 1'b1;
@@ -404,6 +426,7 @@ module tb_rb_gate;
         if (s >= 0) building.data[a][s] = value;
         @(posedge clk);
       end
+      fft_slot_take[0] <= 1'b0;
       s_bin_valid <= 1'b0;
       s_bin_first <= 1'b0;
       s_bin_last  <= 1'b0;
@@ -642,6 +665,8 @@ module tb_rb_gate;
     boundary_held = 0;
     estimated_unread_max = 0;
     drained = 1'b0;
+    taken_ahead = 1'b0;
+    early_takes = 0;
     cfg_cp_ext <= s.cp_ext;
     for (int c = 0; c < NCTX; c++) begin
       ctx_table[c*CW+:CW] <= make_ctx((s.first_sf + c) % 10, s.nsym[c], s.ports[c], s.cfi[c], s.rbmap[c]);
@@ -659,7 +684,7 @@ module tb_rb_gate;
       sf  = (s.first_sf + f) % 10;
       for (int l = 0; l < s.nsym[ctx]; l++) begin
         drain_bin = (s.drain_at == sent) ? 50 : -1;
-        send_symbol(ctx, sf, l, drain_bin);
+        send_symbol(ctx, sf, l, drain_bin, (l + 1 < s.nsym[ctx]) ? l + 1 : -1);
         sent++;
         if (drained) break;
         repeat ($urandom_range(0, s.gap_max)) @(posedge clk);
@@ -713,9 +738,13 @@ module tb_rb_gate;
             "%s: symbol %0d was never written into the last free slot", s.name, s.full_sym));
       $display("%s: symbols written into the last free slot: %p", s.name, full_syms);
     end
+    if (s.early_bin >= 0) begin
+      check(early_takes != 0, $sformatf("%s: no slot was taken during the symbol before", s.name));
+    end
     $display(
-        "%s: done at cycle %0d, %0d symbols and %0d tokens out, %0d waits for a later crs symbol, %0d subframe starts behind unread symbols, at most %0d estimates waiting, %0d crs takes checked against releases",
-        s.name, cycle, symbols_done, tokens_done, waits_beyond, boundary_held, estimated_unread_max, reuse_checks);
+        "%s: done at cycle %0d, %0d symbols and %0d tokens out, %0d waits for a later crs symbol, %0d subframe starts behind unread symbols, at most %0d estimates waiting, %0d crs takes checked against releases, %0d takes during the symbol before",
+        s.name, cycle, symbols_done, tokens_done, waits_beyond, boundary_held, estimated_unread_max, reuse_checks,
+        early_takes);
     cfg_input_en <= 1'b0;
     repeat (10) @(posedge clk);
   endtask
@@ -744,6 +773,7 @@ module tb_rb_gate;
     s.hold_sym = -1;
     s.hold_cycles = 0;
     s.reuse_sym = -1;
+    s.early_bin = -1;
     return s;
   endfunction
 
@@ -837,6 +867,35 @@ module tb_rb_gate;
     s.subframes = 4;
     s.done_min = 200;
     s.done_max = 400;
+    run_scenario(s);
+
+    // release_hold with the next slot taken from bin 16 of the symbol before:
+    // symbol 7 must still wait for the release while symbol 6 is written
+    s = base("release_hold_early", 1'b0, 1, 1);
+    s.subframes = 2;
+    s.hold_sym = 13;
+    s.hold_cycles = 20000;
+    s.reuse_sym = 7;
+    s.early_bin = 16;
+    run_scenario(s);
+
+    // two_port_queue with the next slot taken from bin 16 of the symbol before
+    s = base("two_port_queue_early", 1'b0, 2, 2);
+    s.done_min = 0;
+    s.done_max = 10;
+    s.ready_pct = 20;
+    s.gap_max = 0;
+    s.early_bin = 16;
+    run_scenario(s);
+
+    // four ports with quick estimates and the next slot taken early, over three
+    // subframe boundaries
+    s = base("four_port_early", 1'b0, 4, 1);
+    s.subframes = 4;
+    s.ready_pct = 25;
+    s.done_min = 0;
+    s.done_max = 40;
+    s.early_bin = 16;
     run_scenario(s);
 
     $display("%0d passed, %0d failed", passed, failed);
