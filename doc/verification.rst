@@ -209,7 +209,8 @@ fft_unit\*        (unit)  ``fft_unit`` with the large build's parameters and ``f
                           and the model, the SQNR limits, the saturation count and the token
                           order (FFT specification, section Testbench)
 rb_gate_unit      (unit)  the RE buffer alone with one carrier and two antennas at 1.4 MHz: data
-                          REs, read gating, the estimate guard and its held references (RE
+                          REs, read gating, the estimate guard and its held references, and
+                          takes of the next slot while the present symbol is written (RE
                           buffer specification, section Testbench)
 eq_gram_unit\*    (unit)  ``eq_gram_unit`` (four antennas, four layers) and
                           ``eq_gram_unit_small`` (two and two): the precoding and Gram stages
@@ -374,6 +375,13 @@ stall_reuse       small   one port at cell 101, QPSK: the LLR sink held low from
                           estimates of the CRS symbols they name
 stall_reuse_4port small   the same on four ports with SFBC-FSTD at cell 98, where ports 0 and 1
                           read slot 2 and ports 2 and 3 the slot pair of their own context
+stall_backlog     small   one port at cell 101, QPSK: the LLR sink held low from the RE of symbol
+                          12 with 300 REs behind it until 350 samples before the end of the
+                          next subframe's symbol 7 input, then from the RE of symbol 13 with 34
+                          behind it for 5,300 cycles, so that the FFT asks for the slot of
+                          symbol 7 while symbol 6 is still being written; the estimate guard
+                          must hold symbol 7 back during the second stall, and symbol 7 must
+                          not reach the CRS estimator before symbol 13 is released
 gating_ext_4port  small   extended CP, four-port SFBC-FSTD over the multipath profile, the LLR
                           sink held low from symbol 10, 11 and 11 of three subframes until the
                           RE buffer is full; at least one stall must leave CRS symbol 6 or 7
@@ -486,6 +494,18 @@ the read. The subframes are QPSK, because with the modulations of the gating
 tests the one-port test exceeded the 16QAM and 64QAM sign-error limits over
 its channel with every monitor clean. These tests do not check the latency
 limit either.
+
+In stall_backlog the first stall fills the RE buffer and leaves the next
+subframe's symbols up to 7 waiting in the FFT. When ready rises, those
+symbols enter the RE buffer back to back, and the FFT commits each one as
+soon as the take of the one before has closed, one cycle after its first
+bin. The second stall keeps the last REs of symbol 13 short of the
+interpolator's release, so the slot of symbol 7 is asked for while
+symbol 6 is being written and symbol 13 still reads slot 2. The test prints
+the cycles in which the estimate guard held a lane back before the release.
+On the RTL before the guard counted a writing lane as leading, symbol 7 was
+taken during that stall, the count of slot 2 wrapped, and 10,256 LLR groups
+never arrived.
 
 The first subframe after reception starts is received on the initial
 frequency word alone, because the CP correlation measures the offset during

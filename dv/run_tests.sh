@@ -46,6 +46,7 @@ gating_1port            small 96  2400000
 gating_4port            small 97  2400000
 stall_reuse             small 98  2200000
 stall_reuse_4port       small 99  2200000
+stall_backlog           small 98  1230000
 gating_ext_4port        small 98  2400000
 large_throughput_short  large 96  1300000
 mmse_flat_points        small 78  3200000

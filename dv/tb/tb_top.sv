@@ -1428,6 +1428,7 @@ module tb;
       "gating_4port": fork test_gating(4); start_streams(); join
       "stall_reuse": fork test_stall_reuse(1, 101); start_streams(); join
       "stall_reuse_4port": fork test_stall_reuse(4, 98); start_streams(); join
+      "stall_backlog": fork test_stall_backlog(); start_streams(); join
       "large_throughput", "large_throughput_short": begin
         // the full run keeps the start of its published figures (Top-level verification, Sustained throughput)
         if (test_name == "large_throughput") early_stream = 0;

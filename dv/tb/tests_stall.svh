@@ -185,3 +185,96 @@
       fail($sformatf("no stall held a read of slot %0d by symbol %0d past the input of CRS symbol %0d", REUSE_SLOT,
                      REUSE_LAST_SYM, REUSE_SYM));
   endtask
+
+  // a long stall from symbol 12 leaves the next subframe's symbols up to 7 waiting in
+  // the FFT, and a short one from symbol 13 keeps its last REs unreleased while they
+  // enter the RE buffer behind it, so that the FFT asks for symbol 7's slot while
+  // symbol 6 is still being written
+  localparam int BACKLOG_LEAD = 34;
+  // samples before the end of symbol 7's input at which the first stall ends
+  localparam int BACKLOG_EARLY = 350;
+  localparam int BACKLOG_HOLD = 5300;
+
+  task automatic backlog_wait_re(int c, int sf, int sym, int left_max, longint limit, output bit found);
+    found = 0;
+`ifdef MQR_MONITORS
+    forever begin
+      logic [`MQR_TAG_W-1:0] tag;
+      @(posedge clk);
+      tag = dut.u_rx.u_monitors.re_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
+      if (dut.u_rx.u_monitors.re_valid[c] && dut.u_rx.u_monitors.re_ready[c] && !dut.u_rx.u_monitors.re_eos[c] &&
+          `MQR_TAG_SF(tag) == sf && `MQR_TAG_SYM(tag) == sym &&
+          int'(dut.u_rx.u_monitors.re_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]) <= left_max) begin
+        found = 1;
+        return;
+      end
+      if (drv_position(c) > limit) begin
+        fail($sformatf("carrier %0d: sf %0d sym %0d never handed out an RE with %0d or fewer behind it", c, sf, sym,
+                       left_max));
+        return;
+      end
+    end
+`endif
+  endtask
+
+  task automatic test_stall_backlog();
+    int seq = 1;
+    int sf;
+    int next_sf;
+    longint input_end;
+    longint limit;
+    longint start;
+    longint released = -1;
+    longint taken = -1;
+    int blocked = 0;
+    bit found;
+    check_latency = 0;
+    plan[0].push_back(idle_plan(1));
+    for (int i = 1; i <= 3; i++) plan[0].push_back(sf_plan(1, 0, 0, all_rbs()));
+    open_transmitter(0, 101, 2, CHANNEL_MULTIPATH, 5.0, 300.0, 0.0, 40.0);
+    initialize();
+    start_carrier(0, 1, 3);
+    sf = (first_sf[0] + seq) % 10;
+    next_sf = (first_sf[0] + seq + 1) % 10;
+    input_end = window_centre(seq + 1, REUSE_SYM) + 1024;
+    limit = longint'(seq + 2) * spsf;
+`ifdef MQR_MONITORS
+    backlog_wait_re(0, sf, 12, 300, limit, found);
+    if (!found) return;
+    decoder.hold_ready_low = 1 << 30;
+    $display("backlog: ready low from sf %0d sym 12 at cycle %0d", sf, cycle);
+    while (drv_position(0) < input_end - BACKLOG_EARLY) @(posedge clk);
+    decoder.hold_ready_low = 0;
+    $display("backlog: ready high at cycle %0d", cycle);
+
+    backlog_wait_re(0, sf, REUSE_LAST_SYM, BACKLOG_LEAD, limit, found);
+    if (!found) return;
+    decoder.hold_ready_low = 1 << 30;
+    start = cycle;
+    $display("backlog: ready low from sf %0d sym %0d with %0d REs behind at cycle %0d", sf, REUSE_LAST_SYM,
+             int'(dut.u_rx.u_monitors.re_left[`MQR_RE_LEFT_W-1:0]), cycle);
+    while (cycle < start + BACKLOG_HOLD) begin
+      logic [`MQR_TAG_W-1:0] tag;
+      @(posedge clk);
+      if (released < 0 && dut.u_rx.est_release[0]) released = cycle;
+      if (released < 0 && (|dut.u_rx.u_re_buffer.g_carrier[0].u_reader.lane_block)) blocked++;
+      tag = dut.u_rx.u_monitors.crs_tag;
+      if (taken < 0 && dut.u_rx.u_monitors.crs_valid && `MQR_TAG_CARRIER(tag) == 0 && `MQR_TAG_SF(tag) == next_sf &&
+          `MQR_TAG_SYM(tag) == REUSE_SYM)
+        taken = cycle;
+    end
+    decoder.hold_ready_low = 0;
+    $display("backlog: ready high at cycle %0d; first release at %0d, first CRS RE of sf %0d sym %0d at %0d, %0d cycles blocked by the estimate guard before the release",
+             cycle, released, next_sf, REUSE_SYM, taken, blocked);
+    if (blocked == 0)
+      fail($sformatf("the estimate guard never held back sf %0d sym %0d while sf %0d sym %0d was unreleased", next_sf,
+                     REUSE_SYM, sf, REUSE_LAST_SYM));
+    if (taken >= 0 && (released < 0 || taken <= released))
+      fail($sformatf("sf %0d sym %0d reached the CRS estimator before the release of sf %0d sym %0d", next_sf,
+                     REUSE_SYM, sf, REUSE_LAST_SYM));
+`else
+    fail("the streams inside the receiver place the stall and were not seen without MQR_MONITORS");
+`endif
+    wait fork;
+    check_carrier(0, "after the run");
+  endtask
