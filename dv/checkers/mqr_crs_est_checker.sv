@@ -101,8 +101,7 @@ bind mqr_crs_est mqr_crs_est_checker #(
     .combine_noise   (publish_noise)
 );
 
-// estimate store: a bank is written only between the take of its CRS symbol
-// and its est_done, and read only after it
+// estimate store: no bank is read and written in the same cycle
 module mqr_crs_store_checker (
     input logic clk,
     input logic rst_n,
@@ -124,6 +123,152 @@ bind mqr_crs_store mqr_crs_store_checker u_checker (
     .rst_n     (rst_n),
     .bank_read (bank_read),
     .bank_write(bank_write)
+);
+
+// estimate store banks by (group, slot): a bank fills from the first CRS RE of its
+// symbol at the input to the symbol's est_done, is written only while it fills and
+// read only while it does not
+module mqr_crs_store_fill_checker #(
+    parameter int NUM_CARRIERS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_CARRIERS-1:0] clear,
+    input logic [NUM_CARRIERS-1:0] cfg_input_en,
+    input logic [NUM_CARRIERS-1:0] cfg_epoch,
+    input logic [NUM_CARRIERS-1:0] cfg_cp_ext,
+    input logic in_push,
+    input logic [`MQR_PORT_W-1:0] in_port,
+    input logic [`MQR_TAG_W-1:0] in_tag,
+    input logic ls_valid,
+    input logic [`MQR_PORT_W-1:0] ls_port,
+    input logic [`MQR_EST_SLOT_W-1:0] ls_slot,
+    input logic [`MQR_TAG_W-1:0] ls_tag,
+    input logic [NUM_CARRIERS-1:0] est_done,
+    input logic [NUM_CARRIERS*`MQR_SYM_W-1:0] est_done_sym,
+    input logic [NUM_CARRIERS*`MQR_CTX_W-1:0] est_done_ctx,
+    input logic [NUM_CARRIERS*`MQR_EST_SLOT_W-1:0] est_done_slot,
+    input logic [NUM_CARRIERS-1:0] est_rd_en,
+    input logic [NUM_CARRIERS*(`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W)-1:0] est_rd_addr
+);
+
+  localparam int NC = NUM_CARRIERS;
+  localparam int ADDR_W = `MQR_PORT_W + `MQR_EST_SLOT_W + `MQR_CRS_IDX_W;
+  localparam int BANKS = 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ordinal of a crs symbol in its group (CRS estimator, section Estimate slots)
+  function automatic int ordinal(input bit group1, input bit cp_ext, input int sym);
+    if (group1) return (sym == 1) ? 0 : 1;
+    if (cp_ext) return sym / 3;
+    return (sym == 0) ? 0 : (sym == 4) ? 1 : (sym == 7) ? 2 : 3;
+  endfunction
+
+  function automatic int bank_of(input bit group1, input bit cp_ext, input int sym, input int ctx);
+    if (group1) return 4 + ordinal(1'b1, cp_ext, sym) + 2 * (ctx % 2);
+    return ordinal(1'b0, cp_ext, sym);
+  endfunction
+
+  function automatic bit group1_sym(input bit cp_ext, input int sym);
+    return (sym == 1) || (sym == (cp_ext ? 7 : 8));
+  endfunction
+
+  logic [NC-1:0][BANKS-1:0] filling;
+  logic [NC-1:0][BANKS-1:0][`MQR_CTX_W+`MQR_SYM_W-1:0] filler;
+
+  // violations, one bit per carrier
+  logic [NC-1:0] taken_twice;
+  logic [NC-1:0] write_outside;
+  logic [NC-1:0] read_while_filling;
+  logic [NC-1:0] done_unmatched;
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      int in_bank;
+      int ls_bank;
+      int rd_bank;
+      int done_bank;
+      logic [ADDR_W-1:0] address;
+      logic [`MQR_CTX_W+`MQR_SYM_W-1:0] done_id;
+      in_bank = bank_of(in_port[1], `MQR_TAG_CPEXT(in_tag), int'(`MQR_TAG_SYM(in_tag)), int'(`MQR_TAG_CTX(in_tag)));
+      taken_twice[c] = in_push && (int'(`MQR_TAG_CARRIER(in_tag)) == c) && !clear[c] && filling[c][in_bank] &&
+          (filler[c][in_bank] != {`MQR_TAG_CTX(in_tag), `MQR_TAG_SYM(in_tag)});
+
+      // a write of a symbol already stale is not judged
+      ls_bank = 4 * int'(ls_port[1]) + int'(ls_slot);
+      write_outside[c] = ls_valid && (int'(`MQR_TAG_CARRIER(ls_tag)) == c) && cfg_input_en[c] &&
+          (`MQR_TAG_EPOCH(ls_tag) == cfg_epoch[c]) && !clear[c] && !filling[c][ls_bank];
+
+      address = est_rd_addr[c*ADDR_W+:ADDR_W];
+      rd_bank = 4 * int'(address[ADDR_W-1]) + int'(address[`MQR_CRS_IDX_W+:`MQR_EST_SLOT_W]);
+      read_while_filling[c] = est_rd_en[c] && filling[c][rd_bank];
+
+      done_id = {est_done_ctx[c*`MQR_CTX_W+:`MQR_CTX_W], est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]};
+      done_bank = 4 * int'(group1_sym(cfg_cp_ext[c], int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]))) +
+          int'(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W]);
+      done_unmatched[c] = est_done[c] && !(filling[c][done_bank] && filler[c][done_bank] == done_id);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      if (!rst_n || clear[c]) begin
+        filling[c] <= '0;
+      end else begin
+        if (est_done[c]) begin
+          filling[c][4*int'(group1_sym(cfg_cp_ext[c], int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]))) +
+                     int'(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W])] <= 1'b0;
+        end
+        if (in_push && int'(`MQR_TAG_CARRIER(in_tag)) == c) begin
+          int b;
+          b = bank_of(in_port[1], `MQR_TAG_CPEXT(in_tag), int'(`MQR_TAG_SYM(in_tag)), int'(`MQR_TAG_CTX(in_tag)));
+          if (!filling[c][b]) begin
+            filling[c][b] <= 1'b1;
+            filler[c][b]  <= {`MQR_TAG_CTX(in_tag), `MQR_TAG_SYM(in_tag)};
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NC; c++) begin : g_carrier
+    bank_taken_after_done :
+    assert property (!taken_twice[c]);
+    bank_written_while_filling :
+    assert property (!write_outside[c]);
+    bank_read_after_done :
+    assert property (!read_while_filling[c]);
+    done_ends_fill :
+    assert property (!done_unmatched[c]);
+  end
+
+endmodule
+
+bind mqr_crs_est mqr_crs_store_fill_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_fill_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .cfg_input_en (cfg_input_en),
+    .cfg_epoch    (cfg_epoch),
+    .cfg_cp_ext   (cfg_cp_ext),
+    .in_push      (in_push),
+    .in_port      (s_crs_port),
+    .in_tag       (s_crs_tag),
+    .ls_valid     (ls_valid),
+    .ls_port      (ls_port),
+    .ls_slot      (ls_slot),
+    .ls_tag       (ls_tag),
+    .est_done     (est_done),
+    .est_done_sym (est_done_sym),
+    .est_done_ctx (est_done_ctx),
+    .est_done_slot(est_done_slot),
+    .est_rd_en    (est_rd_en),
+    .est_rd_addr  (est_rd_addr)
 );
 
 // previous-symbol store: reads on even m, paired writes on the cycles between

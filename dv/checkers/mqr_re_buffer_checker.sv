@@ -184,8 +184,8 @@ bind mqr_re_buffer mqr_re_buffer_drain_checker #(
     .rb_busy     (rb_busy)
 );
 
-// no CRS symbol's estimates complete in a slot while a symbol that reads the
-// slot's older occupant is unreleased. Symbols are followed from the opening of
+// no CRS symbol takes a slot, and no CRS symbol's estimates complete in it, while
+// a symbol that reads the slot's older occupant is unreleased. Symbols are followed from the opening of
 // their ring entry to their release, or to their read when they carry no RE,
 // and their taps are derived from the tag and context (Interpolator, section
 // Taps), not from the estimate guard's counts
@@ -362,6 +362,21 @@ module mqr_re_buffer_estimate_checker (
               o.seq  = entry.seq;
               o.ctx  = entry.ctx;
               o.sym  = entry.sym;
+              // the take starts the writes of the slot's store bank
+              foreach (symbols[j]) begin
+                older_occupant_released_at_take :
+                assert (symbols[j].tap_seq[o.slot] < 0 || symbols[j].tap_seq[o.slot] >= o.seq)
+                else
+                  $error(
+                      "ctx %0d sym %0d takes slot %0d, whose store bank it starts to write, while ctx %0d sym %0d, which reads sym %0d there, is unreleased",
+                      o.ctx,
+                      o.sym,
+                      o.slot,
+                      symbols[j].ctx,
+                      symbols[j].sym,
+                      symbols[j].tap_sym[o.slot]
+                  );
+              end
               estimating.push_back(o);
               record(o.slot, o.seq, o.ctx, o.sym);
               foreach (symbols[j]) begin
