@@ -324,3 +324,39 @@ the specification as built, in the same way.
        ``stall_reuse`` and ``stall_reuse_4port``, whose stalls reach the
        case and which failed on the guard before the fix, and
        ``gating_1port``, ``gating_4port``
+
+Review of the RTL
+-----------------
+
+The RTL was reviewed against its unit specifications, and each suspected
+fault was reproduced in simulation before it was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - One port, an LLR sink that stalls long enough for the FFT to hold the
+       next subframe's symbols up to 7, and then again while the last REs of
+       symbol 13 wait ahead of the interpolator. A take closes one cycle
+       after its first bin, so the FFT commits a lane's next symbol while the
+       present one is still being written. The estimate guard judged only a
+       lane whose write position equalled the newest ring entry, and a lane
+       writing that entry was not judged. Symbol 7 of the next subframe took
+       estimate slot 2 while symbol 13 still read its older occupant, the
+       slot's count wrapped, the next subframes' symbol 7 stayed blocked and
+       the carrier stopped with its input overflowing.
+     - high
+     - A lane leads while it writes the newest ring entry as well as when its
+       write position equals it. A register per lane is set at the lane's
+       first bin and cleared at its last, and is added to the write position
+       in the comparison.
+     - ``rb_gate_unit`` (``release_hold_early``, ``two_port_queue_early``,
+       ``four_port_early``, with the FFT taking the next slot from bin 16 of
+       the present symbol); top level: ``stall_backlog``, which failed before
+       the fix with 10,256 LLR groups missing; the estimate checker's
+       assertion at the take of a slot, in every test, and the estimate
+       store's fill checker, in every top-level test
