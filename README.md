@@ -179,7 +179,7 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 | `mqr_frontend` | this release | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
 | `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
 | `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
-| `mqr_re_buffer` | this release | 17,213 | 12 | 785.1 | 47.7 | 1,059.1 | 21.3 | 0 | equivalent |
+| `mqr_re_buffer` | this release | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
 | `mqr_crs_est` | this release | 44,875 | 37 | 654.2 | 48.1 | 1,588.1 | 6.8 | 0 | equivalent |
 | `mqr_fft` | this release | 69,812 | 9 | 701.1 | 41.0 | 1,579.8 | 14.8 | 0 | equivalent |
 | `mqr_interp` | this release | 117,988 | 0 | 437.6 | 47.6 | 1,011.6 | 19.4 | 0 | equivalent |
@@ -188,8 +188,10 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
 second time after clock tree synthesis with a larger buffer budget
 (`syn/pnr_cts_post.tcl`), because its wide context inputs have left hundreds
-of hold endpoints failing at the default budget. On this RTL the first repair
-cleared all 1,564 failing endpoints and the second found none. The FFT keeps its delay lines of
+of hold endpoints failing at the default budget. Its worst setup path now
+runs from the `cfg_epoch` input through that repair's buffers to the
+`rb_slot_free` output, and its worst path between registers keeps +665 ps.
+The FFT keeps its delay lines of
 128 entries and more in single-port 256 × 128 macros, and the CRS estimator
 its estimates in eight banks per carrier on single-port 256 × 64 macros, so
 neither uses the register-file macros that failed to route before.
@@ -248,8 +250,13 @@ without failing it.
   count invariants of the unbounded lane-reader proofs are proved against
   the design's own RE classification, with one antenna and fixed contexts.
 - The CRS estimate store keeps read and write apart by its banking and by
-  the RE buffer's estimate guard. Its bank assertion has never fired on a
-  real conflict. One mutant row (m41) covers the store and is caught only by
+  the RE buffer's estimate guard. Its bank and fill assertions have fired
+  only on planted faults, and the fill checker is not bound in the RE
+  buffer's bench, which has no CRS estimator. The estimate guard's fault of
+  a take made while a lane was still writing was caught by the RE buffer's
+  take assertion, not by the fill checker. The bench's early takes stop at
+  the subframe boundary, and `stall_backlog` has one stall placement on one
+  seed. One mutant row (m41) covers the store and is caught only by
   a top-level test, because the CRS estimator has no testbench of its own.
   The large build's store takes 128 macros of 256 × 64.
 - The second mutant draw left out the MMSE solver and the CRS estimator's
