@@ -112,6 +112,10 @@ shift right, and rounding adds half an LSB before it.
    6554, 1560 and 386 for QPSK, 16QAM, 64QAM and 256QAM (2^16 / K, rounded),
    and ``w = min(w2, 65535)``, which has 8 fraction bits.
 5. LLR. ``L = (Δ · w + 2^15) >>> 16``, saturated to the range −127 to +127.
+   An L of 0 whose product Δ · w is not zero is then set to +1 if the
+   product is positive and to −1 if it is negative. A product of exactly 0
+   (w = 0 or Δ = 0) leaves L at 0. The rule is needed because a zero LLR
+   gives the decoder no hard decision for a bit whose metric holds one.
 
 With ``LLR_SCALE`` = 16 (1.0) the LLR is the max-log value
 SINR · (min over bit 1 − min over bit 0 of the squared distance), in natural
