@@ -259,18 +259,32 @@ module mqr_demapper #(
     end
   end
 
+  // products from -2^15 to 2^15 - 1 round to 0. The flags are taken from the
+  // product bits, not from the sum, to keep them off the rounding adder's path
+  reg [7:0] small_positive;
+  reg [7:0] small_negative;
+  reg [7:0] product_zero;
+
   always @(*) begin
     for (llr = 0; llr < 8; llr = llr + 1) begin
       rounded[llr] = (llr_product_reg[llr] + 41'sd32768) >>> 16;
+      small_positive[llr] = (llr_product_reg[llr][40:15] == 26'd0);
+      small_negative[llr] = &llr_product_reg[llr][40:15];
+      product_zero[llr] = small_positive[llr] && (llr_product_reg[llr][14:0] == 15'd0);
     end
   end
 
+  // a zero llr from a non-zero product takes the product's sign
   always @(posedge clk) begin
     for (llr = 0; llr < 8; llr = llr + 1) begin
       if (rounded[llr] > 41'sd127) begin
         llr_reg[llr] <= 8'sd127;
       end else if (rounded[llr] < -41'sd127) begin
         llr_reg[llr] <= -8'sd127;
+      end else if (small_negative[llr]) begin
+        llr_reg[llr] <= -8'sd1;
+      end else if (small_positive[llr] && !product_zero[llr]) begin
+        llr_reg[llr] <= 8'sd1;
       end else begin
         llr_reg[llr] <= rounded[llr][7:0];
       end
