@@ -105,12 +105,15 @@ int mqr_model_demap_layer(int mod, int x_i, int x_q, int sinr, int llr_scale, in
         llr[i] = 0;
     for (i = 0; i < qm; i++) {
         int64_t delta = (i & 1) ? delta_q[i >> 1] : delta_i[i >> 1];
-        int64_t l = asr_round(delta * w, 16);
+        int64_t product = delta * w;
+        int64_t l = asr_round(product, 16);
 
         if (l > 127)
             l = 127;
         if (l < -127)
             l = -127;
+        if (l == 0 && product != 0)
+            l = product > 0 ? 1 : -1;
         llr[i] = (int8_t)l;
     }
     return qm;
