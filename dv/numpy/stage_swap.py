@@ -60,12 +60,12 @@ WEIGHT = {2: 32768, 4: 6554, 6: 1560, 8: 386}
 NORM = {2: 2, 4: 10, 6: 42, 8: 170}
 
 # demapper settings tried on the design's equalized points: the LLR scale and
-# whether a zero LLR takes the sign of its bit metric
+# whether a zero LLR from a non-zero product takes the product's sign
 DEMAPPERS = (
-    ("as specified, LLR_SCALE 1.0", 16, False, "design"),
-    ("zero LLR takes the sign of its metric", 16, True, "design"),
-    ("LLR_SCALE 4.0", 64, False, "design"),
-    ("SINR from the guard-band noise", 16, False, "guard"),
+    ("as specified, LLR_SCALE 1.0", 16, True, "design"),
+    ("zero LLR kept at 0", 16, False, "design"),
+    ("zero LLR kept at 0, LLR_SCALE 4.0", 64, False, "design"),
+    ("zero LLR kept at 0, guard-band SINR", 16, False, "guard"),
 )
 
 
@@ -122,9 +122,10 @@ def demap(words, sinr_word, nbits, llr_scale, keep_sign):
         metric = levels[None, :] ** 2 * 256 - 2 * levels[None, :] * y[:, None]
         for j, mask in enumerate(masks):
             delta = metric[:, mask].min(axis=1) - metric[:, ~mask].min(axis=1)
-            value = np.clip((delta * w + (1 << 15)) >> 16, -127, 127)
+            product = delta * w
+            value = np.clip((product + (1 << 15)) >> 16, -127, 127)
             if keep_sign:
-                value = np.where((value == 0) & (delta != 0), np.sign(delta), value)
+                value = np.where((value == 0) & (product != 0), np.sign(product), value)
             llrs[:, 2 * j + part] = value
     return llrs
 
