@@ -173,6 +173,40 @@ static int check_levels(void)
     return failures;
 }
 
+/* qpsk llrs worked by hand from the demapper's steps. With x = 1, y = 1 and
+   delta = 4y, and sinr 64 with llr scale 16 gives w = 128, so the products are
+   +512 and -512, which round to 0 and take their signs. sinr 4096 gives
+   w = 8192 and products of -32768 and +32768 at the rounding edges. */
+static int check_demap(void)
+{
+    static const struct {
+        int x_i, x_q, sinr;
+        int llr_i, llr_q;
+    } cases[] = {
+        {1, -1, 64, 1, -1},
+        {-1, 1, 64, -1, 1},
+        {0, -1, 64, 0, -1},
+        {1, -1, 0, 0, 0},
+        {-1, 1, 4096, -1, 1},
+        {512, -512, 64, 3, -3},
+    };
+    int failures = 0;
+    unsigned int n;
+
+    for (n = 0; n < sizeof cases / sizeof cases[0]; n++) {
+        int8_t llr[8];
+
+        mqr_model_demap_layer(0, cases[n].x_i, cases[n].x_q, cases[n].sinr, 16, llr);
+        if (llr[0] != cases[n].llr_i || llr[1] != cases[n].llr_q) {
+            printf("demap qpsk (%d, %d) sinr %d: llrs %d %d, expected %d %d\n", cases[n].x_i, cases[n].x_q,
+                   cases[n].sinr, llr[0], llr[1], cases[n].llr_i, cases[n].llr_q);
+            failures++;
+        }
+    }
+    printf("demap: %d failures\n", failures);
+    return failures;
+}
+
 /* a clean pss of root 1 every half-frame, two antennas */
 static int check_pss(void)
 {
@@ -1401,7 +1435,7 @@ static int check_interp_taps(void)
 
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_pss() + check_tables() + check_interp_taps() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
