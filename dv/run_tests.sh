@@ -110,7 +110,6 @@ large_throughput        large 96  8000000
 # expected to fail now: name, then the reason
 known_issues="
 sparse_control equalized points up to 2.5 LSB off, limit 1 LSB, in symbol 3 of the one-port subframes at the top of the FFT window, where the control region counts as fully used, so symbol 0 with its CRS and PCFICH alone saturates 200 of its 400 CRS estimates; every unit agrees bit for bit with the model
-large_mmse_multipath 64QAM sign-error rate 1.07e-3, limit 1e-3, over the subframes with fewer layers than antennas (a zero LLR counts as an error); the equalizer and demapper agree bit for bit with the model
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"
