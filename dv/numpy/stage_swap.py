@@ -63,9 +63,9 @@ NORM = {2: 2, 4: 10, 6: 42, 8: 170}
 # whether a zero LLR from a non-zero product takes the product's sign
 DEMAPPERS = (
     ("as specified, LLR_SCALE 1.0", 16, True, "design"),
-    ("zero LLR kept at 0", 16, False, "design"),
-    ("zero LLR kept at 0, LLR_SCALE 4.0", 64, False, "design"),
-    ("zero LLR kept at 0, guard-band SINR", 16, False, "guard"),
+    ("zero LLR left at 0", 16, False, "design"),
+    ("zero LLR left at 0, LLR_SCALE 4.0", 64, False, "design"),
+    ("zero LLR left at 0, guard-band SINR", 16, False, "guard"),
 )
 
 
