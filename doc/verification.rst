@@ -186,10 +186,8 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists one, ``large_mmse_multipath``, whose 64QAM sign-error rate of
-1.07·10^-3 over the subframes with fewer layers than antennas exceeds the
-test's limit of 10^-3, while the equalizer and demapper agree bit for bit
-with the model.
+lists one, ``sparse_control``, whose equalized points lie up to 2.5 LSB from
+the transmitted points while every unit agrees bit for bit with the model.
 
 ================= ======= ======================================================================
 test              build   content
@@ -500,11 +498,10 @@ issued on ``est_rd``, and the test fails if no stall reaches it. Each stall
 prints where the symbol's last RE was, how many of its REs had no channel
 on ``ch``, and whether symbol 7 reached the estimator before that read, in
 which case the interpolator monitor finds the later occupant's estimates in
-the read. The subframes are QPSK, because with the modulations of the gating
-tests the one-port test exceeded the 16QAM and 64QAM sign-error limits over
-its channel with every monitor clean. Those errors are zero LLRs of the
-demapper and do not depend on the stalls (section Sign errors by stage).
-These tests do not check the latency limit either.
+the read. The subframes are QPSK. With every modulation
+(``+reuse_mod_cycle``) the one-port test meets the 16QAM and 64QAM
+sign-error limits, and its errors do not depend on the stalls (section Sign
+errors by stage). These tests do not check the latency limit either.
 
 sparse_control takes the power and peak of every symbol at the FFT input
 from the ``td`` stream and places the symbol in the FFT window by the rule
@@ -737,7 +734,11 @@ worked out by hand from that section. It compares the weight and amplitude
 tables with the values
 printed in the Interpolator section and the reciprocal with its error bound
 of 1.07, and it runs a whole PSS search and a whole SSS detection on
-synthetic signals. For the tracking loops it derives the frequency and timing
+synthetic signals. Six QPSK layers are demapped against LLRs worked out by
+hand from the demapper section: products of +512 and −512 that round to 0
+and take their signs, products at the rounding edges of −2^15 and +2^15, an
+exact 0 from a zero metric and from a zero weight, and a product that rounds
+to ±3. For the tracking loops it derives the frequency and timing
 gains from the symbol distances and FFT sizes, checks that one sample of delay
 gives an error of 256 and a frequency word its own value, takes the angle of
 statistics and of a CP correlation at a known offset, steps the loop through
@@ -1717,7 +1718,7 @@ LS estimates              106           1.71·10^-4 31.87     134            4.3
 noise variance            106           1.71·10^-4 31.87     134            4.33·10^-4 33.44
 interpolator              106           1.71·10^-4 31.87     134            4.33·10^-4 33.44
 MMSE solve, bias removal  106           1.71·10^-4 31.87     134            4.33·10^-4 33.43
-demapper                  663           1.07·10^-3 31.87     492            1.59·10^-3 33.43
+demapper                  108           1.74·10^-4 31.87     136            4.40·10^-4 33.43
 ========================= ============= ========== ========= ============== ========== =========
 
 The interpolator forms the frequency and time weights of a tap in one
@@ -1743,10 +1744,14 @@ The noise variance row is the mean ratio of the design's noise word to the
 model's, and the others are the squared difference over the power. The
 equalized points differ by the rounding into their 2^-9 word.
 
-The demapper adds 557 errors to the 106 of the equalized points. Of its 650
-zero LLRs, 557 belong to bits whose nearest point was right. Zero LLRs come
-from REs with a low SINR word, because step 5 of the demapper rounds an LLR
-within ±0.5 to zero with ``LLR_SCALE`` at 1.0. The SINR words
+The demapper adds two errors of each modulation to those of the equalized
+points. It gives 4 zero LLRs of 64QAM and 4 of 256QAM, each from a product
+Δ · w of exactly 0, and in two of each the bit's nearest point was right.
+Before step 5 of the demapper gave a zero LLR the sign of a non-zero product,
+the design made 663 64QAM errors (1.07·10^-3) and 492 256QAM errors, and of
+its 650 64QAM zero LLRs 557 belonged to bits whose nearest point was right.
+Those zero LLRs came from REs with a low SINR word, where step 5 rounds an
+LLR within ±0.5 to zero with ``LLR_SCALE`` at 1.0. The SINR words
 are low because the noise variance of the CRS estimator section takes the
 curvature of the channel over six subcarriers as noise. On this profile at
 40 dB it lies 13.3 to 14.7 dB above the thermal noise in the design and in
@@ -1766,43 +1771,45 @@ Six seeds of the same test, from the same target with ``MULTIPATH_SEEDS``
 set to 76 to 81, give:
 
 ==== ============ ============ ================ ================ =============
-seed design rate  float model  design zero LLRs zero LLR takes   thermal noise
-                                                the sign of Δ
+seed design rate  float model  design zero LLRs former step 5    thermal noise
 ==== ============ ============ ================ ================ =============
-76   1.07·10^-3   1.69·10^-4   650              1.74·10^-4       2.02·10^-4
-77   6.00·10^-4   1.73·10^-4   348              1.74·10^-4       1.03·10^-4
-78   4.36·10^-4   1.03·10^-4   251              1.06·10^-4       7.26·10^-5
-79   5.60·10^-4   1.29·10^-4   332              1.32·10^-4       1.13·10^-4
-80   3.07·10^-5   1.61·10^-6   19               1.61·10^-6       3.23·10^-6
-81   1.02·10^-4   4.19·10^-5   49               4.52·10^-5       4.03·10^-5
+76   1.74·10^-4   1.69·10^-4   4                1.07·10^-3       2.02·10^-4
+77   1.74·10^-4   1.73·10^-4   4                6.00·10^-4       1.03·10^-4
+78   1.06·10^-4   1.03·10^-4   4                4.36·10^-4       7.26·10^-5
+79   1.32·10^-4   1.29·10^-4   3                5.60·10^-4       1.13·10^-4
+80   1.61·10^-6   1.61·10^-6   0                3.07·10^-5       3.23·10^-6
+81   4.52·10^-5   4.19·10^-5   2                1.02·10^-4       4.03·10^-5
 ==== ============ ============ ================ ================ =============
 
-All rates are of 64QAM. The last two columns replay the demapper on the
-design's words with a zero LLR given the sign of its bit metric, and with the
-SINR of the design's channel over the thermal noise. Over the six seeds the
-float model makes 383 64QAM errors in 3,719,232 bits (1.03·10^-4), so a
-floating-point receiver of the specified algorithm meets the limit of section
-Testbench on this channel with margin. Seed 78 saturated 5 of its 672 FFT
+All rates are of 64QAM. The last two columns replay the former step 5, which
+left a zero LLR at 0, on the design's words, the second with the SINR of the
+design's channel over the thermal noise. Over the six seeds the design makes
+393 64QAM errors in 3,719,232 bits (1.06·10^-4) and the float model 383
+(1.03·10^-4), so the design and a floating-point receiver of the specified
+algorithm both meet the limit of section Testbench on this channel with
+margin. Seed 78 saturated 5 of its 672 FFT
 symbols, which sets its data-RE bin difference at −63.7 dB and changes no
 decision.
 
 In stall_reuse every stream file and every LLR is identical with and
-without the stalls, so the stalls play no part. The channel does not reach
-the limits either:
+without the stalls, so the stalls play no part. The design meets the 16QAM
+and 64QAM limits:
 
 ========================= ============ ============ ============ ============
 design values up to       16QAM errors rate         64QAM errors rate
 ========================= ============ ============ ============ ============
 none (float model)        1            1.81·10^-5   42           5.13·10^-4
 equalizer (MRC)           1            1.81·10^-5   43           5.25·10^-4
-demapper                  19           3.44·10^-4   600          7.32·10^-3
+demapper                  1            1.81·10^-5   43           5.25·10^-4
 ========================= ============ ============ ============ ============
 
 The run checks 55,200 bits of 16QAM and 81,936 of 64QAM, at a
 post-equalization SINR of 29.4 to 29.5 dB. The stages before the equalizer
-give the float model's counts, as in large_mmse_multipath. All 19 16QAM
-errors of the design and 599 of its 600 64QAM errors are zero LLRs, and the
-noise word lies 14.3 dB above the thermal noise.
+give the float model's counts, as in large_mmse_multipath. The design gives
+two zero LLRs of 64QAM, each from a product of exactly 0 and on a bit whose
+nearest point was wrong, so they add no error. Before the sign rule of step 5
+it made 19 16QAM errors and 600 64QAM errors, all but one of them zero LLRs.
+The noise word lies 14.3 dB above the thermal noise.
 
 ``make stage-swap`` took 306 s of processor time and 170 s of wall time, its
 three runs side by side on a shared machine, and 1,220 s and 611 s with the
@@ -1811,22 +1818,24 @@ six seeds.
 Demapper changes
 ~~~~~~~~~~~~~~~~
 
-These rates come from the demapper's steps replayed on the design's words,
-not from a changed RTL:
+The first row is the design's rate, which the demapper's steps replayed on
+the design's words give LLR for LLR. The other rows replay the former step 5,
+which left a zero LLR at 0, alone and with one more change:
 
-===================================== =========================== ===========================
-demapper                              large_mmse_multipath, seed  stall_reuse, seed 98,
-                                      76, 64QAM                   16QAM and 64QAM
-===================================== =========================== ===========================
-as specified, ``LLR_SCALE`` 1.0       1.07·10^-3                  3.44·10^-4, 7.32·10^-3
-a zero LLR takes the sign of Δ        1.74·10^-4                  1.81·10^-5, 5.25·10^-4
-``LLR_SCALE`` 4.0                     2.94·10^-4                  5.43·10^-5, 1.59·10^-3
-SINR over the thermal noise           2.02·10^-4                  1.81·10^-5, 6.10·10^-4
-===================================== =========================== ===========================
+============================================ =========================== ===========================
+demapper                                     large_mmse_multipath, seed  stall_reuse, seed 98,
+                                             76, 64QAM                   16QAM and 64QAM
+============================================ =========================== ===========================
+as specified, ``LLR_SCALE`` 1.0              1.74·10^-4                  1.81·10^-5, 5.25·10^-4
+zero LLR left at 0                           1.07·10^-3                  3.44·10^-4, 7.32·10^-3
+zero LLR left at 0, ``LLR_SCALE`` 4.0        2.94·10^-4                  5.43·10^-5, 1.59·10^-3
+zero LLR left at 0, SINR over thermal noise  2.02·10^-4                  1.81·10^-5, 6.10·10^-4
+============================================ =========================== ===========================
 
-Giving a zero LLR the sign of its bit metric Δ (±1 when Δ is not zero) brings
-both tests within their limits and to the float model's rate, at the cost of
-a compare per LLR. A larger ``LLR_SCALE`` alone does not. A noise variance
+Giving a zero LLR the sign of a non-zero product brings both tests within
+their limits and to the float model's rate. The demapper forms the zero and
+sign tests of each product beside its rounding adder, so its latency stays at
+14 cycles. A larger ``LLR_SCALE`` alone does not meet the limits. A noise variance
 that excludes the channel's curvature would also meet both limits, but the
 bins outside the used band measure it only where the noise is white across
 the sampled band, as it is in this transmitter.
@@ -1840,7 +1849,8 @@ LLR counts, and the sink counts it as an error. The thermal noise of the
 tables is measured from the samples, not taken from the transmitter. The stall_reuse figures are from one seed and
 one order of modulations. The probe that first found them sent its
 modulations in another order and reported 2.7·10^-4 and 7.9·10^-3. The
-demapper changes were not run in the RTL.
+larger ``LLR_SCALE`` and the SINR over the thermal noise were not run in the
+RTL.
 
 Search measurement
 ------------------
