@@ -173,10 +173,10 @@ static int check_levels(void)
     return failures;
 }
 
-/* qpsk llrs worked by hand from the demapper's steps. With x = 1, y = 1 and
-   delta = 4y, and sinr 64 with llr scale 16 gives w = 128, so the products are
-   +512 and -512, which round to 0 and take their signs. sinr 4096 gives
-   w = 8192 and products of -32768 and +32768 at the rounding edges. */
+/* qpsk llrs worked by hand from the demapper's steps. x = 1 gives y = 1 and
+   delta = 4, and sinr 64 at llr scale 16 gives w = 128, so the products +512
+   and -512 round to 0 and take their signs. sinr 4096 gives w = 8192 and
+   products of -32768 and +32768 at the rounding edges. */
 static int check_demap(void)
 {
     static const struct {
