@@ -1744,8 +1744,8 @@ The noise variance row is the mean ratio of the design's noise word to the
 model's, and the others are the squared difference over the power. The
 equalized points differ by the rounding into their 2^-9 word.
 
-The demapper adds two errors of each modulation to those of the equalized
-points. It gives 4 zero LLRs of 64QAM and 4 of 256QAM, each from a product
+The demapper adds two 64QAM errors and two 256QAM errors to those of the
+equalized points. It gives 4 zero LLRs of 64QAM and 4 of 256QAM, each from a product
 Δ · w of exactly 0, and in two of each the bit's nearest point was right.
 Before step 5 of the demapper gave a zero LLR the sign of a non-zero product,
 the design made 663 64QAM errors (1.07·10^-3) and 492 256QAM errors, and of
