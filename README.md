@@ -58,8 +58,8 @@ Two builds ship from the parameterized top `mqr_rx`:
   own modulations, and per-layer post-equalization SINR, into a 16-bit point
   word with an LSB of 2^-9 of unit average power.
 - Max-log soft demapping of QPSK to 256QAM, SINR-scaled and saturated to
-  8 bits, and an output arbiter that moves whole RE groups, older symbol
-  first.
+  8 bits, with the sign kept when a non-zero metric rounds to zero, and an
+  output arbiter that moves whole RE groups, older symbol first.
 
 The specification is in `doc/`: `interface.rst` for the ports, registers,
 descriptors and resets, `streams.rst` for the streams between units, one
@@ -137,7 +137,7 @@ the specification's limit.
 | latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 28,181 cycles worst subframe (`large_mmse_latency`), with its tail printed per FFT item, lane and output | `make test` |
 | sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,182 cycles worst | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
 | post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.04 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart (see `doc/verification.rst`, section Accuracy measurement) | `make accuracy` |
-| 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.07·10^-3 with a zero LLR counted as an error, against 1.69·10^-4 for the NumPy model on the same samples, which every design stage up to the equalized points keeps within one error in 619,872 bits | `make stage-swap` |
+| 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.74·10^-4 with a zero LLR counted as an error, against 1.69·10^-4 for the NumPy model on the same samples; 1.07·10^-3 before the demapper kept the sign of an LLR that rounds to zero | `make test` (`large_mmse_multipath`), `make stage-swap` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
 | equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`), 0.726 (`flat_backoff`), 0.806 over every layer of one to two layers (`mmse_flat_points`), 0.731 with three and four layers (`large_mmse_flat_points`); 2.51 in symbol 3 of the one-port subframes of `sparse_control` at the top of the FFT window (a known issue) | `make test` |
@@ -153,9 +153,9 @@ the specification's limit.
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | not measured on this RTL (see the known issues); 98.1 % of lines and 95.2 % of branches over a partial run of an earlier RTL | `make coverage` |
 | deliberate one-line RTL faults (44 rows, two draws) caught | all, at most two waived | 40 caught, 3 proved equivalent by eqy and one (m04) by 2-induction from reset, none waived; the four proofs were rerun on the RTL of this release | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +33.4 ps by the timing report (interpolator tap amplitude product), 1,643,817 cells and 230 macros | `make synth` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +33.4 ps by the timing report (interpolator tap amplitude product), 1,643,817 cells and 230 macros, on the RTL before the estimate guard's rule for a writing lane and the demapper's sign rule | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
-| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 591,254 cells and 77 macros, on the RTL before the estimate guard's held references | `make gl` (its synthesis step) |
+| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 591,254 cells and 77 macros, on the RTL before the estimate guard's held references and the demapper's sign rule | `make gl` (its synthesis step) |
 | layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL (see the table) | `make pnr` |
 | gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), 6,997 and 6,879 s side by side on a heavily loaded machine, on the RTL before the estimate guard's held references | `make gl` |
 
@@ -175,7 +175,7 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 | `mqr_llr_arbiter` | this release | 535 | 0 | 1,040.5 | 0.0 | 1,177.7 | 0.0 | 0 | equivalent |
 | `mqr_ctrl` | this release | 9,031 | 0 | 1,078.6 | 62.0 | 1,224.3 | 17.0 | 0 | equivalent |
 | `mqr_tracking` | this release | 22,576 | 2 | 644.0 | 48.8 | 1,110.5 | 11.0 | 0 | equivalent |
-| `mqr_demapper` | this release | 30,852 | 0 | 804.8 | 49.4 | 1,098.7 | 21.2 | 0 | equivalent |
+| `mqr_demapper` | this release | 31,428 | 0 | 741.6 | 50.0 | 1,041.2 | 19.4 | 0 | equivalent |
 | `mqr_frontend` | this release | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
 | `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
 | `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
@@ -201,18 +201,15 @@ neither uses the register-file macros that failed to route before.
 Tests listed here run in `make test` and are reported as known issues
 without failing it.
 
-- `large_mmse_multipath`: the 64QAM sign-error rate is 1.07·10^-3 against
-  the test's limit of 1·10^-3, over the subframes with fewer layers than
-  antennas. The equalizer and demapper agree bit for bit with the model.
-  A floating-point receiver of the specified algorithm makes 1.69·10^-4 on
-  the same samples, and every stage up to the equalized points keeps that
-  rate. The excess comes from the demapper, which rounds LLRs within ±0.5
-  to zero, and the sink counts a zero as an error. Those LLRs are small because
-  the CRS noise variance reads the channel's curvature as noise, 14 dB above
-  the thermal noise on this channel. The same cause makes the 16QAM and 64QAM
-  sign errors of `stall_reuse` with every modulation, and the stalls have no
-  part in them. The figures are in Top-level verification, section Sign
-  errors by stage (`make stage-swap`).
+- The CRS noise variance reads the channel's curvature as noise, 14 dB
+  above the thermal noise over the multipath profile at 40 dB SNR, so the
+  SINR words and the LLRs there are smaller than the channel allows. The
+  demapper keeps the sign of an LLR that rounds to zero, so the sign errors
+  of `large_mmse_multipath` and of `stall_reuse` with every modulation stay
+  at the floating-point model's rates (Top-level verification, section Sign
+  errors by stage, `make stage-swap`). An LLR whose product is exactly zero
+  still leaves as 0, which the sink counts as an error, and the demapper's
+  model self test covers the sign rule with QPSK cases only.
 - `make coverage` has not been run over the whole suite on this RTL. The run
   started on the previous RTL lost every search run that finds a cell to the
   runner's one-hour wall limit while the machine was shared, so it gave no
@@ -317,8 +314,8 @@ without failing it.
 - The gate-level tests `short_sfbc` and `short_mmse` check LLR values only
   through the comparison with the RTL run, because the netlist carries no
   unit monitors, and `basic_sfbc` is not run at gate level. The netlist they
-  ran on predates the last timing stages of the interpolator, the FFT and
-  the tracking unit.
+  ran on predates the estimate guard's held references, its rule for a
+  writing lane and the demapper's sign rule.
 - `search_reset` under Verilator ends at 21.8 million of its 22 million
   cycles, so another random plan may exhaust its budget.
 - `drain`, `large_drain` and `large_reset` aim at LLRs in flight but reach
