@@ -230,9 +230,9 @@ without failing it.
   simulating no idle subframe before each reception, sharing compiled models
   between runs, and the rows proved equivalent (m01, m02, m04, m22), which are
   still simulated.
-- The proofs' time limits are wall-clock. On a heavily loaded machine
-  `ctrl_queue` took 1,215 s against its 1,200 s, and `re_count` on yices once
-  reached its 2,400 s, so a loaded machine can still fail them.
+- The proofs' time limits are wall-clock, so a heavily loaded machine can
+  still fail them, although the longest proof now takes about 3 minutes of
+  processor time against limits of 20 and 40 minutes.
 - At the RE buffer's own ports only the last flag is proved unbounded
   (`re_ports_last`). The rules of a symbol's first beat hold to 24 cycles
   from reset (`re_ports`), the rules between beats to 27 cycles over the
