@@ -92,8 +92,9 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-On a clean clone on 8 cores, with layout and synthesis runs at low
-priority beside it, `.ci/run` took 2,594 s (about 43 minutes).
+On a clean clone `.ci/run` took 35.6 minutes of wall time and 10,354 s of
+processor time on this machine's 8 cores, and 107.9 minutes and 10,275 s
+when held to two of them.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage, `make test-verilator` runs it under Verilator without
@@ -219,17 +220,21 @@ without failing it.
   70.6 % over an earlier partial run; the new search cases `tdd`, `cp_ext`
   and `tdd_cp_ext` find cells in the simulator, but their coverage effect is
   not measured.
-- `make check` is bound by processor time. On a clean clone on this machine's
-  8 cores `.ci/run` took 17,071 s (285 minutes) of processor time, with layout
-  and synthesis runs at low priority beside it, against the 150 minutes aimed
-  at so that a two-core machine ends within CI's 120 minutes. The top-level
-  tests took 12,818 s of it and the search cases 1,681 s. On two cores it
-  would need about 140 minutes. The proofs `re_count` and `re_order` now run
-  on bitwuzla (125 s and 89 s instead of 525 s and 411 s), and the mutant rows
-  take the suite's runs of their top-level tests as baselines. Still open:
-  simulating no idle subframe before each reception, sharing compiled models
-  between runs, and the rows proved equivalent (m01, m02, m04, m22), which are
-  still simulated.
+- `make check` needs more processor time than the 150 minutes aimed at.
+  On a clean clone on this machine's 8 cores `.ci/run` took 10,354 s
+  (172.6 minutes) of processor time and 35.6 minutes of wall time, with
+  other runs at low priority beside it: 7,624 s for the top-level tests and
+  unit benches, 1,321 s for the search runs, about 1,000 s for the proofs
+  and 372 s for the mutant rows. Held to two cores it took 10,275 s and
+  107.9 minutes of wall time, within CI's 120 minutes but with little
+  margin. The tests and rows added since (`sparse_control`, `stall_backlog`
+  and eight mutant rows) add about three minutes. The cuts made so far keep
+  every test and case: the stream starts shortly before the first received
+  subframe, the C sources are built once into a shared library, each run
+  builds on one thread, budgets follow the measured cycles, the rows proved
+  equivalent are only applied, each mutant row runs its shortest catching
+  test, and the longest proofs were shortened. What remains is simulation
+  itself, because a run spends about 6 s building its model.
 - The proofs' time limits are wall-clock, so a heavily loaded machine can
   still fail them, although the longest proof now takes about 3 minutes of
   processor time against limits of 20 and 40 minutes.
