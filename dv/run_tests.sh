@@ -9,11 +9,12 @@ jobs=${JOBS:-$(nproc)}
 only=${TESTS:-}
 
 # name build seed budget-in-cycles; the unit benches carry their own watchdog.
-# a budget is about 25 % above the cycles of the passing run, rounded up
+# a budget is about 25 % above the cycles of the passing run, rounded up, and
+# of the longer run where the simulator and Verilator draw different plans
 # the longest runs are listed first, so that the jobs started last are short
 tests="
 search_reset     small 51  23500000
-search_drain     small 52  13900000
+search_drain     small 52  18100000
 large_drain      large 32  2800000
 large_drain_fft  large 53  3200000
 large_drain_hold large 54  3200000
