@@ -443,7 +443,7 @@ the ``re`` stream, and, up to the last LLR, the cycles in which each lane's
 ``re`` stream and each demapper output waited on their ready and those in
 which the LLR port waited on the sink.
 
-On this RTL the worst subframe ends at T + 28,181, on carrier 1. The eight
+In the run analysed here the worst subframe ends at T + 28,181, on carrier 1. The eight
 symbol-13 items of the two carriers start 2,048 cycles apart from
 T + 1,960, each carrier's end-of-subframe token takes two cycles
 (T + 10,152 and T + 18,346), and carrier 1's last antenna leaves the FFT at

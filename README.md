@@ -163,7 +163,10 @@ the specification's limit.
 The search, synthesis, layout, throughput, accuracy and gate-level figures
 come from runs outside the per-landing CI. The search figure was taken on an
 earlier state of the search path, which this release does not change (see
-`doc/verification.rst`, section Search measurement).
+`doc/verification.rst`, section Search measurement). The throughput and
+accuracy figures were taken before the estimate guard's rule for a writing
+lane and the demapper's sign rule. Neither changes an equalized point, and
+the three-subframe throughput test gives 28,180 cycles on this RTL.
 
 `make pnr` lays out the small build unit by unit, because the synthesized
 small build is 593,558 cells. Each of the twelve unit instances of the top is
