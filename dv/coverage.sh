@@ -42,7 +42,9 @@ if [ "${#data[@]}" -eq 0 ]; then
 fi
 
 # every simulation of the suite must leave its counts, known issues included
-mapfile -t runs < <(awk 'NF == 4 && ($2 == "small" || $2 == "large" || $2 == "unit") { print $1 }' \
+# the suite's list only, because the runs outside it are not run here
+suite_list='/^tests="/ { on = 1; next } /^"/ { on = 0 } on && NF == 4'
+mapfile -t runs < <(awk "$suite_list"' && ($2 == "small" || $2 == "large" || $2 == "unit") { print $1 }' \
     "$root/dv/run_tests.sh" | sed "s|.*|$out/tb/&|"
     echo "$search_runs" | sed "s|.*|$out/search/&|")
 for run in "${runs[@]}"; do
@@ -55,7 +57,7 @@ verilator_coverage --write "$out/merged.dat" "${data[@]}" || status=1
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" >/dev/null || status=1
 
 # every top-level test and search run binds the covergroups
-mapfile -t bound < <(awk 'NF == 4 && ($2 == "small" || $2 == "large") { print $1 }' "$root/dv/run_tests.sh" |
+mapfile -t bound < <(awk "$suite_list"' && ($2 == "small" || $2 == "large") { print $1 }' "$root/dv/run_tests.sh" |
     sed "s|.*|$out/tb/&.dat|"
     echo "$search_runs" | sed "s|.*|$out/search/&.dat|")
 for run in "${bound[@]}"; do
