@@ -152,7 +152,7 @@ the specification's limit.
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
-| line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | not measured on this RTL (see the known issues); 98.1 % of lines and 95.2 % of branches over a partial run of an earlier RTL | `make coverage` |
+| line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit; measured on commit 227df3b, before the estimate guard's rule for a writing lane and the demapper's sign rule | `make coverage` |
 | deliberate one-line RTL faults (44 rows, two draws) caught | all, at most two waived | 40 caught, 3 proved equivalent by eqy and one (m04) by 2-induction from reset, none waived; the four proofs were rerun on the RTL of this release | `make mutants`, `make mutants-prove` |
 | setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +33.4 ps by the timing report (interpolator tap amplitude product), 1,643,817 cells and 230 macros, on the RTL before the estimate guard's rule for a writing lane and the demapper's sign rule | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
@@ -214,15 +214,21 @@ without failing it.
   errors by stage, `make stage-swap`). An LLR whose product is exactly zero
   still leaves as 0, which the sink counts as an error, and the demapper's
   model self test covers the sign rule with QPSK cases only.
-- `make coverage` has not been run over the whole suite on this RTL. The run
-  started on the previous RTL lost every search run that finds a cell to the
-  runner's one-hour wall limit while the machine was shared, so it gave no
-  figure and was stopped. The search runs under Verilator are now bounded by
-  the testbench's cycle watchdog instead. The coverage target now fails any
-  unit below 90 % as well as the total. The SSS detector stood at 81.7 % and
-  70.6 % over an earlier partial run; the new search cases `tdd`, `cp_ext`
-  and `tdd_cp_ext` find cells in the simulator, but their coverage effect is
-  not measured.
+- `make coverage` ran the whole suite under Verilator on commit 227df3b in
+  9,983 s of wall time on a shared machine, with the search runs at 1,100 to
+  2,900 s of processor time each and a top-level test at about seven times
+  its processor time in the simulator. It failed on three counts. The
+  equalizer reaches 84.9 % of its lines against 90 %: the four-port codebook
+  rows of PMIs that no test selects (52 lines of the precoder table) and
+  parts of the SFBC and MMSE sequencers, the pair and MAC units and the
+  solver's column and substitution stages are never reached, which has not
+  been analysed further and has no tests yet. `search_drain` ran out of its
+  budget under Verilator, which draws another random plan whose receive
+  starts 3.4 million cycles later. Its budget was then raised to 18.1
+  million cycles from that run's receive start, and it has not been rerun
+  under Verilator. The run also expected counts from the full throughput
+  test, which stays outside the suite, and that fault of the script is
+  fixed. Every other run passed under Verilator.
 - `make check` needs more processor time than the 150 minutes aimed at.
   On a clean clone on this machine's 8 cores `.ci/run` took 10,354 s
   (172.6 minutes) of processor time and 35.6 minutes of wall time, with
@@ -324,7 +330,7 @@ without failing it.
   unit monitors, and `basic_sfbc` is not run at gate level. The netlist they
   ran on predates the estimate guard's held references, its rule for a
   writing lane and the demapper's sign rule.
-- `search_reset` under Verilator ends at 21.8 million of its 22 million
+- `search_reset` under Verilator ends at 21.8 million of its 23.5 million
   cycles, so another random plan may exhaust its budget.
 - `drain`, `large_drain` and `large_reset` aim at LLRs in flight but reach
   that state only on some seeds, because they drain or reset a cycle or a
