@@ -1042,31 +1042,49 @@ usual checks of the LLR sink apply throughout. The search case ``no_cell``
 covers a search that ends without a cell, and the burst of ``overflow``
 loses search instants at the PSS searcher.
 
-A complete run of ``make coverage`` has not been made on this release, and
-the target is not part of ``make check``. A small-build model takes about
-1,100 s of processor time to build and runs ``basic_single`` in about 115 s,
-against about 77 s in the simulator, and the large build runs
-``large_basic`` in about 380 s against 174 s. Over the cycle counts of the
-suite that gives about 32,500 s of processor time for the whole suite with
-its model builds, which with the rest of ``make check`` would take it to
-90 to 130 minutes on 8 cores. A profile of the small model puts two thirds
-of the time in the clocked logic, which Verilator evaluates in every cycle.
-The one compiler setting measured, ``-O2`` on the FFT testbench, cut its
-run by 10 % and added 36 % to its build.
+The target is not part of ``make check``. A complete run over the suite
+(86 runs of the test list and 10 search runs) was made on commit 227df3b,
+before the estimate guard's rule for a writing lane and the demapper's sign
+rule, on 7 slots of a machine shared with other runs. It took 9,983 s of
+wall time. The search runs took 1,100 to 2,900 s of processor time each,
+and a top-level test about seven times its processor time in the simulator
+(``large_drain_fft`` 1,475 s against 205 s).
 
-A partial figure merges the runs made under Verilator on this release: 14
-top-level tests, the nine unit testbenches (the two FFT benches before the
-FFT's last twiddle register stage) and the search case ``no_cell``. It is 98.1 % of lines and 95.2 % of branches, and every unit
-but the SSS detector (81.7 % and 70.6 %) is above 90 %. The SSS detector
-needs the search runs that find a cell, which were not among them.
+========== ==================== ====================
+unit       lines                branches
+========== ==================== ====================
+arbiter    31/31 (100 %)        14/14 (100 %)
+crs_est    257/257 (100 %)      260/264 (98.5 %)
+ctrl       347/347 (100 %)      174/174 (100 %)
+demapper   147/147 (100 %)      40/40 (100 %)
+equalizer  1037/1221 (84.9 %)   329/364 (90.4 %)
+fft        265/265 (100 %)      160/160 (100 %)
+frontend   230/234 (98.3 %)     79/80 (98.8 %)
+interp     298/298 (100 %)      110/110 (100 %)
+pss        187/194 (96.4 %)     118/120 (98.3 %)
+re_buffer  204/205 (99.5 %)     217/218 (99.5 %)
+shared     43/43 (100 %)        34/34 (100 %)
+sss        363/363 (100 %)      252/252 (100 %)
+tracking   1407/1407 (100 %)    202/204 (99.0 %)
+total      4816/5012 (96.1 %)   1989/2034 (97.8 %)
+========== ==================== ====================
+
+Every one of the 106 cover bins was hit. The run failed on three counts. The
+equalizer is below 90 % of its lines, because no test selects the four-port
+codebook rows of most PMIs (52 lines of the precoder table) and parts of the
+SFBC and MMSE sequencers, the pair and MAC units and the solver's column and
+substitution stages are never reached. ``search_drain`` ran out of its cycle
+budget under Verilator, whose random plan starts the receive 3.4 million
+cycles later than the simulator's, and its budget has since been raised to
+cover that plan without a rerun under Verilator. The script also expected
+counts from ``large_throughput``, which stays outside the suite, and now
+reads the suite's own list only.
+
 ``sss_unit`` alone, run under Verilator, hits all 363 lines and all 252
 branches of the SSS detector that are not excluded. Before the exclusions of
 its two unreachable state-machine defaults and of the ``Zs`` clamp (SSS
 detector specification, section Testbench), it hits 365 of 371 lines and
-every branch. The search cases ``cp_ext`` and ``tdd_cp_ext`` of ``make
-coverage``, run alone under Verilator, give the SSS detector 95.3 % of its
-lines and 98.8 % of its branches after the exclusions. They took 3,005 s and
-2,589 s of processor time (12.8 and 13.3 million cycles) on a loaded machine.
+every branch.
 
 Formal proofs
 -------------

@@ -123,7 +123,7 @@ build runs the same features on both carriers, and adds MMSE spatial
 multiplexing for up to four layers with a folded solver, linear time
 interpolation, and the sustained-throughput and accuracy measurements. The
 results below were measured on the RTL described here. Its open items,
-among them the coverage over the whole suite, are in the known-issues list,
+among them the equalizer's coverage, are in the known-issues list,
 so the release criteria of the requirements are not all met yet.
 
 ## Measured results
