@@ -179,6 +179,10 @@ module mqr_crs_store_fill_checker #(
   logic [NC-1:0][BANKS-1:0] filling;
   logic [NC-1:0][BANKS-1:0][`MQR_CTX_W+`MQR_SYM_W-1:0] filler;
 
+  // bank of the crs re at the input, and of each carrier's est_done
+  int in_bank;
+  int done_bank[NC];
+
   // violations, one bit per carrier
   logic [NC-1:0] taken_twice;
   logic [NC-1:0] write_outside;
@@ -186,14 +190,12 @@ module mqr_crs_store_fill_checker #(
   logic [NC-1:0] done_unmatched;
 
   always_comb begin
+    in_bank = bank_of(in_port[1], `MQR_TAG_CPEXT(in_tag), int'(`MQR_TAG_SYM(in_tag)), int'(`MQR_TAG_CTX(in_tag)));
     for (int c = 0; c < NC; c++) begin
-      int in_bank;
       int ls_bank;
       int rd_bank;
-      int done_bank;
       logic [ADDR_W-1:0] address;
       logic [`MQR_CTX_W+`MQR_SYM_W-1:0] done_id;
-      in_bank = bank_of(in_port[1], `MQR_TAG_CPEXT(in_tag), int'(`MQR_TAG_SYM(in_tag)), int'(`MQR_TAG_CTX(in_tag)));
       taken_twice[c] = in_push && (int'(`MQR_TAG_CARRIER(in_tag)) == c) && !clear[c] && filling[c][in_bank] &&
           (filler[c][in_bank] != {`MQR_TAG_CTX(in_tag), `MQR_TAG_SYM(in_tag)});
 
@@ -207,9 +209,9 @@ module mqr_crs_store_fill_checker #(
       read_while_filling[c] = est_rd_en[c] && filling[c][rd_bank];
 
       done_id = {est_done_ctx[c*`MQR_CTX_W+:`MQR_CTX_W], est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]};
-      done_bank = 4 * int'(group1_sym(cfg_cp_ext[c], int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]))) +
+      done_bank[c] = 4 * int'(group1_sym(cfg_cp_ext[c], int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]))) +
           int'(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W]);
-      done_unmatched[c] = est_done[c] && !(filling[c][done_bank] && filler[c][done_bank] == done_id);
+      done_unmatched[c] = est_done[c] && !(filling[c][done_bank[c]] && filler[c][done_bank[c]] == done_id);
     end
   end
 
@@ -219,16 +221,11 @@ module mqr_crs_store_fill_checker #(
         filling[c] <= '0;
       end else begin
         if (est_done[c]) begin
-          filling[c][4*int'(group1_sym(cfg_cp_ext[c], int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]))) +
-                     int'(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W])] <= 1'b0;
+          filling[c][done_bank[c]] <= 1'b0;
         end
-        if (in_push && int'(`MQR_TAG_CARRIER(in_tag)) == c) begin
-          int b;
-          b = bank_of(in_port[1], `MQR_TAG_CPEXT(in_tag), int'(`MQR_TAG_SYM(in_tag)), int'(`MQR_TAG_CTX(in_tag)));
-          if (!filling[c][b]) begin
-            filling[c][b] <= 1'b1;
-            filler[c][b]  <= {`MQR_TAG_CTX(in_tag), `MQR_TAG_SYM(in_tag)};
-          end
+        if (in_push && int'(`MQR_TAG_CARRIER(in_tag)) == c && !filling[c][in_bank]) begin
+          filling[c][in_bank] <= 1'b1;
+          filler[c][in_bank]  <= {`MQR_TAG_CTX(in_tag), `MQR_TAG_SYM(in_tag)};
         end
       end
     end
