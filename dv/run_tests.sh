@@ -94,6 +94,8 @@ eq_gram_unit     unit  1   0
 rb_gate_unit     unit  1   0
 eq_rate_unit     unit  1   0
 eq_rate_unit_small unit 2  0
+eq_unit          unit  1   0
+eq_unit_small    unit  2   0
 eq_gram_unit_small unit 2  0
 interp_unit      unit  1   0
 eq_solve_unit_small unit 2 0
@@ -112,6 +114,8 @@ large_throughput        large 96  8000000
 # expected to fail now: name, then the reason
 known_issues="
 sparse_control equalized points up to 2.5 LSB off, limit 1 LSB, in symbol 3 of the one-port subframes at the top of the FFT window, where the control region counts as fully used, so symbol 0 with its CRS and PCFICH alone saturates 200 of its 400 CRS estimates; every unit agrees bit for bit with the model
+eq_unit a lone SFBC first beat followed by an MMSE beat of another context hangs the input; with contexts of other modes in one subframe the open-loop RE index counts only the spatial REs, each against its own layer count, a lone beat does not advance the SFBC-FSTD pair count, and an MRC beat after a lone beat leaves one cycle late (Equalizer specification, sections SFBC pairs, Open-loop precoder cycling and Flow control)
+eq_unit_small the same four disagreements as eq_unit, with two antennas and two layers
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"
@@ -133,6 +137,8 @@ unit_words() {
     interp_unit) echo "$root/dv/interp/tb_interp.f tb_interp $root/dv/interp/tb_interp.c $root/dv/model/mqr_model_interp.c $root/dv/model/mqr_model_rb.c -I$root/dv/model" ;;
     eq_rate_unit) echo "$root/dv/eq_rate/tb_eq_rate.f tb_eq_rate" ;;
     eq_rate_unit_small) echo "$root/dv/eq_rate/tb_eq_rate.f tb_eq_rate -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_equalizer" ;;
+    eq_unit) echo "$root/dv/eq/tb_eq.f tb_eq $(echo $model_sources) -I$root/dv/model +seed=1" ;;
+    eq_unit_small) echo "$root/dv/eq/tb_eq.f tb_eq $(echo $model_sources) -I$root/dv/model +seed=2 -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_equalizer" ;;
     eq_solve_unit) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model" ;;
     eq_solve_unit_small) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model -G MAX_LAYERS=2 --two-state=random:2 --two-state-module mqr_eq_solve" ;;
     esac
