@@ -9,7 +9,7 @@ module tb_eq;
   localparam int RE_W = `MQR_RE_W;
   localparam int EXP_W = `MQR_EXP_W;
   localparam int PORTS = `MQR_MAX_PORTS;
-  localparam longint WATCHDOG_CYCLES = 600_000;
+  localparam longint WATCHDOG_CYCLES = 1_500_000;
   // specified latencies and rates
   localparam int MRC_LATENCY = NA + 18;
   localparam int SOLVE_LATENCY = `MQR_EQ_SOLVE_LAT(ML);
@@ -240,7 +240,7 @@ module tb_eq;
     field[`MQR_CTX_PA_LSB+:`MQR_CTX_PA_W] = 3'(pick(0, 7));
     field[`MQR_CTX_PB_LSB+:`MQR_CTX_PB_W] = 2'(pick(0, 3));
     for (int rb = 0; rb < `MQR_NRB_MAX; rb++) field[`MQR_CTX_RB_LSB+rb] = chance(50);
-    ctx_table[number*CTX_W+:CTX_W] <= field;
+    ctx_table[number*CTX_W+:CTX_W] = field;
   endtask
 
   function automatic int ctx_mode(input int number);
@@ -318,6 +318,7 @@ module tb_eq;
   int hit_near_singular[4];
   int hit_tokens = 0;
   int hit_meas = 0;
+  int hit_sum_ceiling = 0;
   int checked_latency[3];
   int checked_rate[3];
   int compared = 0;
@@ -339,6 +340,7 @@ module tb_eq;
   int pair_count = 0;
   int re_index = 0;
   int accepted = 0;
+  longint handshakes = 0;
   int outstanding = 0;
   longint sinr_sum = 0;
   longint meas_due = -1;
@@ -398,6 +400,9 @@ module tb_eq;
     e.pmi = int'(`MQR_CTX_PMI(field));
   endfunction
 
+  int previous_lone[49];
+  bit previous_lone_valid = 0;
+
   // which port pair and pairing would give the symbol seen, for a failure message
   function automatic void pair_diagnosis(input expect_t e, input logic [2*`MQR_EQ_W-1:0] seen);
     int empty[49];
@@ -412,6 +417,14 @@ module tb_eq;
         else mqr_dpi_eq_pair(NA, pa[c], pb[c], empty, e.words, x0r, x0i, x1r, x1i, sn);
         if ({x0i[15:0], x0r[15:0]} == seen) $display("  as x0 of ports (%0d, %0d), way %0d", pa[c], pb[c], way);
         if ({x1i[15:0], x1r[15:0]} == seen) $display("  as x1 of ports (%0d, %0d), way %0d", pa[c], pb[c], way);
+      end
+      if (e.role == 2 && previous_lone_valid) begin
+        int x0r, x0i, x1r, x1i, sn;
+        mqr_dpi_eq_pair(NA, pa[c], pb[c], previous_lone, e.words, x0r, x0i, x1r, x1i, sn);
+        if ({x0i[15:0], x0r[15:0]} == seen) $display("  as x0 of ports (%0d, %0d) paired with the lone beat before", pa[c], pb[c]);
+        if ({x1i[15:0], x1r[15:0]} == seen) $display("  as x1 of ports (%0d, %0d) paired with the lone beat before", pa[c], pb[c]);
+        mqr_dpi_eq_pair(NA, pa[c], pb[c], e.words, previous_lone, x0r, x0i, x1r, x1i, sn);
+        if ({x0i[15:0], x0r[15:0]} == seen) $display("  as x0 of ports (%0d, %0d) paired with the lone beat after", pa[c], pb[c]);
       end
     end
   endfunction
@@ -644,6 +657,10 @@ module tb_eq;
         $display("  role %0d (0 first of a pair, 1 second, 2 alone)", e.role);
         pair_diagnosis(e, m_eq_sym[2*`MQR_EQ_W-1:0]);
       end
+      if (e.role == 2) begin
+        previous_lone = e.words;
+        previous_lone_valid = 1;
+      end
       if (e.mode == MODE_SPATIAL && e.scheme == `MQR_SCHEME_OLSM && trace) begin
         for (int i = e.index - 8; i < e.index + 8; i++) begin
           int xr[4], xi[4], sn[4];
@@ -687,6 +704,7 @@ module tb_eq;
       if (e.eos) begin
         meas_due = now + 1;
         meas_value = sinr_sum;
+        if (sinr_sum == 64'hffff_ffff) hit_sum_ceiling++;
         sinr_sum = 0;
       end else begin
         sinr_sum += e.sinr[0];
@@ -765,6 +783,7 @@ module tb_eq;
       if (s_ch_valid && s_ch_ready) begin
         beat_t b;
         bit dropped;
+        handshakes++;
         b.y = s_ch_y;
         b.y_exp = s_ch_y_exp;
         b.h = s_ch_h;
@@ -914,22 +933,22 @@ module tb_eq;
   endfunction
 
   task automatic present(input beat_t b);
-    s_ch_valid <= 1'b1;
-    s_ch_y <= b.y;
-    s_ch_y_exp <= b.y_exp;
-    s_ch_h <= b.h;
-    s_ch_h_exp <= b.h_exp;
-    s_ch_noise <= b.noise;
-    s_ch_sc <= b.sc;
-    s_ch_tag <= b.tag;
-    s_ch_last <= b.last;
-    s_ch_eos <= b.eos;
-    s_ch_left <= b.left;
+    s_ch_valid = 1'b1;
+    s_ch_y = b.y;
+    s_ch_y_exp = b.y_exp;
+    s_ch_h = b.h;
+    s_ch_h_exp = b.h_exp;
+    s_ch_noise = b.noise;
+    s_ch_sc = b.sc;
+    s_ch_tag = b.tag;
+    s_ch_last = b.last;
+    s_ch_eos = b.eos;
+    s_ch_left = b.left;
   endtask
 
   task automatic idle(input int cycles);
-    s_ch_valid <= 1'b0;
-    repeat (cycles) @(posedge clk);
+    s_ch_valid = 1'b0;
+    repeat (cycles) @(negedge clk);
   endtask
 
   // a hang fails the run, and a reset lets the later cases run
@@ -937,29 +956,33 @@ module tb_eq;
     fail("hang", $sformatf("%s in phase %s, %0d beats expected, the oldest %s; reset to go on", what, phase,
                    expected.size(), (expected.size() > 0) ? expect_text(expected[0]) : "none"));
     hangs++;
-    rst_n <= 1'b0;
-    s_ch_valid <= 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    rst_n = 1'b0;
+    s_ch_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
   endtask
 
+  // the stimulus moves at the falling edge, and a beat has moved once the scoreboard has counted it
   task automatic send(input beat_t b);
     int waited;
+    longint start;
     if (gap_percent > 0 && chance(gap_percent)) idle(pick(1, 6));
     present(b);
+    start = handshakes;
     waited = 0;
     do begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
-      if (!s_ch_ready && waited > HANG_LIMIT) begin
+      if (handshakes == start && waited > HANG_LIMIT) begin
         recover($sformatf("beat sc %0d ctx %0d eos %0d not taken in %0d cycles", b.sc, `MQR_TAG_CTX(b.tag),
                           b.eos, HANG_LIMIT));
         present(b);
+        start = handshakes;
         waited = 0;
       end
-    end while (!s_ch_ready);
-    s_ch_valid <= 1'b0;
+    end while (handshakes == start);
+    s_ch_valid = 1'b0;
   endtask
 
   // every beat delivered and the unit idle again
@@ -968,13 +991,13 @@ module tb_eq;
     idle(1);
     start = cycle;
     while (expected.size() > 0 || first_waiting || outstanding > 0) begin
-      @(posedge clk);
+      @(negedge clk);
       if (cycle - start > HANG_LIMIT) begin
         recover($sformatf("drain: no end after %0d cycles", HANG_LIMIT));
         break;
       end
     end
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
     if (eq_busy) fail("busy", "eq_busy high with every beat delivered");
   endtask
 
@@ -1046,21 +1069,23 @@ module tb_eq;
 
   task automatic reset_now(input beat_t next);
     int waited;
-    rst_n <= 1'b0;
-    s_ch_valid <= 1'b0;
-    repeat (3) @(posedge clk);
+    longint start;
+    rst_n = 1'b0;
+    s_ch_valid = 1'b0;
+    repeat (3) @(negedge clk);
     // the first cycle after reset already offers a beat
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     present(next);
-    @(posedge clk);
-    if (s_ch_ready) hit_reset_first++;
+    start = handshakes;
+    @(negedge clk);
+    if (handshakes != start) hit_reset_first++;
     waited = 0;
-    while (!s_ch_ready && waited < HANG_LIMIT) begin
-      @(posedge clk);
+    while (handshakes == start && waited < HANG_LIMIT) begin
+      @(negedge clk);
       waited++;
     end
-    if (!s_ch_ready) recover("beat offered after reset not taken");
-    s_ch_valid <= 1'b0;
+    if (handshakes == start) recover("beat offered after reset not taken");
+    s_ch_valid = 1'b0;
   endtask
 
   // contexts of the four transmission modes with random codebook entries
@@ -1073,7 +1098,7 @@ module tb_eq;
     else set_ctx(2, `MQR_SCHEME_CLSM, 2, pick(0, layers_cap), pick(0, 15));
     if (chance(30)) set_ctx(3, `MQR_SCHEME_OLSM, 1, 1, 0);
     else set_ctx(3, `MQR_SCHEME_OLSM, 2, pick(1, layers_cap), 0);
-    @(posedge clk);
+    @(negedge clk);
   endtask
 
   initial begin
@@ -1091,7 +1116,7 @@ module tb_eq;
     set_ctx(1, `MQR_SCHEME_SINGLE, 2, 0, 0);
     set_ctx(2, `MQR_SCHEME_TXDIV, 0, 0, 0);
     set_ctx(3, `MQR_SCHEME_SINGLE, 3, 0, 0);
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     reset_now(random_beat(0, 1, 0));
 
     // single port, at full rate, then with gaps
@@ -1102,17 +1127,17 @@ module tb_eq;
     gap_percent = 0;
     drain();
     set_ctx(3, `MQR_SCHEME_TXDIV, 3, 0, 0);
-    @(posedge clk);
+    @(negedge clk);
     one_context_subframe(3, 1, 8);
 
     // sfbc and sfbc-fstd, pairs across rbs and gaps, an odd symbol, a lone beat at a token
-    phase = "sfbc";
     drain();
+    phase = "sfbc";
     set_ctx(0, `MQR_SCHEME_TXDIV, 1, 0, 0);
     set_ctx(1, `MQR_SCHEME_TXDIV, 2, 0, 0);
     set_ctx(2, `MQR_SCHEME_TXDIV, 1, 0, 0);
     set_ctx(3, `MQR_SCHEME_TXDIV, 2, 0, 0);
-    @(posedge clk);
+    @(negedge clk);
     for (int c = 0; c < 4; c++) one_context_subframe(c, 3, pick(8, 24));
     // which beat's noise word a pair uses is not specified, so it is held over these subframes
     hold_noise = 1;
@@ -1148,30 +1173,30 @@ module tb_eq;
         drain();
         for (int c = 0; c < 4 && start + c < combo_ports.size(); c++)
           set_ctx(c, `MQR_SCHEME_CLSM, combo_ports[start+c], combo_layers[start+c] - 1, combo_pmi[start+c]);
-        @(posedge clk);
+        @(negedge clk);
         for (int c = 0; c < 4 && start + c < combo_ports.size(); c++) one_context_subframe(c, 1, 6);
       end
     end
 
     // open loop: every layer count, long enough for the precoder index to wrap
-    phase = "open loop";
     drain();
+    phase = "open loop";
     set_ctx(0, `MQR_SCHEME_OLSM, 1, 1, 0);
     set_ctx(1, `MQR_SCHEME_OLSM, 2, 1, 0);
     set_ctx(2, `MQR_SCHEME_OLSM, 2, (ML > 2) ? 2 : 1, 0);
     set_ctx(3, `MQR_SCHEME_OLSM, 2, (ML > 2) ? 3 : 1, 0);
-    @(posedge clk);
+    @(negedge clk);
     for (int c = 0; c < 4; c++) one_context_subframe(c, 2, 20);
     gap_percent = 25;
     for (int c = 0; c < 4; c++) one_context_subframe(c, 1, pick(10, 30));
     gap_percent = 0;
 
     // a spatial context with one port, which gives zero
-    phase = "one-port spatial";
     drain();
+    phase = "one-port spatial";
     set_ctx(0, `MQR_SCHEME_CLSM, 0, 0, 0);
     set_ctx(1, `MQR_SCHEME_OLSM, 3, 1, 0);
-    @(posedge clk);
+    @(negedge clk);
     one_context_subframe(0, 1, 4);
     one_context_subframe(1, 1, 4);
 
@@ -1184,9 +1209,15 @@ module tb_eq;
       for (int s = 0; s < 6; s++) list.push_back(pick(0, 3));
       subframe(list, pick(4, 10), round % 2 == 0, pick(0, 3));
     end
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 5; round++) begin
       drain();
       mixed_contexts();
+      // sfbc and sfbc-fstd side by side
+      if (round >= 3) begin
+        set_ctx(1, `MQR_SCHEME_TXDIV, 1, 0, 0);
+        set_ctx(3, `MQR_SCHEME_TXDIV, 2, 0, 0);
+        @(negedge clk);
+      end
       for (int i = 0; i < 30; i++) begin
         beat_t b;
         if (i % 10 == 0) symbol_noise = noise_draw();
@@ -1199,8 +1230,8 @@ module tb_eq;
     end
 
     // backpressure: a random share of ready, then long stalls
-    phase = "backpressure";
     drain();
+    phase = "backpressure";
     mixed_contexts();
     ready_percent = 60;
     gap_percent = 10;
@@ -1215,7 +1246,7 @@ module tb_eq;
     fork
       for (int c = 2; c < 4; c++) one_context_subframe(c, 2, 16);
       begin
-        repeat (1500) @(posedge clk);
+        repeat (1500) @(negedge clk);
         hit_long_stall++;
         ready_percent = 100;
       end
@@ -1225,7 +1256,7 @@ module tb_eq;
     fork
       for (int c = 0; c < 2; c++) one_context_subframe(c, 2, 20);
       begin
-        repeat (300) @(posedge clk);
+        repeat (300) @(negedge clk);
         hit_long_stall++;
         ready_percent = 100;
       end
@@ -1240,8 +1271,8 @@ module tb_eq;
       ctx = (round < 2) ? 3 : 1;
       ready_percent = (round % 2) ? 70 : 100;
       for (int i = 0; i < 13; i++) send(random_beat(ctx, 1, i));
-      cfg_input_en <= 1'b0;
-      cfg_epoch <= ~cfg_epoch;
+      cfg_input_en = 1'b0;
+      cfg_epoch = ~cfg_epoch;
       idle(1);
       for (int i = 0; i < 3; i++) begin
         beat_t b;
@@ -1255,40 +1286,40 @@ module tb_eq;
         int waited;
         waited = 0;
         while (eq_busy && waited < HANG_LIMIT) begin
-          @(posedge clk);
+          @(negedge clk);
           waited++;
         end
         if (eq_busy) recover("eq_busy still high with the input off");
       end
-      cfg_input_en <= 1'b1;
-      @(posedge clk);
+      cfg_input_en = 1'b1;
+      @(negedge clk);
       for (int i = 0; i < 9; i++) send(random_beat(ctx, 1, i));
       send(token_beat(ctx, 2));
     end
 
     // stale and input-off beats between the two beats of a pair leave the pair whole
-    phase = "dropped beats in a pair";
     drain();
+    phase = "dropped beats in a pair";
     set_ctx(0, `MQR_SCHEME_TXDIV, 2, 0, 0);
     set_ctx(1, `MQR_SCHEME_OLSM, 2, 1, 0);
-    @(posedge clk);
+    @(negedge clk);
     for (int i = 0; i < 6; i++) begin
       beat_t b;
       send(random_beat(i < 3 ? 0 : 1, 1, 2 * i));
       b = random_beat(i < 3 ? 0 : 1, 1, 2 * i);
       b.tag[`MQR_TAG_EPOCH_LSB] = ~cfg_epoch;
       send(b);
-      cfg_input_en <= 1'b0;
+      cfg_input_en = 1'b0;
       send(random_beat(i < 3 ? 0 : 1, 1, 2 * i));
-      cfg_input_en <= 1'b1;
+      cfg_input_en = 1'b1;
       send(random_beat(i < 3 ? 0 : 1, 1, 2 * i + 1));
       if (i == 2) send(token_beat(0, 2));
     end
     send(token_beat(1, 2));
 
     // reset in mid-traffic: a waiting first beat, then a full fifo
-    phase = "reset";
     drain();
+    phase = "reset";
     mixed_contexts();
     for (int i = 0; i < 7; i++) send(random_beat(1, 1, i));
     hit_reset_busy += eq_busy;
@@ -1314,7 +1345,7 @@ module tb_eq;
       if (round == 5) begin
         set_ctx(2, `MQR_SCHEME_CLSM, 2, layers_max - 1, pick(0, 15));
         set_ctx(3, `MQR_SCHEME_OLSM, 2, layers_max - 1, 0);
-        @(posedge clk);
+        @(negedge clk);
       end
       for (int ctx = 0; ctx < 4; ctx++) begin
         for (int i = 0; i < 16; i++) begin
@@ -1332,9 +1363,10 @@ module tb_eq;
               hit_noise_zero++;
             end
             2: begin
+              // the two beats of a pair at opposite ends in even rounds
               for (int a = 0; a < NA; a++) begin
-                b.h_exp[a*EXP_W+:EXP_W] = (a % 2) ? 6'h20 : 6'h1f;
-                b.y_exp[a*EXP_W+:EXP_W] = (round % 2) ? 6'h20 : 6'h1f;
+                b.h_exp[a*EXP_W+:EXP_W] = ((round % 2) ? (a % 2) : (i % 2)) ? 6'h20 : 6'h1f;
+                b.y_exp[a*EXP_W+:EXP_W] = ((round % 2) ? (round % 4 == 1) : (i % 2)) ? 6'h20 : 6'h1f;
               end
               hit_exp_low++;
               hit_exp_high++;
@@ -1384,12 +1416,13 @@ module tb_eq;
       set_ctx(0, `MQR_SCHEME_CLSM, 2, layers - 1, pick(0, 15));
       set_ctx(1, `MQR_SCHEME_OLSM, (layers <= 2) ? 1 : 2, (layers == 1) ? 1 : layers - 1, 0);
       set_ctx(2, `MQR_SCHEME_CLSM, 1, (layers > 2) ? 1 : layers - 1, 0);
-      @(posedge clk);
+      @(negedge clk);
       for (int ctx = 0; ctx < 3; ctx++) begin
         for (int i = 0; i < 8; i++) begin
           beat_t b;
           b = singular_beat(ctx, i, i % 2);
           if (i >= 4) b.noise[9:0] = '0;
+          if (i >= 6) for (int a = 0; a < NA; a++) b.h_exp[a*EXP_W+:EXP_W] = 6'h20;
           if (i % 2) hit_near_singular[int'(`MQR_CTX_LAYERS(ctx_of(ctx)))]++;
           else hit_singular[int'(`MQR_CTX_LAYERS(ctx_of(ctx)))]++;
           send(b);
@@ -1398,8 +1431,16 @@ module tb_eq;
       end
     end
 
+    // a subframe long enough for the sinr sum to saturate
     drain();
-    repeat (20) @(posedge clk);
+    phase = "sinr sum";
+    set_ctx(0, `MQR_SCHEME_SINGLE, 0, 0, 0);
+    @(negedge clk);
+    symbol_noise = {6'd0, 10'd0};
+    for (int i = 0; i < 65600; i++) send(random_beat(0, 1 + i / 5000, i % 1200));
+    send(token_beat(0, 14));
+    drain();
+    repeat (20) @(negedge clk);
     report();
     $finish;
   end
@@ -1411,8 +1452,8 @@ module tb_eq;
   task automatic report();
     string line;
     int missing;
-    $display("eq NA=%0d ML=%0d seed %0d: %0d beats accepted, %0d eq beats compared, %0d tokens, %0d subframe sums, %0d hangs, %0d cycles",
-             NA, ML, seed, accepted, compared, hit_tokens, hit_meas, hangs, cycle);
+    $display("eq NA=%0d ML=%0d seed %0d: %0d beats accepted, %0d eq beats compared, %0d tokens, %0d subframe sums (%0d at the ceiling), %0d hangs, %0d cycles",
+             NA, ML, seed, accepted, compared, hit_tokens, hit_meas, hit_sum_ceiling, hangs, cycle);
     $display("  REs by mode: mrc %0d, sfbc %0d, sfbc-fstd %0d, spatial %0d (one port %0d)", hit_mode[0],
              hit_mode[1], hit_mode[2], hit_mode[3], hit_zero_spatial);
     $display("  pairs: sfbc %0d, fstd ports (0,2) %0d and (1,3) %0d; lone first beats at a token %0d, at a mode change %0d",
@@ -1495,6 +1536,7 @@ module tb_eq;
     require(checked_follow > 0, "pair symbols one cycle apart");
     require(checked_rate[CLASS_OTHER] > 0 && checked_rate[CLASS_MMSE] > 0, "exact pace");
     require(hit_meas > 0, "subframe sinr sum");
+    require(hit_sum_ceiling > 0, "subframe sinr sum at its ceiling");
     foreach (kind_count[kind]) $display("  failures of kind %s: %0d", kind, kind_count[kind]);
     $display("%0d passed, %0d failed", (failures == 0) ? 1 : 0, (failures == 0) ? 0 : 1);
   endtask
