@@ -186,8 +186,10 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists one, ``sparse_control``, whose equalized points lie up to 2.5 LSB from
-the transmitted points while every unit agrees bit for bit with the model.
+lists three. In ``sparse_control`` the equalized points lie up to 2.5 LSB
+from the transmitted points while every unit agrees bit for bit with the
+model, and ``eq_unit`` and ``eq_unit_small`` fail on the cases of section
+Equalizer unit bench.
 
 ================= ======= ======================================================================
 test              build   content
@@ -232,6 +234,12 @@ eq_rate_unit\*    (unit)  ``eq_rate_unit`` (four antennas, four layers) and
                           ``eq_rate_unit_small`` (two and two): the MMSE RE rate, order and
                           latency at the equalizer's ports (Equalizer, section Rates and
                           ordering)
+eq_unit\*         (unit)  ``eq_unit`` (four antennas, four layers) and ``eq_unit_small`` (two
+                          and two): the equalizer alone, every ``eq`` beat against the model
+                          bit for bit with its sideband, order, latency and pace, for every
+                          mode, codebook entry and layer count, with drains, resets, stalls
+                          and extreme words; both are known issues (section Equalizer unit
+                          bench)
 ctrl_large        (unit)  the control unit alone with the large build's parameters against a
                           cycle-level reference model (Control unit, section Testbench)
 ctrl_small        (unit)  the same with the small build's parameters
@@ -654,6 +662,178 @@ over the five symbols after symbol 8 for a straight line to follow it
 well. Hold is better only on a static channel with noise, by about 3 dB,
 because the weights of extrapolation (up to 1.71 and −0.71) raise the noise
 of the estimates. The interpolator therefore extrapolates.
+
+Equalizer unit bench
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/eq/tb_eq.sv`` drives ``mqr_equalizer`` alone, wired as in the rate
+bench, and compares every beat of the ``eq`` stream with the C model through
+the DPI functions of the top-level monitor (``mqr_dpi_eq_mode``,
+``mqr_dpi_eq_mrc``, ``mqr_dpi_eq_pair`` and ``mqr_dpi_eq_spatial``).
+``eq_unit`` runs it with four antennas and four layers on seed 1, and
+``eq_unit_small`` with two and two on seed 2. The words, contexts, gaps and
+stalls are drawn from a generator of the bench's own, seeded by ``+seed``,
+so the simulator and Verilator drive the same beats. ``+trace`` prints every
+beat at both ports.
+
+At each ``ch`` handshake the bench steps the model's view of the unit: the
+waiting first beat of a pair, the pair count and the RE index of open loop.
+Each accepted beat adds its expected ``eq`` beats to a queue in acceptance
+order. The specification leaves three choices open, and the bench takes
+these:
+
+* The noise word is held over a symbol, as the CRS symbol sets it, because
+  the specification does not say which beat of a pair gives the SINR of the
+  pair. The model takes that of beat 0.
+* A waiting first beat leaves alone once a token or a beat of another mode
+  is offered, and counts as a pair for the SFBC-FSTD port pair, as in the
+  top-level monitor.
+* The RE index of open loop counts every RE of the subframe, of any mode.
+
+The checks are these:
+
+===================== ===================================================================
+check                 rule
+===================== ===================================================================
+values                the symbols and SINR of every layer equal the model's, zero at and
+                      above the layer count and for a token
+sideband and order    tag and ``eos`` of the head of the queue, and for an RE also ``sc``,
+                      ``last`` and ``left``
+stale beats           a beat of another epoch, or any beat while ``cfg_input_en`` is low,
+                      is taken in the cycle it is offered and never delivered; after an
+                      epoch change beats of the old epoch may still leave, in order and
+                      ahead of every beat of the new epoch
+hold                  a beat on ``m_eq`` is held unchanged while ``m_eq_ready`` is low
+latency               ``NUM_ANTENNAS + 18`` cycles in MRC mode and ``n + 16 + LAT + 1``
+                      in MMSE mode from acceptance to ``m_eq``, exactly when
+                      ``m_eq_ready`` was high for the 300 cycles before the acceptance and
+                      at least otherwise, and the two symbols of a pair in consecutive
+                      cycles
+pace                  beats of one mode offered back to back are taken exactly
+                      ``NUM_ANTENNAS`` cycles apart in MRC and SFBC modes and the period
+                      of the earlier RE (4 or 8 cycles) in MMSE mode, and never closer
+subframe SINR sum     ``eq_meas_valid`` in exactly the cycle after a token of the current
+                      epoch leaves, with the sum of the layer-0 SINR since the previous
+                      token
+busy                  ``eq_busy`` high while an accepted beat is not delivered, and low
+                      after a drain
+progress              a beat not taken, or a drain not finished, within 5,000 cycles fails
+                      the run, and the bench then resets the unit and goes on
+===================== ===================================================================
+
+The stimulus runs in this order. Single-port subframes (schemes 0 and 1,
+port count codes 0 to 3) at full rate and with random gaps. SFBC and
+SFBC-FSTD subframes with random allocations, so that pairs straddle RB
+boundaries and allocation gaps, and two subframes of odd symbols, so that
+pairs straddle symbol ends and a lone beat meets the token. Closed loop with
+every PMI and layer count of both port counts that validation allows up to
+``MAX_LAYERS``, six REs each, and open loop with every layer count, 20 to 40
+REs a subframe so that the precoder index wraps. Spatial contexts with one
+port. Subframes whose symbols name contexts of four modes, and REs that
+each name a random one, also with SFBC and SFBC-FSTD contexts side by
+side. A random 60 % of ``m_eq_ready`` and stalls of 1,500 and 300 cycles. Drains with ``cfg_input_en`` low and a new epoch in the
+middle of a subframe, with stale beats and beats offered while the input is
+off, also between the two beats of a pair. Resets with a first beat waiting
+and with a full FIFO, each followed by a beat offered in the first cycle
+after reset. Words at the extremes in every mode: a zero channel, a zero
+noise mantissa, exponents of -32 and 31, full-scale words, a noise word far
+below the energy, and rank-one and near rank-one channels of every layer
+count, with and without noise, also with every channel exponent at -32
+and no noise. Last, one subframe of 65,600 single-port REs with no noise,
+whose SINR sum saturates.
+
+At the end the bench prints the REs per mode, per PMI and layer count of
+closed loop, and per precoder index (d, k) of open loop, the pairs of each
+SFBC-FSTD port pair, and the count of every other case above, and fails if
+any required case was not hit. The required cases are every legal
+closed-loop entry and open-loop (d, k) up to ``MAX_LAYERS``, both
+SFBC-FSTD port pairs, lone beats at a token and at a mode change, pairs
+across a symbol end, an RB boundary and a gap, a token, a last flag, a
+non-zero ``left`` and a zero channel in every mode, port count code 3,
+context changes RE by RE and symbol by symbol, both kinds of dropped beat,
+beats dropped by an epoch change, the open-loop index restarting at a token
+and at an epoch change, both resets, a long stall, the extreme words, an
+SINR of 65535 in MRC or SFBC mode, a subframe SINR sum at its ceiling,
+singular channels of every layer count, and at least one exact latency,
+pair spacing and pace check of each kind.
+
+Both runs fail on the cases below, in which a subframe mixes contexts of
+different modes or an SFBC beat is left alone. Neither occurs in operation,
+because the RE buffer pairs every beat and all REs of a subframe share one
+context, but the specification defines them. The runs are listed in the
+runner as known issues. Every other check of both runs passes, and every
+required case is hit.
+
+* A lone SFBC or SFBC-FSTD first beat followed by an MMSE beat of another
+  context is never released, and the MMSE beat is never taken (14 times in
+  ``eq_unit``, 15 in ``eq_unit_small``). A lone first beat followed by an MRC
+  beat or a token does leave.
+* With REs of other contexts earlier in the subframe, the open-loop precoder
+  index counts only the spatial REs, and its counters d and k step with the
+  layer count of each RE, so an open-loop RE after other REs takes another
+  precoder than the RE index gives.
+* A lone beat does not advance the pair count of SFBC-FSTD, so the pairs
+  after it take the other port pair than the model's.
+* An MRC beat that follows a lone beat leaves ``NUM_ANTENNAS + 19`` cycles
+  after its acceptance, one more than specified.
+* Where SFBC and SFBC-FSTD beats alternate RE by RE, some beats that the
+  specification leaves alone leave with other symbols and SINR than the
+  model's, and the two symbols of some pairs leave 3 to 7 cycles apart. In
+  one case an SFBC-FSTD beat and the SFBC beat after it leave with one SINR,
+  as if the two were paired, which the top-level monitor also does for a
+  pair of these two modes. The cause was not confirmed against the model.
+
+The subframe SINR sums of the affected subframes differ as a result. The
+bench names the kind and phase of every failure in its summary. In the
+simulator ``eq_unit`` ran 376,423 cycles in 4 s of processor time and
+``eq_unit_small`` 227,898 cycles in 2 s.
+
+Run under Verilator with line and branch coverage, as ``make coverage``
+runs a unit bench (``dv/verilator.sh``), both runs drive the same beats and
+fail on the same cases as in the simulator, with a few more exact latency
+checks. ``dv/coverage_report.py`` on their counts gives the equalizer (the
+files ``mqr_eq*``) these figures:
+
+================================ ==================== ====================
+runs                             lines                branches
+================================ ==================== ====================
+``eq_unit``                      1033/1221 (84.6 %)   324/360 (90.0 %)
+``eq_unit_small``                907/1217 (74.5 %)    298/362 (82.3 %)
+both, merged                     1035/1221 (84.8 %)   328/364 (90.1 %)
+================================ ==================== ====================
+
+The misses of the merged counts, by ``verilator_coverage --annotate``, are
+these:
+
+========================================= ===================================================
+lines and branches                        reason
+========================================= ===================================================
+``mqr_eq_solve_sched.vh`` (156 lines, 32  functions that size the solver's schedule and run
+branches), ``op_index`` of                only at elaboration, so no run reaches them
+``mqr_eq_solve_col.v`` (7 lines, 2
+branches), the pair functions of
+``mqr_eq_solve_subst.v`` (12 lines) and
+``pow2_ceil`` of ``mqr_equalizer.v`` (5
+lines)
+``sat_exp`` of ``mqr_eq_gram.v``, lines   the clamp of a solver exponent to 8 bits; by the
+521 to 524                                ranges of Equalizer: spatial multiplexing, section
+                                          Input formats, EA, EZ and ns stay within ±117, so
+                                          it cannot act
+``mqr_eq_solve_vr.v``, lines 45 and 46    the lower clamp of v, which needs ``u_i`` = -2^23
+                                          with a pivot reciprocal above 2^17; not hit here
+                                          nor by ``eq_solve_unit`` under Verilator
+``mqr_eq_pair.v``, branch of line 89      a waiting lone beat meeting a beat that completes
+                                          a pair, which only lone beats can bring about
+``mqr_equalizer.v``, branch of line 114   a layer count above ``MAX_LAYERS`` in the small
+                                          build, which validation refuses and for which the
+                                          specification gives no result
+========================================= ===================================================
+
+The functions of the first row hold 180 of the equalizer's lines, so under
+Verilator no set of tests can bring the unit above 1037 of its 1221 lines
+(84.9 %), the figure of the whole suite, unless they are excluded. Without
+them and ``sat_exp``, these two runs hit 1035 of 1037 lines and 328 of 330
+branches.
 
 Gate-level tests
 ~~~~~~~~~~~~~~~~
