@@ -785,8 +785,8 @@ required case is hit.
 
 The subframe SINR sums of the affected subframes differ as a result. The
 bench names the kind and phase of every failure in its summary. In the
-simulator ``eq_unit`` ran 376,423 cycles in 4 s of processor time and
-``eq_unit_small`` 227,898 cycles in 2 s.
+simulator ``eq_unit`` ran 376,423 cycles in 4 to 6 s of processor time and
+``eq_unit_small`` 227,898 cycles in 2 to 3 s, over three runs.
 
 Run under Verilator with line and branch coverage, as ``make coverage``
 runs a unit bench (``dv/verilator.sh``), both runs drive the same beats and
