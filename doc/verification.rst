@@ -684,7 +684,8 @@ these:
 
 * The noise word is held over a symbol, as the CRS symbol sets it, because
   the specification does not say which beat of a pair gives the SINR of the
-  pair. The model takes that of beat 0.
+  pair. The model takes that of beat 0 and the design that of beat 1, as a
+  run with a noise word per beat showed in all 155 pairs whose SINR differed.
 * A waiting first beat leaves alone once a token or a beat of another mode
   is offered, and counts as a pair for the SFBC-FSTD port pair, as in the
   top-level monitor.
