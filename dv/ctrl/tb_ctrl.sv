@@ -61,6 +61,7 @@ module tb_ctrl;
   localparam int I_SEARCH_DONE = 0;
   localparam int I_PSS_DONE = 1;
   localparam int I_OVERFLOW = 2;
+  localparam int I_SEARCH_LOST = 3;
   localparam int I_UNDERRUN = 0;
   localparam int I_LATE = 1;
   localparam int I_REFUSED = 2;
@@ -308,6 +309,8 @@ module tb_ctrl;
     bit [23:0] cand_metric;
     bit pss_done;
     bit pss_busy;
+    bit pss_overrun;
+    bit pss_failed;
     bit sss_done;
     bit sss_found;
     bit [8:0] sss_cell;
@@ -367,6 +370,10 @@ module tb_ctrl;
   bit [3:0] m_s_halfframes;
   bit [7:0] m_s_thresh;
   bit m_pss_done;
+  bit m_overrun;
+  bit m_failed;
+  bit [15:0] m_search_overruns;
+  bit m_prev_loss;
   bit m_sss_done;
   bit m_sss_found;
   bit m_sss_cp;
@@ -389,6 +396,16 @@ module tb_ctrl;
   int cov_clear_with_event = 0;
   int cov_drain_with_decision = 0;
   int cov_free_with_decision = 0;
+  int cov_result_with_start = 0;
+  int cov_failed_with_start = 0;
+  int cov_loss_before_start = 0;
+  int cov_loss_with_start = 0;
+  int cov_loss_after_start = 0;
+  int cov_loss_with_refused_start = 0;
+  int cov_overruns_clear_with_loss = 0;
+  int cov_write_with_decision = 0;
+  int cov_read_with_write = 0;
+  int cov_both_requests = 0;
   int cov_late_drops = 0;
   int cov_no_context = 0;
   int cov_ahead = 0;
@@ -506,6 +523,10 @@ module tb_ctrl;
     m_s_halfframes = 4;
     m_s_thresh = 0;
     m_pss_done = 0;
+    m_overrun = 0;
+    m_failed = 0;
+    m_search_overruns = 0;
+    m_prev_loss = 0;
     m_sss_done = 0;
     m_sss_found = 0;
     m_sss_cp = 0;
@@ -566,11 +587,12 @@ module tb_ctrl;
           A_IRQ_PENDING: data = m_irq_status & m_irq_enable;
           A_SEARCH_CTRL: data = 0;
           A_SEARCH_CFG: data = search_cfg();
-          A_SEARCH_STATUS: data = {29'd0, m_sss_done, m_pss_done, search_busy(in)};
+          A_SEARCH_STATUS:
+          data = {27'd0, m_failed, m_overrun, m_sss_done, m_pss_done, search_busy(in)};
           A_SSS_RESULT: data = (32'(m_sss_cell) << 16) | (32'(m_sss_cp) << 1) | 32'(m_sss_found);
           A_SSS_TIME: data = 32'(m_sss_time);
           A_SSS_METRIC: data = 32'(m_sss_metric);
-          A_SEARCH_OVERRUNS: data = 0;
+          A_SEARCH_OVERRUNS: data = 32'(m_search_overruns);
           default: error = 1;
         endcase
       end
@@ -643,6 +665,8 @@ module tb_ctrl;
     bit [CW-1:0] push_desc[NC];
     bit clear_counter[NC][6];
     bit clear_lane[LANES];
+    bit clear_overruns = 0;
+    bit start_refused = 0;
     bit [31:0] dummy_data;
     bit dummy_error;
 
@@ -672,6 +696,7 @@ module tb_ctrl;
               else if (ones[0]) begin
                 if (busy) error = 1;
                 else issue_start = 1;
+                start_refused = busy;
               end
             end
             A_SEARCH_CFG: begin
@@ -682,7 +707,7 @@ module tb_ctrl;
                 m_s_thresh = merged[23:16];
               end
             end
-            A_SEARCH_OVERRUNS: ;
+            A_SEARCH_OVERRUNS: clear_overruns = any;
             default: error = 1;
           endcase
         end
@@ -743,8 +768,12 @@ module tb_ctrl;
     end
 
     // search results, a start discards those of the same cycle
+    if (issue_start && (in.pss_done || in.sss_done || in.cand_valid)) cov_result_with_start++;
+    if (issue_start && in.pss_done && in.pss_failed) cov_failed_with_start++;
     if (issue_start) begin
       m_pss_done = 0;
+      m_overrun = 0;
+      m_failed = 0;
       m_sss_done = 0;
       m_sss_found = 0;
       m_sss_cp = 0;
@@ -753,6 +782,7 @@ module tb_ctrl;
     end else begin
       if (in.pss_done) begin
         m_pss_done = 1;
+        if (in.pss_failed) m_failed = 1;
         irq_set[I_PSS_DONE] = 1;
       end
       if (in.sss_done) begin
@@ -772,6 +802,20 @@ module tb_ctrl;
         m_cand_metric[in.cand_idx] = in.cand_metric;
       end
     end
+
+    // a loss in the cycle of a start is counted, but OVERRUN stays clear
+    if (issue_start && m_prev_loss) cov_loss_before_start++;
+    if (issue_start && in.pss_overrun) cov_loss_with_start++;
+    if (m_start && in.pss_overrun) cov_loss_after_start++;
+    if (start_refused && in.pss_overrun) cov_loss_with_refused_start++;
+    if (clear_overruns) m_search_overruns = 0;
+    if (clear_overruns && in.pss_overrun) cov_overruns_clear_with_loss++;
+    m_search_overruns = sat_add(m_search_overruns, in.pss_overrun);
+    if (in.pss_overrun) begin
+      irq_set[I_SEARCH_LOST] = 1;
+      if (!issue_start) m_overrun = 1;
+    end
+    m_prev_loss = in.pss_overrun;
     m_start = issue_start;
     m_abort = issue_abort;
 
@@ -784,6 +828,7 @@ module tb_ctrl;
     end
 
     // carriers
+    if (m_req.sum() with (int'(item)) > 1) cov_both_requests++;
     for (int c = 0; c < NC; c++) begin
       int base = 8 + 8 * c;
       bit live = m_in_en[c] && !drain[c];
@@ -799,6 +844,8 @@ module tb_ctrl;
       if (push_request[c] && m_req[c]) cov_push_with_decision++;
       if (drain[c] && m_req[c]) cov_drain_with_decision++;
       if (in.free[c] && m_req[c]) cov_free_with_decision++;
+      if (has_write && wc == c && m_req[c] && !drain[c] && !push_request[c])
+        cov_write_with_decision++;
 
       // subframe decision on the request of the previous cycle
       if (m_req[c] && live) begin
@@ -953,6 +1000,8 @@ module tb_ctrl;
     in.cand_metric = pss_cand_metric;
     in.pss_done = pss_done;
     in.pss_busy = pss_busy;
+    in.pss_overrun = pss_overrun;
+    in.pss_failed = pss_failed;
     in.sss_done = sss_done;
     in.sss_found = sss_found;
     in.sss_cell = sss_cell_id;
@@ -1080,7 +1129,11 @@ module tb_ctrl;
     bit [31:0] expect_data;
     bit expect_error;
     bit [1:0] expect_resp;
+    bit read_now;
+    bit [11:0] read_addr;
     has_write = 0;
+    read_now = 0;
+    read_addr = 0;
     waddr = 0;
     wword = 0;
     now_in = sample_inputs();
@@ -1102,6 +1155,8 @@ module tb_ctrl;
         end else begin
           bit [11:0] raddr;
           raddr = ar_queue.pop_front();
+          read_now = 1;
+          read_addr = raddr;
           model_read(raddr, prev_in, expect_data, expect_error);
           check(s_axil_rresp === (expect_error ? SLVERR : OKAY) && s_axil_rdata === expect_data,
                 $sformatf(
@@ -1122,6 +1177,7 @@ module tb_ctrl;
           has_write = 1;
           waddr = aw_queue.pop_front();
           wword = w_queue.pop_front();
+          if (read_now && read_addr[11:2] == waddr[11:2]) cov_read_with_write++;
         end
       end
       expect_resp = model_step(prev_in, has_write, waddr, wword[31:0], wword[35:32]);
@@ -2167,6 +2223,416 @@ module tb_ctrl;
     wr(A_IRQ_STATUS, 32'hFFFFFFFF);
   endtask
 
+  // inputs pulsed around the cycle in which a write is executed
+  typedef struct {
+    bit cand;
+    bit pss_done;
+    bit pss_failed;
+    bit sss_done;
+    bit loss;
+    bit slip;
+    bit sat;
+    bit request;
+  } pulses_t;
+
+  bit meet_grant;
+  bit meet_hit;
+  int meet_ctx;
+  bit [31:0] meet_read;
+
+  // pulses are high delta cycles after the cycle in which the write is executed. A request is
+  // raised one cycle earlier, because its decision is what meets the write. The register at
+  // watch is read in the first cycle that shows both outcomes.
+  task automatic write_meeting(bit [11:0] addr, bit [31:0] value, int delta, pulses_t p, int c,
+                               bit [1:0] expect_resp, string what, int sf = 0,
+                               bit [11:0] watch = 12'hFFF);
+    bit [1:0] r;
+    longint executed_at = -1;
+    longint pulse_at = -1;
+    longint read_at = -1;
+    int after = (delta > 0) ? delta : 0;
+    int lead = p.request ? 1 : 0;
+    int pulse_wait = 1 + delta - lead;
+    int write_wait = 0;
+    if (pulse_wait < 0) begin
+      write_wait = -pulse_wait;
+      pulse_wait = 0;
+    end
+    meet_grant = 0;
+    meet_hit = 0;
+    meet_ctx = 0;
+    fork
+      begin
+        wait_cycles(write_wait);
+        axi_write(addr, value, 4'hF, r, 0, 0);
+      end
+      begin
+        wait_cycles(pulse_wait);
+        @(posedge clk);
+        pss_cand_valid <= p.cand;
+        pss_done <= p.pss_done;
+        pss_failed <= p.pss_failed;
+        sss_done <= p.sss_done;
+        pss_overrun <= p.loss;
+        trk_slip[c] <= p.slip;
+        fft_sat[c] <= p.sat;
+        trk_sf_req[c] <= p.request;
+        trk_sf_num[c*4+:4] <= sf[3:0];
+        @(negedge clk);
+        pulse_at = cycle + lead;
+        @(posedge clk);
+        pss_cand_valid <= 0;
+        pss_done <= 0;
+        pss_failed <= 0;
+        sss_done <= 0;
+        pss_overrun <= 0;
+        trk_slip[c] <= 0;
+        fft_sat[c] <= 0;
+        trk_sf_req[c] <= 0;
+        if (p.request) begin
+          repeat (2) @(negedge clk);
+          meet_grant = ctx_grant_valid[c];
+          meet_hit = ctx_grant_hit[c];
+          meet_ctx = ctx_grant_ctx[c*2+:2];
+        end
+      end
+      begin
+        do @(negedge clk); while (!s_axil_bvalid);
+        executed_at = cycle - 1;
+      end
+      if (watch != 12'hFFF) begin
+        wait_cycles(1 + write_wait + after);
+        fork
+          begin
+            bit [1:0] read_resp;
+            axi_read(watch, meet_read, read_resp, 0);
+          end
+          begin
+            do @(negedge clk); while (!s_axil_rvalid);
+            read_at = cycle - 1;
+          end
+        join
+      end
+    join
+    if (watch != 12'hFFF)
+      check(read_at - executed_at == after + 1, $sformatf(
+            "%s: read %0d cycles after the executed write, meant %0d", what,
+            read_at - executed_at, after + 1));
+    check(r == expect_resp, $sformatf("%s: write 0x%03h = %08h answered %0d, expected %0d", what,
+                                      addr, value, r, expect_resp));
+    check(pulse_at - executed_at == delta, $sformatf(
+          "%s: pulse %0d cycles after the executed write, meant %0d", what,
+          pulse_at - executed_at, delta));
+    if (p.request) check(meet_grant, {what, ": grant two cycles after the request"});
+  endtask
+
+  task automatic lose_instant();
+    @(posedge clk);
+    pss_overrun <= 1;
+    @(posedge clk);
+    pss_overrun <= 0;
+  endtask
+
+  // finished search, interrupts cleared
+  task automatic finish_search(bit candidates, bit failed);
+    if (candidates) begin
+      for (int i = 0; i < 8; i++) begin
+        @(posedge clk);
+        pss_cand_valid <= 1;
+        pss_cand_idx <= i;
+        pss_cand_root <= i % 3;
+        pss_cand_fhyp <= (i + 1) % 3;
+        pss_cand_time <= 1000 + i;
+        pss_cand_metric <= 24'h100000 + i;
+      end
+    end
+    @(posedge clk);
+    pss_cand_valid <= 0;
+    pss_done <= 1;
+    pss_failed <= failed;
+    @(posedge clk);
+    pss_done <= 0;
+    pss_failed <= 0;
+    sss_done <= 1;
+    sss_found <= !failed;
+    sss_cell_id <= 77;
+    sss_cp_ext <= 0;
+    sss_frame_time <= 20000;
+    sss_metric <= 24'h00AAAA;
+    @(posedge clk);
+    sss_done <= 0;
+    wait_cycles(2);
+    wr(A_IRQ_STATUS, 32'hF);
+  endtask
+
+  // values of the results that meet a start
+  task automatic next_results();
+    @(posedge clk);
+    pss_cand_idx <= 5;
+    pss_cand_root <= 2;
+    pss_cand_fhyp <= 0;
+    pss_cand_time <= 150000;
+    pss_cand_metric <= 24'hFEDCBA;
+    sss_found <= 1;
+    sss_cp_ext <= 1;
+    sss_cell_id <= 409;
+    sss_frame_time <= 300001;
+    sss_metric <= 24'h123456;
+  endtask
+
+  task automatic expect_search(bit [4:0] status, bit [15:0] overruns, bit [3:0] irq_bits,
+                               string what);
+    rd_expect(A_SEARCH_STATUS, status, 32'hFFFFFFFF, {what, ": SEARCH_STATUS"});
+    rd_expect(A_SEARCH_OVERRUNS, overruns, 32'hFFFFFFFF, {what, ": SEARCH_OVERRUNS"});
+    rd_expect(A_IRQ_STATUS, irq_bits, 32'hF, {what, ": search interrupts"});
+  endtask
+
+  // SSS_TIME and SSS_METRIC are not cleared by a start, so they keep the values of
+  // finish_search unless a result of next_results was taken
+  task automatic expect_results(bit loaded, bit timed, string what);
+    for (int i = 0; i < 8; i++) begin
+      bit entry = loaded && i == 5;
+      rd_expect(A_CAND + 16 * i, entry ? 32'h21 : 0, 32'hFFFFFFFF,
+                $sformatf("%s: CAND_INFO[%0d]", what, i));
+      rd_expect(A_CAND + 16 * i + 4, entry ? 150000 : 0, 32'hFFFFFFFF,
+                $sformatf("%s: CAND_TIME[%0d]", what, i));
+      rd_expect(A_CAND + 16 * i + 8, entry ? 32'hFEDCBA : 0, 32'hFFFFFFFF,
+                $sformatf("%s: CAND_METRIC[%0d]", what, i));
+    end
+    rd_expect(A_SSS_RESULT, loaded ? (409 << 16) | 3 : 0, 32'hFFFFFFFF, {what, ": SSS_RESULT"});
+    rd_expect(A_SSS_TIME, timed ? 300001 : 20000, 32'hFFFFFFFF, {what, ": SSS_TIME"});
+    rd_expect(A_SSS_METRIC, timed ? 32'h123456 : 32'h00AAAA, 32'hFFFFFFFF,
+              {what, ": SSS_METRIC"});
+  endtask
+
+  // search inputs meeting a start
+  task automatic test_search_meeting();
+    pulses_t none = '{default: 0};
+    pulses_t results = none;
+    pulses_t failure = none;
+    pulses_t loss = none;
+    pulses_t every = none;
+    results.cand = 1;
+    results.pss_done = 1;
+    results.sss_done = 1;
+    failure.pss_done = 1;
+    failure.pss_failed = 1;
+    loss.loss = 1;
+    every = results;
+    every.loss = 1;
+    $display("test: search results and lost instants meeting a start");
+    wr(A_IRQ_ENABLE, 32'hF);
+    for (int delta = -1; delta <= 1; delta++) begin
+      string when = (delta < 0) ? "one cycle before the start" :
+          (delta == 0) ? "in the cycle of the start" : "one cycle after the start";
+
+      // results
+      wr(A_SEARCH_CTRL, 1);
+      wr(A_SEARCH_OVERRUNS, 0);
+      finish_search(1, 0);
+      next_results();
+      write_meeting(A_SEARCH_CTRL, 1, delta, results, 0, OKAY, {"results ", when}, 0,
+                    A_SEARCH_STATUS);
+      check(meet_read == ((delta > 0) ? 32'b00110 : 32'b00001),
+            $sformatf("results %s: SEARCH_STATUS %08h in the first cycle after both", when,
+                      meet_read));
+      wait_cycles(2);
+      expect_search((delta > 0) ? 5'b00110 : 5'b00000, 0, (delta != 0) ? 4'b0011 : 4'b0000,
+                    {"results ", when});
+      expect_results(delta > 0, delta != 0, {"results ", when});
+
+      // done of a failed search
+      wr(A_SEARCH_CTRL, 1);
+      finish_search(0, 1);
+      rd_expect(A_SEARCH_STATUS, 5'b10110, 32'hFFFFFFFF, "failed search before the start");
+      write_meeting(A_SEARCH_CTRL, 1, delta, failure, 0, OKAY, {"failed search ", when}, 0,
+                    A_SEARCH_STATUS);
+      check(meet_read == ((delta > 0) ? 32'b10010 : 32'b00001),
+            $sformatf("failed search %s: SEARCH_STATUS %08h in the first cycle after both", when,
+                      meet_read));
+      wait_cycles(2);
+      expect_search((delta > 0) ? 5'b10010 : 5'b00000, 0, (delta != 0) ? 4'b0010 : 4'b0000,
+                    {"failed search ", when});
+
+      // lost instant, after an earlier loss has set OVERRUN
+      wr(A_SEARCH_CTRL, 1);
+      lose_instant();
+      wr(A_IRQ_STATUS, 32'hF);
+      rd_expect(A_SEARCH_STATUS, 5'b01000, 32'hFFFFFFFF, "loss before the start");
+      write_meeting(A_SEARCH_CTRL, 1, delta, loss, 0, OKAY, {"lost instant ", when}, 0,
+                    A_SEARCH_STATUS);
+      check(meet_read == ((delta > 0) ? 32'b01000 : 32'b00001),
+            $sformatf("lost instant %s: SEARCH_STATUS %08h in the first cycle after both", when,
+                      meet_read));
+      wait_cycles(2);
+      expect_search((delta > 0) ? 5'b01000 : 5'b00000, 2, 4'b1000, {"lost instant ", when});
+    end
+
+    // a start refused while the PSS searcher is busy discards nothing
+    wr(A_SEARCH_CTRL, 1);
+    wr(A_SEARCH_OVERRUNS, 0);
+    wr(A_IRQ_STATUS, 32'hF);
+    @(posedge clk);
+    pss_busy <= 1;
+    next_results();
+    write_meeting(A_SEARCH_CTRL, 1, 0, every, 0, SLVERR, "start refused while busy");
+    @(posedge clk);
+    pss_busy <= 0;
+    wait_cycles(2);
+    expect_search(5'b01110, 1, 4'b1011, "start refused while busy");
+    expect_results(1, 1, "start refused while busy");
+
+    // start with abort: the start is ignored
+    wr(A_SEARCH_CTRL, 1);
+    wr(A_SEARCH_OVERRUNS, 0);
+    wr(A_IRQ_STATUS, 32'hF);
+    next_results();
+    write_meeting(A_SEARCH_CTRL, 3, 0, every, 0, OKAY, "start with abort");
+    wait_cycles(2);
+    expect_search(5'b01110, 1, 4'b1011, "start with abort");
+    expect_results(1, 1, "start with abort");
+
+    // clearing SEARCH_OVERRUNS around a loss
+    for (int delta = -1; delta <= 1; delta++) begin
+      wr(A_SEARCH_CTRL, 1);
+      wr(A_SEARCH_OVERRUNS, 0);
+      repeat (3) lose_instant();
+      wr(A_IRQ_STATUS, 32'hF);
+      write_meeting(A_SEARCH_OVERRUNS, 0, delta, loss, 0, OKAY,
+                    $sformatf("SEARCH_OVERRUNS clear, loss at %0d", delta), 0, A_SEARCH_OVERRUNS);
+      check(meet_read == ((delta >= 0) ? 1 : 0), $sformatf(
+            "SEARCH_OVERRUNS clear, loss at %0d: %0d in the first cycle after both", delta,
+            meet_read));
+      wait_cycles(2);
+      expect_search(5'b01000, (delta >= 0) ? 1 : 0, 4'b1000,
+                    $sformatf("SEARCH_OVERRUNS clear, loss at %0d", delta));
+    end
+
+    wr(A_SEARCH_CTRL, 1);
+    wr(A_SEARCH_OVERRUNS, 0);
+    wr(A_IRQ_STATUS, 32'hFFFFFFFF);
+    wr(A_IRQ_ENABLE, 0);
+  endtask
+
+  // carrier counters cleared around their events
+  task automatic test_counter_clear_meeting();
+    int c = NC - 1;
+    pulses_t none = '{default: 0};
+    pulses_t slip = none;
+    pulses_t sat = none;
+    pulses_t request = none;
+    bit hit;
+    int ctx;
+    slip.slip = 1;
+    sat.sat = 1;
+    request.request = 1;
+    $display("test: counter clears meeting their events on carrier %0d", c);
+    enable_carrier(c);
+    for (int delta = -1; delta <= 1; delta++) begin
+      string what;
+      wr(creg(c, O_TRK_SLIPS), 0);
+      wr(creg(c, O_FFT_SAT), 0);
+      wr(creg(c, O_CNT_UNDERRUN), 0);
+      repeat (2) begin
+        @(posedge clk);
+        trk_slip[c] <= 1;
+        fft_sat[c]  <= 1;
+        @(posedge clk);
+        trk_slip[c] <= 0;
+        fft_sat[c]  <= 0;
+      end
+      request_and_grant(c, 4, hit, ctx);
+      request_and_grant(c, 5, hit, ctx);
+
+      what = $sformatf("TRK_SLIPS clear, slip at %0d", delta);
+      write_meeting(creg(c, O_TRK_SLIPS), 0, delta, slip, c, OKAY, what, 0, creg(c, O_TRK_SLIPS));
+      check(meet_read == ((delta >= 0) ? 1 : 0), {what, ": first cycle after both"});
+      rd_expect(creg(c, O_TRK_SLIPS), (delta >= 0) ? 1 : 0, 32'hFFFFFFFF, what);
+
+      what = $sformatf("FFT_SAT clear, saturated symbol at %0d", delta);
+      write_meeting(creg(c, O_FFT_SAT), 0, delta, sat, c, OKAY, what, 0, creg(c, O_FFT_SAT));
+      check(meet_read == ((delta >= 0) ? 1 : 0), {what, ": first cycle after both"});
+      rd_expect(creg(c, O_FFT_SAT), (delta >= 0) ? 1 : 0, 32'hFFFFFFFF, what);
+
+      what = $sformatf("CNT_UNDERRUN clear, decision at %0d", delta);
+      write_meeting(creg(c, O_CNT_UNDERRUN), 0, delta, request, c, OKAY, what, 6,
+                    creg(c, O_CNT_UNDERRUN));
+      check(meet_read == ((delta >= 0) ? 1 : 0), {what, ": first cycle after both"});
+      check(!meet_hit, {what, ": empty queue skips"});
+      rd_expect(creg(c, O_CNT_UNDERRUN), (delta >= 0) ? 1 : 0, 32'hFFFFFFFF, what);
+    end
+    drain_carrier(c);
+    wr(A_IRQ_STATUS, 32'hFFFFFFFF);
+  endtask
+
+  // register writes other than a drain, and a staging write, in the decision cycle
+  task automatic test_write_in_decision();
+    int c = NC - 1;
+    pulses_t request = '{default: 0};
+    bit [11:0] addresses[4];
+    bit [31:0] values[4];
+    string names[4] = '{"DESC_CFG0", "CNT_LATE", "CTRL clearing RX_EN", "CELL_CFG"};
+    request.request = 1;
+    addresses = '{creg(c, O_DESC_CFG0), creg(c, O_CNT_LATE), creg(c, O_CTRL), creg(c, O_CELL_CFG)};
+    values = '{{1'b0, desc_cfg(9, 12)}, 0, 1, 32'h0005_31F7};
+    $display("test: register writes in the decision cycle on carrier %0d", c);
+    stage_rb(c, 100'h5);
+    enable_carrier(c);
+    for (int k = 0; k < 4; k++) begin
+      string what = {names[k], " write in the decision cycle"};
+      push(c, desc_cfg(k));
+      write_meeting(addresses[k], values[k], 0, request, c, OKAY, what, k);
+      check(meet_hit && meet_ctx == k, $sformatf("%s: hit %0d context %0d, expected context %0d",
+                                                 what, meet_hit, meet_ctx, k));
+      check(ctx_table[(c*NCTX+k)*CW+:31] == desc_cfg(k) && ctx_table[(c*NCTX+k)*CW+33+:100] == 5,
+            {what, ": the context holds the pushed descriptor"});
+    end
+    rd_expect(creg(c, O_CTRL), 1, 32'hFFFFFFFF, "CTRL after the decision writes");
+    rd_expect(creg(c, O_STATUS), 32'h0F00, 32'h0F70, "four contexts in use, queue empty");
+    drain_carrier(c);
+    wr(creg(c, O_CELL_CFG), 32'h0005_0000);
+    wr(A_IRQ_STATUS, 32'hFFFFFFFF);
+  endtask
+
+  // requests of both carriers in one cycle, each decided on its own queue
+  task automatic test_both_requests();
+    bit hit[2];
+    int ctx[2];
+    $display("test: requests of both carriers in the same cycle");
+    for (int c = 0; c < 2; c++) begin
+      wr(creg(c, O_CNT_LATE), 0);
+      wr(creg(c, O_CNT_UNDERRUN), 0);
+      enable_carrier(c);
+    end
+    push(0, desc_cfg(3));
+    push(1, desc_cfg(3));
+    push(1, desc_cfg(4));
+    for (int round = 0; round < 2; round++) begin
+      @(posedge clk);
+      trk_sf_req <= '1;
+      trk_sf_num <= {NC{4'(3 + round)}};
+      @(posedge clk);
+      trk_sf_req <= '0;
+      repeat (2) @(negedge clk);
+      for (int c = 0; c < 2; c++) begin
+        check(ctx_grant_valid[c], $sformatf("round %0d: grant of carrier %0d", round, c));
+        hit[c] = ctx_grant_hit[c];
+        ctx[c] = ctx_grant_ctx[c*2+:2];
+      end
+      if (round == 0) begin
+        check(hit[0] && ctx[0] == 0 && hit[1] && ctx[1] == 0,
+              "subframe 3 on both carriers takes context 0 of each");
+      end else begin
+        check(!hit[0] && hit[1] && ctx[1] == 1,
+              "subframe 4: carrier 0 finds no descriptor, carrier 1 takes context 1");
+      end
+    end
+    rd_expect(creg(0, O_CNT_UNDERRUN), 1, 32'hFFFFFFFF, "carrier 0 underrun");
+    rd_expect(creg(1, O_CNT_UNDERRUN), 0, 32'hFFFFFFFF, "carrier 1 no underrun");
+    for (int c = 0; c < 2; c++) drain_carrier(c);
+    wr(A_IRQ_STATUS, 32'hFFFFFFFF);
+  endtask
+
   task automatic test_readback();
     $display("test: tracking and measurement readback");
     noise_enable = 1;
@@ -2263,6 +2729,7 @@ module tb_ctrl;
           pss_cand_root <= $urandom;
           pss_cand_fhyp <= $urandom;
           pss_done <= $urandom_range(0, 5) == 0;
+          pss_overrun <= $urandom_range(0, 3) == 0;
           sss_done <= $urandom_range(0, 5) == 0;
           sss_found <= $urandom;
           sss_cell_id <= $urandom_range(0, 503);
@@ -2272,6 +2739,7 @@ module tb_ctrl;
           @(posedge clk);
           pss_cand_valid <= 0;
           pss_done <= 0;
+          pss_overrun <= 0;
           sss_done <= 0;
         end
       end
@@ -2310,6 +2778,7 @@ module tb_ctrl;
       sss_busy <= 0;
       pss_cand_valid <= 0;
       pss_done <= 0;
+      pss_overrun <= 0;
       sss_done <= 0;
       repeat ($urandom_range(0, 3)) @(posedge clk);
       // address and data presented in the first cycle after reset
@@ -2347,17 +2816,20 @@ module tb_ctrl;
     wr(creg(0, O_TRK_SLIPS), 0);
     wr(creg(0, O_FFT_SAT), 0);
     wr(A_LANE, 0);
+    wr(A_SEARCH_OVERRUNS, 0);
     @(posedge clk);
     trk_sf_req[0] <= 1;
     trk_sf_num[3:0] <= 4'd0;
     trk_slip[0] <= 1;
     fft_sat[0] <= 1;
     fe_overflow[0] <= 1;
+    pss_overrun <= 1;
     repeat (65540) @(posedge clk);
     trk_sf_req[0] <= 0;
     trk_slip[0] <= 0;
     fft_sat[0] <= 0;
     fe_overflow[0] <= 0;
+    pss_overrun <= 0;
     wait_cycles(4);
     rd_expect(creg(0, O_CNT_UNDERRUN), 32'hFFFF, 32'hFFFFFFFF, "underrun count saturates");
     rd_expect(creg(0, O_TRK_SLIPS), 32'hFFFF, 32'hFFFFFFFF, "slip count saturates");
@@ -2365,6 +2837,9 @@ module tb_ctrl;
     wr(creg(0, O_FFT_SAT), 32'h1, OKAY, "FFT_SAT clears on a write");
     rd_expect(creg(0, O_FFT_SAT), 0, 32'hFFFFFFFF, "FFT saturation count cleared");
     rd_expect(A_LANE, 32'hFFFF_0000, 32'hFFFF_0000, "overflow count saturates");
+    rd_expect(A_SEARCH_OVERRUNS, 32'hFFFF, 32'hFFFFFFFF, "lost instant count saturates");
+    wr(A_SEARCH_OVERRUNS, 0);
+    rd_expect(A_SEARCH_OVERRUNS, 0, 32'hFFFFFFFF, "lost instant count cleared");
     wr(creg(0, O_CNT_UNDERRUN), 0);
     rd_expect(creg(0, O_CNT_UNDERRUN), 0, 32'hFFFFFFFF, "underrun count cleared");
     drain_carrier(0);
@@ -2381,6 +2856,15 @@ module tb_ctrl;
     check(cov_clear_with_event > 0, "covered: counter clear in the cycle of an event");
     check(cov_drain_with_decision > 0, "covered: drain in the decision cycle");
     check(cov_free_with_decision > 0, "covered: context free in the decision cycle");
+    check(cov_result_with_start > 0, "covered: search result in the cycle of a start");
+    check(cov_failed_with_start > 0, "covered: failed search's done in the cycle of a start");
+    check(cov_loss_before_start > 0 && cov_loss_with_start > 0 && cov_loss_after_start > 0,
+          "covered: lost instant before, in and after the cycle of a start");
+    check(cov_loss_with_refused_start > 0, "covered: lost instant in the cycle of a refused start");
+    check(cov_overruns_clear_with_loss > 0, "covered: SEARCH_OVERRUNS clear in the cycle of a loss");
+    check(cov_write_with_decision > 0, "covered: register write in the decision cycle");
+    check(cov_read_with_write > 0, "covered: read and write of a register in one cycle");
+    if (NC > 1) check(cov_both_requests > 0, "covered: requests of both carriers in one cycle");
     check(cov_late_drops > 0 && cov_no_context > 0 && cov_ahead > 0 && cov_hits > 0,
           "covered: late, no context, ahead and hit outcomes");
     check(reads_checked > 1000 && writes_checked > 1000, "model compared reads and writes");
@@ -2389,6 +2873,11 @@ module tb_ctrl;
         cov_push_with_req, cov_push_with_req_empty, cov_push_with_decision, cov_push_full_with_pop,
         cov_w1c_with_set, cov_clear_with_event, cov_drain_with_decision, cov_free_with_decision,
         cov_late_drops, cov_no_context, cov_ahead, cov_hits, reads_checked, writes_checked);
+    $display(
+        "coverage: result+start %0d, failed+start %0d, loss before/in/after start %0d/%0d/%0d, loss+refused start %0d, overruns clear+loss %0d, write+decision %0d, read+write %0d, both requests %0d",
+        cov_result_with_start, cov_failed_with_start, cov_loss_before_start, cov_loss_with_start,
+        cov_loss_after_start, cov_loss_with_refused_start, cov_overruns_clear_with_loss,
+        cov_write_with_decision, cov_read_with_write, cov_both_requests);
   endtask
 
   initial begin
@@ -2411,6 +2900,10 @@ module tb_ctrl;
     end
     test_interrupts();
     test_search();
+    test_search_meeting();
+    test_counter_clear_meeting();
+    test_write_in_decision();
+    if (NC > 1) test_both_requests();
     test_readback();
     test_saturation();
     random_traffic(20000);
