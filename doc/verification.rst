@@ -233,8 +233,13 @@ eq_rate_unit\*    (unit)  ``eq_rate_unit`` (four antennas, four layers) and
                           latency at the equalizer's ports (Equalizer, section Rates and
                           ordering)
 ctrl_large        (unit)  the control unit alone with the large build's parameters against a
-                          cycle-level reference model (Control unit, section Testbench)
-ctrl_small        (unit)  the same with the small build's parameters
+                          cycle-level reference model. Every row of the table of concurrent
+                          requests of the external interface is driven in the cycle that it
+                          names, its outcome is read back, and a cover counter of the row must
+                          be hit (Control unit, section Testbench). No other test reads
+                          ``SEARCH_OVERRUNS`` or the ``OVERRUN`` and ``FAILED`` bits
+ctrl_small        (unit)  the same with the small build's parameters, without the row of
+                          requests of both carriers
 model_selftest    (C)     the stand-alone checks of the C model (``mqr_model_selftest.c``,
                           section Reference model)
 basic_single      small   timing loaded directly, single port, QPSK to 256QAM, one partial

@@ -214,8 +214,10 @@ cycle-level reference model written from the external interface and this
 section. The model steps each cycle from the sampled inputs and the write
 whose response starts in the next cycle, and compares every read, every
 write response and, every cycle, every configuration output, grant,
-context table entry, search pulse and ``irq``. Directed tests cover reset
-values and every register, byte strobes, unmapped and read-only addresses,
+context table entry, search pulse and ``irq``. It counts lost instants in
+``SEARCH_OVERRUNS`` and keeps the ``OVERRUN`` and ``FAILED`` bits. Directed
+tests cover reset values and every register, byte strobes, unmapped and
+read-only addresses,
 the three channel orders with backpressure, 56 descriptor validation cases
 with expected results taken from the validation table plus random
 descriptors, a late push followed by on-time pushes, TDD configuration 1 with
@@ -227,6 +229,41 @@ saturation at 65535, random traffic, and reset under random traffic followed by 
 the first cycle after reset. Coverage counters of the meeting cases must all
 be hit, and a cycle watchdog ends a hung run as a failure. The test prints
 ``N passed, M failed`` and fails on any failed check or assertion.
+
+Every row of the table of concurrent requests in the external interface is
+met in the bench, and a cover counter of each row must be hit. The tests
+below read their outcomes back against values written from the
+specification, not only from the model. A start is executed in the cycle of
+its write, as every write is, so these tests place their pulses relative to
+that cycle and check their distance from it, taken from the rise of
+``s_axil_bvalid``.
+
+================================== =====================================================
+test                               inputs met
+================================== =====================================================
+``test_search_meeting``            candidates with ``pss_done`` and ``sss_done``, the
+                                   ``pss_done`` of a failed search and a lost instant,
+                                   each one cycle before, in and one cycle after the
+                                   cycle of a start, the same inputs in the cycle of a
+                                   start refused while busy and of a start written with
+                                   an abort, and a lost instant around a clear of
+                                   ``SEARCH_OVERRUNS``
+``test_counter_clear_meeting``     a slip, a saturated symbol and an underrun decision
+                                   one cycle before, in and one cycle after a clear of
+                                   ``TRK_SLIPS``, ``FFT_SAT`` and ``CNT_UNDERRUN``
+``test_write_in_decision``         writes of ``DESC_CFG0``, ``CNT_LATE``, ``CTRL``
+                                   clearing ``RX_EN`` and ``CELL_CFG`` in the decision
+                                   cycle of a matching request
+``test_both_requests``             requests of both carriers in one cycle, one matching
+                                   on each, then one underrun beside one match (large
+                                   build only)
+================================== =====================================================
+
+The remaining rows are met by the directed tests listed above and by the
+random traffic. A read and a write of one register executed in one cycle come
+from the channel order test and the random traffic. By the searchers' own specifications a start cannot
+meet a search result at the top level, because each searcher holds its busy
+flag up to its done pulse and a start is refused while a searcher is busy.
 
 The output comparison skips the first cycle in which ``rst_n`` is low,
 because a write executed in the cycle before has its response cut off by the
