@@ -371,8 +371,11 @@ without failing it.
 - The SSS detector clamps its group statistic Zs at 2^29, which no input can
   reach because |Z| stays below 2^27, so the clamp is specified but never
   taken, and its branch is excluded from coverage with that reason.
-- A search start that meets a reported loss or a result in the same cycle
-  is specified in `doc/interface.rst`, but no test drives it.
+- A search start that meets a lost instant or a search result is checked
+  only at the control unit's ports (`ctrl_large`, `ctrl_small`). No
+  top-level or search test reads `SEARCH_OVERRUNS` or the `OVERRUN` and
+  `FAILED` bits of `SEARCH_STATUS`, although `overflow` loses instants at
+  the PSS searcher.
 
 Not built yet, and so not claimed above: reception at bandwidths other than
 20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
