@@ -396,6 +396,11 @@ module tb_ctrl;
   int cov_clear_with_event = 0;
   int cov_drain_with_decision = 0;
   int cov_free_with_decision = 0;
+  int cov_lane_clear_with_overflow = 0;
+  int cov_start_while_busy = 0;
+  int cov_start_with_abort = 0;
+  int cov_abort_while_idle = 0;
+  int cov_staging_after_push = 0;
   int cov_result_with_start = 0;
   int cov_failed_with_start = 0;
   int cov_loss_before_start = 0;
@@ -692,6 +697,9 @@ module tb_ctrl;
             A_IRQ_STATUS: irq_clear = ones;
             A_IRQ_ENABLE: m_irq_enable = merged & irq_implemented();
             A_SEARCH_CTRL: begin
+              if (ones[1] && ones[0]) cov_start_with_abort++;
+              if (ones[1] && !busy) cov_abort_while_idle++;
+              if (ones[0] && !ones[1] && busy) cov_start_while_busy++;
               if (ones[1]) issue_abort = 1;
               else if (ones[0]) begin
                 if (busy) error = 1;
@@ -713,6 +721,8 @@ module tb_ctrl;
         end
       end else if (wc >= 0) begin
         o = a - (A_CARRIER + 12'h200 * wc);
+        if (o >= O_DESC_CFG0 && o <= O_DESC_RB0 + 12 && m_queue[wc].size() > 0)
+          cov_staging_after_push++;
         case (o)
           O_CTRL: begin
             if (merged[0] && !m_in_en[wc] && !m_idle[wc]) error = 1;
@@ -824,7 +834,7 @@ module tb_ctrl;
     for (int l = 0; l < LANES; l++) begin
       if (clear_lane[l]) m_overflows[l] = 0;
       m_overflows[l] = sat_add(m_overflows[l], in.overflow[l]);
-      if (clear_lane[l] && in.overflow[l]) cov_clear_with_event++;
+      if (clear_lane[l] && in.overflow[l]) cov_lane_clear_with_overflow++;
     end
 
     // carriers
@@ -2854,6 +2864,11 @@ module tb_ctrl;
     check(cov_push_full_with_pop > 0, "covered: push into a full queue while it pops");
     check(cov_w1c_with_set > 0, "covered: W1C in the cycle its bit is set");
     check(cov_clear_with_event > 0, "covered: counter clear in the cycle of an event");
+    check(cov_lane_clear_with_overflow > 0, "covered: lane count clear in the cycle of an overflow");
+    check(cov_start_while_busy > 0, "covered: start while a search is busy");
+    check(cov_start_with_abort > 0, "covered: start and abort in one write");
+    check(cov_abort_while_idle > 0, "covered: abort while no search is busy");
+    check(cov_staging_after_push > 0, "covered: staging write with a pushed descriptor queued");
     check(cov_drain_with_decision > 0, "covered: drain in the decision cycle");
     check(cov_free_with_decision > 0, "covered: context free in the decision cycle");
     check(cov_result_with_start > 0, "covered: search result in the cycle of a start");
@@ -2874,8 +2889,9 @@ module tb_ctrl;
         cov_w1c_with_set, cov_clear_with_event, cov_drain_with_decision, cov_free_with_decision,
         cov_late_drops, cov_no_context, cov_ahead, cov_hits, reads_checked, writes_checked);
     $display(
-        "coverage: result+start %0d, failed+start %0d, loss before/in/after start %0d/%0d/%0d, loss+refused start %0d, overruns clear+loss %0d, write+decision %0d, read+write %0d, both requests %0d",
-        cov_result_with_start, cov_failed_with_start, cov_loss_before_start, cov_loss_with_start,
+        "coverage: lane clear+overflow %0d, start+busy %0d, start+abort %0d, abort idle %0d, staging+queued %0d, result+start %0d, failed+start %0d, loss before/in/after start %0d/%0d/%0d, loss+refused start %0d, overruns clear+loss %0d, write+decision %0d, read+write %0d, both requests %0d",
+        cov_lane_clear_with_overflow, cov_start_while_busy, cov_start_with_abort,
+        cov_abort_while_idle, cov_staging_after_push, cov_result_with_start, cov_failed_with_start, cov_loss_before_start, cov_loss_with_start,
         cov_loss_after_start, cov_loss_with_refused_start, cov_overruns_clear_with_loss,
         cov_write_with_decision, cov_read_with_write, cov_both_requests);
   endtask
