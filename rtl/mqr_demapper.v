@@ -259,8 +259,8 @@ module mqr_demapper #(
     end
   end
 
-  // products from -2^15 to 2^15 - 1 round to 0. The flags are taken from the
-  // product bits, not from the sum, to keep them off the rounding adder's path
+  // products from -2^15 to 2^15 - 1 round to 0. their flags are taken from
+  // the product bits, not from the sum, to keep them off the rounding adder
   reg [7:0] small_positive;
   reg [7:0] small_negative;
   reg [7:0] product_zero;

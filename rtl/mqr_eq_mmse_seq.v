@@ -41,7 +41,6 @@ module mqr_eq_mmse_seq #(
   localparam [COUNT_W-1:0] LAST_ITEM_WIDE = ITEMS_WIDE_INT[COUNT_W-1:0];
   localparam integer MAX_ANT = `MQR_MAX_ANTENNAS;
 
-
   // open-loop precoder index, d = i mod layers and k = floor(i / layers) mod 4
   reg [1:0] cdd_d_reg;
   reg [1:0] cdd_k_reg;

@@ -105,10 +105,9 @@ module mqr_eq_scale #(
   localparam [5:0] D_TOP = D_TOP_INT[5:0];
   wire [D_W+15:0] d_up = {t1_d_reg, 16'd0} << (D_TOP - t1_kd_reg);
 
-  // Dn rounded to 16 bits: the 17 bits from the leading one down, plus one,
-  // halved. When all 17 are ones the carry moves the leading one up a place
-  // (dn_carry), Dn is 2^15 and kD counts one more. A D of 16 bits or fewer
-  // has a 0 below its top 16 bits and stays exact.
+  // dn is the 17 bits from the leading one down, plus one, halved. when all
+  // 17 are ones the carry moves the leading one up a place, so dn is 2^15
+  // and kd counts one more. a d of 16 bits or fewer stays exact.
   wire [16:0] d_top17 = d_up[D_W-1+:17];
   wire dn_carry = &d_top17;
   wire [16:0] dn_sum = {1'b0, d_top17[16:1]} + {16'd0, d_top17[0]};
@@ -249,8 +248,6 @@ module mqr_eq_scale #(
       end
     end
   endfunction
-
-
 
   function automatic [SINR_W-1:0] sinr_round;
     input [34:0] half;
