@@ -594,7 +594,7 @@ module mqr_crs_est #(
           .noise_wr_slot(publish_slot),
           .noise_wr_value(publish_noise),
           .rd_en(est_rd_en[c]),
-          .rd_addr       (est_rd_addr[c*(`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W)+:`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W]),
+          .rd_addr(est_rd_addr[c*(`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W)+:`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W]),
           .rd_data(est_rd_data[c*NA*RE_W+:NA*RE_W]),
           .rd_exp_reg(est_rd_exp[c*NA*EXP_W+:NA*EXP_W]),
           .rd_noise_reg(est_rd_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W])

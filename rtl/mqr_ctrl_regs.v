@@ -170,7 +170,6 @@ module mqr_ctrl_regs #(
   wire                            search_busy;
   wire    [                  2:0] lane_index;
 
-
   integer                         c;
   integer                         l;
 
@@ -314,25 +313,25 @@ module mqr_ctrl_regs #(
   // search results, a start discards results of the same cycle
   always @(posedge clk) begin
     if (!rst_n) begin
-      pss_done_reg    <= 1'b0;
+      pss_done_reg       <= 1'b0;
       search_overrun_reg <= 1'b0;
-      search_failed_reg <= 1'b0;
-      sss_done_reg    <= 1'b0;
-      sss_found_reg   <= 1'b0;
-      sss_cp_ext_reg  <= 1'b0;
-      sss_cell_id_reg <= {`MQR_CELL_ID_W{1'b0}};
-      sss_time_reg    <= {`MQR_TIME_W{1'b0}};
-      sss_metric_reg  <= {`MQR_METRIC_W{1'b0}};
-      cand_valid_reg  <= {`MQR_NUM_CAND{1'b0}};
+      search_failed_reg  <= 1'b0;
+      sss_done_reg       <= 1'b0;
+      sss_found_reg      <= 1'b0;
+      sss_cp_ext_reg     <= 1'b0;
+      sss_cell_id_reg    <= {`MQR_CELL_ID_W{1'b0}};
+      sss_time_reg       <= {`MQR_TIME_W{1'b0}};
+      sss_metric_reg     <= {`MQR_METRIC_W{1'b0}};
+      cand_valid_reg     <= {`MQR_NUM_CAND{1'b0}};
     end else if (issue_start) begin
-      pss_done_reg    <= 1'b0;
+      pss_done_reg       <= 1'b0;
       search_overrun_reg <= 1'b0;
-      search_failed_reg <= 1'b0;
-      sss_done_reg    <= 1'b0;
-      sss_found_reg   <= 1'b0;
-      sss_cp_ext_reg  <= 1'b0;
-      sss_cell_id_reg <= {`MQR_CELL_ID_W{1'b0}};
-      cand_valid_reg  <= {`MQR_NUM_CAND{1'b0}};
+      search_failed_reg  <= 1'b0;
+      sss_done_reg       <= 1'b0;
+      sss_found_reg      <= 1'b0;
+      sss_cp_ext_reg     <= 1'b0;
+      sss_cell_id_reg    <= {`MQR_CELL_ID_W{1'b0}};
+      cand_valid_reg     <= {`MQR_NUM_CAND{1'b0}};
     end else begin
       if (pss_done) begin
         pss_done_reg <= 1'b1;
