@@ -419,9 +419,9 @@ module mqr_crs_est #(
   wire [IDX_W-1:0] prev_wr_m;
   wire [RE_W-1:0] prev_wr_data;
 
-  // Each scratch bank is written while it fills and read only by the pass,
-  // which starts after its last write and releases it when done, so one
-  // single-port array per bank and port parity serves both.
+  // one single-port array per bank and port parity serves both sides,
+  // because a bank is written while it fills and the pass reads it only
+  // after its last write, releasing it when done
   wire [SCRATCH_BANKS*2*RE_W-1:0] scratch_rdata;
   wire [SCRATCH_BANKS-1:0] scratch_read;
   wire [SCRATCH_BANKS-1:0] scratch_write;

@@ -25,9 +25,9 @@ module mqr_crs_prev #(
   localparam integer ADDR_W = LANE_W + PAIR_W;
   localparam integer MACRO_256X128 = 5;
 
-  // A word holds estimates m and m + 1 (m even). The pass reads one m per
-  // cycle and writes it one cycle later, so the array is read in the cycles
-  // of an even read m and written in the cycles of an odd one.
+  // a word holds estimates m and m + 1 (m even), and the pass writes each m
+  // one cycle after reading it, so the array is read in the cycles of an
+  // even read m and written in the cycles of an odd one
   wire read_word = rd_en && !rd_m[0];
   wire [ADDR_W-1:0] read_addr = {rd_lane, rd_m[IDX_W-1:1]};
 
