@@ -419,9 +419,9 @@ module mqr_crs_est #(
   wire [IDX_W-1:0] prev_wr_m;
   wire [RE_W-1:0] prev_wr_data;
 
-  // Each scratch bank is written while it fills and read only by the pass,
-  // which starts after its last write and releases it when done, so one
-  // single-port array per bank and port parity serves both.
+  // one single-port array per bank and port parity serves both sides,
+  // because a bank is written while it fills and the pass reads it only
+  // after its last write, releasing it when done
   wire [SCRATCH_BANKS*2*RE_W-1:0] scratch_rdata;
   wire [SCRATCH_BANKS-1:0] scratch_read;
   wire [SCRATCH_BANKS-1:0] scratch_write;
@@ -594,7 +594,7 @@ module mqr_crs_est #(
           .noise_wr_slot(publish_slot),
           .noise_wr_value(publish_noise),
           .rd_en(est_rd_en[c]),
-          .rd_addr       (est_rd_addr[c*(`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W)+:`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W]),
+          .rd_addr(est_rd_addr[c*(`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W)+:`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W]),
           .rd_data(est_rd_data[c*NA*RE_W+:NA*RE_W]),
           .rd_exp_reg(est_rd_exp[c*NA*EXP_W+:NA*EXP_W]),
           .rd_noise_reg(est_rd_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W])
