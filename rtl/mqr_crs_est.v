@@ -56,7 +56,7 @@ module mqr_crs_est #(
   localparam integer IN_W = TAG_W + 1 + `MQR_PORT_W + IDX_W + RE_W;
   localparam integer IN_COUNT_W = 6;
   localparam integer SEQ_LEN = 448;
-  localparam integer SEQ_ID_W = `MQR_CARRIER_W + `MQR_SF_W + `MQR_SYM_W + 1;
+  localparam integer SEQ_ID_W = `MQR_CELL_ID_W + `MQR_CARRIER_W + `MQR_SF_W + `MQR_SYM_W + 1;
   localparam integer SYM_ID_W = `MQR_CARRIER_W + `MQR_ANT_W + `MQR_CTX_W + `MQR_SYM_W + 1;
   localparam integer NRB_W = 7;
 
@@ -157,7 +157,12 @@ module mqr_crs_est #(
   wire [`MQR_EST_SLOT_W-1:0] head_slot1 = {
     head_ctx_sel[0], (head_sym >= (head_cp_ext ? 4'd7 : 4'd8))
   };
-  wire [SEQ_ID_W-1:0] head_seq_id = {head_carrier, `MQR_TAG_SF(head_tag), head_sym, head_cp_ext};
+  wire [`MQR_CELL_ID_W-1:0] head_cell_id = cfg_cell_id[carrier_slot(NC, head_carrier)*`MQR_CELL_ID_W+:`MQR_CELL_ID_W];
+
+  // The key of the kept sequence holds the cell ID, because a carrier stopped
+  // and started again under a new cell ID can resume at the same subframe and
+  // symbol as the sequence last generated.
+  wire [SEQ_ID_W-1:0] head_seq_id = {head_cell_id, head_carrier, `MQR_TAG_SF(head_tag), head_sym, head_cp_ext};
   wire [SYM_ID_W-1:0] head_sym_id = {
     head_carrier, `MQR_TAG_ANT(head_tag), head_ctx_sel, head_sym, `MQR_TAG_EPOCH(head_tag)
   };
@@ -179,7 +184,7 @@ module mqr_crs_est #(
       .clk    (clk),
       .rst_n  (rst_n),
       .start  (gold_start),
-      .cell_id(cfg_cell_id[carrier_slot(NC, head_carrier)*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]),
+      .cell_id(head_cell_id),
       .sf     (`MQR_TAG_SF(head_tag)),
       .sym    (head_sym),
       .cp_ext (head_cp_ext),
@@ -299,21 +304,19 @@ module mqr_crs_est #(
   );
 
   // carriers inside the least squares pipeline
-  reg [2:0] ls_flight_valid_reg;
-  reg [3*`MQR_CARRIER_W-1:0] ls_flight_carrier_reg;
+  reg [1:0] ls_flight_valid_reg;
+  reg [2*`MQR_CARRIER_W-1:0] ls_flight_carrier_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ls_flight_valid_reg <= 3'b000;
+      ls_flight_valid_reg <= 2'b00;
     end else begin
-      ls_flight_valid_reg <= {ls_flight_valid_reg[1:0], prep_valid_reg};
+      ls_flight_valid_reg <= {ls_flight_valid_reg[0], prep_valid_reg};
     end
   end
 
   always @(posedge clk) begin
-    ls_flight_carrier_reg <= {
-      ls_flight_carrier_reg[0+:2*`MQR_CARRIER_W], `MQR_TAG_CARRIER(prep_tag)
-    };
+    ls_flight_carrier_reg <= {ls_flight_carrier_reg[0+:`MQR_CARRIER_W], `MQR_TAG_CARRIER(prep_tag)};
   end
 
   wire [NRB_W-1:0] ls_nrb = ls_side[SIDE_NRB_LSB+:NRB_W];

@@ -18,13 +18,13 @@ module mqr_crs_ls #(
 );
 
   localparam integer W = `MQR_BIN_W;
-  localparam integer T_W = W + 1;
+  localparam integer T_W = W + 2;
   localparam signed [T_W-1:0] SAT_MAX = (1 <<< (W - 1)) - 1;
   localparam signed [T_W-1:0] SAT_MIN = -(1 <<< (W - 1));
 
-  // y times conj(r) times root two, exact; this is the stored estimate
-  wire signed [T_W-1:0] x = {s_data[W-1], s_data[0+:W]};
-  wire signed [T_W-1:0] y = {s_data[2*W-1], s_data[W+:W]};
+  // y times conj(r) times root two, exact before the saturation
+  wire signed [T_W-1:0] x = {{2{s_data[W-1]}}, s_data[0+:W]};
+  wire signed [T_W-1:0] y = {{2{s_data[2*W-1]}}, s_data[W+:W]};
   wire signed [T_W-1:0] x_a = s_seq_even ? -x : x;
   wire signed [T_W-1:0] y_a = s_seq_even ? -y : y;
   wire signed [T_W-1:0] x_b = s_seq_odd ? -x : x;
@@ -41,9 +41,8 @@ module mqr_crs_ls #(
     t_side_reg <= s_side;
   end
 
-  // saturation to 18 bits, which a bin of the FFT never reaches in practice
-  // (its magnitude is below 2^16.5, so |x +- y| is below 2^17 but for the
-  // rounding)
+  // Saturate to 18 bits. The ramp removal and the FFT both clip at -2^17,
+  // so both parts of a bin can be -2^17 and a sum can reach +2^18.
   reg p_valid_reg;
   reg signed [W-1:0] p_i_reg;
   reg signed [W-1:0] p_q_reg;
