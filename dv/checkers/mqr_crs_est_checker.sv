@@ -11,6 +11,14 @@ module mqr_crs_est_checker #(
     input logic seq_match,
     input logic gold_start,
     input logic gold_busy,
+    input logic gold_done,
+    input logic seq_pending,
+    input logic [`MQR_CELL_ID_W-1:0] gold_cell_id,
+    input logic [`MQR_SF_W-1:0] gold_sf,
+    input logic [`MQR_SYM_W-1:0] gold_sym,
+    input logic gold_cp_ext,
+    input logic [`MQR_TAG_W-1:0] head_tag,
+    input logic [NUM_CARRIERS*`MQR_CELL_ID_W-1:0] cfg_cell_id,
     input logic ls_valid,
     input logic ls_last,
     input logic ls_bank,
@@ -43,6 +51,28 @@ module mqr_crs_est_checker #(
   assert property (head_go |-> seq_match);
   gold_one_at_a_time :
   assert property (gold_start |-> !gold_busy);
+
+  // inputs of the sequence generated last, against the head RE and the
+  // present cell ID of its carrier
+  localparam int GOLD_ID_W = `MQR_CELL_ID_W + `MQR_CARRIER_W + `MQR_SF_W + `MQR_SYM_W + 1;
+  logic [GOLD_ID_W-1:0] gold_pending_id;
+  logic [GOLD_ID_W-1:0] gold_used_id;
+  logic [`MQR_CARRIER_W-1:0] head_carrier;
+  logic [GOLD_ID_W-1:0] head_id;
+
+  always_comb begin
+    head_carrier = `MQR_TAG_CARRIER(head_tag);
+    head_id = {cfg_cell_id[(NUM_CARRIERS == 1 ? 0 : int'(head_carrier))*`MQR_CELL_ID_W+:`MQR_CELL_ID_W],
+               head_carrier, `MQR_TAG_SF(head_tag), `MQR_TAG_SYM(head_tag), `MQR_TAG_CPEXT(head_tag)};
+  end
+
+  always_ff @(posedge clk) begin
+    if (gold_start) gold_pending_id <= {gold_cell_id, head_carrier, gold_sf, gold_sym, gold_cp_ext};
+    if (seq_pending && gold_done) gold_used_id <= gold_pending_id;
+  end
+
+  sequence_of_head :
+  assert property (head_go |-> gold_used_id == head_id);
 
   // at most one pass waits, and a pass never reads the bank being written
   pass_queue :
@@ -82,6 +112,14 @@ bind mqr_crs_est mqr_crs_est_checker #(
     .seq_match       (seq_match),
     .gold_start      (gold_start),
     .gold_busy       (gold_busy),
+    .gold_done       (gold_done),
+    .seq_pending     (seq_pending_reg),
+    .gold_cell_id    (u_gold.cell_id),
+    .gold_sf         (u_gold.sf),
+    .gold_sym        (u_gold.sym),
+    .gold_cp_ext     (u_gold.cp_ext),
+    .head_tag        (head_tag),
+    .cfg_cell_id     (cfg_cell_id),
     .ls_valid        (ls_valid),
     .ls_last         (ls_last),
     .ls_bank         (ls_bank),
