@@ -307,9 +307,9 @@ module tb_crs #(
         s_tag[`MQR_TAG_SF_LSB+:`MQR_SF_W] <= sf[`MQR_SF_W-1:0];
         s_tag[`MQR_TAG_SYM_LSB+:`MQR_SYM_W] <= sym[`MQR_SYM_W-1:0];
         s_tag[`MQR_TAG_EXP_LSB+:EXP_W] <= sym_exp[a][EXP_W-1:0];
-        @(posedge clk);
+        @(negedge clk);
         s_valid <= 1'b0;
-        repeat (RE_GAP) @(posedge clk);
+        repeat (RE_GAP) @(negedge clk);
         count++;
       end
     end
@@ -359,10 +359,9 @@ module tb_crs #(
 
     waited = 0;
     while (!est_done[carrier] && waited < DONE_TIMEOUT) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end
-    #0;
     compared++;
     if (!est_done[carrier]) begin
       wrong++;
@@ -389,19 +388,18 @@ module tb_crs #(
       check($sformatf("crs_stat_valid, crs_meas_valid of sym %0d", sym), 2'b00,
             {crs_stat_valid[carrier], crs_meas_valid[carrier]});
     end
-    @(posedge clk);
+    @(negedge clk);
 
     for (int a = 0; a < NA; a++) exps[a*EXP_W+:EXP_W] = sym_exp[a][EXP_W-1:0];
     for (int p = 2 * group; p < 2 * group + 2 && p < ports_of(ports_code); p++)
       for (int m = 0; m < 2 * nrb + EST_RD_LATENCY; m++) begin
+        @(negedge clk);
         if (m < 2 * nrb) begin
           est_rd_en[carrier] <= 1'b1;
           est_rd_addr[carrier*ADDR_W+:ADDR_W] <= {p[1:0], slot[1:0], m[7:0]};
         end else begin
           est_rd_en[carrier] <= 1'b0;
         end
-        @(posedge clk);
-        #0;
         if (m >= EST_RD_LATENCY) begin
           int n;
           n = m - EST_RD_LATENCY;
@@ -415,7 +413,7 @@ module tb_crs #(
         end
       end
     est_rd_en[carrier] <= 1'b0;
-    @(posedge clk);
+    @(negedge clk);
   endtask
 
   task automatic symbol(input int carrier, input int ctx, input int sym, input int kind);
@@ -435,14 +433,14 @@ module tb_crs #(
     int waited;
     input_en[carrier] <= 1'b0;
     epoch[carrier] <= !epoch[carrier];
-    @(posedge clk);
+    @(negedge clk);
     waited = 0;
     while (est_busy[carrier] && waited < DONE_TIMEOUT) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end
     mqr_dpi_crs_clear(carrier);
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
   endtask
 
   initial begin
@@ -459,28 +457,28 @@ module tb_crs #(
     est_rd_en = '0;
     est_rd_addr = '0;
     for (int c = 0; c < NC; c++) mqr_dpi_crs_clear(c);
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     rst_n <= 1'b1;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
 
     // same subframe and symbol after a drain under a new cell ID
     begin_case("cell ID change across a drain");
     cell_id[0+:`MQR_CELL_ID_W] = 9'd10;
     set_context(0, 0, 3, 0, 0);
     input_en[0] <= 1'b1;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     symbol(0, 0, 0, 0);
     drain(0);
     cell_id[0+:`MQR_CELL_ID_W] = 9'd11;
     input_en[0] <= 1'b1;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     symbol(0, 0, 0, 0);
     end_case();
 
     // the same while the carrier stays enabled, as after a stop by RX_EN
     begin_case("cell ID change with the carrier enabled");
     cell_id[0+:`MQR_CELL_ID_W] = 9'd12;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     symbol(0, 0, 0, 0);
     end_case();
 
