@@ -360,3 +360,41 @@ fault was reproduced in simulation before it was fixed.
        the fix with 10,256 LLR groups missing; the estimate checker's
        assertion at the take of a slot, in every test, and the estimate
        store's fill checker, in every top-level test
+   * - One carrier, two antennas, context 0 at 1.4 MHz with one port. CRS
+       symbol 0 of subframe 3 is received under cell ID 10, the carrier is
+       drained, the cell ID is set to 11 and the carrier is enabled again,
+       and symbol 0 of subframe 3 arrives once more. The key of the kept
+       Gold sequence held carrier, subframe, symbol and CP type but not the
+       cell ID, and the sequence was never invalidated, so no new sequence
+       was generated. In ``crs_unit`` (seed 2) 33 of the 112 values compared
+       for the two symbols were wrong: estimates of the second symbol from
+       m = 0 on (antenna 0 expected (−59,454, 10,134), got (59,454,
+       −10,134)), its noise word and its time statistic. A
+       new cell ID loaded while the carrier stays enabled, as after a stop
+       by ``RX_EN``, fails the same way.
+     - high
+     - The cell ID of the head RE's carrier joins the key, so any change of
+       it starts a new sequence. The unit's bound checker records the
+       inputs of each generated sequence and asserts that every estimated
+       RE uses the sequence of its tag and of its carrier's present cell
+       ID.
+     - ``crs_unit`` and ``crs_unit_large`` (``cell ID change across a
+       drain``, ``cell ID change with the carrier enabled``), which failed
+       before the fix with 33 and 30 wrong values in the small build's
+       parameters; the checker's assertion ``sequence_of_head`` in every
+       test that binds the checkers
+   * - A CRS RE with both parts at −131,072 and c(2m') = 1. The ramp
+       removal and the FFT both clip to −2^17, so this input can occur. The
+       least-squares sums were 19 bits wide, so x·a + y·b = 2^18 wrapped to
+       −2^18 and saturated to the wrong end: with c = 1, 1 the estimate was
+       (−131,072, 0) instead of (131,071, 0), and with c = 1, 0 it was (0,
+       −131,072) instead of (0, 131,071). The comment on the saturation
+       claimed that a bin never reaches it.
+     - medium
+     - The sums are 20 bits wide before the saturation, and the comment
+       gives the case that reaches it. The three pipeline stages are
+       unchanged.
+     - ``crs_unit`` and ``crs_unit_large`` (``least squares at full
+       scale``, every RE at a corner of the bin word and antenna 0 at
+       −131,072 in both parts), which failed before the fix with 207 wrong
+       values in the small build's parameters

@@ -199,6 +199,12 @@ interp_unit       (unit)  the interpolator alone over an estimate store of the b
                           channel values, exponents and noise word of every beat against the
                           model, output stalls, and the rate and latency of the interpolator
                           specification
+crs_unit\*        (unit)  ``crs_unit`` (one carrier, two antennas) and ``crs_unit_large`` (two
+                          and four): the CRS estimator alone, every estimate, exponent, noise
+                          word, loop statistic and power sum against the model, with a cell ID
+                          change after a drain and with the carrier enabled, full-scale
+                          inputs, and one, two and four ports (CRS estimator specification,
+                          section Testbench)
 numpy_selftest    (NumPy) the floating-point model against direct formulas (section Accuracy
                           measurement)
 sss_unit          (unit)  the SSS detector alone on the 1.92 Msps stream of the transmitter at

@@ -79,7 +79,7 @@ make check
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
 synthesis tool's elaboration check for latches, loops and driver faults on
 both builds), `test` (the unit testbenches of the control unit, the FFT, the
-PSS correlator, the SSS detector, the RE buffer, the interpolator, the MMSE
+PSS correlator, the SSS detector, the RE buffer, the CRS estimator, the interpolator, the MMSE
 solver, the Gram accumulator and the equalizer's MMSE rate, the self tests of
 the C model, the transmitter and the NumPy model,
 the top-level tests of `dv/run_tests.sh` with the unit-boundary monitors
@@ -267,9 +267,15 @@ without failing it.
   a take made while a lane was still writing was caught by the RE buffer's
   take assertion, not by the fill checker. The bench's early takes stop at
   the subframe boundary, and `stall_backlog` has one stall placement on one
-  seed. One mutant row (m41) covers the store and is caught only by
-  a top-level test, because the CRS estimator has no testbench of its own.
+  seed. One mutant row (m41) covers the store and runs its top-level test
+  `basic_single`. Applied by hand to a copy, it also failed `crs_unit`, which
+  the mutant table does not name yet.
   The large build's store takes 128 macros of 256 × 64.
+- `crs_unit` sends one CRS symbol at a time and reads its estimates before
+  the next is sent, with normal CP and no stale beats, so overlapping
+  symbols, carriers that interleave within a symbol, extended CP and
+  clears in mid-symbol are checked in the CRS estimator only by the
+  top-level tests and the unit monitor.
 - The second mutant draw left out the MMSE solver and the CRS estimator's
   pass, combine and estimate files, which came after the first draw too.
   m44 (the bin map's CRS shift) is caught only by the cycle watchdog of the
