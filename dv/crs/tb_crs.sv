@@ -233,8 +233,8 @@ module tb_crs #(
     return ctx_table[(carrier*`MQR_NUM_CTX+ctx)*CTX_W+:CTX_W];
   endfunction
 
-  // channel of an antenna: a rotating phasor with noise; full scale puts
-  // every RE at one of the four corners of the bin word
+  // channel of an antenna, a rotating phasor with noise, or for full scale
+  // every RE at a corner of the bin word
   task automatic channel_value(input int kind, input int ant, input int m, input real amplitude,
                                input real phase, input real step, output int y_re, output int y_im);
     if (kind == 1) begin
@@ -245,27 +245,23 @@ module tb_crs #(
         y_im = -FULL_SCALE - 1;
       end
     end else begin
-      y_re = int'(amplitude * $cos(phase + step * m)) + $urandom_range(0, 2000) - 1000;
-      y_im = int'(amplitude * $sin(phase + step * m)) + $urandom_range(0, 2000) - 1000;
+      y_re = int'(amplitude * $cos(phase + step * m)) + int'($urandom_range(0, 2000)) - 1000;
+      y_im = int'(amplitude * $sin(phase + step * m)) + int'($urandom_range(0, 2000)) - 1000;
     end
   endtask
 
-  // one CRS symbol of every antenna, in subcarrier order, one RE in RE_GAP + 1
-  // cycles; returns with the model of its estimates filled in
+  // one CRS symbol of every antenna in subcarrier order, with its model
   task automatic send_symbol(input int carrier, input int ctx, input int sym, input int kind);
     logic [CTX_W-1:0] word;
     int ports_code;
     int sf;
     int nrb;
     int cell_number;
-    int group;
-    int count;
     word = context_of(carrier, ctx);
     ports_code = int'(`MQR_CTX_PORTS(word));
     sf = int'(`MQR_CTX_SF(word));
     nrb = nrb_of(int'(`MQR_CTX_BW(word)));
     cell_number = int'(cell_id[carrier*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]);
-    group = mqr_dpi_crs_group(ports_code, 0, sym);
     for (int a = 0; a < NA; a++) begin
       real amplitude;
       real phase;
@@ -273,8 +269,8 @@ module tb_crs #(
       int last_sc;
       amplitude = 2000.0 + $urandom_range(0, 40000);
       phase = $urandom_range(0, 6283) / 1000.0;
-      step = ($urandom_range(0, 200) - 100) / 1000.0;
-      sym_exp[a] = $urandom_range(0, 12) - 6;
+      step = (int'($urandom_range(0, 200)) - 100) / 1000.0;
+      sym_exp[a] = int'($urandom_range(0, 12)) - 6;
       for (int p = 0; p < 4; p++)
         for (int m = 0; m < 200; m++) begin
           h_re[a][p][m] = 0;
@@ -283,7 +279,6 @@ module tb_crs #(
       last_sc = -1;
       for (int sc = 0; sc < 12 * nrb; sc++)
         if (mqr_dpi_crs_port(cell_number, ports_code, 0, sf, sym, sc) >= 0) last_sc = sc;
-      count = 0;
       for (int sc = 0; sc < 12 * nrb; sc++) begin
         int port;
         int m;
@@ -310,7 +305,6 @@ module tb_crs #(
         @(negedge clk);
         s_valid <= 1'b0;
         repeat (RE_GAP) @(negedge clk);
-        count++;
       end
     end
     sym_tag = '0;
@@ -322,8 +316,7 @@ module tb_crs #(
     sym_tag[`MQR_TAG_EXP_LSB+:EXP_W] = sym_exp[0][EXP_W-1:0];
   endtask
 
-  // est_done of the symbol against the model, then every estimate of its
-  // configured ports through the read port
+  // est_done against the model, then every estimate of the configured ports
   task automatic finish_symbol(input int carrier);
     int ctx;
     int sym;
@@ -421,8 +414,7 @@ module tb_crs #(
     finish_symbol(carrier);
   endtask
 
-  // a CRS symbol of the carrier is judged by the unit alone: no other
-  // carrier's work overlaps it here
+  // the CRS symbols of one subframe, one after another
   task automatic subframe(input int carrier, input int ctx, input int sf, input int bw, input int ports_code);
     set_context(carrier, ctx, sf, bw, ports_code);
     for (int sym = 0; sym < 14; sym++)
