@@ -184,10 +184,14 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 | `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
 | `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
 | `mqr_re_buffer` | this release | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
-| `mqr_crs_est` | this release | 44,875 | 37 | 654.2 | 48.1 | 1,588.1 | 6.8 | 0 | equivalent |
+| `mqr_crs_est` | b688720 | 44,890 | 37 | 606.0 | 46.0 | 1,559.7 | 14.4 | 0 | equivalent |
 | `mqr_fft` | this release | 69,812 | 9 | 701.1 | 41.0 | 1,579.8 | 14.8 | 0 | equivalent |
 | `mqr_interp` | this release | 117,988 | 0 | 437.6 | 47.6 | 1,011.6 | 19.4 | 0 | equivalent |
 | `mqr_equalizer` | this release | 146,739 | 0 | 144.7 | 41.8 | 800.0 | 10.2 | 0 | equivalent |
+
+The CRS estimator was laid out again on commit b688720, after its Gold
+sequence key took the cell ID and its least-squares sums were widened. It
+had 44,875 cells before, with 654.2 ps of setup slack at the slow corner.
 
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
 second time after clock tree synthesis with a larger buffer budget
