@@ -177,6 +177,12 @@ module tb_crs #(
     endcase
   endfunction
 
+  function automatic int draw(input int low, input int high);
+    int value;
+    value = $urandom_range(0, high - low);
+    return low + value;
+  endfunction
+
   function automatic int sext18(input logic [17:0] value);
     return int'($signed(value));
   endfunction
@@ -245,8 +251,8 @@ module tb_crs #(
         y_im = -FULL_SCALE - 1;
       end
     end else begin
-      y_re = int'(amplitude * $cos(phase + step * m)) + int'($urandom_range(0, 2000)) - 1000;
-      y_im = int'(amplitude * $sin(phase + step * m)) + int'($urandom_range(0, 2000)) - 1000;
+      y_re = int'(amplitude * $cos(phase + step * m)) + draw(-1000, 1000);
+      y_im = int'(amplitude * $sin(phase + step * m)) + draw(-1000, 1000);
     end
   endtask
 
@@ -267,10 +273,10 @@ module tb_crs #(
       real phase;
       real step;
       int last_sc;
-      amplitude = 2000.0 + $urandom_range(0, 40000);
-      phase = $urandom_range(0, 6283) / 1000.0;
-      step = (int'($urandom_range(0, 200)) - 100) / 1000.0;
-      sym_exp[a] = int'($urandom_range(0, 12)) - 6;
+      amplitude = 2000.0 + draw(0, 40000);
+      phase = draw(0, 6283) / 1000.0;
+      step = draw(-100, 100) / 1000.0;
+      sym_exp[a] = draw(-6, 6);
       for (int p = 0; p < 4; p++)
         for (int m = 0; m < 200; m++) begin
           h_re[a][p][m] = 0;
@@ -483,7 +489,7 @@ module tb_crs #(
     end_case();
 
     begin_case("random subframe, one port");
-    cell_id[0+:`MQR_CELL_ID_W] = 9'($urandom_range(0, 503));
+    cell_id[0+:`MQR_CELL_ID_W] = 9'(draw(0, 503));
     subframe(0, 2, 7, 2, 0);
     end_case();
 
@@ -493,13 +499,13 @@ module tb_crs #(
     end_case();
 
     begin_case("random subframe, four ports");
-    cell_id[(NC-1)*`MQR_CELL_ID_W+:`MQR_CELL_ID_W] = 9'($urandom_range(0, 503));
+    cell_id[(NC-1)*`MQR_CELL_ID_W+:`MQR_CELL_ID_W] = 9'(draw(0, 503));
     subframe(NC - 1, 0, 9, 0, 2);
     end_case();
 
     if (NC > 1) begin
       begin_case("carriers in turn, four ports");
-      cell_id[0+:`MQR_CELL_ID_W] = 9'($urandom_range(0, 503));
+      cell_id[0+:`MQR_CELL_ID_W] = 9'(draw(0, 503));
       set_context(0, 3, 1, 3, 2);
       set_context(1, 1, 1, 3, 2);
       for (int sym = 0; sym < 14; sym++)
