@@ -79,7 +79,7 @@ make check
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
 synthesis tool's elaboration check for latches, loops and driver faults on
 both builds), `test` (the unit testbenches of the control unit, the FFT, the
-PSS correlator, the SSS detector, the RE buffer, the interpolator, the MMSE
+PSS correlator, the SSS detector, the RE buffer, the CRS estimator, the interpolator, the MMSE
 solver, the Gram accumulator and the equalizer's MMSE rate, the self tests of
 the C model, the transmitter and the NumPy model,
 the top-level tests of `dv/run_tests.sh` with the unit-boundary monitors
@@ -184,10 +184,14 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 | `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
 | `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
 | `mqr_re_buffer` | this release | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
-| `mqr_crs_est` | this release | 44,875 | 37 | 654.2 | 48.1 | 1,588.1 | 6.8 | 0 | equivalent |
+| `mqr_crs_est` | b688720 | 44,890 | 37 | 606.0 | 46.0 | 1,559.7 | 14.4 | 0 | equivalent |
 | `mqr_fft` | this release | 69,812 | 9 | 701.1 | 41.0 | 1,579.8 | 14.8 | 0 | equivalent |
 | `mqr_interp` | this release | 117,988 | 0 | 437.6 | 47.6 | 1,011.6 | 19.4 | 0 | equivalent |
 | `mqr_equalizer` | this release | 146,739 | 0 | 144.7 | 41.8 | 800.0 | 10.2 | 0 | equivalent |
+
+The CRS estimator was laid out again on commit b688720, after its Gold
+sequence key took the cell ID and its least-squares sums were widened. It
+had 44,875 cells before, with 654.2 ps of setup slack at the slow corner.
 
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
 second time after clock tree synthesis with a larger buffer budget
@@ -267,9 +271,15 @@ without failing it.
   a take made while a lane was still writing was caught by the RE buffer's
   take assertion, not by the fill checker. The bench's early takes stop at
   the subframe boundary, and `stall_backlog` has one stall placement on one
-  seed. One mutant row (m41) covers the store and is caught only by
-  a top-level test, because the CRS estimator has no testbench of its own.
+  seed. One mutant row (m41) covers the store and runs its top-level test
+  `basic_single`. Applied to a copy outside the mutant runner, it also
+  failed every case of `crs_unit`, which the mutant table does not name yet.
   The large build's store takes 128 macros of 256 × 64.
+- `crs_unit` sends one CRS symbol at a time and reads its estimates before
+  the next is sent, with normal CP and no stale beats, so overlapping
+  symbols, carriers that interleave within a symbol, extended CP and
+  clears in mid-symbol are checked in the CRS estimator only by the
+  top-level tests and the unit monitor.
 - The second mutant draw left out the MMSE solver and the CRS estimator's
   pass, combine and estimate files, which came after the first draw too.
   m44 (the bin map's CRS shift) is caught only by the cycle watchdog of the
