@@ -20,7 +20,17 @@ DRAWS = {
          "mqr_interp.v", "mqr_ip_align.v", "mqr_ip_fetch.v", "mqr_ip_locate.v", "mqr_ip_mac.v",
          "mqr_ip_port.v", "mqr_ip_taps.v", "mqr_ip_weights.v"),
         8, 4, 39),
+    3: ("marquetry-rx mutants, third draw",
+        ("mqr_eq_solve.v", "mqr_eq_solve_add.v", "mqr_eq_solve_col.v", "mqr_eq_solve_delay.v",
+         "mqr_eq_solve_dot.v", "mqr_eq_solve_mul.v", "mqr_eq_solve_norm.v", "mqr_eq_solve_pivot.v",
+         "mqr_eq_solve_scale.v", "mqr_eq_solve_subst.v", "mqr_eq_solve_taps.v", "mqr_eq_solve_vr.v",
+         "mqr_crs_accum.v", "mqr_crs_gold.v", "mqr_crs_ls.v", "mqr_crs_mult.v", "mqr_crs_prev.v",
+         "mqr_crs_stats.v"),
+        8, 4, 47),
 }
+
+# status of a row that a later draw adds
+DRAW_NAMES = {2: "second draw", 3: "third draw"}
 
 # unit by file name prefix, first match wins
 UNITS = [
@@ -44,6 +54,7 @@ NOT_UNITS = {"mqr_fifo.v", "mqr_skid.v", "mqr_ram_sp.v", "mqr_ram_2p.v", "mqr_rx
 # catching test of units without a testbench of their own
 UNIT_TESTS = {"ctrl": "tb_ctrl", "fft": "tb_fft", "pss": "tb_pss"}
 SECOND_UNIT_TESTS = {"interp": "tb_interp", "re_buffer": "tb_rb_gate"}
+THIRD_UNIT_TESTS = {"equalizer": "tb_eq_solve_small"}
 SEARCH_FILES = ("mqr_fe_search.v", "mqr_fe_halfband.v")
 SEARCH_TEST = "search_lock"
 TOP_TEST = "basic_single"
@@ -114,6 +125,8 @@ def unit_of(name):
 def test_of(unit, name, draw):
     if unit in UNIT_TESTS:
         return UNIT_TESTS[unit]
+    if draw > 2 and unit in THIRD_UNIT_TESTS:
+        return THIRD_UNIT_TESTS[unit]
     if draw > 1 and unit in SECOND_UNIT_TESTS:
         return SECOND_UNIT_TESTS[unit]
     if name in SEARCH_FILES or unit == "sss":
@@ -334,8 +347,8 @@ def pick(draw, root, shuffled, table, retired):
         operator, new = choices[position % len(choices)]
         slot = open_slots[0]
         status = "drawn, replaces " + slot[2] if slot[2] else "drawn"
-        if draw == 2 and not slot[2]:
-            status = "drawn, second draw"
+        if draw in DRAW_NAMES and not slot[2]:
+            status = "drawn, " + DRAW_NAMES[draw]
         added.append(["m%02d" % next_id, unit, "rtl/" + name, str(number), kind, operator, old, new.strip(),
                       test_of(unit, name, draw), status])
         taken.add(("rtl/" + name, old))
