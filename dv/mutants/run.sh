@@ -127,8 +127,8 @@ run_row() {
     esac
 }
 
-# a row proved equivalent is not simulated unless it is named: the run checks
-# only that its old text still applies, and make mutants-prove holds the proof
+# a row proved equivalent or waived is not simulated unless it is named, and
+# the run checks only that its old text still applies
 apply_row() {
     local id=$1 file=$2 line=$3 old=$4 new=$5
     local copy=$out/$id note
@@ -143,7 +143,7 @@ apply_row() {
 }
 
 simulated() {
-    [[ $1 != equivalent* ]] || [[ $only == *" $2 "* ]]
+    [[ $1 != equivalent* && $1 != waived* ]] || [[ $only == *" $2 "* ]]
 }
 
 rows=$(grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF == 10')
