@@ -234,7 +234,8 @@ PY
 # registers, apart from those named in the rule file, so that the logic they
 # share merges; this is sound because the registers are proved to agree.
 # Macros are cut too, so both copies read the same data and their ports must
-# agree. Prints PASS, FAIL, UNKNOWN or ERROR.
+# agree, the write data of a single-port macro only in a write cycle. Prints
+# PASS, FAIL, UNKNOWN or ERROR.
 run_induction() {
     local dir=$1 work=$2 rules=$3 side rc
     for side in gold gate; do
@@ -315,10 +316,17 @@ for side in ("gold", "gate"):
     text.append("  %s_top u_%s (\n%s\n  );" % (side, side, ",\n".join(connections)))
 text.append("  always @* begin")
 relaxed = 0
+def written(name):
+    # a single-port macro reads its write data only in a write cycle
+    scope = name[:-len("wd_in")]
+    enables = [scope + "ce_in", scope + "we_in"]
+    if not name.endswith(".wd_in") or not all(enable in outputs for enable in enables):
+        return "1'b1"
+    return " && ".join("gold_" + ident[enable] for enable in enables)
 for name in outputs:
     pair = "gold_%s == gate_%s" % (ident[name], ident[name])
     if name not in registers:
-        text.append("    if (started) assert (%s);" % pair)
+        text.append("    if (started && %s) assert (%s);" % (written(name), pair))
         continue
     text.append("    if (!started) assume (%s);" % pair)
     for scope, bits, condition in matches(name):
