@@ -1334,7 +1334,7 @@ beat that waited in the skid register when a drain landed. Both are fixed
 Mutants
 -------
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 44 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds 52 deliberate one-line
 faults of the RTL, each applied to its own copy of the sources and never to
 the design. A row keeps the old text, the new text and the test that catches
 it, which is the shortest test that does: a unit testbench where one catches
@@ -1350,20 +1350,21 @@ test                    rows
 ``tb_pss``              m18, m26
 ``tb_interp``           m21, m28, m33 to m38, m42, m43
 ``tb_rb_gate``          m09, m29, m39, m40, m44
-``tb_eq_solve_small``   m32
+``tb_eq_solve_small``   m32, m47 to m49, m51, m53
 ``tb_sss``              m45
-``basic_single``        m10 to m13, m16, m17, m20, m30, m41
+``basic_single``        m10 to m13, m16, m17, m20, m30, m41, m54
 ``basic_sfbc``          m03
 ``drain``               m24
 ``search_lock``         m08, m23
-proved equivalent       m01, m02, m04, m22
+proved equivalent       m01, m02, m04, m22, m50
+waived                  m52
 ======================= ======================================================
 
 The equalizer's rate bench passed with m03 in place, the RE buffer bench
 with m10 and ``drain_quiet`` with m24, so those rows keep their longer tests.
-``make mutants`` does not simulate the four rows proved equivalent unless
-they are named. It checks that their old text still applies, and
-``make mutants-prove`` holds their proofs. No row is waived.
+``make mutants`` does not simulate the rows proved equivalent or waived
+unless they are named. It checks that their old text still applies, and
+``make mutants-prove`` holds the proofs. One row is waived (m52, below).
 
 Rows m39 to m46 come from a second draw over the RTL written after the first
 (the estimate guard, lane reader, bin map and RE count of the RE buffer, the
@@ -1375,6 +1376,24 @@ the script of ``make mutants``, they took 47 s of processor time together
 in one run and 48 s in another, at most 19 s a row (m41, the one row without
 a unit testbench). This adds to
 the ``mutants`` figure below, which was measured before them.
+
+Rows m47 to m54 come from a third draw with its own seed over the files that
+no earlier row named: every file of the MMSE solver, which had m32 alone, and
+six files of the CRS estimator (the accumulator, Gold sequence generator, LS
+estimate, multiplier, previous-symbol store and statistics). The solver took
+five rows and the CRS estimator three. The solver bench of the small build
+killed the five solver rows in 1 s of processor time each, and
+``basic_single`` killed m54 in 9 s and 17 s in two runs, so the six rows add
+14 to 22 s to ``make mutants``. m50 loads the previous-symbol store's write
+registers in cycles that write nothing, and it was proved equivalent in both
+builds by 2-induction from reset, with a macro's write data compared only in
+the cycles that write it. m52 sets the same store's pending write at reset,
+so the store writes its unreset write registers once more. It is waived,
+because the pass reads the store only after a group 0 symbol of the same
+carrier, subframe and context has written what it reads, which was reasoned
+from the RTL but not proved. The proof flow needs the macro's ports to agree,
+and they differ in the first cycle after reset. ``basic_single`` and
+``reset_traffic`` passed with m52 in place.
 
 Run time
 --------

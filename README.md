@@ -153,7 +153,7 @@ the specification's limit.
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit; measured on commit 227df3b, before the estimate guard's rule for a writing lane and the demapper's sign rule | `make coverage` |
-| deliberate one-line RTL faults (44 rows, two draws) caught | all, at most two waived | 40 caught, 3 proved equivalent by eqy and one (m04) by 2-induction from reset, none waived; the four proofs were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
+| deliberate one-line RTL faults (52 rows, three draws) caught | all, at most two waived | 46 caught, 3 proved equivalent by eqy and two (m04, m50) by 2-induction from reset, one waived (m52); the six caught rows of the third draw were run by `dv/mutants/run.sh` with their ids, m50 and m04 were proved by `dv/mutants/prove.sh` after its rule for a macro's write data, the scripts of the two targets, and the proofs of m01, m02 and m22 were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
 | setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +33.4 ps by the timing report (interpolator tap amplitude product), 1,643,817 cells and 230 macros, on the RTL before the estimate guard's rule for a writing lane and the demapper's sign rule | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
 | setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 591,254 cells and 77 macros, on the RTL before the estimate guard's held references and the demapper's sign rule | `make gl` (its synthesis step) |
@@ -237,7 +237,8 @@ without failing it.
   and 372 s for the mutant rows. Held to two cores it took 10,275 s and
   107.9 minutes of wall time, within CI's 120 minutes but with little
   margin. The tests and rows added since (`sparse_control`, `stall_backlog`
-  and eight mutant rows) add about three minutes. The cuts made so far keep
+  and eight mutant rows) add about three minutes, and the six simulated
+  rows of the third mutant draw 14 to 22 s more. The cuts made so far keep
   every test and case: the stream starts shortly before the first received
   subframe, the C sources are built once into a shared library, each run
   builds on one thread, budgets follow the measured cycles, the rows proved
@@ -270,8 +271,15 @@ without failing it.
   seed. One mutant row (m41) covers the store and is caught only by
   a top-level test, because the CRS estimator has no testbench of its own.
   The large build's store takes 128 macros of 256 × 64.
-- The second mutant draw left out the MMSE solver and the CRS estimator's
-  pass, combine and estimate files, which came after the first draw too.
+- The third mutant draw covered the MMSE solver and the six CRS estimator
+  files that no earlier row named. The CRS estimator's pass, combine and top
+  files hold one row each from the first draw, and the CRS estimator has no
+  testbench, so its rows run top-level tests. m52 (the previous-symbol
+  store's pending write set at reset) is waived. By a reading of the RTL no
+  output can show it, but that is not proved, because the proof flow needs a
+  macro's ports to agree and they differ in the first cycle after reset. The
+  proof of m50 compares a macro's write data only in the cycles that write
+  it.
   m44 (the bin map's CRS shift) is caught only by the cycle watchdog of the
   RE buffer bench, which flags no wrong shift itself. m33 to m38 were added
   with the interpolator outside any draw, and four of them use faults that
