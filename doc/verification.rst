@@ -1350,8 +1350,9 @@ faults of the RTL, each applied to its own copy of the sources and never to
 the design. A row keeps the old text, the new text and the test that catches
 it, which is the shortest test that does: a unit testbench where one catches
 the row, else the shortest top-level test. The test must fail by one of its
-checks or by its cycle watchdog, and its first error ends the run. A build
-error or the wall-clock limit is no kill.
+checks or by its cycle watchdog. The first error reported to the simulator
+ends the run, while a testbench that counts its own failures (the solver
+bench) runs to its end. A build error or the wall-clock limit is no kill.
 
 ======================= ======================================================
 test                    rows
@@ -1363,7 +1364,8 @@ test                    rows
 ``tb_rb_gate``          m09, m29, m39, m40, m44
 ``tb_eq_solve_small``   m32, m47 to m49, m51, m53
 ``tb_sss``              m45
-``basic_single``        m10 to m13, m16, m17, m20, m30, m41, m54
+``tb_crs``              m17, m41, m54
+``basic_single``        m10 to m13, m16, m20, m30
 ``basic_sfbc``          m03
 ``drain``               m24
 ``search_lock``         m08, m23
@@ -1384,8 +1386,9 @@ interpolator and the SSS frequency estimator), with its own seed and the same
 operators. Each was
 killed at its first failure. Run by ``dv/mutants/run.sh`` with their ids,
 the script of ``make mutants``, they took 47 s of processor time together
-in one run and 48 s in another, at most 19 s a row (m41, the one row without
-a unit testbench). This adds to
+in one run and 48 s in another, at most 19 s a row (m41, which then ran
+against ``basic_single`` and now runs against the CRS estimator testbench in
+1 s). This adds to
 the ``mutants`` figure below, which was measured before them.
 
 Rows m47 to m54 come from a third draw with its own seed over the files that
@@ -1393,9 +1396,11 @@ no earlier row named: every file of the MMSE solver, which had m32 alone, and
 six files of the CRS estimator (the accumulator, Gold sequence generator, LS
 estimate, multiplier, previous-symbol store and statistics). The solver took
 five rows and the CRS estimator three. The solver bench of the small build
-killed the five solver rows in 1 s of processor time each, and
-``basic_single`` killed m54 in 9 s and 17 s in two runs, so the six rows add
-14 to 22 s to ``make mutants``. m50 loads the previous-symbol store's write
+killed the five solver rows in 1 s of processor time each, and the CRS
+estimator testbench killed m54 in 1 s, so the six rows add about 6 s to
+``make mutants``. m17, m41 and m54 moved to that testbench when it was
+written, and it kills each in 1 to 2 s. m12 survived it and keeps
+``basic_single``. m50 loads the previous-symbol store's write
 registers in cycles that write nothing, and it was proved equivalent in both
 builds by 2-induction from reset, with a macro's write data compared only in
 the cycles that write it. m52 sets the same store's pending write at reset,
