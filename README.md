@@ -272,9 +272,7 @@ without failing it.
   a take made while a lane was still writing was caught by the RE buffer's
   take assertion, not by the fill checker. The bench's early takes stop at
   the subframe boundary, and `stall_backlog` has one stall placement on one
-  seed. One mutant row (m41) covers the store and runs its top-level test
-  `basic_single`. Applied to a copy outside the mutant runner, it also
-  failed every case of `crs_unit`, which the mutant table does not name yet.
+  seed. One mutant row (m41) covers the store, and `crs_unit` catches it.
   The large build's store takes 128 macros of 256 × 64.
 - `crs_unit` sends one CRS symbol at a time and reads its estimates before
   the next is sent, with normal CP and no stale beats, so overlapping
