@@ -36,7 +36,6 @@ module mqr_eq_sfbc_seq #(
   localparam integer NA = NUM_ANTENNAS;
   localparam integer NP = `MQR_MAX_PORTS;
   localparam integer RE_W = `MQR_RE_W;
-  localparam integer EXP_W = `MQR_EXP_W;
   localparam integer ANT_W = (NA > 1) ? $clog2(NA) : 1;
   localparam integer LAST_ANT_INT = NA - 1;
   localparam [ANT_W-1:0] LAST_ANT = LAST_ANT_INT[ANT_W-1:0];

@@ -131,7 +131,7 @@ module mqr_equalizer #(
   wire in_grant;
   wire order_pending;
 
-  assign s_ch_ready = !flush && (in_stale || in_grant);
+  assign s_ch_ready = rst_n && !flush && (in_stale || in_grant);
 
   wire in_accept = s_ch_valid && s_ch_ready && !in_stale;
   wire in_keep = in_accept && !in_mmse;

@@ -79,6 +79,7 @@ module mqr_fft_buffer #(
   localparam [SHIFT_W-1:0] WORD_TOP = WORD_TOP_VALUE[SHIFT_W-1:0];
 
   // input register
+  wire                     input_ready;
   wire                     beat_valid;
   wire                     beat_ready;
   wire [  `MQR_LANE_W-1:0] beat_lane;
@@ -95,12 +96,16 @@ module mqr_fft_buffer #(
       .rst_n  (rst_n),
       .clear  (1'b0),
       .s_valid(s_td_valid),
-      .s_ready(s_td_ready),
+      .s_ready(input_ready),
       .s_data ({s_td_lane, s_td_data, s_td_first, s_td_last, s_td_eos, s_td_tag}),
       .m_valid(beat_valid),
       .m_ready(beat_ready),
       .m_data ({beat_lane, beat_data, beat_first, beat_last, beat_eos, beat_tag})
   );
+
+  // gate with the reset, because the empty skid is ready from the second
+  // cycle of reset
+  assign s_td_ready = rst_n && input_ready;
 
   // beat decode
   wire [`MQR_CARRIER_W-1:0] beat_carrier = `MQR_TAG_CARRIER(beat_tag);

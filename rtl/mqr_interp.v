@@ -86,10 +86,11 @@ module mqr_interp #(
   reg  epoch_reg;
   wire flush = (epoch_reg != cfg_epoch);
 
-  // input skid, so that s_re_ready comes from a register; the estimate
-  // slots are derived from the tag
+  // input skid, so that s_re_ready depends on a register and rst_n only; the
+  // estimate slots are derived from the tag
   localparam integer IN_W = SIDE_W;
 
+  wire skid_ready;
   wire in_valid;
   wire in_ready;
   wire [IN_W-1:0] in_beat;
@@ -101,12 +102,14 @@ module mqr_interp #(
       .rst_n(rst_n),
       .clear(1'b0),
       .s_valid(s_re_valid),
-      .s_ready(s_re_ready),
+      .s_ready(skid_ready),
       .s_data({s_re_left, s_re_eos, s_re_last, s_re_tag, s_re_sc, s_re_exp, s_re_data}),
       .m_valid(in_valid),
       .m_ready(in_ready),
       .m_data(in_beat)
   );
+
+  assign s_re_ready = rst_n && skid_ready;
 
   wire [SIDE_W-1:0] in_side = in_beat;
   wire [`MQR_TAG_W-1:0] in_tag = in_side[SIDE_TAG_LSB+:`MQR_TAG_W];
