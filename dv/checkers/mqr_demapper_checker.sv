@@ -1,6 +1,7 @@
 module mqr_demapper_checker (
     input logic        clk,
     input logic        rst_n,
+    input logic        s_eq_ready,
     input logic        m_dm_valid,
     input logic        m_dm_ready,
     input logic [63:0] m_dm_data,
@@ -15,6 +16,9 @@ module mqr_demapper_checker (
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // nothing is taken in reset
+  a_eq_ready_reset: assert property (disable iff (1'b0) !rst_n |-> !s_eq_ready);
 
   // held beat
   a_stable: assert property (m_dm_valid && !m_dm_ready |=> m_dm_valid && $stable(m_dm_data) && $stable(m_dm_keep));
@@ -31,6 +35,7 @@ endmodule
 bind mqr_demapper mqr_demapper_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .s_eq_ready      (s_eq_ready),
     .m_dm_valid      (m_dm_valid),
     .m_dm_ready      (m_dm_ready),
     .m_dm_data       (m_dm_data),

@@ -31,6 +31,10 @@ module mqr_equalizer_checker #(
   endclocking
   default disable iff (!rst_n);
 
+  // nothing is taken in reset
+  ch_ready_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_ch_ready);
+
   // output stream holds under backpressure
   eq_hold :
   assert property (m_eq_valid && !m_eq_ready |=> m_eq_valid);

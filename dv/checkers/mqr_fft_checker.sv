@@ -49,6 +49,8 @@ module mqr_fft_checker #(
   default disable iff (!rst_n);
 
   // td handshake
+  a_td_ready_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_td_ready);
   a_td_stable :
   assert property (s_td_valid && !s_td_ready |=> s_td_valid && $stable(
       {s_td_lane, s_td_data, s_td_first, s_td_last, s_td_eos, s_td_tag}

@@ -31,6 +31,8 @@ module mqr_frontend_checker #(
   default disable iff (!rst_n);
 
   // input handshake
+  a_tready_reset :
+  assert property (disable iff (1'b0) !rst_n |-> s_axis_rx_tready == '0);
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_tready :
     assert property (s_axis_rx_tready[lane] == cfg_input_en[lane/NUM_ANTENNAS]);

@@ -44,6 +44,10 @@ module mqr_interp_checker #(
   endclocking
   default disable iff (!rst_n);
 
+  // nothing is taken in reset
+  re_ready_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_re_ready);
+
   // output stream holds under backpressure
   ch_hold :
   assert property (m_ch_valid && !m_ch_ready |=> m_ch_valid);
