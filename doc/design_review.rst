@@ -360,3 +360,24 @@ fault was reproduced in simulation before it was fixed.
        the fix with 10,256 LLR groups missing; the estimate checker's
        assertion at the take of a slot, in every test, and the estimate
        store's fill checker, in every top-level test
+   * - With ``rst_n`` low and ``cfg_input_en`` high, the equalizer's
+       ``s_ch_ready`` was high in every cycle of reset (``eq_rate_unit``,
+       four cycles), because the ready was not gated by the reset. A ``ch``
+       beat offered then (for example context 3, one port, epoch 0) is
+       acknowledged and lost, because the sequencers are held in reset. The
+       FFT's ``s_td_ready`` and the interpolator's ``s_re_ready`` come from
+       the empty input skid register and were high from the second cycle of
+       reset. This breaks the interface rule that no port accepts a transfer
+       while ``rst_n`` is low. At the top level the senders' valid outputs
+       are registers cleared by the same reset, so the fault shows only at
+       the units' own ports.
+     - low
+     - Each of the three ready outputs is gated with ``rst_n`` at the unit's
+       port. The shared skid buffer is left as it was, because its ready
+       also drives its own next state and the output arbiter's internal
+       handshake, and the arbiter's ``s_dm_ready`` was already gated.
+     - The reset assertion of the equalizer, FFT and interpolator checkers,
+       which failed ``eq_rate_unit``, ``eq_rate_unit_small``, ``fft_unit``,
+       ``fft_unit_small`` and ``interp_unit`` before the fix, and is bound in
+       every top-level test. The demapper and front-end checkers carry the
+       same assertion for ports that were already gated.

@@ -360,6 +360,8 @@ change the pair state and the RE index of open loop are cleared, and beats
 still in either path are dropped before the FIFO. Beats already in the FIFO
 go out and are dropped downstream, so a beat on ``m_eq`` is never withdrawn.
 ``eq_busy`` is high while any beat is in the pipeline or the FIFO.
+``s_ch_ready`` is low in every cycle in which ``rst_n`` is low, and the bound
+checker asserts it.
 
 From acceptance of a beat to its output beat appearing on ``m_eq`` the latency
 is ``NUM_ANTENNAS + 18`` cycles in MRC mode. The first symbol of an SFBC pair
@@ -394,8 +396,8 @@ need ``ceil((n + 16 + LAT)/P) + 2`` places, where P is the RE's period of 4
 or 8 cycles. The FIFO and its credit hold the larger of 32 beats and that
 number for the worst layer count, rounded up to a power of two so that no
 read can pass the end of its arrays. The need is 47 beats in the large build
-(one or two layers, n = 4) and 25 in the small build, so the FIFO holds 64
-and 32 beats. The FIFO word is cut into
+(one or two layers, n = 4) and 26 in the small build (n = 2), so the FIFO
+holds 64 and 32 beats. The FIFO word is cut into
 arrays of at most 4,096 bits, which are kept in flops.
 
 The rate bench of the equalizer (``eq_rate_unit`` with four antennas and

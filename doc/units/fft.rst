@@ -62,7 +62,7 @@ of the lane, and is written in the next cycle, when the read has moved to the
 other bank. Because successive writes of a lane alternate banks as well, the
 queue never holds more than one sample, and the input accepts one beat per
 cycle sustained over any mix of lanes. The input port has a skid register, so
-``s_td_ready`` is a register output.
+``s_td_ready`` is a register output, gated low while ``rst_n`` is low.
 
 A beat is dropped at the input, after its handshake, when the input enable of
 its carrier is low, when its tag epoch differs from ``cfg_epoch`` of its
@@ -556,8 +556,8 @@ been written D times, because its RAM holds no reset.
 Checks
 ------
 
-Four bound checkers carry the assertions. ``mqr_fft_checker`` asserts that a
-queued sample is written in the cycle after it was queued, that
+Four bound checkers carry the assertions. ``mqr_fft_checker`` asserts that
+``s_td_ready`` is low in reset, that a queued sample is written in the cycle after it was queued, that
 ``fft_slot_take`` is one-hot and only follows a high ``rb_slot_free``, that a
 symbol ends exactly at its size, that of two valid entries exactly one is the
 older, that the items-in-flight FIFO never overflows or underflows, that

@@ -359,7 +359,8 @@ changes, the brackets are emptied and beats still in the pipeline are
 dropped before the FIFO. Beats already in the FIFO go out and are dropped
 downstream, so a beat on ``m_ch`` is never withdrawn. ``ip_busy`` is high
 while any beat is in the pipeline or the FIFO. The input has a skid buffer,
-so ``s_re_ready`` comes from a register.
+so ``s_re_ready`` comes from a register, gated low while ``rst_n`` is low,
+and the bound checker asserts that it is low in reset.
 
 The tap amplitudes ``α_t`` are formed before the read stage, the partial
 products of α with the high and low bits of ``b_t`` (split at bit 9) in one
