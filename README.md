@@ -185,9 +185,9 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 | `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
 | `mqr_re_buffer` | this release | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
 | `mqr_crs_est` | this release | 44,875 | 37 | 654.2 | 48.1 | 1,588.1 | 6.8 | 0 | equivalent |
-| `mqr_fft` | this release | 69,812 | 9 | 701.1 | 41.0 | 1,579.8 | 14.8 | 0 | equivalent |
-| `mqr_interp` | this release | 117,988 | 0 | 437.6 | 47.6 | 1,011.6 | 19.4 | 0 | equivalent |
-| `mqr_equalizer` | this release | 146,739 | 0 | 144.7 | 41.8 | 800.0 | 10.2 | 0 | equivalent |
+| `mqr_fft` | a175c01 | 69,776 | 9 | 648.0 | 31.2 | 987.2 | 15.3 | 0 | equivalent |
+| `mqr_interp` | a175c01 | 117,957 | 0 | 479.8 | 41.0 | 926.8 | 14.4 | 0 | equivalent |
+| `mqr_equalizer` | a175c01 | 146,629 | 0 | 398.0 | 36.9 | 899.3 | 10.9 | 0 | equivalent |
 
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
 second time after clock tree synthesis with a larger buffer budget
@@ -195,6 +195,9 @@ second time after clock tree synthesis with a larger buffer budget
 of hold endpoints failing at the default budget. Its worst setup path now
 runs from the `cfg_epoch` input through that repair's buffers to the
 `rb_slot_free` output, and its worst path between registers keeps +665 ps.
+The FFT's worst setup path runs from the `rst_n` input through the hold
+repair's buffers on the reset net to the `s_td_ready` output, and its worst
+path between registers keeps +1,076.9 ps.
 The FFT keeps its delay lines of
 128 entries and more in single-port 256 × 128 macros, and the CRS estimator
 its estimates in eight banks per carrier on single-port 256 × 64 macros, so
