@@ -176,22 +176,25 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 
 | unit | RTL | cells | macros | WC setup | WC hold | BC setup | BC hold | DRC | routed netlist |
 |---|---|---|---|---|---|---|---|---|---|
-| `mqr_llr_arbiter` | this release | 535 | 0 | 1,040.5 | 0.0 | 1,177.7 | 0.0 | 0 | equivalent |
-| `mqr_ctrl` | this release | 9,031 | 0 | 1,078.6 | 62.0 | 1,224.3 | 17.0 | 0 | equivalent |
-| `mqr_tracking` | this release | 22,576 | 2 | 644.0 | 48.8 | 1,110.5 | 11.0 | 0 | equivalent |
-| `mqr_demapper` | this release | 31,428 | 0 | 741.6 | 50.0 | 1,041.2 | 19.4 | 0 | equivalent |
-| `mqr_frontend` | this release | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
-| `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
-| `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
-| `mqr_re_buffer` | this release | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
+| `mqr_llr_arbiter` | current | 535 | 0 | 1,040.5 | 0.0 | 1,177.7 | 0.0 | 0 | equivalent |
+| `mqr_ctrl` | current | 9,031 | 0 | 1,078.6 | 62.0 | 1,224.3 | 17.0 | 0 | equivalent |
+| `mqr_tracking` | current | 22,576 | 2 | 644.0 | 48.8 | 1,110.5 | 11.0 | 0 | equivalent |
+| `mqr_demapper` | current | 31,428 | 0 | 741.6 | 50.0 | 1,041.2 | 19.4 | 0 | equivalent |
+| `mqr_frontend` | current | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
+| `mqr_sss_detect` | current | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
+| `mqr_pss_search` | current | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
+| `mqr_re_buffer` | current | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
 | `mqr_crs_est` | b688720 | 44,890 | 37 | 606.0 | 46.0 | 1,559.7 | 14.4 | 0 | equivalent |
-| `mqr_fft` | this release | 69,812 | 9 | 701.1 | 41.0 | 1,579.8 | 14.8 | 0 | equivalent |
-| `mqr_interp` | this release | 117,988 | 0 | 437.6 | 47.6 | 1,011.6 | 19.4 | 0 | equivalent |
-| `mqr_equalizer` | this release | 146,739 | 0 | 144.7 | 41.8 | 800.0 | 10.2 | 0 | equivalent |
+| `mqr_fft` | a175c01 | 69,776 | 9 | 648.0 | 31.2 | 987.2 | 15.3 | 0 | equivalent |
+| `mqr_interp` | a175c01 | 117,957 | 0 | 479.8 | 41.0 | 926.8 | 14.4 | 0 | equivalent |
+| `mqr_equalizer` | a175c01 | 146,629 | 0 | 398.0 | 36.9 | 899.3 | 10.9 | 0 | equivalent |
 
-The CRS estimator was laid out again on commit b688720, after its Gold
-sequence key took the cell ID and its least-squares sums were widened. It
-had 44,875 cells before, with 654.2 ps of setup slack at the slow corner.
+The RTL column is current for a unit whose RTL has not changed since its
+layout run, and otherwise names the commit laid out, after which only
+comments changed in that unit. The CRS estimator was laid out again after
+its Gold sequence key took the cell ID and its least-squares sums were
+widened, and the FFT, the interpolator and the equalizer after their input
+ready was held low in reset.
 
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
 second time after clock tree synthesis with a larger buffer budget
@@ -199,6 +202,9 @@ second time after clock tree synthesis with a larger buffer budget
 of hold endpoints failing at the default budget. Its worst setup path now
 runs from the `cfg_epoch` input through that repair's buffers to the
 `rb_slot_free` output, and its worst path between registers keeps +665 ps.
+The FFT's worst setup path runs from the `rst_n` input through the hold
+repair's buffers on the reset net to the `s_td_ready` output, and its worst
+path between registers keeps +1,076.9 ps.
 The FFT keeps its delay lines of
 128 entries and more in single-port 256 × 128 macros, and the CRS estimator
 its estimates in eight banks per carrier on single-port 256 × 64 macros, so
