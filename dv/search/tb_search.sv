@@ -28,6 +28,7 @@ module tb_search;
   localparam int REG_SEARCH_CTRL = 'h010;
   localparam int REG_SEARCH_CFG = 'h014;
   localparam int REG_SEARCH_STATUS = 'h018;
+  localparam int REG_SEARCH_OVERRUNS = 'h01C;
   localparam int REG_SSS_RESULT = 'h020;
   localparam int REG_SSS_TIME = 'h024;
   localparam int REG_SSS_METRIC = 'h028;
@@ -40,6 +41,15 @@ module tb_search;
   localparam int REG_CELL_CFG = 'h008;
   localparam int REG_GAIN = 'h01C;
   localparam int REG_DC_SHIFT = 'h020;
+
+  // SEARCH_STATUS and the search bits of IRQ_STATUS
+  localparam int STATUS_BUSY = 'h01;
+  localparam int STATUS_PSS_DONE = 'h02;
+  localparam int STATUS_DONE = 'h04;
+  localparam int STATUS_FIELDS = 'h1F;
+  localparam int IRQ_SEARCH_DONE = 'h1;
+  localparam int IRQ_PSS_DONE = 'h2;
+  localparam int IRQ_SEARCH_FIELDS = 'hF;
 
   localparam int BW_20MHZ = 5;
   localparam int CHANNEL_FLAT = 0;
@@ -283,6 +293,37 @@ module tb_search;
     return int'(offset);
   endfunction
 
+  // search status, lost instants and input overflows at a point where the specification fixes them
+  task automatic check_search_state(input string point, input int expected_status, input int expected_irq,
+                                    inout string reason, inout bit correct);
+    int status, overruns, interrupts, lane_status;
+    reg_read(REG_SEARCH_STATUS, status);
+    reg_read(REG_SEARCH_OVERRUNS, overruns);
+    reg_read(REG_IRQ_STATUS, interrupts);
+    if ((status & STATUS_FIELDS) != expected_status) begin
+      reason = $sformatf("%s,%s:status-0x%0x-expected-0x%0x", reason, point, status & STATUS_FIELDS, expected_status);
+      correct = 0;
+    end
+    if (overruns != 0) begin
+      reason = $sformatf("%s,%s:overruns-%0d-expected-0", reason, point, overruns);
+      correct = 0;
+    end
+    if ((interrupts & IRQ_SEARCH_FIELDS) != expected_irq) begin
+      reason = $sformatf("%s,%s:irq-0x%0x-expected-0x%0x", reason, point, interrupts & IRQ_SEARCH_FIELDS,
+                         expected_irq);
+      correct = 0;
+    end
+
+    // at 20 MHz no instant can be lost unless an input sample was dropped
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      reg_read(REG_LANE_STATUS + 4 * lane, lane_status);
+      if (lane_status[31:16] != 0) begin
+        reason = $sformatf("%s,%s:lane-%0d-overflows-%0d", reason, point, lane, lane_status[31:16]);
+        correct = 0;
+      end
+    end
+  endtask
+
   task automatic set_up();
     int skipped[4];
     tx = mqr_tx_dpi_new(seed, BW_20MHZ, int'(cp_ext), cell_id, NUM_ANTENNAS, first_sf);
@@ -361,6 +402,9 @@ module tb_search;
       reason = "ok";
       ok = 1;
     end
+    // an abort clears nothing, so the finished PSS search stays reported
+    check_search_state("abort", STATUS_PSS_DONE, IRQ_PSS_DONE, reason, ok);
+    reg_write(REG_IRQ_STATUS, IRQ_SEARCH_DONE | IRQ_PSS_DONE);
   endtask
 
   // one search from START to the SEARCH_DONE interrupt, judged against the transmitter and the model
@@ -383,6 +427,10 @@ module tb_search;
         reason = $sformatf("start-kept-status-0x%0x-result-0x%0x", status, result);
         return;
       end
+      correct = 1;
+      reason = "after-start";
+      check_search_state("start", STATUS_BUSY, 0, reason, correct);
+      if (!correct) return;
     end
 
     done = 0;
@@ -455,6 +503,14 @@ module tb_search;
       reason = {reason, ",pss-mismatch"};
       correct = 0;
     end
+
+    check_search_state("end", STATUS_PSS_DONE | STATUS_DONE, IRQ_PSS_DONE | IRQ_SEARCH_DONE, reason, correct);
+    // a search without a cell reports zero outputs of the SSS detector
+    if (expect_none && (result != 0 || frame_time != 0 || metric != 0)) begin
+      reason = $sformatf("%s,no-cell-result-0x%0x-time-%0d-metric-%0d", reason, result, frame_time, metric);
+      correct = 0;
+    end
+
     if (missed != 0 || split != 0 || tx_errors != 0 || bus_errors != 0 || host.errors != 0) begin
       reason = $sformatf("%s,stream-missed=%0d,split=%0d,tx=%0d,bus=%0d", reason, missed, split, tx_errors,
                          bus_errors + host.errors);
@@ -467,8 +523,8 @@ module tb_search;
              correct ? "PASS" : "FAIL", reason);
     if (!correct) show_candidates();
 
-    // the next search starts from a cleared interrupt
-    reg_write(REG_IRQ_STATUS, 1);
+    // the next search starts from cleared interrupts
+    reg_write(REG_IRQ_STATUS, IRQ_SEARCH_DONE | IRQ_PSS_DONE);
   endtask
 
   task automatic run_trial();
