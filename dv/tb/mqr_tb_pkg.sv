@@ -46,6 +46,7 @@ package mqr_tb_pkg;
   localparam int REG_SEARCH_CTRL = 'h010;
   localparam int REG_SEARCH_CFG = 'h014;
   localparam int REG_SEARCH_STATUS = 'h018;
+  localparam int REG_SEARCH_OVERRUNS = 'h01C;
   localparam int REG_SSS_RESULT = 'h020;
   localparam int REG_SSS_TIME = 'h024;
   localparam int REG_SSS_METRIC = 'h028;

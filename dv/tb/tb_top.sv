@@ -1160,6 +1160,10 @@ module tb;
       fail($sformatf("frame time %0d, expected %0d (error %0d Ts)", frame_time, expected_time, error_ts));
     $display("search: cell %0d, frame time %0d, expected %0d", result[24:16], frame_time, expected_time);
 
+    // at 20 MHz an instant is lost only after an input overflow
+    check_lanes(0, 1, "after the search");
+    check_search_registers("after the search");
+
     // frequency hypothesis of the first candidate with the found root
     best = -1;
     for (int i = 0; i < 8 && best < 0; i++) begin
@@ -1195,6 +1199,19 @@ module tb;
     if (value != 0) fail($sformatf("CNT_UNDERRUN %0d after lock", value));
     wait_position(0, longint'(first_rx + 3) * spsf);
     wait_drained(0, 2 * SUBFRAME_CYCLES);
+
+    // reception holds the front-end stream, which must still lose no instant
+    check_lanes(0, 1, "after reception");
+    check_search_registers("after reception");
+  endtask
+
+  // found cell and no lost instant since the start
+  task automatic check_search_registers(string when);
+    int value;
+    reg_read(REG_SEARCH_STATUS, value);
+    if (value != 'h6) fail($sformatf("SEARCH_STATUS 0x%08x %s, expected PSS_DONE and DONE alone", value, when));
+    reg_read(REG_SEARCH_OVERRUNS, value);
+    if (value != 0) fail($sformatf("SEARCH_OVERRUNS %0d %s, expected 0", value, when));
   endtask
 
   // outcome
