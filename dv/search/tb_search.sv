@@ -422,15 +422,19 @@ module tb_search;
       // the start clears the done bits and the result of the search before
       reg_read(REG_SEARCH_STATUS, status);
       reg_read(REG_SSS_RESULT, result);
+      correct = 1;
+      reason = "after-start";
       if (status[2] || result != 0) begin
         correct = 0;
         reason = $sformatf("start-kept-status-0x%0x-result-0x%0x", status, result);
+      end
+      check_search_state("start", STATUS_BUSY, 0, reason, correct);
+      if (!correct) begin
+        $display("%s seed=%0d cell=%0d sf0=%0d cfo=%0.1f result=FAIL reason=%s",
+                 number + 1 < searches ? $sformatf("SEARCH %0d", number) : "TRIAL", seed, cell_id, first_sf, cfo_hz,
+                 reason);
         return;
       end
-      correct = 1;
-      reason = "after-start";
-      check_search_state("start", STATUS_BUSY, 0, reason, correct);
-      if (!correct) return;
     end
 
     done = 0;
