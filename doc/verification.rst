@@ -237,7 +237,8 @@ ctrl_large        (unit)  the control unit alone with the large build's paramete
                           requests of the external interface is driven in the cycle that it
                           names, its outcome is read back, and a cover counter of the row must
                           be hit (Control unit, section Testbench). No other test reads
-                          ``SEARCH_OVERRUNS`` or the ``OVERRUN`` and ``FAILED`` bits
+                          ``SEARCH_OVERRUNS`` or the ``OVERRUN`` and ``FAILED`` bits after
+                          a lost instant
 ctrl_small        (unit)  the same with the small build's parameters, without the row of
                           requests of both carriers
 model_selftest    (C)     the stand-alone checks of the C model (``mqr_model_selftest.c``,
@@ -280,7 +281,9 @@ drain             small   input enable cleared with LLRs in flight, epoch and qu
 overflow          small   a burst of one sample per cycle, the overflow count, its interrupt and
                           clearing write, and correct subframes after it
 search_lock       small   cell search at 20 dB SNR and 2 kHz offset over one half-frame, result
-                          loaded after 3,000 cycles, three subframes received
+                          loaded after 3,000 cycles, three subframes received; after the search
+                          and again after reception ``SEARCH_STATUS`` must read ``PSS_DONE``
+                          and ``DONE`` alone, ``SEARCH_OVERRUNS`` 0 and no lane an overflow
 timing_slip       small   sample clock 10 ppm off with both loops on over a flat channel, the
                           window slips within one of the drift in samples
 slip_multipath    small   the same drift over the multipath channel, where the timing loop also
@@ -1942,6 +1945,29 @@ is one sample of the 1.92 Msps search stream, which is the step of the PSS
 timing, and it lies well inside the normal CP that the tracking unit starts
 from.
 
+At the end of every search the testbench also reads ``SEARCH_OVERRUNS``,
+``IRQ_STATUS`` and the ``OVERFLOWS`` count of lanes 0 to 3, and requires
+these values:
+
+==================== ==============================================================
+register             value
+==================== ==============================================================
+``SEARCH_STATUS``    ``PSS_DONE`` and ``DONE`` set, ``BUSY``, ``OVERRUN`` and
+                     ``FAILED`` clear
+``IRQ_STATUS``       ``SEARCH_DONE`` and ``PSS_DONE`` set, ``OVERFLOW`` and
+                     ``SEARCH_LOST`` clear
+``SEARCH_OVERRUNS``  0
+``LANE_STATUS[l]``   ``OVERFLOWS`` 0
+==================== ==============================================================
+
+The samples arrive at the nominal rate and no subframe is received, so no
+input sample is dropped, and at 20 MHz an instant is then never lost (PSS
+searcher, section Input queue). No search run therefore reaches a lost
+instant or a failed search, and a count above 0, ``OVERRUN``, ``FAILED`` and
+``SEARCH_LOST`` are read only in the control unit's tests. The testbench
+clears ``SEARCH_DONE`` and ``PSS_DONE`` after each search, so the next search
+must set both again.
+
 A trial also fails when any of these occurs:
 
 * the search has not finished after ``2 + H + 8 × (C + 1)`` half-frames from
@@ -1967,19 +1993,35 @@ an instant is issued in the cycle its last beat arrives, which holds at the
 nominal rate, and it does not compare a search in which an instant was lost
 (a failed search must then send no candidate). ``make search-ci`` runs seeds 1, 2 and 3 and the directed cases
 ``cfo_high`` (+7.4 kHz at 10 dB SNR), ``cfo_low`` (-7.4 kHz, two searches
-back to back, each start clearing the result), ``restart`` (an abort in
-the middle of the first SSS transform, then a new search) and ``no_cell``
-(-20 dB SNR and a threshold of 255, with ``+expect_none``, where the search
-must end with ``DONE`` set and ``FOUND`` clear) and ``tdd_cp_ext`` (a TDD
-cell with extended CP and ``CELL_CFG.TDD`` set), each of which must pass and
-none of which counts in the rate. ``make coverage`` also runs ``tdd``
-(+3 kHz, a TDD cell with normal CP) and ``cp_ext`` (-3 kHz, an FDD cell with
-extended CP), which stay out of ``make check`` for its processor time. In
-these three cases the transmitter places the PSS and SSS of the cell's duplex
-mode and CP (3GPP TS 36.211, sections 6.11.1.2 and 6.11.2.2), the CP type is
-left for the search to find, and the result must give the cell, the CP type
-and the frame time. The runner reads these
-variables:
+back to back), ``restart`` (an abort in the middle of the first SSS
+transform, then a new search), ``no_cell`` (-20 dB SNR and a threshold of
+255, with ``+expect_none``) and ``tdd_cp_ext`` (a TDD cell with extended CP
+and ``CELL_CFG.TDD`` set), each of which must pass and none of which counts
+in the rate. Besides the end of each search, these cases read the search
+registers at these points:
+
+=========== ====================== ===============================================
+case        read                   value
+=========== ====================== ===============================================
+cfo_low     after the second start ``SEARCH_STATUS`` with ``BUSY`` alone set,
+                                   ``SSS_RESULT`` 0, no search bit of
+                                   ``IRQ_STATUS``, ``SEARCH_OVERRUNS`` 0, no lane
+                                   overflow
+restart     250,000 cycles after   ``SEARCH_STATUS`` with ``PSS_DONE`` alone set,
+            the abort              ``PSS_DONE`` in ``IRQ_STATUS`` without
+                                   ``SEARCH_DONE``, ``SEARCH_OVERRUNS`` 0, no lane
+                                   overflow, then both interrupts cleared
+no_cell     end of the search      ``FOUND`` clear, and ``SSS_RESULT``,
+                                   ``SSS_TIME`` and ``SSS_METRIC`` 0
+=========== ====================== ===============================================
+
+``make coverage`` also runs ``tdd`` (+3 kHz, a TDD cell with normal CP) and
+``cp_ext`` (-3 kHz, an FDD cell with extended CP), which stay out of ``make
+check`` for its processor time. In these two cases and in ``tdd_cp_ext`` the
+transmitter places the PSS and SSS of the cell's duplex mode and CP (3GPP TS
+36.211, sections 6.11.1.2 and 6.11.2.2), the CP type is left for the search
+to find, and the result must give the cell, the CP type and the frame time.
+The runner reads these variables:
 
 ================== ============= =================================================
 variable           default       meaning
@@ -2013,6 +2055,9 @@ results at the nominal rate. Those trials judged the result against the
 transmitter, before the SSS monitor existed. Seeds 1 to 20 were run again
 after those changes, with the SSS monitor on: all 20 were correct, with no
 model mismatch and with the same cell ID, frame time and metric as before.
+The reads of ``SEARCH_OVERRUNS``, ``IRQ_STATUS`` and ``LANE_STATUS`` at the
+end of a search came later and have run only in ``make search-ci`` and in
+the cases ``tdd`` and ``cp_ext``.
 
 ============== ======= ============== ============= ==========================================
 target         build   trials         correct       failed trials

@@ -372,10 +372,15 @@ without failing it.
   reach because |Z| stays below 2^27, so the clamp is specified but never
   taken, and its branch is excluded from coverage with that reason.
 - A search start that meets a lost instant or a search result is checked
-  only at the control unit's ports (`ctrl_large`, `ctrl_small`). No
-  top-level or search test reads `SEARCH_OVERRUNS` or the `OVERRUN` and
-  `FAILED` bits of `SEARCH_STATUS`, although `overflow` loses instants at
-  the PSS searcher.
+  only at the control unit's ports (`ctrl_large`, `ctrl_small`). The search
+  runs read `SEARCH_STATUS`, `SEARCH_OVERRUNS` and the search interrupts at
+  the end of every search, and `search_lock` reads the first two after its
+  search and after reception, but none of them loses an instant, so a count
+  above 0 and the `OVERRUN`, `FAILED` and `SEARCH_LOST` bits set are read
+  only in those unit tests. `overflow` loses instants at the PSS searcher
+  and reads none of these registers, and no top-level or search run uses
+  10 MHz or below, where a hold of the front-end stream can lose an instant
+  without an input overflow.
 
 Not built yet, and so not claimed above: reception at bandwidths other than
 20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
