@@ -295,7 +295,8 @@ A search that would combine a result spoiled by a lost instant fails. It
 then finishes at once without candidates, and the SSS detector, having no
 candidate, finishes without a cell. The rules are given in the PSS searcher
 specification (Input queue, Lost instants and failed searches). A start
-clears ``OVERRUN`` and ``FAILED``. ``SEARCH_OVERRUNS`` counts the lost
+clears ``OVERRUN`` and ``FAILED``, and each finish of the PSS searcher loads
+``FAILED`` afresh. ``SEARCH_OVERRUNS`` counts the lost
 instants in bits 15:0, like the ``CNT_*`` counters of a carrier.
 
 ``SSS_RESULT``, ``SSS_TIME`` and ``SSS_METRIC`` are loaded when the SSS

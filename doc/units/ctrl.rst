@@ -164,7 +164,8 @@ and the measurement valids. ``irq`` follows ``IRQ_STATUS`` and
 and ``cfg_search_abort`` are one-cycle pulses in the cycle after the write.
 The search is considered busy while ``pss_busy`` or ``sss_busy`` is high and
 in the cycle of the start pulse, so the searchers must raise their busy flag
-in the cycle after ``cfg_search_start``.
+in the cycle after ``cfg_search_start``. ``pss_failed`` is read only in a
+cycle of ``pss_done`` and ignored in every other cycle.
 
 Timing
 ------
