@@ -81,6 +81,23 @@ the layer count υ, and layers υ and up are zero. A spatial context with one
 port, which validation refuses, gives zero symbols and SINR. A token beat
 leaves with zero symbols and SINR.
 
+Input rules
+-----------
+
+The equalizer relies on three rules of the ``ch`` stream, which the RE buffer
+and the interpolator keep:
+
+* every beat between two tokens names one context, so a subframe has one mode
+  and one layer count;
+* in SFBC and SFBC-FSTD mode the beats of a subframe come in pairs of two REs
+  of one symbol, and the first beat of a subframe is the first of a pair;
+* both beats of a pair carry the same noise word, which holds because the
+  noise word is that of the symbol's first CRS tap.
+
+The bound checker asserts the three rules at the input. Input that breaks them
+has no specified result. For example, a lone first beat of a pair followed by
+a beat of MMSE mode stalls the input for good.
+
 SFBC pairs
 ----------
 
@@ -161,11 +178,9 @@ difference of its exponent to XP or GP. Then
 * ``D = G_0 + G_1`` with ``ED = GP - 1`` (the mean energy of the two REs).
 
 Symbol ``x0`` leaves with the sideband (sc, tag, last, left) of beat 0 and
-``x1`` with that of beat 1, and both carry the same SINR. If a first beat is
-still waiting when a token or a beat of another mode arrives, it leaves alone
-as ``x0`` with the sums of beat 1 taken as zero. A second beat without a first
-leaves as ``x1`` likewise. The RE buffer pairs every beat, so neither case
-occurs in operation.
+``x1`` with that of beat 1, and both carry the same SINR. The pair stage
+keeps paths for a lone first or second beat, which only input outside the
+rules above can reach.
 
 Reciprocal
 ----------
