@@ -201,6 +201,12 @@ interp_unit       (unit)  the interpolator alone over an estimate store of the b
                           channel values, exponents and noise word of every beat against the
                           model, output stalls, and the rate and latency of the interpolator
                           specification
+crs_unit\*        (unit)  ``crs_unit`` (one carrier, two antennas) and ``crs_unit_large`` (two
+                          and four): the CRS estimator alone, every estimate, exponent, noise
+                          word, loop statistic and power sum against the model, with a cell ID
+                          change after a drain and with the carrier enabled, full-scale
+                          inputs, and one, two and four ports (CRS estimator specification,
+                          section Testbench)
 numpy_selftest    (NumPy) the floating-point model against direct formulas (section Accuracy
                           measurement)
 sss_unit          (unit)  the SSS detector alone on the 1.92 Msps stream of the transmitter at
@@ -241,8 +247,14 @@ eq_unit\*         (unit)  ``eq_unit`` (four antennas, four layers) and ``eq_unit
                           and extreme words; both are known issues (section Equalizer unit
                           bench)
 ctrl_large        (unit)  the control unit alone with the large build's parameters against a
-                          cycle-level reference model (Control unit, section Testbench)
-ctrl_small        (unit)  the same with the small build's parameters
+                          cycle-level reference model. Every row of the table of concurrent
+                          requests of the external interface is driven in the cycle that it
+                          names, its outcome is read back, and a cover counter of the row must
+                          be hit (Control unit, section Testbench). No other test reads
+                          ``SEARCH_OVERRUNS`` or the ``OVERRUN`` and ``FAILED`` bits after
+                          a lost instant
+ctrl_small        (unit)  the same with the small build's parameters, without the row of
+                          requests of both carriers
 model_selftest    (C)     the stand-alone checks of the C model (``mqr_model_selftest.c``,
                           section Reference model)
 basic_single      small   timing loaded directly, single port, QPSK to 256QAM, one partial
@@ -283,7 +295,9 @@ drain             small   input enable cleared with LLRs in flight, epoch and qu
 overflow          small   a burst of one sample per cycle, the overflow count, its interrupt and
                           clearing write, and correct subframes after it
 search_lock       small   cell search at 20 dB SNR and 2 kHz offset over one half-frame, result
-                          loaded after 3,000 cycles, three subframes received
+                          loaded after 3,000 cycles, three subframes received; after the search
+                          and again after reception ``SEARCH_STATUS`` must read ``PSS_DONE``
+                          and ``DONE`` alone, ``SEARCH_OVERRUNS`` 0 and no lane an overflow
 timing_slip       small   sample clock 10 ppm off with both loops on over a flat channel, the
                           window slips within one of the drift in samples
 slip_multipath    small   the same drift over the multipath channel, where the timing loop also
@@ -1515,13 +1529,14 @@ beat that waited in the skid register when a drain landed. Both are fixed
 Mutants
 -------
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 44 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds 52 deliberate one-line
 faults of the RTL, each applied to its own copy of the sources and never to
 the design. A row keeps the old text, the new text and the test that catches
 it, which is the shortest test that does: a unit testbench where one catches
 the row, else the shortest top-level test. The test must fail by one of its
-checks or by its cycle watchdog, and its first error ends the run. A build
-error or the wall-clock limit is no kill.
+checks or by its cycle watchdog. The first error reported to the simulator
+ends the run, while a testbench that counts its own failures (the solver
+bench) runs to its end. A build error or the wall-clock limit is no kill.
 
 ======================= ======================================================
 test                    rows
@@ -1531,20 +1546,22 @@ test                    rows
 ``tb_pss``              m18, m26
 ``tb_interp``           m21, m28, m33 to m38, m42, m43
 ``tb_rb_gate``          m09, m29, m39, m40, m44
-``tb_eq_solve_small``   m32
+``tb_eq_solve_small``   m32, m47 to m49, m51, m53
 ``tb_sss``              m45
-``basic_single``        m10 to m13, m16, m17, m20, m30, m41
+``tb_crs``              m17, m41, m54
+``basic_single``        m10 to m13, m16, m20, m30
 ``basic_sfbc``          m03
 ``drain``               m24
 ``search_lock``         m08, m23
-proved equivalent       m01, m02, m04, m22
+proved equivalent       m01, m02, m04, m22, m50
+waived                  m52
 ======================= ======================================================
 
 The equalizer's rate bench passed with m03 in place, the RE buffer bench
 with m10 and ``drain_quiet`` with m24, so those rows keep their longer tests.
-``make mutants`` does not simulate the four rows proved equivalent unless
-they are named. It checks that their old text still applies, and
-``make mutants-prove`` holds their proofs. No row is waived.
+``make mutants`` does not simulate the rows proved equivalent or waived
+unless they are named. It checks that their old text still applies, and
+``make mutants-prove`` holds the proofs. One row is waived (m52, below).
 
 Rows m39 to m46 come from a second draw over the RTL written after the first
 (the estimate guard, lane reader, bin map and RE count of the RE buffer, the
@@ -1553,9 +1570,30 @@ interpolator and the SSS frequency estimator), with its own seed and the same
 operators. Each was
 killed at its first failure. Run by ``dv/mutants/run.sh`` with their ids,
 the script of ``make mutants``, they took 47 s of processor time together
-in one run and 48 s in another, at most 19 s a row (m41, the one row without
-a unit testbench). This adds to
+in one run and 48 s in another, at most 19 s a row (m41, which then ran
+against ``basic_single`` and now runs against the CRS estimator testbench in
+1 s). This adds to
 the ``mutants`` figure below, which was measured before them.
+
+Rows m47 to m54 come from a third draw with its own seed over the files that
+no earlier row named: every file of the MMSE solver, which had m32 alone, and
+six files of the CRS estimator (the accumulator, Gold sequence generator, LS
+estimate, multiplier, previous-symbol store and statistics). The solver took
+five rows and the CRS estimator three. The solver bench of the small build
+killed the five solver rows in 1 s of processor time each, and the CRS
+estimator testbench killed m54 in 1 s, so the six rows add about 6 s to
+``make mutants``. m17, m41 and m54 moved to that testbench when it was
+written, and it kills each in 1 to 2 s. m12 survived it and keeps
+``basic_single``. m50 loads the previous-symbol store's write
+registers in cycles that write nothing, and it was proved equivalent in both
+builds by 2-induction from reset, with a macro's write data compared only in
+the cycles that write it. m52 sets the same store's pending write at reset,
+so the store writes its unreset write registers once more. It is waived,
+because the pass reads the store only after a group 0 symbol of the same
+carrier, subframe and context has written what it reads, which was reasoned
+from the RTL but not proved. The proof flow needs the macro's ports to agree,
+and they differ in the first cycle after reset. ``basic_single`` and
+``reset_traffic`` passed with m52 in place.
 
 Run time
 --------
@@ -2118,6 +2156,29 @@ is one sample of the 1.92 Msps search stream, which is the step of the PSS
 timing, and it lies well inside the normal CP that the tracking unit starts
 from.
 
+At the end of every search the testbench also reads ``SEARCH_OVERRUNS``,
+``IRQ_STATUS`` and the ``OVERFLOWS`` count of lanes 0 to 3, and requires
+these values:
+
+==================== ==============================================================
+register             value
+==================== ==============================================================
+``SEARCH_STATUS``    ``PSS_DONE`` and ``DONE`` set, ``BUSY``, ``OVERRUN`` and
+                     ``FAILED`` clear
+``IRQ_STATUS``       ``SEARCH_DONE`` and ``PSS_DONE`` set, ``OVERFLOW`` and
+                     ``SEARCH_LOST`` clear
+``SEARCH_OVERRUNS``  0
+``LANE_STATUS[l]``   ``OVERFLOWS`` 0
+==================== ==============================================================
+
+The samples arrive at the nominal rate and no subframe is received, so no
+input sample is dropped, and at 20 MHz an instant is then never lost (PSS
+searcher, section Input queue). No search run therefore reaches a lost
+instant or a failed search, and a count above 0, ``OVERRUN``, ``FAILED`` and
+``SEARCH_LOST`` are read only in the control unit's tests. The testbench
+clears ``SEARCH_DONE`` and ``PSS_DONE`` after each search, so the next search
+must set both again.
+
 A trial also fails when any of these occurs:
 
 * the search has not finished after ``2 + H + 8 × (C + 1)`` half-frames from
@@ -2143,19 +2204,35 @@ an instant is issued in the cycle its last beat arrives, which holds at the
 nominal rate, and it does not compare a search in which an instant was lost
 (a failed search must then send no candidate). ``make search-ci`` runs seeds 1, 2 and 3 and the directed cases
 ``cfo_high`` (+7.4 kHz at 10 dB SNR), ``cfo_low`` (-7.4 kHz, two searches
-back to back, each start clearing the result), ``restart`` (an abort in
-the middle of the first SSS transform, then a new search) and ``no_cell``
-(-20 dB SNR and a threshold of 255, with ``+expect_none``, where the search
-must end with ``DONE`` set and ``FOUND`` clear) and ``tdd_cp_ext`` (a TDD
-cell with extended CP and ``CELL_CFG.TDD`` set), each of which must pass and
-none of which counts in the rate. ``make coverage`` also runs ``tdd``
-(+3 kHz, a TDD cell with normal CP) and ``cp_ext`` (-3 kHz, an FDD cell with
-extended CP), which stay out of ``make check`` for its processor time. In
-these three cases the transmitter places the PSS and SSS of the cell's duplex
-mode and CP (3GPP TS 36.211, sections 6.11.1.2 and 6.11.2.2), the CP type is
-left for the search to find, and the result must give the cell, the CP type
-and the frame time. The runner reads these
-variables:
+back to back), ``restart`` (an abort in the middle of the first SSS
+transform, then a new search), ``no_cell`` (-20 dB SNR and a threshold of
+255, with ``+expect_none``) and ``tdd_cp_ext`` (a TDD cell with extended CP
+and ``CELL_CFG.TDD`` set), each of which must pass and none of which counts
+in the rate. Besides the end of each search, these cases read the search
+registers at these points:
+
+=========== ====================== ===============================================
+case        read                   value
+=========== ====================== ===============================================
+cfo_low     after the second start ``SEARCH_STATUS`` with ``BUSY`` alone set,
+                                   ``SSS_RESULT`` 0, no search bit of
+                                   ``IRQ_STATUS``, ``SEARCH_OVERRUNS`` 0, no lane
+                                   overflow
+restart     250,000 cycles after   ``SEARCH_STATUS`` with ``PSS_DONE`` alone set,
+            the abort              ``PSS_DONE`` in ``IRQ_STATUS`` without
+                                   ``SEARCH_DONE``, ``SEARCH_OVERRUNS`` 0, no lane
+                                   overflow, then both interrupts cleared
+no_cell     end of the search      ``FOUND`` clear, and ``SSS_RESULT``,
+                                   ``SSS_TIME`` and ``SSS_METRIC`` 0
+=========== ====================== ===============================================
+
+``make coverage`` also runs ``tdd`` (+3 kHz, a TDD cell with normal CP) and
+``cp_ext`` (-3 kHz, an FDD cell with extended CP), which stay out of ``make
+check`` for its processor time. In these two cases and in ``tdd_cp_ext`` the
+transmitter places the PSS and SSS of the cell's duplex mode and CP (3GPP TS
+36.211, sections 6.11.1.2 and 6.11.2.2), the CP type is left for the search
+to find, and the result must give the cell, the CP type and the frame time.
+The runner reads these variables:
 
 ================== ============= =================================================
 variable           default       meaning
@@ -2189,6 +2266,9 @@ results at the nominal rate. Those trials judged the result against the
 transmitter, before the SSS monitor existed. Seeds 1 to 20 were run again
 after those changes, with the SSS monitor on: all 20 were correct, with no
 model mismatch and with the same cell ID, frame time and metric as before.
+The reads of ``SEARCH_OVERRUNS``, ``IRQ_STATUS`` and ``LANE_STATUS`` at the
+end of a search came later and have run only in ``make search-ci`` and in
+the cases ``tdd`` and ``cp_ext``.
 
 ============== ======= ============== ============= ==========================================
 target         build   trials         correct       failed trials

@@ -56,7 +56,7 @@ module mqr_crs_est #(
   localparam integer IN_W = TAG_W + 1 + `MQR_PORT_W + IDX_W + RE_W;
   localparam integer IN_COUNT_W = 6;
   localparam integer SEQ_LEN = 448;
-  localparam integer SEQ_ID_W = `MQR_CARRIER_W + `MQR_SF_W + `MQR_SYM_W + 1;
+  localparam integer SEQ_ID_W = `MQR_CELL_ID_W + `MQR_CARRIER_W + `MQR_SF_W + `MQR_SYM_W + 1;
   localparam integer SYM_ID_W = `MQR_CARRIER_W + `MQR_ANT_W + `MQR_CTX_W + `MQR_SYM_W + 1;
   localparam integer NRB_W = 7;
 
@@ -157,7 +157,11 @@ module mqr_crs_est #(
   wire [`MQR_EST_SLOT_W-1:0] head_slot1 = {
     head_ctx_sel[0], (head_sym >= (head_cp_ext ? 4'd7 : 4'd8))
   };
-  wire [SEQ_ID_W-1:0] head_seq_id = {head_carrier, `MQR_TAG_SF(head_tag), head_sym, head_cp_ext};
+  wire [`MQR_CELL_ID_W-1:0] head_cell_id = cfg_cell_id[carrier_slot(NC, head_carrier)*`MQR_CELL_ID_W+:`MQR_CELL_ID_W];
+
+  // the cell id is part of the key, because a carrier restarted under a new
+  // cell can resume at the subframe and symbol of the kept sequence
+  wire [SEQ_ID_W-1:0] head_seq_id = {head_cell_id, head_carrier, `MQR_TAG_SF(head_tag), head_sym, head_cp_ext};
   wire [SYM_ID_W-1:0] head_sym_id = {
     head_carrier, `MQR_TAG_ANT(head_tag), head_ctx_sel, head_sym, `MQR_TAG_EPOCH(head_tag)
   };
@@ -179,7 +183,7 @@ module mqr_crs_est #(
       .clk    (clk),
       .rst_n  (rst_n),
       .start  (gold_start),
-      .cell_id(cfg_cell_id[carrier_slot(NC, head_carrier)*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]),
+      .cell_id(head_cell_id),
       .sf     (`MQR_TAG_SF(head_tag)),
       .sym    (head_sym),
       .cp_ext (head_cp_ext),
@@ -299,21 +303,19 @@ module mqr_crs_est #(
   );
 
   // carriers inside the least squares pipeline
-  reg [2:0] ls_flight_valid_reg;
-  reg [3*`MQR_CARRIER_W-1:0] ls_flight_carrier_reg;
+  reg [1:0] ls_flight_valid_reg;
+  reg [2*`MQR_CARRIER_W-1:0] ls_flight_carrier_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ls_flight_valid_reg <= 3'b000;
+      ls_flight_valid_reg <= 2'b00;
     end else begin
-      ls_flight_valid_reg <= {ls_flight_valid_reg[1:0], prep_valid_reg};
+      ls_flight_valid_reg <= {ls_flight_valid_reg[0], prep_valid_reg};
     end
   end
 
   always @(posedge clk) begin
-    ls_flight_carrier_reg <= {
-      ls_flight_carrier_reg[0+:2*`MQR_CARRIER_W], `MQR_TAG_CARRIER(prep_tag)
-    };
+    ls_flight_carrier_reg <= {ls_flight_carrier_reg[0+:`MQR_CARRIER_W], `MQR_TAG_CARRIER(prep_tag)};
   end
 
   wire [NRB_W-1:0] ls_nrb = ls_side[SIDE_NRB_LSB+:NRB_W];
@@ -419,9 +421,9 @@ module mqr_crs_est #(
   wire [IDX_W-1:0] prev_wr_m;
   wire [RE_W-1:0] prev_wr_data;
 
-  // Each scratch bank is written while it fills and read only by the pass,
-  // which starts after its last write and releases it when done, so one
-  // single-port array per bank and port parity serves both.
+  // one single-port array per bank and port parity serves both sides,
+  // because a bank is written while it fills and the pass reads it only
+  // after its last write, releasing it when done
   wire [SCRATCH_BANKS*2*RE_W-1:0] scratch_rdata;
   wire [SCRATCH_BANKS-1:0] scratch_read;
   wire [SCRATCH_BANKS-1:0] scratch_write;
@@ -594,7 +596,7 @@ module mqr_crs_est #(
           .noise_wr_slot(publish_slot),
           .noise_wr_value(publish_noise),
           .rd_en(est_rd_en[c]),
-          .rd_addr       (est_rd_addr[c*(`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W)+:`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W]),
+          .rd_addr(est_rd_addr[c*(`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W)+:`MQR_PORT_W+`MQR_EST_SLOT_W+IDX_W]),
           .rd_data(est_rd_data[c*NA*RE_W+:NA*RE_W]),
           .rd_exp_reg(est_rd_exp[c*NA*EXP_W+:NA*EXP_W]),
           .rd_noise_reg(est_rd_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W])

@@ -81,6 +81,23 @@ the layer count υ, and layers υ and up are zero. A spatial context with one
 port, which validation refuses, gives zero symbols and SINR. A token beat
 leaves with zero symbols and SINR.
 
+Input rules
+-----------
+
+The equalizer relies on three rules of the ``ch`` stream, which the RE buffer
+and the interpolator keep:
+
+* every beat between two tokens names one context, so a subframe has one mode
+  and one layer count;
+* in SFBC and SFBC-FSTD mode the beats of a subframe come in pairs of two REs
+  of one symbol, and the first beat of a subframe is the first of a pair;
+* both beats of a pair carry the same noise word, which holds because the
+  noise word is that of the symbol's first CRS tap.
+
+The bound checker asserts the three rules at the input. Input that breaks them
+has no specified result. For example, a lone first beat of a pair followed by
+a beat of MMSE mode stalls the input for good.
+
 SFBC pairs
 ----------
 
@@ -161,11 +178,9 @@ difference of its exponent to XP or GP. Then
 * ``D = G_0 + G_1`` with ``ED = GP - 1`` (the mean energy of the two REs).
 
 Symbol ``x0`` leaves with the sideband (sc, tag, last, left) of beat 0 and
-``x1`` with that of beat 1, and both carry the same SINR. If a first beat is
-still waiting when a token or a beat of another mode arrives, it leaves alone
-as ``x0`` with the sums of beat 1 taken as zero. A second beat without a first
-leaves as ``x1`` likewise. The RE buffer pairs every beat, so neither case
-occurs in operation.
+``x1`` with that of beat 1, and both carry the same SINR. The pair stage
+keeps paths for a lone first or second beat, which only input outside the
+rules above can reach.
 
 Reciprocal
 ----------
@@ -360,6 +375,8 @@ change the pair state and the RE index of open loop are cleared, and beats
 still in either path are dropped before the FIFO. Beats already in the FIFO
 go out and are dropped downstream, so a beat on ``m_eq`` is never withdrawn.
 ``eq_busy`` is high while any beat is in the pipeline or the FIFO.
+``s_ch_ready`` is low in every cycle in which ``rst_n`` is low, and the bound
+checker asserts it.
 
 From acceptance of a beat to its output beat appearing on ``m_eq`` the latency
 is ``NUM_ANTENNAS + 18`` cycles in MRC mode. The first symbol of an SFBC pair
@@ -394,8 +411,8 @@ need ``ceil((n + 16 + LAT)/P) + 2`` places, where P is the RE's period of 4
 or 8 cycles. The FIFO and its credit hold the larger of 32 beats and that
 number for the worst layer count, rounded up to a power of two so that no
 read can pass the end of its arrays. The need is 47 beats in the large build
-(one or two layers, n = 4) and 25 in the small build, so the FIFO holds 64
-and 32 beats. The FIFO word is cut into
+(one or two layers, n = 4) and 26 in the small build (n = 2), so the FIFO
+holds 64 and 32 beats. The FIFO word is cut into
 arrays of at most 4,096 bits, which are kept in flops.
 
 The rate bench of the equalizer (``eq_rate_unit`` with four antennas and

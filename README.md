@@ -79,7 +79,7 @@ make check
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
 synthesis tool's elaboration check for latches, loops and driver faults on
 both builds), `test` (the unit testbenches of the control unit, the FFT, the
-PSS correlator, the SSS detector, the RE buffer, the interpolator, the MMSE
+PSS correlator, the SSS detector, the RE buffer, the CRS estimator, the interpolator, the MMSE
 solver, the Gram accumulator and the equalizer's MMSE rate, the self tests of
 the C model, the transmitter and the NumPy model,
 the top-level tests of `dv/run_tests.sh` with the unit-boundary monitors
@@ -153,7 +153,7 @@ the specification's limit.
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit; measured on commit 227df3b, before the estimate guard's rule for a writing lane and the demapper's sign rule | `make coverage` |
-| deliberate one-line RTL faults (44 rows, two draws) caught | all, at most two waived | 40 caught, 3 proved equivalent by eqy and one (m04) by 2-induction from reset, none waived; the four proofs were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
+| deliberate one-line RTL faults (52 rows, three draws) caught | all, at most two waived | 46 caught, 3 proved equivalent by eqy and two (m04, m50) by 2-induction from reset, one waived (m52); the six caught rows of the third draw were run by `dv/mutants/run.sh` with their ids, m50 and m04 were proved by `dv/mutants/prove.sh` after its rule for a macro's write data, the scripts of the two targets, and the proofs of m01, m02 and m22 were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
 | setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +33.4 ps by the timing report (interpolator tap amplitude product), 1,643,817 cells and 230 macros, on the RTL before the estimate guard's rule for a writing lane and the demapper's sign rule | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +153.7 ps by the timing report (SFBC accumulator), 371,211 cells, of which the MMSE solver is 196,834 (53 %; 358,140 and 71 % before it was folded) | `make synth-equalizer` |
 | setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 591,254 cells and 77 macros, on the RTL before the estimate guard's held references and the demapper's sign rule | `make gl` (its synthesis step) |
@@ -176,18 +176,25 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 
 | unit | RTL | cells | macros | WC setup | WC hold | BC setup | BC hold | DRC | routed netlist |
 |---|---|---|---|---|---|---|---|---|---|
-| `mqr_llr_arbiter` | this release | 535 | 0 | 1,040.5 | 0.0 | 1,177.7 | 0.0 | 0 | equivalent |
-| `mqr_ctrl` | this release | 9,031 | 0 | 1,078.6 | 62.0 | 1,224.3 | 17.0 | 0 | equivalent |
-| `mqr_tracking` | this release | 22,576 | 2 | 644.0 | 48.8 | 1,110.5 | 11.0 | 0 | equivalent |
-| `mqr_demapper` | this release | 31,428 | 0 | 741.6 | 50.0 | 1,041.2 | 19.4 | 0 | equivalent |
-| `mqr_frontend` | this release | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
-| `mqr_sss_detect` | this release | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
-| `mqr_pss_search` | this release | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
-| `mqr_re_buffer` | this release | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
-| `mqr_crs_est` | this release | 44,875 | 37 | 654.2 | 48.1 | 1,588.1 | 6.8 | 0 | equivalent |
-| `mqr_fft` | this release | 69,812 | 9 | 701.1 | 41.0 | 1,579.8 | 14.8 | 0 | equivalent |
-| `mqr_interp` | this release | 117,988 | 0 | 437.6 | 47.6 | 1,011.6 | 19.4 | 0 | equivalent |
-| `mqr_equalizer` | this release | 146,739 | 0 | 144.7 | 41.8 | 800.0 | 10.2 | 0 | equivalent |
+| `mqr_llr_arbiter` | current | 535 | 0 | 1,040.5 | 0.0 | 1,177.7 | 0.0 | 0 | equivalent |
+| `mqr_ctrl` | current | 9,031 | 0 | 1,078.6 | 62.0 | 1,224.3 | 17.0 | 0 | equivalent |
+| `mqr_tracking` | current | 22,576 | 2 | 644.0 | 48.8 | 1,110.5 | 11.0 | 0 | equivalent |
+| `mqr_demapper` | current | 31,428 | 0 | 741.6 | 50.0 | 1,041.2 | 19.4 | 0 | equivalent |
+| `mqr_frontend` | current | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
+| `mqr_sss_detect` | current | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
+| `mqr_pss_search` | current | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
+| `mqr_re_buffer` | current | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
+| `mqr_crs_est` | b688720 | 44,890 | 37 | 606.0 | 46.0 | 1,559.7 | 14.4 | 0 | equivalent |
+| `mqr_fft` | a175c01 | 69,776 | 9 | 648.0 | 31.2 | 987.2 | 15.3 | 0 | equivalent |
+| `mqr_interp` | a175c01 | 117,957 | 0 | 479.8 | 41.0 | 926.8 | 14.4 | 0 | equivalent |
+| `mqr_equalizer` | a175c01 | 146,629 | 0 | 398.0 | 36.9 | 899.3 | 10.9 | 0 | equivalent |
+
+The RTL column is current for a unit whose RTL has not changed since its
+layout run, and otherwise names the commit laid out, after which only
+comments changed in that unit. The CRS estimator was laid out again after
+its Gold sequence key took the cell ID and its least-squares sums were
+widened, and the FFT, the interpolator and the equalizer after their input
+ready was held low in reset.
 
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
 second time after clock tree synthesis with a larger buffer budget
@@ -195,6 +202,9 @@ second time after clock tree synthesis with a larger buffer budget
 of hold endpoints failing at the default budget. Its worst setup path now
 runs from the `cfg_epoch` input through that repair's buffers to the
 `rb_slot_free` output, and its worst path between registers keeps +665 ps.
+The FFT's worst setup path runs from the `rst_n` input through the hold
+repair's buffers on the reset net to the `s_td_ready` output, and its worst
+path between registers keeps +1,076.9 ps.
 The FFT keeps its delay lines of
 128 entries and more in single-port 256 × 128 macros, and the CRS estimator
 its estimates in eight banks per carrier on single-port 256 × 64 macros, so
@@ -237,7 +247,8 @@ without failing it.
   and 372 s for the mutant rows. Held to two cores it took 10,275 s and
   107.9 minutes of wall time, within CI's 120 minutes but with little
   margin. The tests and rows added since (`sparse_control`, `stall_backlog`
-  and eight mutant rows) add about three minutes. The cuts made so far keep
+  and eight mutant rows) add about three minutes, and the six simulated
+  rows of the third mutant draw 14 to 22 s more. The cuts made so far keep
   every test and case: the stream starts shortly before the first received
   subframe, the C sources are built once into a shared library, each run
   builds on one thread, budgets follow the measured cycles, the rows proved
@@ -267,11 +278,21 @@ without failing it.
   a take made while a lane was still writing was caught by the RE buffer's
   take assertion, not by the fill checker. The bench's early takes stop at
   the subframe boundary, and `stall_backlog` has one stall placement on one
-  seed. One mutant row (m41) covers the store and is caught only by
-  a top-level test, because the CRS estimator has no testbench of its own.
+  seed. One mutant row (m41) covers the store, and `crs_unit` catches it.
   The large build's store takes 128 macros of 256 × 64.
-- The second mutant draw left out the MMSE solver and the CRS estimator's
-  pass, combine and estimate files, which came after the first draw too.
+- `crs_unit` sends one CRS symbol at a time and reads its estimates before
+  the next is sent, with normal CP and no stale beats, so overlapping
+  symbols, carriers that interleave within a symbol, extended CP and
+  clears in mid-symbol are checked in the CRS estimator only by the
+  top-level tests and the unit monitor.
+- The third mutant draw covered the MMSE solver and the six CRS estimator
+  files that no earlier row named. The CRS estimator's pass, combine and top
+  files hold one row each from the first draw. m52 (the previous-symbol
+  store's pending write set at reset) is waived. By a reading of the RTL no
+  output can show it, but that is not proved, because the proof flow needs a
+  macro's ports to agree and they differ in the first cycle after reset. The
+  proof of m50 compares a macro's write data only in the cycles that write
+  it.
   m44 (the bin map's CRS shift) is caught only by the cycle watchdog of the
   RE buffer bench, which flags no wrong shift itself. m33 to m38 were added
   with the interpolator outside any draw, and four of them use faults that
@@ -371,8 +392,16 @@ without failing it.
 - The SSS detector clamps its group statistic Zs at 2^29, which no input can
   reach because |Z| stays below 2^27, so the clamp is specified but never
   taken, and its branch is excluded from coverage with that reason.
-- A search start that meets a reported loss or a result in the same cycle
-  is specified in `doc/interface.rst`, but no test drives it.
+- A search start that meets a lost instant or a search result is checked
+  only at the control unit's ports (`ctrl_large`, `ctrl_small`). The search
+  runs read `SEARCH_STATUS`, `SEARCH_OVERRUNS` and the search interrupts at
+  the end of every search, and `search_lock` reads the first two after its
+  search and after reception, but none of them loses an instant, so a count
+  above 0 and the `OVERRUN`, `FAILED` and `SEARCH_LOST` bits set are read
+  only in those unit tests. `overflow` loses instants at the PSS searcher
+  and reads none of these registers, and no top-level or search run uses
+  10 MHz or below, where a hold of the front-end stream can lose an instant
+  without an input overflow.
 
 Not built yet, and so not claimed above: reception at bandwidths other than
 20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
