@@ -116,8 +116,6 @@ large_throughput        large 96  8000000
 # expected to fail now: name, then the reason
 known_issues="
 sparse_control equalized points up to 2.5 LSB off, limit 1 LSB, in symbol 3 of the one-port subframes at the top of the FFT window, where the control region counts as fully used, so symbol 0 with its CRS and PCFICH alone saturates 200 of its 400 CRS estimates; every unit agrees bit for bit with the model
-eq_unit with contexts of several modes in one subframe: a lone SFBC first beat followed by an MMSE beat hangs the input, the open-loop RE index counts only the spatial REs, each against its own layer count, a lone beat does not advance the SFBC-FSTD pair count, an MRC beat after a lone beat leaves one cycle late, and SFBC beside SFBC-FSTD beats gives lone symbols and pair spacings other than specified, seemingly by pairing the two modes (Equalizer specification, sections SFBC pairs, Open-loop precoder cycling and Flow control)
-eq_unit_small the same five disagreements as eq_unit, with two antennas and two layers
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"

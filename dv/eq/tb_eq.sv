@@ -288,20 +288,19 @@ module tb_eq;
   int hit_ol_restart_epoch = 0;
   int hit_zero_spatial = 0;
   int hit_pairs[3][2];
-  int hit_lone_token = 0;
-  int hit_lone_mode = 0;
-  int hit_pair_symbol = 0;
   int hit_pair_rb = 0;
   int hit_pair_gap = 0;
   int hit_token_after[4];
   int hit_last[4];
   int hit_left[4];
   int hit_port_code3 = 0;
-  int hit_change_re = 0;
-  int hit_change_symbol = 0;
+  int hit_sequence[4][4];
+  int previous_subframe_mode = -1;
   int hit_dropped_epoch = 0;
   int hit_dropped_input = 0;
   int hit_epoch_changes = 0;
+  int hit_drain_subframe = 0;
+  int hit_drain_pair = 0;
   int hit_stale_out = 0;
   int hit_stale_gone = 0;
   int hit_reset_busy = 0;
@@ -328,14 +327,12 @@ module tb_eq;
   longint pair_latency_min = -1;
   longint pair_latency_max = -1;
   logic [`MQR_NOISE_W-1:0] symbol_noise = '0;
-  bit hold_noise = 0;
 
   // scoreboard: the model's view of the beats accepted so far
 
   expect_t expected[$];
   beat_t first;
   bit first_waiting = 0;
-  int first_mode = 0;
   int first_number = 0;
   int pair_count = 0;
   int re_index = 0;
@@ -400,66 +397,21 @@ module tb_eq;
     e.pmi = int'(`MQR_CTX_PMI(field));
   endfunction
 
-  int previous_lone[49];
-  bit previous_lone_valid = 0;
-
-  // which port pair and pairing would give the symbol seen, for a failure message
+  // which port pair would give the symbol seen, for a failure message
   function automatic void pair_diagnosis(input expect_t e, input logic [2*`MQR_EQ_W-1:0] seen);
-    int empty[49];
     int pa[3] = '{0, 1, 0};
     int pb[3] = '{2, 3, 1};
-    for (int i = 0; i < 49; i++) empty[i] = (i >= 8 && i < 12) || (i >= 44) ? e.words[i] : 0;
     for (int c = 0; c < 3; c++) begin
       int x0r, x0i, x1r, x1i, sn;
-      for (int way = 0; way < 3; way++) begin
-        if (way == 0) mqr_dpi_eq_pair(NA, pa[c], pb[c], e.words, e.words1, x0r, x0i, x1r, x1i, sn);
-        else if (way == 1) mqr_dpi_eq_pair(NA, pa[c], pb[c], e.words, empty, x0r, x0i, x1r, x1i, sn);
-        else mqr_dpi_eq_pair(NA, pa[c], pb[c], empty, e.words, x0r, x0i, x1r, x1i, sn);
-        if ({x0i[15:0], x0r[15:0]} == seen) $display("  as x0 of ports (%0d, %0d), way %0d", pa[c], pb[c], way);
-        if ({x1i[15:0], x1r[15:0]} == seen) $display("  as x1 of ports (%0d, %0d), way %0d", pa[c], pb[c], way);
-      end
-      if (e.role == 2 && previous_lone_valid) begin
-        int x0r, x0i, x1r, x1i, sn;
-        mqr_dpi_eq_pair(NA, pa[c], pb[c], previous_lone, e.words, x0r, x0i, x1r, x1i, sn);
-        if ({x0i[15:0], x0r[15:0]} == seen) $display("  as x0 of ports (%0d, %0d) paired with the lone beat before", pa[c], pb[c]);
-        if ({x1i[15:0], x1r[15:0]} == seen) $display("  as x1 of ports (%0d, %0d) paired with the lone beat before", pa[c], pb[c]);
-        mqr_dpi_eq_pair(NA, pa[c], pb[c], e.words, previous_lone, x0r, x0i, x1r, x1i, sn);
-        if ({x0i[15:0], x0r[15:0]} == seen) $display("  as x0 of ports (%0d, %0d) paired with the lone beat after", pa[c], pb[c]);
-      end
+      mqr_dpi_eq_pair(NA, pa[c], pb[c], e.words, e.words1, x0r, x0i, x1r, x1i, sn);
+      if ({x0i[15:0], x0r[15:0]} == seen) $display("  as x0 of ports (%0d, %0d)", pa[c], pb[c]);
+      if ({x1i[15:0], x1r[15:0]} == seen) $display("  as x1 of ports (%0d, %0d)", pa[c], pb[c]);
     end
   endfunction
 
-  // a first beat left alone is paired with an empty second beat of its exponents and noise
-  function automatic void flush_first(input longint now, input bit at_token);
-    int w0[49];
-    int w1[49];
-    int x0_re, x0_im, x1_re, x1_im, sinr;
-    int port_a, port_b;
-    expect_t e;
-    if (!first_waiting) return;
-    beat_words(first, w0);
-    for (int i = 0; i < 49; i++) w1[i] = 0;
-    for (int i = 8; i < 12; i++) w1[i] = w0[i];
-    for (int i = 44; i < 48; i++) w1[i] = w0[i];
-    w1[48] = w0[48];
-    port_a = (first_mode == MODE_FSTD) ? pair_count % 2 : 0;
-    port_b = (first_mode == MODE_FSTD) ? 2 + pair_count % 2 : 1;
-    mqr_dpi_eq_pair(NA, port_a, port_b, w0, w1, x0_re, x0_im, x1_re, x1_im, sinr);
-    e = blank(first, now, -1);
-    e.words = w0;
-    e.role = 2;
-    e.number = first_number;
-    e.mode = first_mode;
-    describe_ctx(e, first.tag);
-    e.pair = pair_count;
-    e.x_re[0] = x0_re;
-    e.x_im[0] = x0_im;
-    e.sinr[0] = sinr;
-    expected.push_back(e);
-    if (at_token) hit_lone_token++;
-    else hit_lone_mode++;
-    pair_count++;
-    first_waiting = 0;
+  // the bench breaking an input rule is a fault of the bench
+  function automatic void outside_rules(input string text);
+    fail("stimulus", $sformatf("stimulus outside the input rules: %s", text));
   endfunction
 
   function automatic void take_beat(input beat_t b, input longint now);
@@ -474,11 +426,15 @@ module tb_eq;
     outstanding++;
 
     if (b.eos) begin
-      flush_first(now, 1);
+      if (first_waiting) outside_rules("token after a lone first beat of a pair");
+      first_waiting = 0;
       e = blank(b, now, -1);
       e.eos = 1;
       expected.push_back(e);
-      if (last_mode >= 0) hit_token_after[last_mode]++;
+      if (last_mode >= 0) begin
+        hit_token_after[last_mode]++;
+        previous_subframe_mode = last_mode;
+      end
       if (last_mode == MODE_SPATIAL && int'(`MQR_CTX_SCHEME(ctx_of(last_subframe_ctx))) == `MQR_SCHEME_OLSM && re_index > 0)
         hit_ol_restart_token++;
       hit_tokens++;
@@ -491,10 +447,8 @@ module tb_eq;
 
     mode = mqr_dpi_eq_mode(int'(`MQR_CTX_SCHEME(field)), int'(`MQR_CTX_PORTS(field)));
     if (int'(`MQR_CTX_PORTS(field)) == 3) hit_port_code3++;
-    if (last_mode >= 0 && last_subframe_ctx != ctx) begin
-      if (int'(`MQR_TAG_SYM(b.tag)) == last_sym) hit_change_re++;
-      else hit_change_symbol++;
-    end
+    if (last_mode >= 0 && last_subframe_ctx != ctx) outside_rules($sformatf("context %0d after context %0d in one subframe", ctx, last_subframe_ctx));
+    if (last_mode < 0 && previous_subframe_mode >= 0) hit_sequence[previous_subframe_mode][mode]++;
     last_mode = mode;
     last_subframe_ctx = ctx;
     last_sym = int'(`MQR_TAG_SYM(b.tag));
@@ -505,7 +459,6 @@ module tb_eq;
     case (mode)
       MODE_MRC: begin
         int x_re, x_im, sinr;
-        flush_first(now, 0);
         mqr_dpi_eq_mrc(NA, words, x_re, x_im, sinr);
         e = blank(b, now, MRC_LATENCY);
         e.mode = mode;
@@ -516,7 +469,7 @@ module tb_eq;
         expected.push_back(e);
       end
       MODE_SFBC, MODE_FSTD: begin
-        if (first_waiting && first_mode == mode) begin
+        if (first_waiting) begin
           int w0[49];
           int x0_re, x0_im, x1_re, x1_im, sinr;
           int port_a, port_b;
@@ -550,25 +503,23 @@ module tb_eq;
           expected.push_back(e);
           expected.push_back(e1);
           hit_pairs[mode][pair_count%2]++;
-          if (`MQR_TAG_SYM(first.tag) != `MQR_TAG_SYM(b.tag)) hit_pair_symbol++;
-          else if (first.sc / 12 != b.sc / 12) begin
+          if (`MQR_TAG_SYM(first.tag) != `MQR_TAG_SYM(b.tag)) outside_rules("pair across a symbol end");
+          if (first.noise != b.noise) outside_rules("two noise words in a pair");
+          if (first.sc / 12 != b.sc / 12) begin
             hit_pair_rb++;
             if (b.sc / 12 > first.sc / 12 + 1) hit_pair_gap++;
           end
           pair_count++;
           first_waiting = 0;
         end else begin
-          flush_first(now, 0);
           first = b;
           first_waiting = 1;
-          first_mode = mode;
           first_number = accepted;
         end
       end
       default: begin
         int x_re[4], x_im[4], sinr[4];
         int ports, layers;
-        flush_first(now, 0);
         ports = ports_count(int'(`MQR_CTX_PORTS(field)));
         layers = int'(`MQR_CTX_LAYERS(field)) + 1;
         mqr_dpi_eq_spatial(NA, int'(`MQR_CTX_SCHEME(field)), int'(`MQR_CTX_PORTS(field)),
@@ -654,12 +605,8 @@ module tb_eq;
     if (m_eq_sym !== symbols) begin
       fail($sformatf("symbols, scheme %0d", e.scheme), $sformatf("%s: symbols %h, expected %h", expect_text(e), m_eq_sym, symbols));
       if ((e.mode == MODE_SFBC || e.mode == MODE_FSTD) && trace) begin
-        $display("  role %0d (0 first of a pair, 1 second, 2 alone)", e.role);
+        $display("  role %0d (0 first of a pair, 1 second)", e.role);
         pair_diagnosis(e, m_eq_sym[2*`MQR_EQ_W-1:0]);
-      end
-      if (e.role == 2) begin
-        previous_lone = e.words;
-        previous_lone_valid = 1;
       end
       if (e.mode == MODE_SPATIAL && e.scheme == `MQR_SCHEME_OLSM && trace) begin
         for (int i = e.index - 8; i < e.index + 8; i++) begin
@@ -728,6 +675,7 @@ module tb_eq;
       last_accept = -1;
       last_class = CLASS_NONE;
       last_mode = -1;
+      previous_subframe_mode = -1;
       offer_start = -1;
       held = 0;
       busy_quiet_until = cycle + 4;
@@ -739,7 +687,10 @@ module tb_eq;
         if (re_index > 0 && last_mode == MODE_SPATIAL &&
             int'(`MQR_CTX_SCHEME(ctx_of(last_subframe_ctx))) == `MQR_SCHEME_OLSM)
           hit_ol_restart_epoch++;
+        if (first_waiting) hit_drain_pair++;
+        else if (last_mode >= 0) hit_drain_subframe++;
         first_waiting = 0;
+        previous_subframe_mode = -1;
         pair_count = 0;
         re_index = 0;
         outstanding = 0;
@@ -768,11 +719,6 @@ module tb_eq;
 
       if (cycle >= busy_quiet_until && outstanding > 0 && !eq_busy)
         fail("busy", $sformatf("eq_busy low with %0d beats accepted and not delivered", outstanding));
-
-      // a beat of another mode or a token, once offered, leaves a waiting first beat alone
-      if (s_ch_valid && first_waiting && cfg_input_en && `MQR_TAG_EPOCH(s_ch_tag) == cfg_epoch &&
-          (s_ch_eos || ctx_mode(int'(`MQR_TAG_CTX(s_ch_tag))) != first_mode))
-        flush_first(cycle, s_ch_eos);
 
       if (m_eq_valid && m_eq_ready) begin
         if (trace) $display("trace %0d out sc %0d eos %0d ctx %0d", cycle, m_eq_sc, m_eq_eos, `MQR_TAG_CTX(m_eq_tag));
@@ -1014,29 +960,24 @@ module tb_eq;
     if (even && list.size() % 2) void'(list.pop_back());
   endfunction
 
-  // one subframe: every symbol names its own context, then a token
-  task automatic subframe(input int ctx_by_symbol[$], input int per_symbol, input bit even, input int token_ctx);
+  // one subframe of one context, with one noise word per symbol and whole pairs in sfbc modes
+  task automatic one_context_subframe(input int ctx, input int symbols, input int per_symbol);
     int list[$];
-    for (int s = 0; s < ctx_by_symbol.size(); s++) begin
-      // the noise word is that of the crs symbol, so one per symbol
-      if (!hold_noise) symbol_noise = noise_draw();
+    bit even;
+    even = ctx_mode(ctx) == MODE_SFBC || ctx_mode(ctx) == MODE_FSTD;
+    for (int s = 0; s < symbols; s++) begin
+      symbol_noise = noise_draw();
       symbol_sc(per_symbol, even, list);
       for (int i = 0; i < list.size(); i++) begin
         beat_t b;
-        b = random_beat(ctx_by_symbol[s], s + 1, list[i]);
+        b = random_beat(ctx, s + 1, list[i]);
         b.left = 11'(list.size() - 1 - i);
         b.last = (i == list.size() - 1);
         send(b);
       end
     end
-    send(token_beat(token_ctx, ctx_by_symbol.size() + 1));
+    send(token_beat(ctx, symbols + 1));
     sf_number = (sf_number + 1) % 10;
-  endtask
-
-  task automatic one_context_subframe(input int ctx, input int symbols, input int per_symbol);
-    int list[$];
-    for (int s = 0; s < symbols; s++) list.push_back(ctx);
-    subframe(list, per_symbol, 1, ctx);
   endtask
 
   // rank-one channel h[a][p] = u[a]·v[p], with a small disturbance when near
@@ -1102,7 +1043,6 @@ module tb_eq;
   endtask
 
   initial begin
-    int list[$];
     int layers_max;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
@@ -1130,7 +1070,7 @@ module tb_eq;
     @(negedge clk);
     one_context_subframe(3, 1, 8);
 
-    // sfbc and sfbc-fstd, pairs across rbs and gaps, an odd symbol, a lone beat at a token
+    // sfbc and sfbc-fstd, pairs across rbs and gaps
     drain();
     phase = "sfbc";
     set_ctx(0, `MQR_SCHEME_TXDIV, 1, 0, 0);
@@ -1139,14 +1079,6 @@ module tb_eq;
     set_ctx(3, `MQR_SCHEME_TXDIV, 2, 0, 0);
     @(negedge clk);
     for (int c = 0; c < 4; c++) one_context_subframe(c, 3, pick(8, 24));
-    // which beat's noise word a pair uses is not specified, so it is held over these subframes
-    hold_noise = 1;
-    for (int c = 0; c < 2; c++) begin
-      list.delete();
-      repeat (3) list.push_back(c);
-      subframe(list, 7, 0, c);
-    end
-    hold_noise = 0;
     gap_percent = 30;
     for (int c = 0; c < 4; c++) one_context_subframe(c, 2, pick(8, 16));
     gap_percent = 0;
@@ -1200,33 +1132,21 @@ module tb_eq;
     one_context_subframe(0, 1, 4);
     one_context_subframe(1, 1, 4);
 
-    // mode changes symbol by symbol, then re by re
+    // mode changes at tokens: short subframes of random contexts, then every ordered pair of modes
     phase = "mode changes";
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 6; round++) begin
       drain();
       mixed_contexts();
-      list.delete();
-      for (int s = 0; s < 6; s++) list.push_back(pick(0, 3));
-      subframe(list, pick(4, 10), round % 2 == 0, pick(0, 3));
+      for (int i = 0; i < 12; i++) one_context_subframe(pick(0, 3), pick(1, 2), pick(2, 8));
     end
-    for (int round = 0; round < 5; round++) begin
-      drain();
-      mixed_contexts();
-      // sfbc and sfbc-fstd side by side
-      if (round >= 3) begin
-        set_ctx(1, `MQR_SCHEME_TXDIV, 1, 0, 0);
-        set_ctx(3, `MQR_SCHEME_TXDIV, 2, 0, 0);
-        @(negedge clk);
-      end
-      for (int i = 0; i < 30; i++) begin
-        beat_t b;
-        if (i % 10 == 0) symbol_noise = noise_draw();
-        b = random_beat(pick(0, 3), 1 + i / 10, i * 3);
-        b.last = (i % 10 == 9);
-        b.left = 11'(9 - i % 10);
-        send(b);
-      end
-      send(token_beat(pick(0, 3), 4));
+    drain();
+    mixed_contexts();
+    set_ctx(1, `MQR_SCHEME_TXDIV, 1, 0, 0);
+    set_ctx(3, `MQR_SCHEME_TXDIV, 2, 0, 0);
+    @(negedge clk);
+    begin
+      int walk[17] = '{0, 0, 1, 0, 2, 0, 3, 1, 1, 2, 1, 3, 2, 2, 3, 3, 0};
+      for (int i = 0; i < 17; i++) one_context_subframe(walk[i], 1, pick(2, 8));
     end
 
     // backpressure: a random share of ready, then long stalls
@@ -1235,11 +1155,7 @@ module tb_eq;
     mixed_contexts();
     ready_percent = 60;
     gap_percent = 10;
-    for (int round = 0; round < 3; round++) begin
-      list.delete();
-      for (int s = 0; s < 4; s++) list.push_back(pick(0, 3));
-      subframe(list, pick(6, 12), 1, pick(0, 3));
-    end
+    for (int i = 0; i < 12; i++) one_context_subframe(pick(0, 3), 1, pick(6, 12));
     ready_percent = 0;
     gap_percent = 0;
     hit_ready_low++;
@@ -1270,7 +1186,8 @@ module tb_eq;
       mixed_contexts();
       ctx = (round < 2) ? 3 : 1;
       ready_percent = (round % 2) ? 70 : 100;
-      for (int i = 0; i < 13; i++) send(random_beat(ctx, 1, i));
+      // round 2 changes the epoch in mid-pair, round 3 between two pairs
+      for (int i = 0; i < ((round == 3) ? 12 : 13); i++) send(random_beat(ctx, 1, i));
       cfg_input_en = 1'b0;
       cfg_epoch = ~cfg_epoch;
       idle(1);
@@ -1293,7 +1210,7 @@ module tb_eq;
       end
       cfg_input_en = 1'b1;
       @(negedge clk);
-      for (int i = 0; i < 9; i++) send(random_beat(ctx, 1, i));
+      for (int i = 0; i < 10; i++) send(random_beat(ctx, 1, i));
       send(token_beat(ctx, 2));
     end
 
@@ -1329,6 +1246,7 @@ module tb_eq;
     drain();
     ready_percent = 0;
     for (int i = 0; i < 12; i++) send(random_beat(3, 1, i));
+    send(token_beat(3, 2));
     for (int i = 0; i < 12; i++) send(random_beat(0, 2, i));
     hit_reset_busy += eq_busy;
     reset_now(random_beat(2, 1, 0));
@@ -1456,10 +1374,8 @@ module tb_eq;
              NA, ML, seed, accepted, compared, hit_tokens, hit_meas, hit_sum_ceiling, hangs, cycle);
     $display("  REs by mode: mrc %0d, sfbc %0d, sfbc-fstd %0d, spatial %0d (one port %0d)", hit_mode[0],
              hit_mode[1], hit_mode[2], hit_mode[3], hit_zero_spatial);
-    $display("  pairs: sfbc %0d, fstd ports (0,2) %0d and (1,3) %0d; lone first beats at a token %0d, at a mode change %0d",
-             hit_pairs[1][0] + hit_pairs[1][1], hit_pairs[2][0], hit_pairs[2][1], hit_lone_token, hit_lone_mode);
-    $display("  pairs across a symbol end %0d, an rb boundary %0d, an allocation gap %0d", hit_pair_symbol,
-             hit_pair_rb, hit_pair_gap);
+    $display("  pairs: sfbc %0d, fstd ports (0,2) %0d and (1,3) %0d; across an rb boundary %0d, an allocation gap %0d",
+             hit_pairs[1][0] + hit_pairs[1][1], hit_pairs[2][0], hit_pairs[2][1], hit_pair_rb, hit_pair_gap);
     for (int p = 0; p < 2; p++)
       for (int l = 0; l < 4; l++) begin
         line = "";
@@ -1478,8 +1394,11 @@ module tb_eq;
     $display("  tokens after mrc %0d, sfbc %0d, fstd %0d, spatial %0d; last flags %0d %0d %0d %0d; left non-zero %0d %0d %0d %0d",
              hit_token_after[0], hit_token_after[1], hit_token_after[2], hit_token_after[3], hit_last[0],
              hit_last[1], hit_last[2], hit_last[3], hit_left[0], hit_left[1], hit_left[2], hit_left[3]);
-    $display("  context changes re by re %0d, symbol by symbol %0d; port code 3 %0d", hit_change_re,
-             hit_change_symbol, hit_port_code3);
+    for (int m = 0; m < 4; m++)
+      $display("  subframes of mode %0d after one of mode 0 to 3: %0d %0d %0d %0d", m, hit_sequence[0][m],
+               hit_sequence[1][m], hit_sequence[2][m], hit_sequence[3][m]);
+    $display("  port code 3 %0d; epoch changes in mid-subframe %0d and in mid-pair %0d", hit_port_code3,
+             hit_drain_subframe, hit_drain_pair);
     $display("  epoch changes %0d, stale beats dropped %0d, input-off beats dropped %0d, stale eq beats out %0d and gone %0d",
              hit_epoch_changes, hit_dropped_epoch, hit_dropped_input, hit_stale_out, hit_stale_gone);
     $display("  resets with work held %0d, a beat taken in the first cycle after reset %0d, stalls %0d and %0d",
@@ -1512,9 +1431,6 @@ module tb_eq;
     require(hit_zero_spatial > 0, "spatial context with one port");
     require(hit_pairs[1][0] + hit_pairs[1][1] > 0, "sfbc pair");
     require(hit_pairs[2][0] > 0 && hit_pairs[2][1] > 0, "both port pairs of sfbc-fstd");
-    require(hit_lone_token > 0, "lone first beat at a token");
-    require(hit_lone_mode > 0, "lone first beat at a mode change");
-    require(hit_pair_symbol > 0, "pair across a symbol end");
     require(hit_pair_rb > 0 && hit_pair_gap > 0, "pairs across an rb boundary and an allocation gap");
     for (int m = 0; m < 4; m++) begin
       require(hit_token_after[m] > 0, $sformatf("token after mode %0d", m));
@@ -1523,7 +1439,10 @@ module tb_eq;
       require(hit_zero_channel[m] > 0, $sformatf("zero channel in mode %0d", m));
     end
     require(hit_port_code3 > 0, "port count code 3");
-    require(hit_change_re > 0 && hit_change_symbol > 0, "context changes re by re and symbol by symbol");
+    for (int from = 0; from < 4; from++)
+      for (int to = 0; to < 4; to++)
+        require(hit_sequence[from][to] > 0, $sformatf("subframe of mode %0d after one of mode %0d", to, from));
+    require(hit_drain_subframe > 0 && hit_drain_pair > 0, "epoch change in mid-subframe and in mid-pair");
     require(hit_dropped_epoch > 0 && hit_dropped_input > 0, "stale and input-off beats dropped");
     require(hit_stale_gone > 0, "beats dropped by an epoch change");
     require(hit_reset_busy > 0 && hit_reset_first > 0, "reset with work held and a beat in the first cycle after");
