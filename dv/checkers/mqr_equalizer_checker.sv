@@ -6,8 +6,14 @@ module mqr_equalizer_checker #(
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic cfg_input_en,
+    input logic cfg_epoch,
+    input logic [`MQR_NUM_CTX*`MQR_CTX_FIELD_W-1:0] ctx_table,
     input logic s_ch_valid,
     input logic s_ch_ready,
+    input logic [`MQR_NOISE_W-1:0] s_ch_noise,
+    input logic [`MQR_TAG_W-1:0] s_ch_tag,
+    input logic s_ch_eos,
     input logic in_stale,
     input logic seq_free,
     input logic m_eq_valid,
@@ -59,6 +65,58 @@ module mqr_equalizer_checker #(
   pair_deferred_alone :
   assert property (pair_deferred |-> !beat_valid);
 
+  // input rules of the ch stream
+  logic [`MQR_CTX_FIELD_W-1:0] ch_field;
+  logic [`MQR_CTX_W-1:0] ch_ctx;
+  logic ch_live;
+  logic ch_paired;
+  logic seen_epoch;
+  logic subframe_open;
+  logic [`MQR_CTX_W-1:0] subframe_ctx;
+  logic pair_open;
+  logic [`MQR_SYM_W-1:0] pair_sym;
+  logic [`MQR_NOISE_W-1:0] pair_noise;
+  logic subframe_held;
+  logic pair_held;
+
+  assign ch_ctx = `MQR_TAG_CTX(s_ch_tag);
+  assign ch_field = ctx_table[ch_ctx*`MQR_CTX_FIELD_W+:`MQR_CTX_FIELD_W];
+  assign ch_live = s_ch_valid && cfg_input_en && (`MQR_TAG_EPOCH(s_ch_tag) == cfg_epoch);
+  assign ch_paired = (`MQR_CTX_SCHEME(ch_field) == `MQR_SCHEME_TXDIV) &&
+      (`MQR_CTX_PORTS(ch_field) == `MQR_PORTS_2 || `MQR_CTX_PORTS(ch_field) == `MQR_PORTS_4);
+
+  // an epoch change closes the subframe and the pair in the cycle it is seen
+  assign subframe_held = subframe_open && (cfg_epoch == seen_epoch);
+  assign pair_held = pair_open && (cfg_epoch == seen_epoch);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_epoch <= cfg_epoch;
+      subframe_open <= 1'b0;
+      pair_open <= 1'b0;
+    end else begin
+      seen_epoch <= cfg_epoch;
+      subframe_open <= subframe_held;
+      pair_open <= pair_held;
+      if (ch_live && s_ch_ready) begin
+        subframe_open <= !s_ch_eos;
+        subframe_ctx <= ch_ctx;
+        pair_open <= !s_ch_eos && ch_paired && !pair_held;
+        pair_sym <= `MQR_TAG_SYM(s_ch_tag);
+        pair_noise <= s_ch_noise;
+      end
+    end
+  end
+
+  ch_one_context :
+  assert property (ch_live && !s_ch_eos && subframe_held |-> ch_ctx == subframe_ctx);
+  ch_pair_before_token :
+  assert property (ch_live && s_ch_eos |-> !pair_held);
+  ch_pair_one_symbol :
+  assert property (ch_live && !s_ch_eos && pair_held |-> `MQR_TAG_SYM(s_ch_tag) == pair_sym);
+  ch_pair_noise :
+  assert property (ch_live && !s_ch_eos && pair_held |-> s_ch_noise == pair_noise);
+
   busy_covers :
   assert property (order_pending || m_eq_valid |-> eq_busy);
 
@@ -73,8 +131,14 @@ bind mqr_equalizer mqr_equalizer_checker #(
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
+    .cfg_input_en   (cfg_input_en),
+    .cfg_epoch      (cfg_epoch),
+    .ctx_table      (ctx_table),
     .s_ch_valid     (s_ch_valid),
     .s_ch_ready     (s_ch_ready),
+    .s_ch_noise     (s_ch_noise),
+    .s_ch_tag       (s_ch_tag),
+    .s_ch_eos       (s_ch_eos),
     .in_stale       (in_stale),
     .seq_free       (seq_free),
     .m_eq_valid     (m_eq_valid),
