@@ -355,8 +355,6 @@ module tb_eq;
   int last_pace_mode = -1;
   bit last_subframe_ctx_valid = 0;
   int last_subframe_ctx = 0;
-  int last_sym = -1;
-  int last_sym_ctx = -1;
 
   // output hold
   bit held = 0;
@@ -441,7 +439,6 @@ module tb_eq;
       pair_count = 0;
       re_index = 0;
       last_mode = -1;
-      last_sym = -1;
       return;
     end
 
@@ -451,7 +448,6 @@ module tb_eq;
     if (last_mode < 0 && previous_subframe_mode >= 0) hit_sequence[previous_subframe_mode][mode]++;
     last_mode = mode;
     last_subframe_ctx = ctx;
-    last_sym = int'(`MQR_TAG_SYM(b.tag));
     hit_mode[mode]++;
     if (b.last) hit_last[mode]++;
     if (b.left != 0) hit_left[mode]++;
