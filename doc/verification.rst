@@ -188,8 +188,11 @@ line per test and a final count. Tests that are expected to fail are listed with
 runner, are reported as known issues and do not fail the run. The runner
 lists three. In ``sparse_control`` the equalized points lie up to 2.5 LSB
 from the transmitted points while every unit agrees bit for bit with the
-model, and ``eq_unit`` and ``eq_unit_small`` fail on the cases of section
-Equalizer unit bench.
+model. ``eq_rate_unit`` and ``eq_rate_unit_small`` draw a context for every
+RE with no token between, which breaks the first input rule of the
+equalizer (Equalizer, section Input rules). The bound checker's assertion
+of that rule therefore fails both runs, while the rate, order and latency
+checks of the bench pass.
 
 ================= ======= ======================================================================
 test              build   content
@@ -239,13 +242,12 @@ eq_solve_unit\*   (unit)  ``eq_solve_unit`` (four layers) and ``eq_solve_unit_sm
 eq_rate_unit\*    (unit)  ``eq_rate_unit`` (four antennas, four layers) and
                           ``eq_rate_unit_small`` (two and two): the MMSE RE rate, order and
                           latency at the equalizer's ports (Equalizer, section Rates and
-                          ordering)
+                          ordering); both are known issues
 eq_unit\*         (unit)  ``eq_unit`` (four antennas, four layers) and ``eq_unit_small`` (two
                           and two): the equalizer alone, every ``eq`` beat against the model
                           bit for bit with its sideband, order, latency and pace, for every
                           mode, codebook entry and layer count, with drains, resets, stalls
-                          and extreme words; both are known issues (section Equalizer unit
-                          bench)
+                          and extreme words (section Equalizer unit bench)
 ctrl_large        (unit)  the control unit alone with the large build's parameters against a
                           cycle-level reference model. Every row of the table of concurrent
                           requests of the external interface is driven in the cycle that it
@@ -693,17 +695,21 @@ beat at both ports.
 At each ``ch`` handshake the bench steps the model's view of the unit: the
 waiting first beat of a pair, the pair count and the RE index of open loop.
 Each accepted beat adds its expected ``eq`` beats to a queue in acceptance
-order. The specification leaves three choices open, and the bench takes
-these:
+order.
 
-* The noise word is held over a symbol, as the CRS symbol sets it, because
-  the specification does not say which beat of a pair gives the SINR of the
-  pair. The model takes that of beat 0 and the design that of beat 1, as a
-  run with a noise word per beat showed in all 155 pairs whose SINR differed.
-* A waiting first beat leaves alone once a token or a beat of another mode
-  is offered, and counts as a pair for the SFBC-FSTD port pair, as in the
-  top-level monitor.
-* The RE index of open loop counts every RE of the subframe, of any mode.
+The bench drives only input that keeps the input rules of the equalizer
+specification (Equalizer, section Input rules). Every subframe names one
+context, so the mode and the layer count change only at a token. In SFBC and
+SFBC-FSTD mode every symbol holds an even number of REs, so every pair is
+whole and lies in one symbol. The noise word is drawn once per symbol, as
+the CRS symbol sets it, so both beats of a pair carry the same word. Beats
+that the unit drops, stale or offered while ``cfg_input_en`` is low, can
+still fall between the two beats of a pair, and an epoch change can fall
+inside a pair, because the rules concern the beats that the unit keeps and
+an epoch change clears the pair state. The bench fails the run if its own
+stimulus breaks a rule. The bound checker asserts the rules at the unit's
+ports on every beat that the unit keeps, as ``ch_one_context``,
+``ch_pair_before_token``, ``ch_pair_one_symbol`` and ``ch_pair_noise``.
 
 The checks are these:
 
@@ -739,82 +745,63 @@ progress              a beat not taken, or a drain not finished, within 5,000 cy
 The stimulus runs in this order. Single-port subframes (schemes 0 and 1,
 port count codes 0 to 3) at full rate and with random gaps. SFBC and
 SFBC-FSTD subframes with random allocations, so that pairs straddle RB
-boundaries and allocation gaps, and two subframes of odd symbols, so that
-pairs straddle symbol ends and a lone beat meets the token. Closed loop with
-every PMI and layer count of both port counts that validation allows up to
-``MAX_LAYERS``, six REs each, and open loop with every layer count, 20 to 40
-REs a subframe so that the precoder index wraps. Spatial contexts with one
-port. Subframes whose symbols name contexts of four modes, and REs that
-each name a random one, also with SFBC and SFBC-FSTD contexts side by
-side. A random 60 % of ``m_eq_ready`` and stalls of 1,500 and 300 cycles. Drains with ``cfg_input_en`` low and a new epoch in the
-middle of a subframe, with stale beats and beats offered while the input is
+boundaries and allocation gaps. Closed loop with every PMI and layer count
+of both port counts that validation allows up to ``MAX_LAYERS``, six REs
+each, and open loop with every layer count, 20 to 40 REs a subframe so that
+the precoder index wraps. Spatial contexts with one port. Short subframes of
+random contexts of all four modes, then 17 subframes that follow every
+ordered pair of the modes MRC, SFBC, SFBC-FSTD and MMSE. A random 60 % of
+``m_eq_ready`` and stalls of 1,500 and 300 cycles. Drains with
+``cfg_input_en`` low and a new epoch in the middle of a subframe, once in
+the middle of a pair, with stale beats and beats offered while the input is
 off, also between the two beats of a pair. Resets with a first beat waiting
 and with a full FIFO, each followed by a beat offered in the first cycle
 after reset. Words at the extremes in every mode: a zero channel, a zero
 noise mantissa, exponents of -32 and 31, full-scale words, a noise word far
 below the energy, and rank-one and near rank-one channels of every layer
-count, with and without noise, also with every channel exponent at -32
-and no noise. Last, one subframe of 65,600 single-port REs with no noise,
-whose SINR sum saturates.
+count, with and without noise, also with every channel exponent at -32 and
+no noise. Last, one subframe of 65,600 single-port REs with no noise, whose
+SINR sum saturates.
 
 At the end the bench prints the REs per mode, per PMI and layer count of
 closed loop, and per precoder index (d, k) of open loop, the pairs of each
-SFBC-FSTD port pair, and the count of every other case above, and fails if
-any required case was not hit. The required cases are every legal
-closed-loop entry and open-loop (d, k) up to ``MAX_LAYERS``, both
-SFBC-FSTD port pairs, lone beats at a token and at a mode change, pairs
-across a symbol end, an RB boundary and a gap, a token, a last flag, a
-non-zero ``left`` and a zero channel in every mode, port count code 3,
-context changes RE by RE and symbol by symbol, both kinds of dropped beat,
-beats dropped by an epoch change, the open-loop index restarting at a token
-and at an epoch change, both resets, a long stall, the extreme words, an
-SINR of 65535 in MRC or SFBC mode, a subframe SINR sum at its ceiling,
-singular channels of every layer count, and at least one exact latency,
-pair spacing and pace check of each kind.
+SFBC-FSTD port pair, the subframes of each mode after a subframe of each
+mode, and the count of every other case above, and fails if any required
+case was not hit. The required cases are every legal closed-loop entry and
+open-loop (d, k) up to ``MAX_LAYERS``, both SFBC-FSTD port pairs, pairs
+across an RB boundary and a gap, a token, a last flag, a non-zero ``left``
+and a zero channel in every mode, port count code 3, a subframe of each
+mode after a subframe of each mode, both kinds of dropped beat, beats
+dropped by an epoch change, an epoch change in the middle of a subframe and
+of a pair, the open-loop index restarting at a token and at an epoch
+change, both resets, a long stall, the extreme words, an SINR of 65535 in
+MRC or SFBC mode, a subframe SINR sum at its ceiling, singular channels of
+every layer count, and at least one exact latency, pair spacing and pace
+check of each kind.
 
-Both runs fail on the cases below, in which a subframe mixes contexts of
-different modes or an SFBC beat is left alone. Neither occurs in operation,
-because the RE buffer pairs every beat and all REs of a subframe share one
-context, but the specification defines them. The runs are listed in the
-runner as known issues. Every other check of both runs passes, and every
-required case is hit.
+Both runs pass, and every required case is hit. ``eq_unit`` accepts 68,550
+beats in 308,302 cycles and ``eq_unit_small`` 68,198 in 154,545. In the
+simulator they took 4 to 6 s and 2 to 5 s of processor time over three runs
+each (``make test``).
 
-* A lone SFBC or SFBC-FSTD first beat followed by an MMSE beat of another
-  context is never released, and the MMSE beat is never taken (14 times in
-  ``eq_unit``, 15 in ``eq_unit_small``). A lone first beat followed by an MRC
-  beat or a token does leave.
-* With REs of other contexts earlier in the subframe, the open-loop precoder
-  index counts only the spatial REs, and its counters d and k step with the
-  layer count of each RE, so an open-loop RE after other REs takes another
-  precoder than the RE index gives.
-* A lone beat does not advance the pair count of SFBC-FSTD, so the pairs
-  after it take the other port pair than the model's.
-* An MRC beat that follows a lone beat leaves ``NUM_ANTENNAS + 19`` cycles
-  after its acceptance, one more than specified.
-* Where SFBC and SFBC-FSTD beats alternate RE by RE, some beats that the
-  specification leaves alone leave with other symbols and SINR than the
-  model's, and the two symbols of some pairs leave 3 to 7 cycles apart. In
-  one case an SFBC-FSTD beat and the SFBC beat after it leave with one SINR,
-  as if the two were paired, which the top-level monitor also does for a
-  pair of these two modes. The cause was not confirmed against the model.
-
-The subframe SINR sums of the affected subframes differ as a result. The
-bench names the kind and phase of every failure in its summary. In the
-simulator ``eq_unit`` ran 376,423 cycles in 4 to 6 s of processor time and
-``eq_unit_small`` 227,898 cycles in 2 to 3 s, over three runs.
+Before the input rules were specified, the bench also drove subframes that
+mixed contexts of different modes, lone SFBC beats and pairs with two noise
+words. There the design gave other results than the model in five ways,
+among them an input that stalls for good when a lone first beat is followed
+by an MMSE beat. The specification gives no result for such input, and the
+bound checker's assertions of the rules fire on it.
 
 Run under Verilator with line and branch coverage, as ``make coverage``
 runs a unit bench (``dv/verilator.sh``), both runs drive the same beats and
-fail on the same cases as in the simulator, with a few more exact latency
-checks. ``dv/coverage_report.py`` on their counts gives the equalizer (the
-files ``mqr_eq*``) these figures:
+pass as in the simulator. ``dv/coverage_report.py`` on their counts gives
+the equalizer (the files ``mqr_eq*``) these figures:
 
 ================================ ==================== ====================
 runs                             lines                branches
 ================================ ==================== ====================
-``eq_unit``                      1033/1221 (84.6 %)   324/360 (90.0 %)
-``eq_unit_small``                907/1217 (74.5 %)    298/362 (82.3 %)
-both, merged                     1035/1221 (84.8 %)   328/364 (90.1 %)
+``eq_unit``                      1028/1221 (84.2 %)   323/360 (89.7 %)
+``eq_unit_small``                902/1217 (74.1 %)    298/362 (82.3 %)
+both, merged                     1030/1221 (84.4 %)   327/364 (89.8 %)
 ================================ ==================== ====================
 
 The misses of the merged counts, by ``verilator_coverage --annotate``, are
@@ -823,13 +810,16 @@ these:
 ========================================= ===================================================
 lines and branches                        reason
 ========================================= ===================================================
-``mqr_eq_solve_sched.vh`` (156 lines, 32  functions that size the solver's schedule and run
-branches), ``op_index`` of                only at elaboration, so no run reaches them
-``mqr_eq_solve_col.v`` (7 lines, 2
-branches), the pair functions of
-``mqr_eq_solve_subst.v`` (12 lines) and
-``pow2_ceil`` of ``mqr_equalizer.v`` (5
-lines)
+``mqr_eq_solve_sched.vh`` (40 line and    functions that size the solver's schedule and run
+32 branch points), ``op_index`` of        only at elaboration, so no run reaches them
+``mqr_eq_solve_col.v`` (lines 88 to 98,
+branch of line 99), the pair functions
+of ``mqr_eq_solve_subst.v`` (lines 75 to
+100) and ``pow2_ceil`` of
+``mqr_equalizer.v`` (lines 74 to 79)
+``mqr_eq_pair.v``, lines 84 to 88 and     a first beat of a pair followed by a beat that is
+both branches of line 89                  not its second, which only input outside the input
+                                          rules brings about
 ``sat_exp`` of ``mqr_eq_gram.v``, lines   the clamp of a solver exponent to 8 bits; by the
 521 to 524                                ranges of Equalizer: spatial multiplexing, section
                                           Input formats, EA, EZ and ns stay within ±117, so
@@ -837,18 +827,21 @@ lines)
 ``mqr_eq_solve_vr.v``, lines 45 and 46    the lower clamp of v, which needs ``u_i`` = -2^23
                                           with a pivot reciprocal above 2^17; not hit here
                                           nor by ``eq_solve_unit`` under Verilator
-``mqr_eq_pair.v``, branch of line 89      a waiting lone beat meeting a beat that completes
-                                          a pair, which only lone beats can bring about
 ``mqr_equalizer.v``, branch of line 114   a layer count above ``MAX_LAYERS`` in the small
                                           build, which validation refuses and for which the
                                           specification gives no result
+``mqr_eq_recip_rom.v``, line 265          the default arm of the generated table, whose
+                                          case names every index; the file is excluded from
+                                          the figures
 ========================================= ===================================================
 
-The functions of the first row hold 180 of the equalizer's lines, so under
-Verilator no set of tests can bring the unit above 1037 of its 1221 lines
-(84.9 %), the figure of the whole suite, unless they are excluded. Without
-them and ``sat_exp``, these two runs hit 1035 of 1037 lines and 328 of 330
-branches.
+The lone-beat path of ``mqr_eq_pair.v`` also holds the deferred beat of
+lines 70 to 75. Its two hits come only from the random start state of the
+models before reset, because the deferred flag is set only on line 94,
+which no run reaches. No beat within the input rules exercises it either.
+
+The functions of the first row hold 180 of the equalizer's lines, which no
+run under Verilator reaches unless they are excluded.
 
 Gate-level tests
 ~~~~~~~~~~~~~~~~
