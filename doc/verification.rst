@@ -874,6 +874,13 @@ last read on ``est_rd`` at the tap's addresses must equal them, so a read
 that returns a later occupant of the slot fails in the ``interp`` monitor,
 where the ``crs_est`` monitor sees a correct read of that occupant.
 
+The monitors take the CRS symbols, estimate slots and time taps from the
+C model. The bound checkers of the RE buffer's estimates and of the CRS
+estimate store, and the RE buffer's bench, take them from one SystemVerilog
+package, ``dv/checkers/mqr_crs_taps_pkg.sv``, written from the Interpolator
+section Taps and the CRS estimator section Estimate slots. The package comes
+first in ``dv/checkers/checkers.f`` and in the bench's file list.
+
 The tracking monitor runs the timer of the tracking specification on every
 group head that the unit accepts, with the CP correlation of the acquisition
 subframe and the loop updates of the model, and derotates with the model's

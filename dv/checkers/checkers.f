@@ -1,3 +1,4 @@
+mqr_crs_taps_pkg.sv
 mqr_crs_est_checker.sv
 mqr_ctrl_carrier_checker.sv
 mqr_ctrl_checker.sv

@@ -152,6 +152,8 @@ module mqr_crs_store_fill_checker #(
     input logic [NUM_CARRIERS*(`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W)-1:0] est_rd_addr
 );
 
+  import mqr_crs_taps_pkg::*;
+
   localparam int NC = NUM_CARRIERS;
   localparam int ADDR_W = `MQR_PORT_W + `MQR_EST_SLOT_W + `MQR_CRS_IDX_W;
   localparam int BANKS = 8;
@@ -160,20 +162,10 @@ module mqr_crs_store_fill_checker #(
   endclocking
   default disable iff (!rst_n);
 
-  // ordinal of a crs symbol in its group (CRS estimator, section Estimate slots)
-  function automatic int ordinal(input bit group1, input bit cp_ext, input int sym);
-    if (group1) return (sym == 1) ? 0 : 1;
-    if (cp_ext) return sym / 3;
-    return (sym == 0) ? 0 : (sym == 4) ? 1 : (sym == 7) ? 2 : 3;
-  endfunction
-
-  function automatic int bank_of(input bit group1, input bit cp_ext, input int sym, input int ctx);
-    if (group1) return 4 + ordinal(1'b1, cp_ext, sym) + 2 * (ctx % 2);
-    return ordinal(1'b0, cp_ext, sym);
-  endfunction
-
-  function automatic bit group1_sym(input bit cp_ext, input int sym);
-    return (sym == 1) || (sym == (cp_ext ? 7 : 8));
+  function automatic int bank_of(input int group, input bit cp_ext, input int sym, input int ctx);
+    int ordinal;
+    ordinal = crs_ordinal(group, cp_ext, sym);
+    return (ordinal < 0) ? -1 : 4 * group + estimate_slot(group, ordinal, ctx);
   endfunction
 
   logic [NC-1:0][BANKS-1:0] filling;
@@ -184,6 +176,7 @@ module mqr_crs_store_fill_checker #(
   int done_bank[NC];
 
   // violations, one bit per carrier
+  logic [NC-1:0] outside_crs_symbol;
   logic [NC-1:0] taken_twice;
   logic [NC-1:0] write_outside;
   logic [NC-1:0] read_while_filling;
@@ -196,8 +189,10 @@ module mqr_crs_store_fill_checker #(
       int rd_bank;
       logic [ADDR_W-1:0] address;
       logic [`MQR_CTX_W+`MQR_SYM_W-1:0] done_id;
-      taken_twice[c] = in_push && (int'(`MQR_TAG_CARRIER(in_tag)) == c) && !clear[c] && filling[c][in_bank] &&
-          (filler[c][in_bank] != {`MQR_TAG_CTX(in_tag), `MQR_TAG_SYM(in_tag)});
+      int done_group;
+      outside_crs_symbol[c] = in_push && (int'(`MQR_TAG_CARRIER(in_tag)) == c) && (in_bank < 0);
+      taken_twice[c] = in_push && (int'(`MQR_TAG_CARRIER(in_tag)) == c) && !clear[c] && (in_bank >= 0) &&
+          filling[c][in_bank] && (filler[c][in_bank] != {`MQR_TAG_CTX(in_tag), `MQR_TAG_SYM(in_tag)});
 
       // a write of a symbol already stale is not judged
       ls_bank = 4 * int'(ls_port[1]) + int'(ls_slot);
@@ -209,9 +204,10 @@ module mqr_crs_store_fill_checker #(
       read_while_filling[c] = est_rd_en[c] && filling[c][rd_bank];
 
       done_id = {est_done_ctx[c*`MQR_CTX_W+:`MQR_CTX_W], est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]};
-      done_bank[c] = 4 * int'(group1_sym(cfg_cp_ext[c], int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]))) +
-          int'(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W]);
-      done_unmatched[c] = est_done[c] && !(filling[c][done_bank[c]] && filler[c][done_bank[c]] == done_id);
+      done_group = crs_group(cfg_cp_ext[c], int'(est_done_sym[c*`MQR_SYM_W+:`MQR_SYM_W]));
+      done_bank[c] = (done_group < 0) ? -1 : 4 * done_group + int'(est_done_slot[c*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W]);
+      done_unmatched[c] = est_done[c] &&
+          ((done_bank[c] < 0) || !(filling[c][done_bank[c]] && filler[c][done_bank[c]] == done_id));
     end
   end
 
@@ -220,10 +216,10 @@ module mqr_crs_store_fill_checker #(
       if (!rst_n || clear[c]) begin
         filling[c] <= '0;
       end else begin
-        if (est_done[c]) begin
+        if (est_done[c] && done_bank[c] >= 0) begin
           filling[c][done_bank[c]] <= 1'b0;
         end
-        if (in_push && int'(`MQR_TAG_CARRIER(in_tag)) == c && !filling[c][in_bank]) begin
+        if (in_push && int'(`MQR_TAG_CARRIER(in_tag)) == c && in_bank >= 0 && !filling[c][in_bank]) begin
           filling[c][in_bank] <= 1'b1;
           filler[c][in_bank]  <= {`MQR_TAG_CTX(in_tag), `MQR_TAG_SYM(in_tag)};
         end
@@ -232,6 +228,8 @@ module mqr_crs_store_fill_checker #(
   end
 
   for (genvar c = 0; c < NC; c++) begin : g_carrier
+    crs_re_of_crs_symbol :
+    assert property (!outside_crs_symbol[c]);
     bank_taken_after_done :
     assert property (!taken_twice[c]);
     bank_written_while_filling :

@@ -206,6 +206,8 @@ module mqr_re_buffer_estimate_checker (
     input logic                                     est_release
 );
 
+  import mqr_crs_taps_pkg::*;
+
   localparam int CTX_W = `MQR_CTX_FIELD_W;
   localparam int SLOTS = 8;
   localparam int NONE = -1;
@@ -234,30 +236,8 @@ module mqr_re_buffer_estimate_checker (
   int occupant_sym[SLOTS];
   int next_seq;
 
-  // crs symbols of a group below nsym, and the estimate slot of ordinal i
-  function automatic int positions(input int group, input bit cp_ext, input int nsym,
-                                   input bit four, output int pos[4]);
-    int all[4];
-    int count;
-    count = 0;
-    if (group == 0) all = cp_ext ? '{0, 3, 6, 9} : '{0, 4, 7, 11};
-    else all = cp_ext ? '{1, 7, 99, 99} : '{1, 8, 99, 99};
-    if (group == 1 && !four) return 0;
-    for (int i = 0; i < 4; i++) begin
-      if (all[i] < nsym) begin
-        pos[count] = all[i];
-        count++;
-      end
-    end
-    return count;
-  endfunction
-
   function automatic int slot_of(input int group, input int ordinal, input int ctx);
-    return 4 * group + ordinal + ((group == 1) ? 2 * (ctx % 2) : 0);
-  endfunction
-
-  function automatic int group_of(input int sym, input bit cp_ext);
-    return (sym == 1 || sym == (cp_ext ? 7 : 8)) ? 1 : 0;
+    return 4 * group + estimate_slot(group, ordinal, ctx);
   endfunction
 
   function automatic void record(input int k, input int s, input int ctx, input int sym);
@@ -277,7 +257,7 @@ module mqr_re_buffer_estimate_checker (
       if (est_done) begin
         int k;
         int done_seq;
-        k = 4 * group_of(int'(est_done_sym), cfg_cp_ext) + int'(est_done_slot);
+        k = 4 * crs_group(cfg_cp_ext, int'(est_done_sym)) + int'(est_done_slot);
         done_seq = NONE;
         foreach (estimating[i]) begin
           if (estimating[i].slot == k && estimating[i].ctx == int'(est_done_ctx) &&
@@ -333,19 +313,21 @@ module mqr_re_buffer_estimate_checker (
         logic [CTX_W-1:0] ctx_fields;
         symbol_t entry;
         bit cp_ext;
-        bit four;
+        int ports;
         int nsym;
         int first_data;
         int pos[4];
         int count;
-        int ord[$];
+        int ordinal[2];
+        int tap_sym[2];
+        int taps;
         entry.seq = next_seq;
         entry.freed = 1'b0;
         entry.ctx = int'(`MQR_TAG_CTX(ev_tag));
         entry.sym = int'(`MQR_TAG_SYM(ev_tag));
         ctx_fields = ctx_table[entry.ctx*CTX_W+:CTX_W];
         cp_ext = `MQR_TAG_CPEXT(ev_tag);
-        four = (`MQR_CTX_PORTS(ctx_fields) == `MQR_PORTS_4);
+        ports = (`MQR_CTX_PORTS(ctx_fields) == `MQR_PORTS_4) ? 4 : (`MQR_CTX_PORTS(ctx_fields) == `MQR_PORTS_2) ? 2 : 1;
         nsym = int'(`MQR_CTX_NSYM(ctx_fields));
         first_data = (`MQR_CTX_CFI(ctx_fields) == 0) ? 1 : int'(`MQR_CTX_CFI(ctx_fields));
         next_seq++;
@@ -354,7 +336,7 @@ module mqr_re_buffer_estimate_checker (
           entry.tap_seq[k] = NONE;
         end
         for (int g = 0; g < 2; g++) begin
-          count = positions(g, cp_ext, nsym, four, pos);
+          count = crs_symbols(g, ports, cp_ext, nsym, pos);
           for (int i = 0; i < count; i++) begin
             if (pos[i] == entry.sym) begin
               occupant_t o;
@@ -389,32 +371,15 @@ module mqr_re_buffer_estimate_checker (
         end
         if (entry.sym >= first_data && (|`MQR_CTX_RB(ctx_fields))) begin
           for (int g = 0; g < 2; g++) begin
-            count = positions(g, cp_ext, nsym, four, pos);
-            ord   = {};
-            if (count == 0) continue;
-            if (count == 1 || entry.sym < pos[0]) begin
-              ord.push_back(0);
-            end else if (entry.sym > pos[count-1]) begin
-              ord.push_back(count - 2);
-              ord.push_back(count - 1);
-            end else begin
-              for (int i = 0; i < count; i++) begin
-                if (pos[i] == entry.sym) begin
-                  ord.push_back(i);
-                end else if (i + 1 < count && pos[i] < entry.sym && entry.sym < pos[i+1]) begin
-                  ord.push_back(i);
-                  ord.push_back(i + 1);
-                end
-              end
-            end
-            foreach (ord[j]) begin
+            taps = crs_taps(g, ports, cp_ext, nsym, entry.sym, ordinal, tap_sym);
+            for (int t = 0; t < taps; t++) begin
               int k;
-              k = slot_of(g, ord[j], entry.ctx);
-              entry.tap_sym[k] = pos[ord[j]];
-              if (pos[ord[j]] > entry.sym) begin
+              k = slot_of(g, ordinal[t], entry.ctx);
+              entry.tap_sym[k] = tap_sym[t];
+              if (tap_sym[t] > entry.sym) begin
                 entry.tap_seq[k] = NONE;
               end else if (occupant_seq[k] != NONE && occupant_ctx[k] == entry.ctx &&
-                           occupant_sym[k] == pos[ord[j]]) begin
+                           occupant_sym[k] == tap_sym[t]) begin
                 entry.tap_seq[k] = occupant_seq[k];
               end else begin
                 entry.tap_seq[k] = UNKNOWN;

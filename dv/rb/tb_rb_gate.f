@@ -11,6 +11,7 @@
 ../../rtl/mqr_rb_est_guard.v
 ../../rtl/mqr_rb_lane_reader.v
 ../../rtl/mqr_re_buffer.v
+../checkers/mqr_crs_taps_pkg.sv
 ../checkers/mqr_re_buffer_checker.sv
 ../checkers/mqr_rb_est_guard_checker.sv
 ../checkers/mqr_re_buffer_port_checker.sv

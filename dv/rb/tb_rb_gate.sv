@@ -8,6 +8,8 @@
 // design.
 module tb_rb_gate;
 
+  import mqr_crs_taps_pkg::*;
+
   parameter int NA = 2;
   parameter int WATCHDOG_CYCLES = 2000000;
 
@@ -166,45 +168,20 @@ module tb_rb_gate;
     return c;
   endfunction
 
-  // crs symbol positions of a group, below the number of downlink symbols
-  function automatic void crs_positions(input int group, input bit cp_ext, input int nsym, output int pos[$]);
-    int all[$];
-    pos = {};
-    if (group == 0) all = cp_ext ? '{0, 3, 6, 9} : '{0, 4, 7, 11};
-    else all = cp_ext ? '{1, 7} : '{1, 8};
-    foreach (all[i]) if (all[i] < nsym) pos.push_back(all[i]);
-  endfunction
-
-  function automatic bit is_crs(input int group, input bit cp_ext, input int nsym, input int ports, input int sym);
-    int pos[$];
-    if (group == 1 && ports != 4) return 1'b0;
-    crs_positions(group, cp_ext, nsym, pos);
-    foreach (pos[i]) if (pos[i] == sym) return 1'b1;
-    return 1'b0;
-  endfunction
-
   function automatic int first_data(input int cfi);
     return (cfi == 0) ? 1 : cfi;
   endfunction
 
-  // the crs symbols whose estimates a data symbol waits for: itself when it is
-  // a crs symbol of the group, otherwise the later of two taps (section Time
-  // interpolation of the interpolator)
+  // the crs symbols whose estimates a data symbol waits for: its taps at or
+  // after it (RE buffer, section Read gating)
   function automatic void needed(input int ctx, input int sym, output int need[$]);
     need = {};
     for (int g = 0; g < 2; g++) begin
-      int pos[$];
-      if (g == 1 && sc.ports[ctx] != 4) continue;
-      crs_positions(g, sc.cp_ext, sc.nsym[ctx], pos);
-      if (pos.size() == 0) continue;
-      if (sym < pos[0]) begin
-        need.push_back(pos[0]);
-        continue;
-      end
-      for (int i = 0; i < pos.size(); i++) begin
-        if (pos[i] == sym) need.push_back(sym);
-        else if (i + 1 < pos.size() && pos[i] < sym && sym < pos[i+1]) need.push_back(pos[i+1]);
-      end
+      int ordinal[2];
+      int tap_sym[2];
+      int taps;
+      taps = crs_taps(g, sc.ports[ctx], sc.cp_ext, sc.nsym[ctx], sym, ordinal, tap_sym);
+      for (int t = 0; t < taps; t++) if (tap_sym[t] >= sym) need.push_back(tap_sym[t]);
     end
   endfunction
 
@@ -237,12 +214,9 @@ module tb_rb_gate;
   endfunction
 
   function automatic int est_slot_of(input int ctx, input int sym);
-    int pos[$];
-    crs_positions(0, sc.cp_ext, 14, pos);
-    foreach (pos[i]) if (pos[i] == sym) return i;
-    crs_positions(1, sc.cp_ext, 14, pos);
-    foreach (pos[i]) if (pos[i] == sym) return i + 2 * (ctx % 2);
-    return -1;
+    int group;
+    group = crs_group(sc.cp_ext, sym);
+    return (group < 0) ? -1 : estimate_slot(group, crs_ordinal(group, sc.cp_ext, sym), ctx);
   endfunction
 
   function automatic int key_of(input int r, input int sf, input int sym);
@@ -250,36 +224,18 @@ module tb_rb_gate;
   endfunction
 
   // estimate slots that a data symbol reads, 4 per group, and the crs symbol it
-  // reads in each (section Taps of the interpolator)
+  // reads in each (Interpolator, section Taps)
   function automatic void taps_of(input int ctx, input int sym, output int slots[$], output int taps[$]);
     slots = {};
     taps  = {};
     for (int g = 0; g < 2; g++) begin
-      int pos[$];
-      int ord[$];
-      int n;
-      if (g == 1 && sc.ports[ctx] != 4) continue;
-      crs_positions(g, sc.cp_ext, sc.nsym[ctx], pos);
-      n = pos.size();
-      if (n == 0) continue;
-      if (n == 1 || sym < pos[0]) begin
-        ord.push_back(0);
-      end else if (sym > pos[n-1]) begin
-        ord.push_back(n - 2);
-        ord.push_back(n - 1);
-      end else begin
-        for (int i = 0; i < n; i++) begin
-          if (pos[i] == sym) begin
-            ord.push_back(i);
-          end else if (i + 1 < n && pos[i] < sym && sym < pos[i+1]) begin
-            ord.push_back(i);
-            ord.push_back(i + 1);
-          end
-        end
-      end
-      foreach (ord[j]) begin
-        slots.push_back(4 * g + ord[j] + ((g == 1) ? 2 * (ctx % 2) : 0));
-        taps.push_back(pos[ord[j]]);
+      int ordinal[2];
+      int tap_sym[2];
+      int count;
+      count = crs_taps(g, sc.ports[ctx], sc.cp_ext, sc.nsym[ctx], sym, ordinal, tap_sym);
+      for (int t = 0; t < count; t++) begin
+        slots.push_back(4 * g + estimate_slot(g, ordinal[t], ctx));
+        taps.push_back(tap_sym[t]);
       end
     end
   endfunction
@@ -306,9 +262,14 @@ module tb_rb_gate;
   // occupant of its estimate slot (RE buffer, section Estimate guard)
   function automatic void check_reuse(input int ctx, input int sf, input int sym);
     int slot;
+    int group;
+    int pos[4];
+    int count;
     slot = -1;
-    if (is_crs(0, sc.cp_ext, sc.nsym[ctx], sc.ports[ctx], sym)) slot = est_slot_of(ctx, sym);
-    else if (is_crs(1, sc.cp_ext, sc.nsym[ctx], sc.ports[ctx], sym)) slot = 4 + est_slot_of(ctx, sym);
+    group = crs_group(sc.cp_ext, sym);
+    if (group < 0) return;
+    count = crs_symbols(group, sc.ports[ctx], sc.cp_ext, sc.nsym[ctx], pos);
+    for (int i = 0; i < count; i++) if (pos[i] == sym) slot = 4 * group + estimate_slot(group, i, ctx);
     if (slot < 0) return;
     reuse_checks++;
     foreach (readers[i]) begin
