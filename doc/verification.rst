@@ -754,14 +754,20 @@ worked out by hand from that section. It compares the weight and amplitude
 tables with the values
 printed in the Interpolator section and the reciprocal with its error bound
 of 1.07, and it runs a whole PSS search and a whole SSS detection on
-synthetic signals. Six QPSK layers are demapped against LLRs worked out by
-hand from the demapper section: products of +512 and −512 that round to 0
-and take their signs, products at the rounding edges of −2^15 and +2^15, an
-exact 0 from a zero metric and from a zero weight, and a product that rounds
-to ±3. For the tracking loops it derives the frequency and timing
-gains from the symbol distances and FFT sizes, checks that one sample of delay
-gives an error of 256 and a frequency word its own value, takes the angle of
-statistics and of a CP correlation at a known offset, steps the loop through
+synthetic signals. Eleven layers are demapped against LLRs worked out by
+hand from the demapper section. The six QPSK layers give products of +512
+and −512 that round to 0 and take their signs, products at the rounding
+edges of −2^15 and +2^15, an exact 0 from a zero metric and from a zero
+weight, and a product that rounds to ±3. Three 16QAM layers, one 64QAM layer
+and one 256QAM layer give products of both signs that round to 0, on the
+sign bits and on the bits of the inner levels, an exact 0 from the sign bit
+of a zero grid value and from a weight that rounds to 0 at a non-zero SINR,
+a 256QAM product of exactly −2^15, and 256QAM LLRs of 5 and −1 that need no
+sign rule. The unused LLR bytes must be 0. For the tracking loops it derives
+the frequency and timing gains from the symbol distances and FFT sizes,
+checks that one sample of delay gives an error of 256 and a frequency word
+its own value, takes the angle of statistics and of a CP correlation at a
+known offset, steps the loop through
 its reference, slip thresholds and saturations, and closes both loops at the
 recommended gains 0x4162 over 40 subframes of 20 ppm drift and a 500-word
 offset, requiring the slips within one sample of the drift and the frequency

@@ -173,37 +173,61 @@ static int check_levels(void)
     return failures;
 }
 
-/* qpsk llrs worked by hand from the demapper's steps. x = 1 gives y = 1 and
-   delta = 4, and sinr 64 at llr scale 16 gives w = 128, so the products +512
-   and -512 round to 0 and take their signs. sinr 4096 gives w = 8192 and
-   products of -32768 and +32768 at the rounding edges. */
+/* llrs worked by hand from the demapper's steps at llr scale 16, unused bytes
+   zero. qpsk: x = 1 gives y = 1 and delta = 4, and sinr 64 gives w = 128, so
+   the products +512 and -512 round to 0 and take their signs. sinr 4096 gives
+   w = 8192 and products of -32768 and +32768 at the rounding edges.
+   16qam: x = 0, 1 and -1 give y = 0, 2 and -2, sinr 4 gives w = 2 and sinr 1
+   gives w = 0. At y = -2 the deltas are -8 and 2040.
+   64qam: x = -1 gives y = -3, sinr 16 gives w = 2. At y = 0 the deltas are 0,
+   6144 and -2048, at y = -3 they are -12, 6120 and -2036.
+   256qam: x = 1 gives y = 7, sinr 672 gives w = 16. At y = 0 the deltas are
+   0, 20480, -6144 and -2048, the last giving a product of exactly -32768, and
+   at y = 7 they are 28, 20368, -6088 and -2020.
+   y = 0 leaves the delta of the sign bit at 0, so its llr stays 0. */
 static int check_demap(void)
 {
     static const struct {
-        int x_i, x_q, sinr;
-        int llr_i, llr_q;
+        int mod, x_i, x_q, sinr;
+        int llr[8];
     } cases[] = {
-        {1, -1, 64, 1, -1},
-        {-1, 1, 64, -1, 1},
-        {0, -1, 64, 0, -1},
-        {1, -1, 0, 0, 0},
-        {-1, 1, 4096, -1, 1},
-        {512, -512, 64, 3, -3},
+        {0, 1, -1, 64, {1, -1}},
+        {0, -1, 1, 64, {-1, 1}},
+        {0, 0, -1, 64, {0, -1}},
+        {0, 1, -1, 0, {0, 0}},
+        {0, -1, 1, 4096, {-1, 1}},
+        {0, 512, -512, 64, {3, -3}},
+        {1, 0, -1, 4, {0, -1, 1, 1}},
+        {1, 1, -1, 4, {1, -1, 1, 1}},
+        {1, 0, -1, 1, {0, 0, 0, 0}},
+        {2, 0, -1, 16, {0, -1, 1, 1, -1, -1}},
+        {3, 0, 1, 672, {0, 1, 5, 5, -1, -1, -1, -1}},
     };
+    static const char *names[4] = {"qpsk", "16qam", "64qam", "256qam"};
     int failures = 0;
     unsigned int n;
+    int i;
 
     for (n = 0; n < sizeof cases / sizeof cases[0]; n++) {
         int8_t llr[8];
+        int wrong = 0;
 
-        mqr_model_demap_layer(0, cases[n].x_i, cases[n].x_q, cases[n].sinr, 16, llr);
-        if (llr[0] != cases[n].llr_i || llr[1] != cases[n].llr_q) {
-            printf("demap qpsk (%d, %d) sinr %d: llrs %d %d, expected %d %d\n", cases[n].x_i, cases[n].x_q,
-                   cases[n].sinr, llr[0], llr[1], cases[n].llr_i, cases[n].llr_q);
+        mqr_model_demap_layer(cases[n].mod, cases[n].x_i, cases[n].x_q, cases[n].sinr, 16, llr);
+        for (i = 0; i < 8; i++)
+            wrong |= llr[i] != cases[n].llr[i];
+        if (wrong) {
+            printf("demap %s (%d, %d) sinr %d: llrs", names[cases[n].mod], cases[n].x_i, cases[n].x_q,
+                   cases[n].sinr);
+            for (i = 0; i < 8; i++)
+                printf(" %d", llr[i]);
+            printf(", expected");
+            for (i = 0; i < 8; i++)
+                printf(" %d", cases[n].llr[i]);
+            printf("\n");
             failures++;
         }
     }
-    printf("demap: %d failures\n", failures);
+    printf("demap: %d cases, %d failures\n", (int)(sizeof cases / sizeof cases[0]), failures);
     return failures;
 }
 
