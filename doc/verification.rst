@@ -1493,7 +1493,9 @@ Accuracy measurement
 ``large_accuracy`` of the large build once per mode and input level, eight
 runs in all, and compares the equalized points of each with a
 floating-point model written in NumPy (``dv/numpy``) on the same received
-samples. The runs take the condition below.
+samples. The runs are started two at a time (``JOBS``) by the job loop of
+``dv/numpy/run_jobs.sh``, which ``make stage-swap`` also uses, three at a
+time. The runs take the condition below.
 
 =================== ==========================================================================
 item                value

@@ -4,6 +4,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
+. "$root/dv/numpy/run_jobs.sh"
 build=${BUILD_DIR:-$root/build}/accuracy
 sim=${SIM_TB:-$root/tools/sim_tb.sh}
 jobs=${JOBS:-2}
@@ -51,19 +52,8 @@ run_one() {
     fi
 }
 
-running=0
-dirs=""
-while read -r mode level backoff; do
-    [ -z "$mode" ] && continue
-    dirs="$dirs $build/${mode}_$level"
-    run_one "$mode" "$level" "$backoff" &
-    running=$((running + 1))
-    if [ "$running" -ge "$jobs" ]; then
-        wait -n
-        running=$((running - 1))
-    fi
-done <<<"$runs"
-wait
+run_jobs "$jobs" run_one <<<"$runs"
+dirs=$(echo "$runs" | awk -v build="$build" 'NF == 3 { printf " %s/%s_%s", build, $1, $2 }')
 
 status=0
 for dir in $dirs; do

@@ -5,6 +5,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
+. "$root/dv/numpy/run_jobs.sh"
 build=${BUILD_DIR:-$root/build}/stage_swap
 sim=${SIM_TB:-$root/tools/sim_tb.sh}
 jobs=${JOBS:-3}
@@ -45,18 +46,7 @@ run_one() {
     fi
 }
 
-running=0
-while read -r name test kind seed budget extra; do
-    [ -z "$name" ] && continue
-    # shellcheck disable=SC2086
-    run_one "$name" "$test" "$kind" "$seed" "$budget" $extra &
-    running=$((running + 1))
-    if [ "$running" -ge "$jobs" ]; then
-        wait -n
-        running=$((running - 1))
-    fi
-done <<<"$runs"
-wait
+run_jobs "$jobs" run_one <<<"$runs"
 
 status=0
 {
