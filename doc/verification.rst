@@ -882,10 +882,11 @@ where the ``crs_est`` monitor sees a correct read of that occupant.
 
 The monitors take the CRS symbols, estimate slots and time taps from the
 C model. The bound checkers of the RE buffer's estimates and of the CRS
-estimate store, and the RE buffer's bench, take them from one SystemVerilog
-package, ``dv/checkers/mqr_crs_taps_pkg.sv``, written from the Interpolator
-section Taps and the CRS estimator section Estimate slots. The package comes
-first in ``dv/checkers/checkers.f`` and in the bench's file list.
+estimate store, and the benches of the RE buffer and the interpolator, take
+them from one SystemVerilog package, ``dv/checkers/mqr_crs_taps_pkg.sv``,
+written from the Interpolator section Taps and the CRS estimator section
+Estimate slots. The package comes first in ``dv/checkers/checkers.f`` and
+in the file lists of the two benches.
 
 The tracking monitor runs the timer of the tracking specification on every
 group head that the unit accepts, with the CP correlation of the acquisition

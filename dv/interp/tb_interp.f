@@ -12,5 +12,6 @@
 ../../rtl/mqr_ip_weight_rom.v
 ../../rtl/mqr_ip_weights.v
 ../../rtl/mqr_interp.v
+../checkers/mqr_crs_taps_pkg.sv
 ../checkers/mqr_interp_checker.sv
 tb_interp.sv

@@ -4,6 +4,8 @@ module tb_interp #(
     parameter int NA = 4
 );
 
+  import mqr_crs_taps_pkg::*;
+
   localparam int NP = `MQR_MAX_PORTS;
   localparam int RE_W = `MQR_RE_W;
   localparam int EXP_W = `MQR_EXP_W;
@@ -138,57 +140,6 @@ module tb_interp #(
     end
     est_rd_noise = 16'(tb_interp_noise(addr));
   end
-
-  // tap rule, written from the specification
-  function automatic int positions(input int group, input bit cp_ext, input int nsym,
-                                   output int p[4]);
-    int full  [4];
-    int size;
-    int n = 0;
-    if (group == 0 && cp_ext) begin
-      full = '{0, 3, 6, 9};
-    end else if (group == 0) begin
-      full = '{0, 4, 7, 11};
-    end else if (cp_ext) begin
-      full = '{1, 7, 0, 0};
-    end else begin
-      full = '{1, 8, 0, 0};
-    end
-    size = (group == 0) ? 4 : 2;
-    for (int i = 0; i < size; i++) begin
-      if (full[i] < nsym) begin
-        p[n] = full[i];
-        n++;
-      end
-    end
-    return n;
-  endfunction
-
-  // ordinals of the taps of a group for a data symbol
-  function automatic int tap_ordinals(input int group, input bit cp_ext, input int nsym,
-                                      input int sym, output int ordinal[2]);
-    int p [4];
-    int n;
-    n = positions(group, cp_ext, nsym, p);
-    for (int i = 0; i < n; i++) begin
-      if (p[i] == sym) begin
-        ordinal[0] = i;
-        return 1;
-      end
-    end
-    for (int i = 0; i + 1 < n; i++) begin
-      if (p[i] < sym && sym < p[i+1]) begin
-        ordinal = '{i, i + 1};
-        return 2;
-      end
-    end
-    if (n >= 2 && sym > p[n-1]) begin
-      ordinal = '{n - 2, n - 1};
-      return 2;
-    end
-    ordinal[0] = 0;
-    return 1;
-  endfunction
 
   // reads seen per port, slot and m
   int read_count  [NP][4][NCRS];
@@ -353,6 +304,7 @@ module tb_interp #(
                              input int scheme = 0, input int pb = 0);
     int  ports;
     int  ordinal [ 2];
+    int  tap_sym [ 2];
     int  count;
     int  expected[NP] [4];
     int  group;
@@ -364,9 +316,9 @@ module tb_interp #(
     expected = '{default: 0};
     for (int p = 0; p < ports; p++) begin
       group = p / 2;
-      count = tap_ordinals(group, cp_ext, nsym, sym, ordinal);
+      count = crs_taps(group, ports, cp_ext, nsym, sym, ordinal, tap_sym);
       for (int t = 0; t < count; t++) begin
-        slot = ordinal[t] + ((group == 1) ? 2 * (ctx % 2) : 0);
+        slot = estimate_slot(group, ordinal[t], ctx);
         expected[p][slot] = 1;
       end
     end
