@@ -199,6 +199,10 @@ interp_unit       (unit)  the interpolator alone over an estimate store of the b
                           channel values, exponents and noise word of every beat against the
                           model, output stalls, and the rate and latency of the interpolator
                           specification
+crs_taps_unit     (unit)  the CRS taps package of the checkers and benches against the C model
+                          for both CP types, every downlink length, context, symbol and port
+                          group, and against the examples of the Interpolator section Taps
+                          and the RE buffer section Read gating
 numpy_selftest    (NumPy) the floating-point model against direct formulas (section Accuracy
                           measurement)
 sss_unit          (unit)  the SSS detector alone on the 1.92 Msps stream of the transmitter at
@@ -886,7 +890,8 @@ estimate store, and the benches of the RE buffer and the interpolator, take
 them from one SystemVerilog package, ``dv/checkers/mqr_crs_taps_pkg.sv``,
 written from the Interpolator section Taps and the CRS estimator section
 Estimate slots. The package comes first in ``dv/checkers/checkers.f`` and
-in the file lists of the two benches.
+in the file lists of the two benches, and ``crs_taps_unit`` compares it with
+the model.
 
 The tracking monitor runs the timer of the tracking specification on every
 group head that the unit accepts, with the CP correlation of the acquisition

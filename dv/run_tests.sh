@@ -96,6 +96,7 @@ eq_rate_unit     unit  1   0
 eq_rate_unit_small unit 2  0
 eq_gram_unit_small unit 2  0
 interp_unit      unit  1   0
+crs_taps_unit    unit  1   0
 eq_solve_unit_small unit 2 0
 model_selftest   c     1   0
 tx_selftest      c     1   0
@@ -131,6 +132,7 @@ unit_words() {
     eq_gram_unit) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c" ;;
     eq_gram_unit_small) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_eq_gram" ;;
     interp_unit) echo "$root/dv/interp/tb_interp.f tb_interp $root/dv/interp/tb_interp.c $root/dv/model/mqr_model_interp.c $root/dv/model/mqr_model_rb.c -I$root/dv/model" ;;
+    crs_taps_unit) echo "$root/dv/crs_taps/tb_crs_taps.f tb_crs_taps $(echo $model_sources) -I$root/dv/model" ;;
     eq_rate_unit) echo "$root/dv/eq_rate/tb_eq_rate.f tb_eq_rate" ;;
     eq_rate_unit_small) echo "$root/dv/eq_rate/tb_eq_rate.f tb_eq_rate -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_equalizer" ;;
     eq_solve_unit) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model" ;;

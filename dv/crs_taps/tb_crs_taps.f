@@ -1,0 +1,3 @@
+-I../../rtl
+../checkers/mqr_crs_taps_pkg.sv
+tb_crs_taps.sv
