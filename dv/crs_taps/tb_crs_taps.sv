@@ -132,24 +132,19 @@ module tb_crs_taps;
     end
 
     // RE buffer, section Read gating
-    begin
-      for (int sym = 1; sym < 14; sym++) begin
+    for (int cp = 0; cp < 2; cp++) begin
+      int nsym;
+      nsym = (cp != 0) ? 12 : 14;
+      for (int sym = 1; sym < nsym; sym++) begin
         for (int ports = 1; ports <= 4; ports *= 2) begin
           int expected;
-          expected = (ports == 4) ? FOUR_PORT[sym] : ONE_PORT[sym];
-          check(latest_wait(ports, 1'b0, 14, sym) == expected, $sformatf("%0d ports sym %0d: waits for %0d, table %0d",
-                                                                          ports, sym, latest_wait(ports, 1'b0, 14, sym),
-                                                                          expected));
-        end
-      end
-      for (int sym = 1; sym < 12; sym++) begin
-        for (int ports = 1; ports <= 4; ports *= 2) begin
-          int expected;
-          expected = (ports == 4) ? EXT_FOUR_PORT[sym] : EXT_ONE_PORT[sym];
+          int got;
+          if (cp != 0) expected = (ports == 4) ? EXT_FOUR_PORT[sym] : EXT_ONE_PORT[sym];
+          else expected = (ports == 4) ? FOUR_PORT[sym] : ONE_PORT[sym];
           if (expected == -2) continue;
-          check(latest_wait(ports, 1'b1, 12, sym) == expected, $sformatf(
-                "extended cp, %0d ports sym %0d: waits for %0d, text %0d", ports, sym, latest_wait(ports, 1'b1, 12, sym),
-                expected));
+          got = latest_wait(ports, cp[0], nsym, sym);
+          check(got == expected, $sformatf("cp %0d, %0d ports, sym %0d: waits for %0d, specification %0d", cp,
+                                           ports, sym, got, expected));
         end
       end
     end
