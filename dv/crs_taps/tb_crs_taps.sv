@@ -1,8 +1,6 @@
 `include "mqr_defs.vh"
 
-// the CRS taps package against the C model over every CP type, port count,
-// downlink length, context and symbol, and against the examples of the
-// Interpolator and RE buffer sections
+// crs taps package against the c model and the examples of the specification
 module tb_crs_taps;
 
   import mqr_crs_taps_pkg::*;
