@@ -205,6 +205,10 @@ crs_unit\*        (unit)  ``crs_unit`` (one carrier, two antennas) and ``crs_uni
                           change after a drain and with the carrier enabled, full-scale
                           inputs, and one, two and four ports (CRS estimator specification,
                           section Testbench)
+crs_taps_unit     (unit)  the CRS taps package of the checkers and benches against the C model
+                          for both CP types, every downlink length, context, symbol and port
+                          group, and against the examples of the Interpolator section Taps
+                          and the RE buffer section Read gating
 numpy_selftest    (NumPy) the floating-point model against direct formulas (section Accuracy
                           measurement)
 sss_unit          (unit)  the SSS detector alone on the 1.92 Msps stream of the transmitter at
@@ -768,14 +772,20 @@ worked out by hand from that section. It compares the weight and amplitude
 tables with the values
 printed in the Interpolator section and the reciprocal with its error bound
 of 1.07, and it runs a whole PSS search and a whole SSS detection on
-synthetic signals. Six QPSK layers are demapped against LLRs worked out by
-hand from the demapper section: products of +512 and −512 that round to 0
-and take their signs, products at the rounding edges of −2^15 and +2^15, an
-exact 0 from a zero metric and from a zero weight, and a product that rounds
-to ±3. For the tracking loops it derives the frequency and timing
-gains from the symbol distances and FFT sizes, checks that one sample of delay
-gives an error of 256 and a frequency word its own value, takes the angle of
-statistics and of a CP correlation at a known offset, steps the loop through
+synthetic signals. Eleven layers are demapped against LLRs worked out by
+hand from the demapper section. The six QPSK layers give products of +512
+and −512 that round to 0 and take their signs, products at the rounding
+edges of −2^15 and +2^15, an exact 0 from a zero metric and from a zero
+weight, and a product that rounds to ±3. Three 16QAM layers, one 64QAM layer
+and one 256QAM layer give products of both signs that round to 0, on the
+sign bits and on the bits of the inner levels, an exact 0 from the sign bit
+of a zero grid value and from a weight that rounds to 0 at a non-zero SINR,
+a 256QAM product of exactly −2^15, and 256QAM LLRs of 5 and −1 that need no
+sign rule. The unused LLR bytes must be 0. For the tracking loops it derives
+the frequency and timing gains from the symbol distances and FFT sizes,
+checks that one sample of delay gives an error of 256 and a frequency word
+its own value, takes the angle of statistics and of a CP correlation at a
+known offset, steps the loop through
 its reference, slip thresholds and saturations, and closes both loops at the
 recommended gains 0x4162 over 40 subframes of 20 ppm drift and a 500-word
 offset, requiring the slips within one sample of the drift and the frequency
@@ -887,6 +897,15 @@ after the next subframe's CRS symbol has taken their slot. The estimates
 last read on ``est_rd`` at the tap's addresses must equal them, so a read
 that returns a later occupant of the slot fails in the ``interp`` monitor,
 where the ``crs_est`` monitor sees a correct read of that occupant.
+
+The monitors take the CRS symbols, estimate slots and time taps from the
+C model. The bound checkers of the RE buffer's estimates and of the CRS
+estimate store, and the benches of the RE buffer and the interpolator, take
+them from one SystemVerilog package, ``dv/checkers/mqr_crs_taps_pkg.sv``,
+written from the Interpolator section Taps and the CRS estimator section
+Estimate slots. The package comes first in ``dv/checkers/checkers.f`` and
+in the file lists of the two benches, and ``crs_taps_unit`` compares it with
+the model.
 
 The tracking monitor runs the timer of the tracking specification on every
 group head that the unit accepts, with the CP correlation of the acquisition
@@ -1518,7 +1537,9 @@ Accuracy measurement
 ``large_accuracy`` of the large build once per mode and input level, eight
 runs in all, and compares the equalized points of each with a
 floating-point model written in NumPy (``dv/numpy``) on the same received
-samples. The runs take the condition below.
+samples. The runs are started two at a time (``JOBS``) by the job loop of
+``dv/numpy/run_jobs.sh``, which ``make stage-swap`` also uses, three at a
+time. The runs take the condition below.
 
 =================== ==========================================================================
 item                value
