@@ -13,5 +13,6 @@
 ../../rtl/mqr_crs_stats.v
 ../../rtl/mqr_crs_store.v
 ../../rtl/mqr_crs_est.v
+../checkers/mqr_crs_taps_pkg.sv
 ../checkers/mqr_crs_est_checker.sv
 tb_crs.sv
