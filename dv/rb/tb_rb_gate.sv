@@ -148,6 +148,16 @@ module tb_rb_gate;
     int hold_cycles;
     int reuse_sym;
     int early_bin;
+    bit early_across;
+    int seed;
+    int stall_min;
+    int stall_max;
+    int epochs;
+    int outside_sym;
+    int guard_sym;
+    int need_written;
+    int need_unread;
+    int need_unreleased;
   } scenario_t;
 
   scenario_t sc;
@@ -249,6 +259,22 @@ module tb_rb_gate;
     return (r * 16 + sf) * 16 + sym;
   endfunction
 
+  // estimate slot of a crs symbol, 4 per group as in taps_of
+  function automatic int store_slot_of(input int ctx, input int sym);
+    int pos[$];
+    crs_positions(0, sc.cp_ext, 14, pos);
+    foreach (pos[i]) if (pos[i] == sym) return i;
+    return 4 + est_slot_of(ctx, sym);
+  endfunction
+
+  // stall placements and drain points of a seed, the same in every simulator
+  int unsigned draw_state;
+
+  function automatic int draw(input int low, input int high);
+    draw_state = draw_state * 32'd1664525 + 32'd1013904223;
+    return low + int'((draw_state >> 8) % (high - low + 1));
+  endfunction
+
   // estimate slots that a data symbol reads, 4 per group, and the crs symbol it
   // reads in each (section Taps of the interpolator)
   function automatic void taps_of(input int ctx, input int sym, output int slots[$], output int taps[$]);
@@ -297,20 +323,35 @@ module tb_rb_gate;
   longint release_time[int];
   int reuse_checks = 0;
   int waiting_key = -1;
+  int writing_key = -1;
+  bit delivered[int];
+
+  // estimate store: the crs symbol that last took each slot, and the cycle its
+  // est_done reached the design
+  int store_key[8];
+  longint store_done[8];
+  int read_checks = 0;
+
+  // crs symbols taken while a symbol of the subframe before was being written,
+  // unread or unreleased, one bit per symbol
+  int across_mask[3];
 
   function automatic bit released(input int key);
     return release_time.exists(key) && release_time[key] < cycle;
   endfunction
 
   // a crs symbol is taken only when no unreleased symbol reads the older
-  // occupant of its estimate slot (RE buffer, section Estimate guard)
+  // occupant of its estimate slot (RE buffer, section Estimate guard), and it
+  // then occupies the slot
   function automatic void check_reuse(input int ctx, input int sf, input int sym);
     int slot;
+    int state;
     slot = -1;
-    if (is_crs(0, sc.cp_ext, sc.nsym[ctx], sc.ports[ctx], sym)) slot = est_slot_of(ctx, sym);
-    else if (is_crs(1, sc.cp_ext, sc.nsym[ctx], sc.ports[ctx], sym)) slot = 4 + est_slot_of(ctx, sym);
+    if (is_crs(0, sc.cp_ext, sc.nsym[ctx], sc.ports[ctx], sym) || is_crs(1, sc.cp_ext, sc.nsym[ctx], sc.ports[ctx], sym))
+      slot = store_slot_of(ctx, sym);
     if (slot < 0) return;
     reuse_checks++;
+    state = 3;
     foreach (readers[i]) begin
       if (released(readers[i].key)) continue;
       foreach (readers[i].slots[j]) begin
@@ -318,7 +359,38 @@ module tb_rb_gate;
               "sf %0d sym %0d taken into estimate slot %0d while sf %0d sym %0d, unreleased, reads sym %0d there",
               sf, sym, slot, readers[i].sf, readers[i].sym, readers[i].taps[j]));
       end
+      if (readers[i].sf != sf) begin
+        if (readers[i].key == writing_key) state = 0;
+        else if (!delivered.exists(readers[i].key) && state > 1) state = 1;
+        else if (state > 2) state = 2;
+      end
     end
+    if (state < 3) across_mask[state] |= 1 << sym;
+    store_key[slot]  = key_of(run, sf, sym);
+    store_done[slot] = -1;
+  endfunction
+
+  // the estimates a symbol reads are those of the crs symbols it names, complete.
+  // Slots change only at takes and a crs symbol is taken once, so a symbol that
+  // finds them at its first beat and at its release found them throughout
+  function automatic void check_reads(input int key, input string when);
+    bit found;
+    found = 1'b0;
+    foreach (readers[i]) begin
+      if (readers[i].key != key) continue;
+      found = 1'b1;
+      foreach (readers[i].slots[j]) begin
+        int slot;
+        int want;
+        slot = readers[i].slots[j];
+        want = key_of(run, readers[i].sf, readers[i].taps[j]);
+        check(store_key[slot] == want && store_done[slot] >= 0 && store_done[slot] < cycle, $sformatf(
+              "sf %0d sym %0d at its %s reads slot %0d, which holds key %0d (done at %0d), not sym %0d", readers[i].sf,
+              readers[i].sym, when, slot, store_key[slot], store_done[slot], readers[i].taps[j]));
+      end
+      read_checks++;
+    end
+    check(found, $sformatf("%s of key %0d, which no symbol sent reads", when, key));
   endfunction
 
   // expected output: symbols with data REs and tokens, in order
@@ -357,12 +429,15 @@ module tb_rb_gate;
   bit drained;
   bit taken_ahead;
   int early_takes = 0;
+  int boundary_takes = 0;
+  int drains_after_take = 0;
 
-  // with early_bin set, antenna 0's slot for the next symbol of the subframe is
-  // taken from that bin of the present symbol on, as the shared fft commits a
-  // lane's next item once the take of its present one has closed
+  // with early_bin set, antenna 0's slot for the next symbol is taken from that
+  // bin of the present symbol on, as the shared fft commits a lane's next item
+  // once the take of its present one has closed
   task automatic send_symbol(input int ctx, input int sf, input int sym, input int drain_bin,
-                             input int next_sym = -1);
+                             input int next_sym = -1, input int next_ctx = -1, input int next_sf = -1);
+    writing_key = key_of(run, sf, sym);
     building.token = 1'b0;
     building.ctx = ctx;
     building.sf = sf;
@@ -397,7 +472,9 @@ module tb_rb_gate;
         int s;
         if (drain_bin >= 0 && a == NA - 1 && i == drain_bin) begin
           drained = 1'b1;
+          if (taken_ahead) drains_after_take++;
           taken_ahead = 1'b0;
+          writing_key = -1;
           s_bin_valid <= 1'b0;
           return;
         end
@@ -405,10 +482,11 @@ module tb_rb_gate;
         // take ahead
         fft_slot_take[0] <= 1'b0;
         if (a == 0 && sc.early_bin >= 0 && i >= sc.early_bin && next_sym >= 0 && !taken_ahead && rb_slot_free[0]) begin
-          check_reuse(ctx, sf, next_sym);
+          check_reuse(next_ctx, next_sf, next_sym);
           fft_slot_take[0] <= 1'b1;
           taken_ahead = 1'b1;
           early_takes++;
+          if (next_sf != sf) boundary_takes++;
         end
 
         k = bit_reverse(7'(i));
@@ -431,6 +509,7 @@ module tb_rb_gate;
       s_bin_first <= 1'b0;
       s_bin_last  <= 1'b0;
     end
+    writing_key = -1;
     if (building.scs.size() != 0) expected.push_back(building);
   endtask
 
@@ -472,6 +551,8 @@ module tb_rb_gate;
       int k;
       k = key_of(run, int'(`MQR_TAG_SF(m_crs_tag)), int'(`MQR_TAG_SYM(m_crs_tag)));
       crs_lasts[k] = crs_lasts.exists(k) ? crs_lasts[k] + 1 : 1;
+      check(crs_lasts[k] <= NA, $sformatf("sf %0d sym %0d: last crs re %0d times", `MQR_TAG_SF(m_crs_tag),
+                                          `MQR_TAG_SYM(m_crs_tag), crs_lasts[k]));
       if (crs_lasts[k] == NA) begin
         done_t d;
         d.ctx = int'(`MQR_TAG_CTX(m_crs_tag));
@@ -488,7 +569,12 @@ module tb_rb_gate;
     est_done <= 1'b0;
     if (cfg_input_en && done_queue.size() != 0 && done_queue[0].due <= cycle) begin
       done_t d;
+      int k;
       d = done_queue.pop_front();
+      k = store_slot_of(d.ctx, d.sym);
+      check(store_key[k] == key_of(run, d.sf, d.sym), $sformatf(
+            "estimates of sf %0d sym %0d done in slot %0d, which another crs symbol has taken since", d.sf, d.sym, k));
+      store_done[k] = cycle + 1;
       est_done <= 1'b1;
       est_done_ctx <= `MQR_CTX_W'(d.ctx);
       est_done_sym <= `MQR_SYM_W'(d.sym);
@@ -517,13 +603,21 @@ module tb_rb_gate;
   longint hold_released = 0;
   wire [3:0] ring_used;
 
+  // stalls placed at the first beat of a symbol: the offset from it and the length
+  int trigger_offset[int];
+  int trigger_length[int];
+  longint placed_from = 0;
+  longint placed_until = 0;
+  bit ip_in_symbol = 1'b0;
+
   always @(posedge clk) begin
     bit stalled;
-    stalled = cycle >= stall_from && cycle < stall_until;
+    stalled = (cycle >= stall_from && cycle < stall_until) || (cycle >= placed_from && cycle < placed_until);
     est_release <= 1'b0;
     if (!cfg_input_en) begin
       ip_pipe.delete();
       readers.delete();
+      ip_in_symbol = 1'b0;
     end else begin
       if (m_re_valid && m_re_ready && `MQR_TAG_EPOCH(m_re_tag) == cfg_epoch) begin
         ip_beat_t b;
@@ -531,11 +625,23 @@ module tb_rb_gate;
         b.key  = key_of(run, int'(`MQR_TAG_SF(m_re_tag)), int'(`MQR_TAG_SYM(m_re_tag)));
         ip_pipe.push_back(b);
         if (b.last && b.key == hold_key) hold_until = cycle + 64'(sc.hold_cycles);
+        if (!m_re_eos && !ip_in_symbol) begin
+          check_reads(b.key, "first beat");
+          if (trigger_offset.exists(b.key)) begin
+            placed_from  = cycle + 64'(trigger_offset[b.key]);
+            placed_until = placed_from + 64'(trigger_length[b.key]);
+            trigger_offset.delete(b.key);
+          end
+        end
+        if (!m_re_eos) ip_in_symbol = !b.last;
+        if (b.last) delivered[b.key] = 1'b1;
       end
       if (ip_pipe.size() != 0 && cycle >= hold_until && !stalled && $urandom_range(0, 99) < sc.ready_pct) begin
         ip_beat_t b;
         b = ip_pipe.pop_front();
         if (b.last) begin
+          check_reads(b.key, "release");
+          check(!release_time.exists(b.key), $sformatf("key %0d released twice", b.key));
           est_release <= 1'b1;
           release_time[b.key] = cycle + 1;
           if (b.key == hold_key) begin
@@ -634,6 +740,41 @@ module tb_rb_gate;
     end
   end
 
+  // symbols the fft waits for with every ring entry held, and with room left,
+  // where only the estimate guard holds the lane back
+  int outside_mask = 0;
+  int guard_cycles[int];
+
+  // a stall at the end of each subframe but the last, at the first beat of one
+  // of its last data symbols
+  task automatic place_stalls(input scenario_t s, input int first_index, input int count);
+    for (int f = first_index; f + 1 < first_index + count; f++) begin
+      int ctx;
+      int sf;
+      int sym;
+      int scs[$];
+      ctx = f % NCTX;
+      sf  = (s.first_sf + f) % 10;
+      sym = draw(s.nsym[ctx] - 5, s.nsym[ctx] - 1);
+      data_scs(ctx, sf, sym, scs);
+      while (scs.size() == 0 && sym > 0) begin
+        sym--;
+        data_scs(ctx, sf, sym, scs);
+      end
+      trigger_offset[key_of(run, sf, sym)] = draw(0, 400);
+      trigger_length[key_of(run, sf, sym)] = draw(s.stall_min, s.stall_max);
+    end
+  endtask
+
+  function automatic string symbol_list(input int mask);
+    string text;
+    text = "";
+    for (int l = 0; l < 16; l++) if (mask[l]) text = {text, (text == "") ? "" : " ", $sformatf("%0d", l)};
+    return (text == "") ? "none" : text;
+  endfunction
+
+  int guard_mask = 0;
+
   // estimates that arrived for crs symbols still in the ring
   int done_count = 0;
   int crs_read = 0;
@@ -656,8 +797,24 @@ module tb_rb_gate;
     int sf;
     int syms;
     int drain_bin;
+    int index;
+    int epoch_drains;
     sc = s;
     run++;
+    draw_state = 32'(s.seed) * 32'd2654435761;
+    across_mask = '{0, 0, 0};
+    outside_mask = 0;
+    guard_mask = 0;
+    guard_cycles.delete();
+    delivered.delete();
+    trigger_offset.delete();
+    trigger_length.delete();
+    placed_from = 0;
+    placed_until = 0;
+    read_checks = 0;
+    boundary_takes = 0;
+    drains_after_take = 0;
+    epoch_drains = 0;
     hold_key = (s.hold_sym >= 0) ? key_of(run, (s.first_sf + s.hold_subframe) % 10, s.hold_sym) : -1;
     hold_waiting = -1;
     reuse_checks = 0;
@@ -678,19 +835,68 @@ module tb_rb_gate;
     stall_from = cycle + 64'(s.stall_at);
     stall_until = stall_from + 64'(s.stall_cycles);
     sent = 0;
-    for (int f = 0; f < s.subframes; f++) begin
-      int ctx;
-      ctx = f % NCTX;
-      sf  = (s.first_sf + f) % 10;
-      for (int l = 0; l < s.nsym[ctx]; l++) begin
-        drain_bin = (s.drain_at == sent) ? 50 : -1;
-        send_symbol(ctx, sf, l, drain_bin, (l + 1 < s.nsym[ctx]) ? l + 1 : -1);
-        sent++;
+    index = 0;
+    for (int e = 0; e < s.epochs; e++) begin
+      int drain_subframe;
+      int drain_mode;
+      int epoch_drain_bin;
+      drain_subframe = -1;
+      if (e > 0) begin
+        // the next epoch starts behind the clear, with the following subframe
+        run++;
+        cfg_epoch <= ~cfg_epoch;
+        @(posedge clk);
+        cfg_input_en <= 1'b1;
+        @(posedge clk);
+      end
+      if (e + 1 < s.epochs) begin
+        drain_subframe = draw(0, s.subframes - 1);
+        drain_mode = draw(0, 2);
+        epoch_drain_bin = draw(0, NBIN - 1);
+      end
+      if (s.stall_max > 0) place_stalls(s, index, (drain_subframe >= 0) ? drain_subframe + 1 : s.subframes);
+      for (int f = 0; f < s.subframes; f++) begin
+        int ctx;
+        int next_ctx;
+        int next_sf;
+        bit across;
+        ctx = index % NCTX;
+        sf = (s.first_sf + index) % 10;
+        next_ctx = (index + 1) % NCTX;
+        next_sf = (s.first_sf + index + 1) % 10;
+        across = s.early_across && (e + 1 < s.epochs || f + 1 < s.subframes);
+        for (int l = 0; l < s.nsym[ctx]; l++) begin
+          drain_bin = (s.drain_at == sent) ? 50 : -1;
+          if (f == drain_subframe && drain_mode < 2 && l + 1 == s.nsym[ctx]) drain_bin = epoch_drain_bin;
+          if (l + 1 < s.nsym[ctx]) send_symbol(ctx, sf, l, drain_bin, l + 1, ctx, sf);
+          else if (across) send_symbol(ctx, sf, l, drain_bin, 0, next_ctx, next_sf);
+          else send_symbol(ctx, sf, l, drain_bin);
+          sent++;
+          if (drained) break;
+          repeat ($urandom_range(0, s.gap_max)) @(posedge clk);
+        end
+        index++;
         if (drained) break;
-        repeat ($urandom_range(0, s.gap_max)) @(posedge clk);
+        send_token(ctx, sf);
+        if (f == drain_subframe) begin
+          // drain behind the token, with the next subframe's symbol 0 taken
+          repeat (draw(0, 200)) @(posedge clk);
+          drained = 1'b1;
+          if (taken_ahead) drains_after_take++;
+          taken_ahead = 1'b0;
+          break;
+        end
+      end
+      if (drained && e + 1 < s.epochs) begin
+        cfg_input_en <= 1'b0;
+        repeat (8) @(posedge clk);
+        check(!rb_busy || m_re_valid, $sformatf("%s: busy 8 cycles after the input enable fell", s.name));
+        expected.delete();
+        beat_index = 0;
+        drained = 1'b0;
+        epoch_drains++;
       end
       if (drained) break;
-      send_token(ctx, sf);
     end
     if (drained) begin
       // the rest of the scenario starts again behind a clear
@@ -722,12 +928,16 @@ module tb_rb_gate;
     repeat (20) @(posedge clk);
     check(!rb_busy, $sformatf("%s: busy after its last beat", s.name));
     check(readers.size() == 0, $sformatf("%s: %0d symbols never released", s.name, readers.size()));
-    if (s.hold_sym >= 0) begin
+    if (s.hold_sym >= 0 && s.reuse_sym >= 0) begin
       int reuse_key;
+      int reuse_scs[$];
       reuse_key = key_of(run, (s.first_sf + s.hold_subframe + 1) % 10, s.reuse_sym);
+      data_scs((s.hold_subframe + 1) % NCTX, (s.first_sf + s.hold_subframe + 1) % 10, s.reuse_sym, reuse_scs);
       check(hold_waiting == reuse_key, $sformatf(
             "%s: the fft was not waiting to take symbol %0d of the next subframe at the release", s.name, s.reuse_sym));
-      check(release_time.exists(reuse_key), $sformatf("%s: symbol %0d never released", s.name, s.reuse_sym));
+      if (reuse_scs.size() != 0) begin
+        check(release_time.exists(reuse_key), $sformatf("%s: symbol %0d never released", s.name, s.reuse_sym));
+      end
       $display("%s: sf %0d sym %0d released at cycle %0d after a hold of %0d cycles, with the fft waiting on the symbol %0d after it",
                s.name, (s.first_sf + s.hold_subframe) % 10, s.hold_sym, hold_released, s.hold_cycles, s.reuse_sym);
     end
@@ -745,8 +955,62 @@ module tb_rb_gate;
         "%s: done at cycle %0d, %0d symbols and %0d tokens out, %0d waits for a later crs symbol, %0d subframe starts behind unread symbols, at most %0d estimates waiting, %0d crs takes checked against releases, %0d takes during the symbol before",
         s.name, cycle, symbols_done, tokens_done, waits_beyond, boundary_held, estimated_unread_max, reuse_checks,
         early_takes);
+    check(epoch_drains == s.epochs - 1, $sformatf("%s: %0d drains, %0d wanted", s.name, epoch_drains, s.epochs - 1));
+    foreach (guard_cycles[k]) if (guard_cycles[k] >= 16) guard_mask |= 1 << (k % 16);
+    if (s.seed != 0) begin
+      $display(
+          "%s seed %0d: %0d takes across the boundary, %0d drains (%0d with the next slot taken), crs symbols taken while the subframe before was written: %s, unread: %s, unreleased: %s; waits outside a full ring: %s, waits on the guard: %s; %0d symbols checked against the estimates they read",
+          s.name, s.seed, boundary_takes, epoch_drains, drains_after_take, symbol_list(across_mask[0]),
+          symbol_list(across_mask[1]), symbol_list(across_mask[2]), symbol_list(outside_mask), symbol_list(guard_mask),
+          read_checks);
+    end
     cfg_input_en <= 1'b0;
     repeat (10) @(posedge clk);
+  endtask
+
+  // a scenario over several seeds, which must reach its cases on one of them
+  task automatic run_seeds(input scenario_t s, input int seeds);
+    int written;
+    int unread;
+    int unreleased;
+    int outside;
+    int guard;
+    int taken_drains;
+    taken_drains = 0;
+    written = 0;
+    unread = 0;
+    unreleased = 0;
+    outside = 0;
+    guard = 0;
+    for (int k = 1; k <= seeds; k++) begin
+      s.seed = k;
+      run_scenario(s);
+      written |= across_mask[0];
+      unread |= across_mask[1];
+      unreleased |= across_mask[2];
+      outside |= outside_mask;
+      guard |= guard_mask;
+      taken_drains += drains_after_take;
+    end
+    if (s.epochs > 1) begin
+      check(taken_drains != 0, $sformatf("%s: no drain came with the next subframe's symbol 0 taken", s.name));
+    end
+    check((written & s.need_written) == s.need_written, $sformatf(
+          "%s: crs symbols %s not taken while the subframe before was written", s.name,
+          symbol_list(s.need_written & ~written)));
+    check((unread & s.need_unread) == s.need_unread, $sformatf(
+          "%s: crs symbols %s not taken while the subframe before was unread", s.name,
+          symbol_list(s.need_unread & ~unread)));
+    check((unreleased & s.need_unreleased) == s.need_unreleased, $sformatf(
+          "%s: crs symbols %s not taken while the subframe before was unreleased", s.name,
+          symbol_list(s.need_unreleased & ~unreleased)));
+    if (s.outside_sym >= 0) begin
+      check(outside[s.outside_sym], $sformatf("%s: symbol %0d never waited outside a full ring", s.name, s.outside_sym));
+    end
+    if (s.guard_sym >= 0) begin
+      check(guard[s.guard_sym], $sformatf("%s: the guard never held symbol %0d with room in the ring", s.name,
+                                          s.guard_sym));
+    end
   endtask
 
   function automatic scenario_t base(input string name, input bit cp_ext, input int ports, input int cfi);
@@ -774,6 +1038,16 @@ module tb_rb_gate;
     s.hold_cycles = 0;
     s.reuse_sym = -1;
     s.early_bin = -1;
+    s.early_across = 1'b0;
+    s.seed = 0;
+    s.stall_min = 0;
+    s.stall_max = 0;
+    s.epochs = 1;
+    s.outside_sym = -1;
+    s.guard_sym = -1;
+    s.need_written = 0;
+    s.need_unread = 0;
+    s.need_unreleased = 0;
     return s;
   endfunction
 
@@ -898,6 +1172,111 @@ module tb_rb_gate;
     s.early_bin = 16;
     run_scenario(s);
 
+    // early takes across the subframe boundary: symbol 0 of the next subframe is
+    // taken while the last symbol is written, and a stall at the end of each
+    // subframe leaves its last symbols unread while the next one's crs symbols
+    // take their slots
+    s = base("boundary_early_one_port", 1'b0, 1, 1);
+    s.gap_max = 4;
+    s.early_bin = 16;
+    s.early_across = 1'b1;
+    s.stall_min = 1200;
+    s.stall_max = 3600;
+    s.need_written = 'b1;
+    s.need_unread = 'b1_0000;
+    run_seeds(s, 3);
+
+    s.name = "boundary_early_two_port";
+    s.ports = '{2, 2, 2, 2};
+    s.cfi = '{2, 2, 2, 2};
+    run_seeds(s, 3);
+
+    s.name = "boundary_early_four_port";
+    s.ports = '{4, 4, 4, 4};
+    s.cfi = '{1, 1, 1, 1};
+    s.need_unread = 'b1_0010;
+    run_seeds(s, 3);
+
+    // extended cp: symbols 10 and 11 extrapolate from 6 and 9, so the guard keeps
+    // the next subframe's symbol 6 out while they are unread
+    s = base("boundary_early_ext_one_port", 1'b1, 1, 1);
+    s.gap_max = 4;
+    s.early_bin = 16;
+    s.early_across = 1'b1;
+    s.stall_min = 1200;
+    s.stall_max = 3600;
+    s.need_written = 'b1;
+    s.need_unread = 'b1000;
+    s.guard_sym = 6;
+    run_seeds(s, 3);
+
+    s.name = "boundary_early_ext_two_port";
+    s.ports = '{2, 2, 2, 2};
+    s.cfi = '{2, 2, 2, 2};
+    run_seeds(s, 2);
+
+    s.name = "boundary_early_ext_four_port";
+    s.ports = '{4, 4, 4, 4};
+    s.cfi = '{1, 1, 1, 1};
+    s.need_unread = 'b1010;
+    run_seeds(s, 3);
+
+    // three epochs, each but the last drained at the end of a subframe, during
+    // its last symbol or behind its token, with the next symbol 0 taken
+    s = base("boundary_early_drain", 1'b0, 4, 2);
+    s.gap_max = 4;
+    s.early_bin = 16;
+    s.early_across = 1'b1;
+    s.stall_min = 1200;
+    s.stall_max = 3600;
+    s.subframes = 2;
+    s.epochs = 3;
+    s.need_written = 'b1;
+    run_seeds(s, 2);
+
+    // a short subframe before a full one, its last symbol held in the
+    // interpolator: after 3 symbols the guard keeps the next symbol 0 out, and
+    // after 9 symbols the next symbol 4
+    s = base("short_boundary_three", 1'b0, 4, 1);
+    s.nsym = '{3, 14, 14, 14};
+    s.subframes = 2;
+    s.gap_max = 4;
+    s.early_bin = 16;
+    s.early_across = 1'b1;
+    s.hold_sym = 2;
+    s.hold_cycles = 4000;
+    s.reuse_sym = 0;
+    s.guard_sym = 0;
+    run_seeds(s, 1);
+
+    s.name = "short_boundary_nine";
+    s.nsym = '{9, 14, 14, 14};
+    s.hold_sym = 8;
+    s.reuse_sym = 4;
+    s.guard_sym = 4;
+    run_seeds(s, 1);
+
+    // after 12 symbols the last one reads only slot 3 of group 0 and the group 1
+    // slots of its own context, so the next subframe's symbols 7 and 8 take
+    // their slots while it is unreleased
+    s.name = "short_boundary_twelve";
+    s.nsym = '{12, 14, 14, 14};
+    s.hold_sym = 11;
+    s.reuse_sym = -1;
+    s.guard_sym = -1;
+    s.need_unreleased = 'b1_1000_0000;
+    run_seeds(s, 1);
+
+    // symbol 0 estimated only after symbol 7 is written, so symbols 0 to 7 hold
+    // every slot and symbol 8 waits outside the full ring
+    s = base("four_port_outside", 1'b0, 4, 1);
+    s.subframes = 2;
+    s.gap_max = 4;
+    s.done_min = 2400;
+    s.done_max = 2800;
+    s.outside_sym = 8;
+    run_seeds(s, 1);
+
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -909,6 +1288,22 @@ module tb_rb_gate;
       failed++;
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
+    end
+  end
+
+  // waits outside a full ring and on the guard, store cleared with the carrier.
+  // This block stays last, because a process declared before others changes
+  // their random seeds and with them the draws of the scenarios above
+  always @(posedge clk) begin
+    if (rst_n && cfg_input_en && waiting_key >= 0) begin
+      if (ring_used == 4'd8) outside_mask |= 1 << (waiting_key % 16);
+      else guard_cycles[waiting_key] = guard_cycles.exists(waiting_key) ? guard_cycles[waiting_key] + 1 : 1;
+    end
+    if (!cfg_input_en) begin
+      for (int k = 0; k < 8; k++) begin
+        store_key[k]  = -1;
+        store_done[k] = -1;
+      end
     end
   end
 
