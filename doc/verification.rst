@@ -217,9 +217,12 @@ fft_unit\*        (unit)  ``fft_unit`` with the large build's parameters and ``f
                           and the model, the SQNR limits, the saturation count and the token
                           order (FFT specification, section Testbench)
 rb_gate_unit      (unit)  the RE buffer alone with one carrier and two antennas at 1.4 MHz: data
-                          REs, read gating, the estimate guard and its held references, and
-                          takes of the next slot while the present symbol is written (RE
-                          buffer specification, section Testbench)
+                          REs, read gating, the estimate guard and its held references, takes
+                          of the next slot while the present symbol is written, also across
+                          the subframe boundary with 1, 2 and 4 ports, both CP types, sink
+                          stalls drawn from several seeds and drained epochs between, and
+                          the estimates every symbol reads (RE buffer specification, section
+                          Testbench)
 eq_gram_unit\*    (unit)  ``eq_gram_unit`` (four antennas, four layers) and
                           ``eq_gram_unit_small`` (two and two): the precoding and Gram stages
                           against ``dv/eq_gram/gram_ref.c``, a reference written from the

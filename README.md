@@ -263,13 +263,16 @@ without failing it.
 - The CRS estimate store keeps read and write apart by its banking and by
   the RE buffer's estimate guard. Its bank and fill assertions have fired
   only on planted faults, and the fill checker is not bound in the RE
-  buffer's bench, which has no CRS estimator. The estimate guard's fault of
-  a take made while a lane was still writing was caught by the RE buffer's
-  take assertion, not by the fill checker. The bench's early takes stop at
-  the subframe boundary, and `stall_backlog` has one stall placement on one
-  seed. One mutant row (m41) covers the store and is caught only by
-  a top-level test, because the CRS estimator has no testbench of its own.
-  The large build's store takes 128 macros of 256 × 64.
+  buffer's bench, which has no CRS estimator and checks the reads of every
+  symbol against its own record of each estimate slot. The estimate guard's
+  fault of a take made while a lane was still writing was caught by the RE
+  buffer's take assertion, not by the fill checker. The bench's early takes
+  cross the subframe boundary under sink stalls drawn from two or three
+  seeds of each configuration, which are samples rather than a sweep of
+  placements, and `stall_backlog` has one stall placement on one seed. One
+  mutant row (m41) covers the store and is caught only by a top-level test,
+  because the CRS estimator has no testbench of its own. The large build's
+  store takes 128 macros of 256 × 64.
 - The second mutant draw left out the MMSE solver and the CRS estimator's
   pass, combine and estimate files, which came after the first draw too.
   m44 (the bin map's CRS shift) is caught only by the cycle watchdog of the
@@ -314,7 +317,10 @@ without failing it.
 - The gating tests run on the small build only. With four ports CRS symbol 8
   is never the first symbol left outside a full buffer, because the eight
   slots then hold symbols 13 and 0 to 6, so symbol 7 waits first and 8
-  behind it. `make time-rule` works in double precision with no carrier
+  behind it. The RE buffer bench reaches that case (`four_port_outside`)
+  only with the estimates of symbol 0 more than seven symbols late, far
+  beyond the CRS estimator's latency (RE buffer specification, section
+  Testbench). `make time-rule` works in double precision with no carrier
   offset and no slip.
 - `sparse_control`: the FFT counts the control region of every symbol as
   fully used when it forms the shift. With a control region of CRS and
