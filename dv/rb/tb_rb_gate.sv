@@ -428,6 +428,17 @@ module tb_rb_gate;
 
   bit drained;
   bit taken_ahead;
+
+  // bins and takes set in a cycle reach the design at its falling edge, see below
+  logic [NA-1:0] take_bits = '0;
+  logic bin_valid = 1'b0;
+  logic [`MQR_RE_W-1:0] bin_data = '0;
+  logic [`MQR_BIN_IDX_W-1:0] bin_index = '0;
+  logic bin_first = 1'b0;
+  logic bin_last = 1'b0;
+  logic bin_eos = 1'b0;
+  logic [TW-1:0] bin_tag = '0;
+
   int early_takes = 0;
   int boundary_takes = 0;
   int drains_after_take = 0;
@@ -461,9 +472,9 @@ module tb_rb_gate;
           waiting_key = -1;
           check_reuse(ctx, sf, sym);
         end
-        fft_slot_take[a] <= 1'b1;
+        take_bits[a] = 1'b1;
         @(posedge clk);
-        fft_slot_take[a] <= 1'b0;
+        take_bits[a] = 1'b0;
       end
       repeat ($urandom_range(0, 3)) @(posedge clk);
       for (int i = 0; i < NBIN; i++) begin
@@ -475,15 +486,15 @@ module tb_rb_gate;
           if (taken_ahead) drains_after_take++;
           taken_ahead = 1'b0;
           writing_key = -1;
-          s_bin_valid <= 1'b0;
+          bin_valid = 1'b0;
           return;
         end
 
         // take ahead
-        fft_slot_take[0] <= 1'b0;
+        take_bits[0] = 1'b0;
         if (a == 0 && sc.early_bin >= 0 && i >= sc.early_bin && next_sym >= 0 && !taken_ahead && rb_slot_free[0]) begin
           check_reuse(next_ctx, next_sf, next_sym);
-          fft_slot_take[0] <= 1'b1;
+          take_bits[0] = 1'b1;
           taken_ahead = 1'b1;
           early_takes++;
           if (next_sf != sf) boundary_takes++;
@@ -491,23 +502,23 @@ module tb_rb_gate;
 
         k = bit_reverse(7'(i));
         value = {$urandom, $urandom};
-        s_bin_valid <= 1'b1;
-        s_bin_index <= `MQR_BIN_IDX_W'(k);
-        s_bin_first <= (i == 0);
-        s_bin_last  <= (i == NBIN - 1);
-        s_bin_eos   <= 1'b0;
-        s_bin_tag   <= make_tag(a, ctx, sf, sym);
-        s_bin_data  <= value;
+        bin_valid = 1'b1;
+        bin_index = `MQR_BIN_IDX_W'(k);
+        bin_first = (i == 0);
+        bin_last  = (i == NBIN - 1);
+        bin_eos   = 1'b0;
+        bin_tag   = make_tag(a, ctx, sf, sym);
+        bin_data  = value;
         if (k >= NBIN - NSC / 2) s = int'(k) - NBIN + NSC / 2;
         else if (k >= 1 && k <= NSC / 2) s = int'(k) + NSC / 2 - 1;
         else s = -1;
         if (s >= 0) building.data[a][s] = value;
         @(posedge clk);
       end
-      fft_slot_take[0] <= 1'b0;
-      s_bin_valid <= 1'b0;
-      s_bin_first <= 1'b0;
-      s_bin_last  <= 1'b0;
+      take_bits[0] = 1'b0;
+      bin_valid = 1'b0;
+      bin_first = 1'b0;
+      bin_last  = 1'b0;
     end
     writing_key = -1;
     if (building.scs.size() != 0) expected.push_back(building);
@@ -515,19 +526,19 @@ module tb_rb_gate;
 
   task automatic send_token(input int ctx, input int sf);
     expect_t t;
-    s_bin_valid <= 1'b1;
-    s_bin_eos   <= 1'b1;
-    s_bin_first <= 1'b0;
-    s_bin_last  <= 1'b0;
-    s_bin_tag   <= make_tag(0, ctx, sf, 0);
+    bin_valid = 1'b1;
+    bin_eos   = 1'b1;
+    bin_first = 1'b0;
+    bin_last  = 1'b0;
+    bin_tag   = make_tag(0, ctx, sf, 0);
     t.token = 1'b1;
     t.ctx = ctx;
     t.sf = sf;
     t.sym = 0;
     expected.push_back(t);
     @(posedge clk);
-    s_bin_valid <= 1'b0;
-    s_bin_eos   <= 1'b0;
+    bin_valid = 1'b0;
+    bin_eos   = 1'b0;
   endtask
 
   // crs estimator model: est_done for each crs symbol once every antenna has
@@ -1285,6 +1296,12 @@ module tb_rb_gate;
   always @(posedge clk) begin
     if (cycle == WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog after %0d cycles, %0d beats still expected", cycle, expected.size());
+      if (expected.size() != 0) begin
+        $display("%s seed %0d: next sf %0d sym %0d (token %0d) at its beat %0d, %0d ring entries, slot free %b, fft waiting on sf %0d sym %0d, %0d beats in the interpolator, %0d estimates due, %0d symbols unreleased",
+                 sc.name, sc.seed, expected[0].sf, expected[0].sym, expected[0].token, beat_index, ring_used, rb_slot_free,
+                 (waiting_key >= 0) ? (waiting_key / 16) % 16 : -1, (waiting_key >= 0) ? waiting_key % 16 : -1,
+                 ip_pipe.size(), done_queue.size(), readers.size());
+      end
       failed++;
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
@@ -1305,6 +1322,21 @@ module tb_rb_gate;
         store_done[k] = -1;
       end
     end
+  end
+
+  // the bins and takes of a cycle are driven at its falling edge, so the design
+  // sees them at the next rising edge. Under Verilator, inputs given two
+  // nonblocking assignments in one cycle by the scenario's process lost takes,
+  // and the bench failed where the simulator passed
+  always @(negedge clk) begin
+    fft_slot_take <= take_bits;
+    s_bin_valid <= bin_valid;
+    s_bin_data <= bin_data;
+    s_bin_index <= bin_index;
+    s_bin_first <= bin_first;
+    s_bin_last <= bin_last;
+    s_bin_eos <= bin_eos;
+    s_bin_tag <= bin_tag;
   end
 
 endmodule
