@@ -666,7 +666,23 @@ module tb_rb_gate;
     m_re_ready <= (ip_pipe.size() < IP_BEATS) && !stalled;
   end
 
+  // estimate slot of the latest crs symbol of each configured port's group at or
+  // before the symbol, 0 for a port that is not configured
+  function automatic logic [`MQR_MAX_PORTS*`MQR_EST_SLOT_W-1:0] est_slot_field(input int ctx, input int sym);
+    logic [`MQR_MAX_PORTS*`MQR_EST_SLOT_W-1:0] field;
+    field = '0;
+    for (int p = 0; p < sc.ports[ctx]; p++) begin
+      int pos[$];
+      crs_positions(p / 2, sc.cp_ext, sc.nsym[ctx], pos);
+      foreach (pos[i]) begin
+        if (pos[i] <= sym) field[p*`MQR_EST_SLOT_W+:`MQR_EST_SLOT_W] = `MQR_EST_SLOT_W'(i + ((p >= 2) ? 2 * (ctx % 2) : 0));
+      end
+    end
+    return field;
+  endfunction
+
   // output check
+  logic [`MQR_MAX_PORTS*`MQR_EST_SLOT_W-1:0] want_est_slot;
   int beat_index = 0;
   int symbols_done = 0;
   int tokens_done = 0;
@@ -712,6 +728,9 @@ module tb_rb_gate;
           check(m_re_data[a*`MQR_RE_W+:`MQR_RE_W] == e.data[a][s], $sformatf(
                 "sf %0d sym %0d sc %0d antenna %0d data", e.sf, e.sym, s, a));
         end
+        if (beat_index == 0) want_est_slot = est_slot_field(e.ctx, e.sym);
+        check(m_re_est_slot == want_est_slot, $sformatf("sf %0d sym %0d sc %0d: estimate slots %h, expected %h", e.sf,
+                                                        e.sym, s, m_re_est_slot, want_est_slot));
         if (beat_index == 0) begin
           int need[$];
           needed(e.ctx, e.sym, need);
