@@ -1386,11 +1386,11 @@ test                    rows
 ``tb_fft``              m14, m15, m31, m46
 ``tb_pss``              m18, m26
 ``tb_interp``           m21, m28, m33 to m38, m42, m43
-``tb_rb_gate``          m09, m29, m39, m40, m44
+``tb_rb_gate``          m09, m10, m29, m39, m40, m44
 ``tb_eq_solve_small``   m32, m47 to m49, m51, m53
 ``tb_sss``              m45
 ``tb_crs``              m17, m41, m54
-``basic_single``        m10 to m13, m16, m20, m30
+``basic_single``        m11 to m13, m16, m20, m30
 ``basic_sfbc``          m03
 ``drain``               m24
 ``search_lock``         m08, m23
@@ -1398,8 +1398,10 @@ proved equivalent       m01, m02, m04, m22, m50
 waived                  m52
 ======================= ======================================================
 
-The equalizer's rate bench passed with m03 in place, the RE buffer bench
-with m10 and ``drain_quiet`` with m24, so those rows keep their longer tests.
+The equalizer's rate bench passed with m03 in place and ``drain_quiet`` with
+m24, so those rows keep their longer tests. m10 moved from ``basic_single``
+to the RE buffer bench once the bench checked every CRS symbol's last RE
+(``last crs re 3 times``, 3 s of processor time).
 ``make mutants`` does not simulate the rows proved equivalent or waived
 unless they are named. It checks that their old text still applies, and
 ``make mutants-prove`` holds the proofs. One row is waived (m52, below).
