@@ -186,13 +186,9 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists three. In ``sparse_control`` the equalized points lie up to 2.5 LSB
+lists one. In ``sparse_control`` the equalized points lie up to 2.5 LSB
 from the transmitted points while every unit agrees bit for bit with the
-model. ``eq_rate_unit`` and ``eq_rate_unit_small`` draw a context for every
-RE with no token between, which breaks the first input rule of the
-equalizer (Equalizer, section Input rules). The bound checker's assertion
-of that rule therefore fails both runs, while the rate, order and latency
-checks of the bench pass.
+model.
 
 ================= ======= ======================================================================
 test              build   content
@@ -706,7 +702,9 @@ order.
 
 The bench drives only input that keeps the input rules of the equalizer
 specification (Equalizer, section Input rules). Every subframe names one
-context, so the mode and the layer count change only at a token. In SFBC and
+context, so the mode and the layer count change only at a token, although
+the rules let MMSE beats change context from one RE to the next, which the
+rate bench does. In SFBC and
 SFBC-FSTD mode every symbol holds an even number of REs, so every pair is
 whole and lies in one symbol. The noise word is drawn once per symbol, as
 the CRS symbol sets it, so both beats of a pair carry the same word. Beats
@@ -715,7 +713,7 @@ still fall between the two beats of a pair, and an epoch change can fall
 inside a pair, because the rules concern the beats that the unit keeps and
 an epoch change clears the pair state. The bench fails the run if its own
 stimulus breaks a rule. The bound checker asserts the rules at the unit's
-ports on every beat that the unit keeps, as ``ch_one_context``,
+ports on every beat that the unit keeps, as ``ch_one_mode``,
 ``ch_pair_before_token``, ``ch_pair_one_symbol`` and ``ch_pair_noise``.
 
 The checks are these:

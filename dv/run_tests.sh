@@ -117,8 +117,6 @@ large_throughput        large 96  8000000
 # expected to fail now: name, then the reason
 known_issues="
 sparse_control equalized points up to 2.5 LSB off, limit 1 LSB, in symbol 3 of the one-port subframes at the top of the FFT window, where the control region counts as fully used, so symbol 0 with its CRS and PCFICH alone saturates 200 of its 400 CRS estimates; every unit agrees bit for bit with the model
-eq_rate_unit the bench draws a context for every RE with no token between, which breaks the first input rule of the equalizer (Equalizer specification, section Input rules), so the bound checker's ch_one_context fails the run; the rate, order and latency checks of the bench pass, and section Rates and ordering of the specification still describes this stimulus
-eq_rate_unit_small the same as eq_rate_unit, with two antennas and two layers
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"

@@ -87,8 +87,9 @@ Input rules
 The equalizer relies on three rules of the ``ch`` stream, which the RE buffer
 and the interpolator keep:
 
-* every beat between two tokens names one context, so a subframe has one mode
-  and one layer count;
+* every beat between two tokens is of one mode, although beats of MMSE mode
+  may name different contexts, and so differ in precoder and layer count, from
+  one RE to the next;
 * in SFBC and SFBC-FSTD mode the beats of a subframe come in pairs of two REs
   of one symbol, and the first beat of a subframe is the first of a pair;
 * both beats of a pair carry the same noise word, which holds because the
@@ -398,9 +399,9 @@ cycles for three or four layers, in both builds.
 Beats are of two classes, MMSE beats and all others, tokens included. A beat
 is accepted only when no beat of the other class is in flight, that is,
 accepted and not yet written into the output FIFO. Every beat therefore
-reaches the FIFO in the order it was accepted. Because all REs of a
-subframe share one context, the class changes only after a token, and the
-wait costs at most the MMSE latency once per subframe.
+reaches the FIFO in the order it was accepted. Because every beat between two
+tokens is of one mode (section Input rules), the class changes only after a
+token, and the wait costs at most the MMSE latency once per subframe.
 
 From acceptance of an MMSE beat to the solver's result entering the FIFO the
 latency is ``n + 16 + LAT`` cycles, with n the number of items of the RE and

@@ -72,7 +72,8 @@ module mqr_equalizer_checker #(
   logic ch_paired;
   logic seen_epoch;
   logic subframe_open;
-  logic [`MQR_CTX_W-1:0] subframe_ctx;
+  logic [1:0] ch_mode;
+  logic [1:0] subframe_mode;
   logic pair_open;
   logic [`MQR_SYM_W-1:0] pair_sym;
   logic [`MQR_NOISE_W-1:0] pair_noise;
@@ -84,6 +85,11 @@ module mqr_equalizer_checker #(
   assign ch_live = s_ch_valid && cfg_input_en && (`MQR_TAG_EPOCH(s_ch_tag) == cfg_epoch);
   assign ch_paired = (`MQR_CTX_SCHEME(ch_field) == `MQR_SCHEME_TXDIV) &&
       (`MQR_CTX_PORTS(ch_field) == `MQR_PORTS_2 || `MQR_CTX_PORTS(ch_field) == `MQR_PORTS_4);
+
+  // mode of the beat: 0 mrc, 1 sfbc, 2 sfbc-fstd, 3 mmse
+  assign ch_mode = (`MQR_CTX_SCHEME(ch_field) == `MQR_SCHEME_CLSM ||
+                    `MQR_CTX_SCHEME(ch_field) == `MQR_SCHEME_OLSM) ? 2'd3 :
+      !ch_paired ? 2'd0 : (`MQR_CTX_PORTS(ch_field) == `MQR_PORTS_4) ? 2'd2 : 2'd1;
 
   // an epoch change closes the subframe and the pair in the cycle it is seen
   assign subframe_held = subframe_open && (cfg_epoch == seen_epoch);
@@ -100,7 +106,7 @@ module mqr_equalizer_checker #(
       pair_open <= pair_held;
       if (ch_live && s_ch_ready) begin
         subframe_open <= !s_ch_eos;
-        subframe_ctx <= ch_ctx;
+        subframe_mode <= ch_mode;
         pair_open <= !s_ch_eos && ch_paired && !pair_held;
         pair_sym <= `MQR_TAG_SYM(s_ch_tag);
         pair_noise <= s_ch_noise;
@@ -108,8 +114,8 @@ module mqr_equalizer_checker #(
     end
   end
 
-  ch_one_context :
-  assert property (ch_live && !s_ch_eos && subframe_held |-> ch_ctx == subframe_ctx);
+  ch_one_mode :
+  assert property (ch_live && !s_ch_eos && subframe_held |-> ch_mode == subframe_mode);
   ch_pair_before_token :
   assert property (ch_live && s_ch_eos |-> !pair_held);
   ch_pair_one_symbol :

@@ -239,13 +239,6 @@ without failing it.
   under Verilator. The run also expected counts from the full throughput
   test, which stays outside the suite, and that fault of the script is
   fixed. Every other run passed under Verilator.
-- `eq_rate_unit` and `eq_rate_unit_small` draw a context, and so a layer
-  count, for every RE with no token between, which breaks the first input
-  rule of the equalizer (Equalizer, section Input rules). The bound
-  checker's assertion of that rule fails both runs, while the rate, order
-  and latency checks of the bench pass. The bench and the description of
-  it in the Equalizer specification, section Rates and ordering, still
-  mix layer counts within a subframe.
 - `make check` needs more processor time than the 150 minutes aimed at.
   On a clean clone on this machine's 8 cores `.ci/run` took 10,354 s
   (172.6 minutes) of processor time and 35.6 minutes of wall time, with
