@@ -186,8 +186,9 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists one, ``sparse_control``, whose equalized points lie up to 2.5 LSB from
-the transmitted points while every unit agrees bit for bit with the model.
+lists one. In ``sparse_control`` the equalized points lie up to 2.5 LSB
+from the transmitted points while every unit agrees bit for bit with the
+model.
 
 ================= ======= ======================================================================
 test              build   content
@@ -244,7 +245,12 @@ eq_solve_unit\*   (unit)  ``eq_solve_unit`` (four layers) and ``eq_solve_unit_sm
 eq_rate_unit\*    (unit)  ``eq_rate_unit`` (four antennas, four layers) and
                           ``eq_rate_unit_small`` (two and two): the MMSE RE rate, order and
                           latency at the equalizer's ports (Equalizer, section Rates and
-                          ordering)
+                          ordering); both are known issues
+eq_unit\*         (unit)  ``eq_unit`` (four antennas, four layers) and ``eq_unit_small`` (two
+                          and two): the equalizer alone, every ``eq`` beat against the model
+                          bit for bit with its sideband, order, latency and pace, for every
+                          mode, codebook entry and layer count, with drains, resets, stalls
+                          and extreme words (section Equalizer unit bench)
 ctrl_large        (unit)  the control unit alone with the large build's parameters against a
                           cycle-level reference model. Every row of the table of concurrent
                           requests of the external interface is driven in the cycle that it
@@ -675,6 +681,172 @@ over the five symbols after symbol 8 for a straight line to follow it
 well. Hold is better only on a static channel with noise, by about 3 dB,
 because the weights of extrapolation (up to 1.71 and −0.71) raise the noise
 of the estimates. The interpolator therefore extrapolates.
+
+Equalizer unit bench
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/eq/tb_eq.sv`` drives ``mqr_equalizer`` alone, wired as in the rate
+bench, and compares every beat of the ``eq`` stream with the C model through
+the DPI functions of the top-level monitor (``mqr_dpi_eq_mode``,
+``mqr_dpi_eq_mrc``, ``mqr_dpi_eq_pair`` and ``mqr_dpi_eq_spatial``).
+``eq_unit`` runs it with four antennas and four layers on seed 1, and
+``eq_unit_small`` with two and two on seed 2. The words, contexts, gaps and
+stalls are drawn from a generator of the bench's own, seeded by ``+seed``,
+so the simulator and Verilator drive the same beats. ``+trace`` prints every
+beat at both ports.
+
+At each ``ch`` handshake the bench steps the model's view of the unit: the
+waiting first beat of a pair, the pair count and the RE index of open loop.
+Each accepted beat adds its expected ``eq`` beats to a queue in acceptance
+order.
+
+The bench drives only input that keeps the input rules of the equalizer
+specification (Equalizer, section Input rules). Every subframe names one
+context, so the mode and the layer count change only at a token, although
+the rules let MMSE beats change context from one RE to the next, which the
+rate bench does. In SFBC and
+SFBC-FSTD mode every symbol holds an even number of REs, so every pair is
+whole and lies in one symbol. The noise word is drawn once per symbol, as
+the CRS symbol sets it, so both beats of a pair carry the same word. Beats
+that the unit drops, stale or offered while ``cfg_input_en`` is low, can
+still fall between the two beats of a pair, and an epoch change can fall
+inside a pair, because the rules concern the beats that the unit keeps and
+an epoch change clears the pair state. The bench fails the run if its own
+stimulus breaks a rule. The bound checker asserts the rules at the unit's
+ports on every beat that the unit keeps, as ``ch_one_mode``,
+``ch_pair_before_token``, ``ch_pair_one_symbol`` and ``ch_pair_noise``.
+
+The checks are these:
+
+===================== ===================================================================
+check                 rule
+===================== ===================================================================
+values                the symbols and SINR of every layer equal the model's, zero at and
+                      above the layer count and for a token
+sideband and order    tag and ``eos`` of the head of the queue, and for an RE also ``sc``,
+                      ``last`` and ``left``
+stale beats           a beat of another epoch, or any beat while ``cfg_input_en`` is low,
+                      is taken in the cycle it is offered and never delivered; after an
+                      epoch change beats of the old epoch may still leave, in order and
+                      ahead of every beat of the new epoch
+hold                  a beat on ``m_eq`` is held unchanged while ``m_eq_ready`` is low
+latency               ``NUM_ANTENNAS + 18`` cycles in MRC mode and ``n + 16 + LAT + 1``
+                      in MMSE mode from acceptance to ``m_eq``, exactly when
+                      ``m_eq_ready`` was high for the 300 cycles before the acceptance and
+                      at least otherwise, and the two symbols of a pair in consecutive
+                      cycles
+pace                  beats of one mode offered back to back are taken exactly
+                      ``NUM_ANTENNAS`` cycles apart in MRC and SFBC modes and the period
+                      of the earlier RE (4 or 8 cycles) in MMSE mode, and never closer
+subframe SINR sum     ``eq_meas_valid`` in exactly the cycle after a token of the current
+                      epoch leaves, with the sum of the layer-0 SINR since the previous
+                      token
+busy                  ``eq_busy`` high while an accepted beat is not delivered, and low
+                      after a drain
+progress              a beat not taken, or a drain not finished, within 5,000 cycles fails
+                      the run, and the bench then resets the unit and goes on
+===================== ===================================================================
+
+The stimulus runs in this order. Single-port subframes (schemes 0 and 1,
+port count codes 0 to 3) at full rate and with random gaps. SFBC and
+SFBC-FSTD subframes with random allocations, so that pairs straddle RB
+boundaries and allocation gaps. Closed loop with every PMI and layer count
+of both port counts that validation allows up to ``MAX_LAYERS``, six REs
+each, and open loop with every layer count, 20 to 40 REs a subframe so that
+the precoder index wraps. Spatial contexts with one port. Short subframes of
+random contexts of all four modes, then 17 subframes that follow every
+ordered pair of the modes MRC, SFBC, SFBC-FSTD and MMSE. A random 60 % of
+``m_eq_ready`` and stalls of 1,500 and 300 cycles. Drains with
+``cfg_input_en`` low and a new epoch in the middle of a subframe, once in
+the middle of a pair, with stale beats and beats offered while the input is
+off, also between the two beats of a pair. Resets with a first beat waiting
+and with a full FIFO, each followed by a beat offered in the first cycle
+after reset. Words at the extremes in every mode: a zero channel, a zero
+noise mantissa, exponents of -32 and 31, full-scale words, a noise word far
+below the energy, and rank-one and near rank-one channels of every layer
+count, with and without noise, also with every channel exponent at -32 and
+no noise. Last, one subframe of 65,600 single-port REs with no noise, whose
+SINR sum saturates.
+
+At the end the bench prints the REs per mode, per PMI and layer count of
+closed loop, and per precoder index (d, k) of open loop, the pairs of each
+SFBC-FSTD port pair, the subframes of each mode after a subframe of each
+mode, and the count of every other case above, and fails if any required
+case was not hit. The required cases are every legal closed-loop entry and
+open-loop (d, k) up to ``MAX_LAYERS``, both SFBC-FSTD port pairs, pairs
+across an RB boundary and a gap, a token, a last flag, a non-zero ``left``
+and a zero channel in every mode, port count code 3, a subframe of each
+mode after a subframe of each mode, both kinds of dropped beat, beats
+dropped by an epoch change, an epoch change in the middle of a subframe and
+of a pair, the open-loop index restarting at a token and at an epoch
+change, both resets, a long stall, the extreme words, an SINR of 65535 in
+MRC or SFBC mode, a subframe SINR sum at its ceiling, singular channels of
+every layer count, and at least one exact latency, pair spacing and pace
+check of each kind.
+
+Both runs pass, and every required case is hit. ``eq_unit`` accepts 68,550
+beats in 308,302 cycles and ``eq_unit_small`` 68,198 in 154,545. In the
+simulator they took 4 to 6 s and 2 to 5 s of processor time over three runs
+each (``make test``).
+
+Before the input rules were specified, the bench also drove subframes that
+mixed contexts of different modes, lone SFBC beats and pairs with two noise
+words. There the design gave other results than the model in five ways,
+among them an input that stalls for good when a lone first beat is followed
+by an MMSE beat. The specification gives no result for such input, and the
+bound checker's assertions of the rules fire on it.
+
+Run under Verilator with line and branch coverage, as ``make coverage``
+runs a unit bench (``dv/verilator.sh``), both runs drive the same beats and
+pass as in the simulator. ``dv/coverage_report.py`` on their counts gives
+the equalizer (the files ``mqr_eq*``) these figures:
+
+================================ ==================== ====================
+runs                             lines                branches
+================================ ==================== ====================
+``eq_unit``                      1028/1221 (84.2 %)   323/360 (89.7 %)
+``eq_unit_small``                902/1217 (74.1 %)    298/362 (82.3 %)
+both, merged                     1030/1221 (84.4 %)   327/364 (89.8 %)
+================================ ==================== ====================
+
+The misses of the merged counts, by ``verilator_coverage --annotate``, are
+these:
+
+========================================= ===================================================
+lines and branches                        reason
+========================================= ===================================================
+``mqr_eq_solve_sched.vh`` (40 line and    functions that size the solver's schedule and run
+32 branch points), ``op_index`` of        only at elaboration, so no run reaches them
+``mqr_eq_solve_col.v`` (lines 88 to 98,
+branch of line 99), the pair functions
+of ``mqr_eq_solve_subst.v`` (lines 75 to
+100) and ``pow2_ceil`` of
+``mqr_equalizer.v`` (lines 74 to 79)
+``mqr_eq_pair.v``, lines 84 to 88 and     a first beat of a pair followed by a beat that is
+both branches of line 89                  not its second, which only input outside the input
+                                          rules brings about
+``sat_exp`` of ``mqr_eq_gram.v``, lines   the clamp of a solver exponent to 8 bits; by the
+521 to 524                                ranges of Equalizer: spatial multiplexing, section
+                                          Input formats, EA, EZ and ns stay within ±117, so
+                                          it cannot act
+``mqr_eq_solve_vr.v``, lines 45 and 46    the lower clamp of v, which needs ``u_i`` = -2^23
+                                          with a pivot reciprocal above 2^17; not hit here
+                                          nor by ``eq_solve_unit`` under Verilator
+``mqr_equalizer.v``, branch of line 114   a layer count above ``MAX_LAYERS`` in the small
+                                          build, which validation refuses and for which the
+                                          specification gives no result
+``mqr_eq_recip_rom.v``, line 265          the default arm of the generated table, whose
+                                          case names every index; the file is excluded from
+                                          the figures
+========================================= ===================================================
+
+The lone-beat path of ``mqr_eq_pair.v`` also holds the deferred beat of
+lines 70 to 75. Its two hits come only from the random start state of the
+models before reset, because the deferred flag is set only on line 94,
+which no run reaches. No beat within the input rules exercises it either.
+
+The functions of the first row hold 180 of the equalizer's lines, which no
+run under Verilator reaches unless they are excluded.
 
 Gate-level tests
 ~~~~~~~~~~~~~~~~

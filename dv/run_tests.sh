@@ -94,6 +94,8 @@ eq_gram_unit     unit  1   0
 rb_gate_unit     unit  1   0
 eq_rate_unit     unit  1   0
 eq_rate_unit_small unit 2  0
+eq_unit          unit  1   0
+eq_unit_small    unit  2   0
 eq_gram_unit_small unit 2  0
 interp_unit      unit  1   0
 crs_unit         unit  2   0
@@ -139,6 +141,8 @@ unit_words() {
     crs_taps_unit) echo "$root/dv/crs_taps/tb_crs_taps.f tb_crs_taps $(echo $model_sources) -I$root/dv/model" ;;
     eq_rate_unit) echo "$root/dv/eq_rate/tb_eq_rate.f tb_eq_rate" ;;
     eq_rate_unit_small) echo "$root/dv/eq_rate/tb_eq_rate.f tb_eq_rate -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_equalizer" ;;
+    eq_unit) echo "$root/dv/eq/tb_eq.f tb_eq $(echo $model_sources) -I$root/dv/model +seed=1" ;;
+    eq_unit_small) echo "$root/dv/eq/tb_eq.f tb_eq $(echo $model_sources) -I$root/dv/model +seed=2 -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_equalizer" ;;
     eq_solve_unit) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model" ;;
     eq_solve_unit_small) echo "$root/dv/eq/tb_eq_solve.f tb_eq_solve $root/dv/eq/tb_eq_solve.c $(echo $model_sources) -I$root/dv/model -G MAX_LAYERS=2 --two-state=random:2 --two-state-module mqr_eq_solve" ;;
     esac
