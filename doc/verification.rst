@@ -1562,16 +1562,17 @@ test                    rows
 ``tb_eq_solve_small``   m32, m47 to m49, m51, m53
 ``tb_sss``              m45
 ``tb_crs``              m17, m41, m54
+``tb_eq``               m03
 ``basic_single``        m11 to m13, m16, m20, m30
-``basic_sfbc``          m03
 ``drain``               m24
 ``search_lock``         m08, m23
 proved equivalent       m01, m02, m04, m22, m50
 waived                  m52
 ======================= ======================================================
 
-The equalizer's rate bench passed with m03 in place and ``drain_quiet`` with
-m24, so those rows keep their longer tests. m10 moved from ``basic_single``
+``drain_quiet`` passed with m24 in place, so that row keeps its longer test.
+m03 moved from ``basic_sfbc`` to the equalizer bench (``tb_eq``), whose first
+SFBC pair differs from the model with it, in 3 s of processor time. m10 moved from ``basic_single``
 to the RE buffer bench once the bench checked every CRS symbol's last RE
 (``last crs re 3 times``, 3 s of processor time).
 ``make mutants`` does not simulate the rows proved equivalent or waived

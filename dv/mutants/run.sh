@@ -29,6 +29,7 @@ tb_eq_rate eq_rate_unit 1 dv/eq_rate/tb_eq_rate.f tb_eq_rate mqr_equalizer 300 -
 tb_eq_solve_small eq_solve_unit_small 2 dv/eq/tb_eq_solve.f tb_eq_solve mqr_eq_solve 900 dv/eq/tb_eq_solve.c @models -Idv/model -G MAX_LAYERS=2 --two-state=random:2 --two-state-module mqr_eq_solve
 tb_sss   sss_unit    1 dv/sss/tb_sss.f  tb_sss   mqr_sss_detect  900  dv/tx/mqr_tx.c dv/tx/mqr_tx_phy.c dv/tx/mqr_tx_dpi.c @models +seed=1
 tb_crs   crs_unit_large 1 dv/crs/tb_crs.f tb_crs mqr_crs_est     300  @models -Idv/model
+tb_eq    eq_unit     1 dv/eq/tb_eq.f    tb_eq    mqr_equalizer   300  @models -Idv/model +seed=1
 "
 model_sources=$(cd "$root" && ls dv/model/mqr_model_*.c | grep -v selftest | tr '\n' ' ')
 top_limit=3600
