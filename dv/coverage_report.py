@@ -42,7 +42,7 @@ def read_waivers(path, problems):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"^(rtl/\S+?\.v)(?::(\d+))?\s+(\S.*)$", text)
+            match = re.match(r"^(rtl/\S+?\.vh?)(?::(\d+))?\s+(\S.*)$", text)
             if not match:
                 fail(problems, f"{path}:{number}: cannot parse waiver: {text}")
                 continue
@@ -138,7 +138,7 @@ def main():
         if name not in seen and name not in waived_files:
             fail(problems, f"{name}: no coverage point measured and no waiver")
     for name in waived_files:
-        if name not in sources:
+        if not os.path.isfile(os.path.join(root, name)):
             fail(problems, f"waiver names {name}, which is not in rtl/")
     for (name, number), reason in waived_lines.items():
         if not any(key[0] == name and number in span_lines(spans[key]) for key in points):
