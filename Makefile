@@ -76,9 +76,13 @@ test-verilator:
 	$(if $(VERILATOR_TESTS),,VERILATOR_DIR=$(abspath $(BUILD_DIR))/verilator_models TRIAL_TIMEOUT=86400 \
 	    $(MAKE) search-ci SIM_RUN=$(CURDIR)/dv/verilator.sh BUILD_DIR=$(abspath $(BUILD_DIR))/verilator)
 
+# COVERAGE_TESTS names a part of the suite, whose units are read from a run
+# that fails for the units it leaves out
+COVERAGE_TESTS ?=
+
 coverage:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) JOBS=64 $(POOL) POOL_COMMAND=$(CURDIR)/dv/verilator.sh POOL_WEIGHT=4 \
-	    COVERAGE_SIM=$(CURDIR)/dv/job_pool.sh dv/coverage.sh
+	    COVERAGE_SIM=$(CURDIR)/dv/job_pool.sh COVERAGE_TESTS="$(COVERAGE_TESTS)" dv/coverage.sh
 
 # each proof fails on a counterexample, an error or its time limit
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
