@@ -34,61 +34,53 @@ module mqr_ip_weights #(
   integer p;
   integer t;
 
-  // stage s0: partial products
-  reg [NB*PART_W-1:0] part_hi0;
-  reg [NB*PART_W-1:0] part_lo0;
+  // stage s0: partial products of alpha * w1
   reg [NB*PART_W-1:0] part_hi1;
   reg [NB*PART_W-1:0] part_lo1;
-  reg [NB*PART_W-1:0] s0_hi0_reg;
-  reg [NB*PART_W-1:0] s0_lo0_reg;
   reg [NB*PART_W-1:0] s0_hi1_reg;
   reg [NB*PART_W-1:0] s0_lo1_reg;
+  reg [NB*ALPHA_W-1:0] s0_alpha_reg;
   reg [NB-1:0] s0_used_reg;
   reg signed [ALPHA_W-1:0] tap_alpha;
-  reg signed [18:0] weight0;
   reg signed [18:0] weight1;
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
       tap_alpha = alpha[b*ALPHA_W+:ALPHA_W];
       weight1 = {w1[b*18+17], w1[b*18+:18]};
-      weight0 = 19'sd65536 - weight1;
-      part_hi0[b*PART_W+:PART_W] = tap_alpha * $signed(weight0[18:LOW_W]);
       part_hi1[b*PART_W+:PART_W] = tap_alpha * $signed(weight1[18:LOW_W]);
-      part_lo0[b*PART_W+:PART_W] = tap_alpha * $signed({1'b0, weight0[LOW_W-1:0]});
       part_lo1[b*PART_W+:PART_W] = tap_alpha * $signed({1'b0, weight1[LOW_W-1:0]});
     end
   end
 
   always @(posedge clk) begin
-    s0_hi0_reg  <= part_hi0;
-    s0_lo0_reg  <= part_lo0;
-    s0_hi1_reg  <= part_hi1;
-    s0_lo1_reg  <= part_lo1;
-    s0_used_reg <= used;
+    s0_hi1_reg   <= part_hi1;
+    s0_lo1_reg   <= part_lo1;
+    s0_alpha_reg <= alpha;
+    s0_used_reg  <= used;
   end
 
   // stage s1: (alpha * w + 8192) >>> 14, zero for an unused tap
-  function automatic signed [PRODUCT_W-1:0] join_parts;
-    input [PART_W-1:0] high;
-    input [PART_W-1:0] low;
-    begin
-      join_parts = $signed({{(PRODUCT_W - PART_W - LOW_W) {high[PART_W-1]}}, high, {LOW_W{1'b0}}}) +
-          $signed({{(PRODUCT_W - PART_W) {low[PART_W-1]}}, low}) + 8192;
-    end
-  endfunction
+  // alpha * w0 is taken as alpha * 65536 - alpha * w1 from the w1 partial
+  // products, which keeps the subtraction of w1 off the multiplier inputs
+  reg signed [PRODUCT_W-1:0] alpha_wide;
+  reg signed [PRODUCT_W-1:0] high1;
+  reg signed [PRODUCT_W-1:0] low1;
+  reg signed [PRODUCT_W-1:0] product0;
+  reg signed [PRODUCT_W-1:0] product1;
 
   reg [NB*WEIGHT_W-1:0] weight_next0;
   reg [NB*WEIGHT_W-1:0] weight_next1;
   reg [NB*WEIGHT_W-1:0] s1_a0_reg;
   reg [NB*WEIGHT_W-1:0] s1_a1_reg;
-  reg signed [PRODUCT_W-1:0] product0;
-  reg signed [PRODUCT_W-1:0] product1;
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
-      product0 = join_parts(s0_hi0_reg[b*PART_W+:PART_W], s0_lo0_reg[b*PART_W+:PART_W]);
-      product1 = join_parts(s0_hi1_reg[b*PART_W+:PART_W], s0_lo1_reg[b*PART_W+:PART_W]);
+      alpha_wide = {{(PRODUCT_W - ALPHA_W) {s0_alpha_reg[b*ALPHA_W+ALPHA_W-1]}}, s0_alpha_reg[b*ALPHA_W+:ALPHA_W]};
+      high1 = {{(PRODUCT_W - PART_W) {s0_hi1_reg[b*PART_W+PART_W-1]}}, s0_hi1_reg[b*PART_W+:PART_W]};
+      low1 = {{(PRODUCT_W - PART_W) {s0_lo1_reg[b*PART_W+PART_W-1]}}, s0_lo1_reg[b*PART_W+:PART_W]};
+      product0 = (alpha_wide <<< 16) - (high1 <<< LOW_W) - low1 + 8192;
+      product1 = (high1 <<< LOW_W) + low1 + 8192;
       weight_next0[b*WEIGHT_W+:WEIGHT_W] = s0_used_reg[b] ? product0[14+:WEIGHT_W] : {WEIGHT_W{1'b0}};
       weight_next1[b*WEIGHT_W+:WEIGHT_W] = s0_used_reg[b] ? product1[14+:WEIGHT_W] : {WEIGHT_W{1'b0}};
     end
