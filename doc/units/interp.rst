@@ -368,8 +368,12 @@ stage, and their sum with the rounding in the next. The estimates read for
 an RE are in its bracket registers four cycles after its last read (the
 three-cycle read latency of the estimate read port and the bracket
 register), so the weights ``a_t0`` and ``a_t1`` are computed in two stages
-(the partial products of ``α_t`` with the high and low bits of w, then their
-sum with the rounding) and wait in the pipeline until then. On the way, the
+and wait in the pipeline until then. The first stage forms the partial
+products of ``α_t`` with the high and low bits of w1 (split at bit 10). The
+second sums them with the rounding to ``a_t1``, and forms ``a_t0`` from the
+same partial products and ``α_t`` as ``65536·α_t - α_t·w1``, which equals
+``α_t·w0`` exactly. This keeps the subtraction ``65536 - w1`` out of the
+multipliers' inputs, which missed the clock at the slow corner. On the way, the
 per-tap sums ``|a_t0| + |a_t1|`` and the products ``a·92682`` are formed in
 the stage after the sum, and ``g_p`` and the rounding to ``a'`` take the
 next stage. The rounded weights are registered beside the multipliers of
