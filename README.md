@@ -186,15 +186,16 @@ unit is reduced. Slacks are in ps, cells are counted after synthesis.
 | `mqr_re_buffer` | current | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
 | `mqr_crs_est` | b688720 | 44,890 | 37 | 606.0 | 46.0 | 1,559.7 | 14.4 | 0 | equivalent |
 | `mqr_fft` | a175c01 | 69,776 | 9 | 648.0 | 31.2 | 987.2 | 15.3 | 0 | equivalent |
-| `mqr_interp` | a175c01 | 117,957 | 0 | 479.8 | 41.0 | 926.8 | 14.4 | 0 | equivalent |
+| `mqr_interp` | current | 112,935 | 0 | 483.2 | 43.6 | 921.7 | 14.0 | 0 | equivalent |
 | `mqr_equalizer` | a175c01 | 146,629 | 0 | 398.0 | 36.9 | 899.3 | 10.9 | 0 | equivalent |
 
 The RTL column is current for a unit whose RTL has not changed since its
 layout run, and otherwise names the commit laid out, after which only
 comments changed in that unit. The CRS estimator was laid out again after
 its Gold sequence key took the cell ID and its least-squares sums were
-widened, and the FFT, the interpolator and the equalizer after their input
-ready was held low in reset.
+widened, and the FFT and the equalizer after their input ready was held low
+in reset. The interpolator was laid out again after its lower weight was
+taken from the partial products of the upper one.
 
 Every unit routed with no unrouted net. The RE buffer's hold repair runs a
 second time after clock tree synthesis with a larger buffer budget
