@@ -20,6 +20,7 @@ module mqr_re_buffer_checker #(
     input logic [3:0] alloc_seq_reg,
     input logic [3:0] rd_seq_reg,
     input logic [NUM_ANTENNAS*4-1:0] held_reg,
+    input logic [NUM_ANTENNAS-1:0] pending_reg,
     input logic out_push,
     input logic out_ready,
     input logic token_push,
@@ -27,6 +28,7 @@ module mqr_re_buffer_checker #(
     input logic alloc,
     input logic ev_symbol,
     input logic ev_first,
+    input logic [`MQR_ANT_W-1:0] ev_ant,
     input logic [`MQR_TAG_W-1:0] ev_tag,
     input logic [2:0] ev_idx,
     input logic [8*`MQR_TAG_W-1:0] entry_tag_reg,
@@ -68,6 +70,10 @@ module mqr_re_buffer_checker #(
     assert property (fft_slot_take[a] |-> rb_slot_free[a]);
     held_bound :
     assert property (held_reg[a*4+:4] <= 4'd8);
+    // a symbol's first bin finds its take open, so a lost take is named at
+    // that bin and not at the count's wrap when its slot is freed
+    first_needs_take :
+    assert property (ev_symbol && ev_first && (ev_ant == a) |-> pending_reg[a]);
   end
   free_needs_enable :
   assert property (!cfg_input_en |-> (rb_slot_free == '0));
@@ -129,6 +135,7 @@ bind mqr_rb_lane_reader mqr_re_buffer_checker #(
     .alloc_seq_reg(alloc_seq_reg),
     .rd_seq_reg   (rd_seq_reg),
     .held_reg     (held_reg),
+    .pending_reg  (pending_reg),
     .out_push     (out_push),
     .out_ready    (out_ready),
     .token_push   (token_push),
@@ -136,6 +143,7 @@ bind mqr_rb_lane_reader mqr_re_buffer_checker #(
     .alloc        (alloc),
     .ev_symbol    (ev_symbol),
     .ev_first     (ev_first),
+    .ev_ant       (ev_ant),
     .ev_tag       (ev_tag),
     .ev_idx       (ev_idx),
     .entry_tag_reg(entry_tag_reg),
