@@ -1169,6 +1169,17 @@ delays as it did when the caller ran the handshakes itself. The models are
 also built with ``-fno-dedup``, because Verilator's search for duplicate
 logic walks the whole test process for every duplicate that it finds.
 
+Verilator gives each nonblocking assignment of a process its own pending
+update and applies the updates of a time step in the order in which the
+statements stand in its model, not in the order in which they ran. Two
+assignments to one variable in a step can therefore land in reverse, where a
+loop or a repeated task call runs the later one from an earlier line. The RE
+buffer unit testbench lost a slot take that way under Verilator, where the
+take of a symbol followed the last bin of the symbol before in the same step,
+while the simulator ran it as written. Its bins and takes are therefore
+driven into the design at the falling edge, and the RE buffer checker asserts
+that the first bin of a lane's symbol finds a take of the lane open.
+
 The target is 90 % of the lines and 90 % of the branches of every unit, and
 of ``rtl/`` as a whole. The target fails when any unit or the total is below
 either figure, when a test fails under Verilator, when a run of the
