@@ -79,9 +79,10 @@ make check
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the
 synthesis tool's elaboration check for latches, loops and driver faults on
 both builds), `test` (the unit testbenches of the control unit, the FFT, the
-PSS correlator, the SSS detector, the RE buffer, the CRS estimator, the interpolator, the MMSE
-solver, the Gram accumulator and the equalizer's MMSE rate, the self tests of
-the C model, the transmitter and the NumPy model,
+PSS correlator, the SSS detector, the RE buffer, the CRS estimator, the
+interpolator, the equalizer, its MMSE solver, Gram accumulator and MMSE rate,
+and the CRS tap rule of the checkers, the self tests of the C model, the
+transmitter and the NumPy model,
 the top-level tests of `dv/run_tests.sh` with the unit-boundary monitors
 against the C model, and three search trials and five directed search cases
 with the PSS candidates and the SSS detector compared against the model),
@@ -97,7 +98,8 @@ processor time on this machine's 8 cores, and 107.9 minutes and 10,275 s
 when held to two of them.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
-branch coverage, `make test-verilator` runs it under Verilator without
+branch coverage (`COVERAGE_TESTS` names a part of it, whose report then fails
+for the units left out), `make test-verilator` runs it under Verilator without
 coverage, `make search` measures the search target, `make throughput` runs
 the 20-subframe throughput test, `make accuracy` compares the equalized
 SINR with the NumPy model (`dv/numpy`), `make time-rule` measures hold
@@ -122,9 +124,9 @@ equalization, all four modulations, control, and the LLR output. The large
 build runs the same features on both carriers, and adds MMSE spatial
 multiplexing for up to four layers with a folded solver, linear time
 interpolation, and the sustained-throughput and accuracy measurements. The
-results below were measured on the RTL described here. Its open items,
-among them the equalizer's coverage, are in the known-issues list,
-so the release criteria of the requirements are not all met yet.
+results below were measured on the RTL described here. Its open items are
+in the known-issues list, so the release criteria of the requirements are
+not all met yet.
 
 ## Measured results
 
@@ -223,8 +225,7 @@ without failing it.
   of `large_mmse_multipath` and of `stall_reuse` with every modulation stay
   at the floating-point model's rates (Top-level verification, section Sign
   errors by stage, `make stage-swap`). An LLR whose product is exactly zero
-  still leaves as 0, which the sink counts as an error, and the demapper's
-  model self test covers the sign rule with QPSK cases only.
+  still leaves as 0, which the sink counts as an error.
 - `make coverage` ran the whole suite under Verilator on commit 227df3b in
   9,983 s of wall time on a shared machine, with the search runs at 1,100 to
   2,900 s of processor time each and a top-level test at about seven times
@@ -240,6 +241,14 @@ without failing it.
   under Verilator. The run also expected counts from the full throughput
   test, which stays outside the suite, and that fault of the script is
   fixed. Every other run passed under Verilator.
+- The equalizer relies on the input rules of its specification (Equalizer,
+  section Input rules): one mode between two tokens, SFBC beats in whole
+  pairs within a symbol, one noise word a pair. Its bound checker asserts
+  them in every test. Outside them the result is not specified, and the
+  unit bench found that a lone first beat of a pair followed by an MMSE beat
+  stalls the input for good. The pair stage keeps paths for a lone first or
+  second beat that only such input reaches, and `mqr_eq_pair.v` lines 84 to
+  89 stay uncovered for that reason.
 - `make check` needs more processor time than the 150 minutes aimed at.
   On a clean clone on this machine's 8 cores `.ci/run` took 10,354 s
   (172.6 minutes) of processor time and 35.6 minutes of wall time, with
