@@ -329,7 +329,8 @@ Review of the RTL
 -----------------
 
 The RTL was reviewed against its unit specifications, and each suspected
-fault was reproduced in simulation before it was fixed.
+fault was reproduced in simulation before it was fixed. The last row was
+found by the equalizer's own testbench.
 
 .. list-table::
    :header-rows: 1
@@ -419,3 +420,23 @@ fault was reproduced in simulation before it was fixed.
        ``fft_unit_small`` and ``interp_unit`` before the fix, and is bound in
        every top-level test. The demapper and front-end checkers carry the
        same assertion for ports that were already gated.
+   * - The equalizer's own testbench, driving every mode at its ports: an
+       SFBC first beat followed by an MMSE beat with no token between. The
+       specification said that the waiting first beat leaves alone as
+       ``x0``. The MMSE beat waits for the other class to drain, the first
+       beat waits for its second, and ``s_ch_ready`` stays low for good.
+       Four more cases gave other results than the specification, all with
+       modes mixed within a subframe or with a lone SFBC beat: the open-loop
+       RE index across modes, the SFBC-FSTD pair count after a lone beat, an
+       MRC latency after a lone beat, and SFBC next to SFBC-FSTD. The RE
+       buffer and the interpolator never give such input.
+     - low
+     - The specification states the input rules on which the pair stage and
+       the class rule rely (one mode between two tokens, SFBC beats in whole
+       pairs within a symbol, one noise word a pair), and leaves input
+       outside them unspecified. The equalizer's checker asserts the rules
+       at its input. The design is unchanged.
+     - ``eq_unit`` and ``eq_unit_small``, inside the rules, against the
+       model; the checker's ``ch_one_mode``, ``ch_pair_before_token``,
+       ``ch_pair_one_symbol`` and ``ch_pair_noise`` in every test, which
+       fire on the bench's former stimulus
