@@ -1,4 +1,5 @@
 -I../../rtl
+-I../model
 ../../rtl/mqr_ram_sp.v
 -F ../macros/macros.f
 ../../rtl/mqr_fifo.v

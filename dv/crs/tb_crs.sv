@@ -16,63 +16,7 @@ module tb_crs #(
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int FULL_SCALE = 131071;
 
-  import "DPI-C" function int mqr_dpi_crs_port(
-    input int cell_id,
-    input int ports_code,
-    input int cpext,
-    input int sf,
-    input int sym,
-    input int sc
-  );
-  import "DPI-C" function int mqr_dpi_crs_group(
-    input int ports_code,
-    input int cpext,
-    input int sym
-  );
-  import "DPI-C" function int mqr_dpi_est_slot(
-    input int port,
-    input int ctx_number,
-    input int cpext,
-    input int sym
-  );
-  import "DPI-C" function void mqr_dpi_crs_ls(
-    input int cell_id,
-    input int cpext,
-    input int sf,
-    input int sym,
-    input int nrb,
-    input int m,
-    input int y_re,
-    input int y_im,
-    output int h_re,
-    output int h_im
-  );
-  import "DPI-C" function void mqr_dpi_crs_clear(input int carrier);
-  import "DPI-C" function void mqr_dpi_crs_put(
-    input int carrier,
-    input int antenna,
-    input int port,
-    input int m,
-    input int h_re,
-    input int h_im,
-    input int exp
-  );
-  import "DPI-C" function void mqr_dpi_crs_done(
-    input int carrier,
-    input int num_antennas,
-    input int nrb,
-    input int ports_code,
-    input int group,
-    input int sf,
-    input int ctx,
-    output int noise,
-    output int freq_re,
-    output int freq_im,
-    output int time_re,
-    output int time_im,
-    output int rsrp,
-    output int rssi
-  );
+  `include "mqr_model_dpi.svh"
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -1,3 +1,4 @@
 -I../../rtl
+-I../model
 ../checkers/mqr_crs_taps_pkg.sv
 tb_crs_taps.sv

@@ -5,28 +5,7 @@ module tb_crs_taps;
 
   import mqr_crs_taps_pkg::*;
 
-  import "DPI-C" function int mqr_dpi_interp_taps(
-    input int group,
-    input int cpext,
-    input int nsym,
-    input int ctx_number,
-    input int sym,
-    output int tap_sym,
-    output int tap_slot,
-    output int b0,
-    output int b1
-  );
-  import "DPI-C" function int mqr_dpi_est_slot(
-    input int port,
-    input int ctx_number,
-    input int cpext,
-    input int sym
-  );
-  import "DPI-C" function int mqr_dpi_crs_group(
-    input int ports_code,
-    input int cpext,
-    input int sym
-  );
+  `include "mqr_model_dpi.svh"
 
   // latest crs symbol waited for (RE buffer, section Read gating), -1 for none
   // later and -2 where the section gives no value

@@ -1,4 +1,5 @@
 -I../../rtl
+-I../model
 ../../rtl/mqr_fifo.v
 ../../rtl/mqr_eq_mac.v
 ../../rtl/mqr_eq_pair.v

@@ -29,41 +29,7 @@ module tb_eq;
   localparam int CLASS_OTHER = 1;
   localparam int CLASS_MMSE = 2;
 
-  import "DPI-C" function int mqr_dpi_eq_mode(
-    input int scheme,
-    input int ports_code
-  );
-  import "DPI-C" function void mqr_dpi_eq_mrc(
-    input int num_antennas,
-    input int beat_words[49],
-    output int x_re,
-    output int x_im,
-    output int sinr
-  );
-  import "DPI-C" function void mqr_dpi_eq_pair(
-    input int num_antennas,
-    input int port_a,
-    input int port_b,
-    input int beat0_words[49],
-    input int beat1_words[49],
-    output int x0_re,
-    output int x0_im,
-    output int x1_re,
-    output int x1_im,
-    output int sinr
-  );
-  import "DPI-C" function void mqr_dpi_eq_spatial(
-    input int num_antennas,
-    input int scheme,
-    input int ports_code,
-    input int layers_field,
-    input int pmi,
-    input int index,
-    input int beat_words[49],
-    output int x_re[4],
-    output int x_im[4],
-    output int sinr[4]
-  );
+  `include "mqr_model_dpi.svh"
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

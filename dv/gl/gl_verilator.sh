@@ -24,6 +24,7 @@ list=$model/gl_verilator.f
   echo "+define+MQR_BUILD_SMALL"
   echo "+incdir+$root/rtl"
   echo "+incdir+$root/dv/tb"
+  echo "+incdir+$root/dv/model"
   echo "$root/rtl/mqr_defs.vh"
   for file in mqr_tb_pkg.sv mqr_tb_rx_driver.sv mqr_tb_axil.sv mqr_tb_llr_sink.sv mqr_monitors.sv tb_top.sv; do
     echo "$root/dv/tb/$file"

@@ -1,6 +1,7 @@
 +define+MQR_BUILD_LARGE
 -I../../rtl
 -I../tb
+-I../model
 -y ../../rtl
 +libext+.v
 ../../rtl/mqr_rx_large.v

@@ -1,6 +1,7 @@
 +define+MQR_BUILD_LARGE
 +define+MQR_MONITORS
 +incdir+.
++incdir+../model
 -F ../../rtl/mqr_rx_large.f
 -F ../macros/macros.f
 -F ../checkers/checkers.f

@@ -1,6 +1,7 @@
 +define+MQR_BUILD_SMALL
 +define+MQR_MONITORS
 +incdir+.
++incdir+../model
 -F ../../rtl/mqr_rx_small.f
 -F ../macros/macros.f
 -F ../checkers/checkers.f

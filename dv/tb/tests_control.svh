@@ -53,18 +53,7 @@
   endfunction
 
 `ifdef MQR_MONITORS
-  import "DPI-C" function void mqr_dpi_crs_ls(
-    input int cell_id,
-    input int cpext,
-    input int sf,
-    input int sym,
-    input int nrb,
-    input int m,
-    input int y_re,
-    input int y_im,
-    output int h_re,
-    output int h_im
-  );
+  `include "mqr_model_dpi.svh"
 
   always @(posedge clk) begin
     logic [`MQR_TAG_W-1:0] tag;
