@@ -40,6 +40,16 @@ test_line() {
     echo "$unit_tests" | awk -v name="$1" '$1 == name'
 }
 
+# a list holds a file when it or a list it takes with -F names it
+in_filelist() {
+    local list=$1 name=$2 nested
+    grep -q "/$name\$" "$list" && return 0
+    for nested in $(awk '$1 == "-F" { print $2 }' "$list"); do
+        in_filelist "$(dirname "$list")/$nested" "$name" && return 0
+    done
+    return 1
+}
+
 # last "N passed, M failed" of a log is a clean pass
 clean_pass() {
     tail -n 20 "$1" | awk '/^[0-9]+ passed, [0-9]+ failed$/ { p = $1; f = $3 } END { exit !(p > 0 && f == 0) }'
@@ -112,7 +122,7 @@ run_row() {
         return
     fi
     filelist=$(test_line "$test" | awk '{ print $4 }')
-    if [ -n "$filelist" ] && ! grep -q "/$(basename "$file")\$" "$copy/$filelist"; then
+    if [ -n "$filelist" ] && ! in_filelist "$copy/$filelist" "$(basename "$file")"; then
         echo "not in the file list of $test" >"$out/$id.result"
         return
     fi
