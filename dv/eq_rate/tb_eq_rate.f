@@ -1,34 +1,3 @@
 -I../../rtl
-../../rtl/mqr_fifo.v
-../../rtl/mqr_eq_mac.v
-../../rtl/mqr_eq_pair.v
-../../rtl/mqr_eq_recip.v
-../../rtl/mqr_eq_recip_rom.v
-../../rtl/mqr_eq_scale.v
-../../rtl/mqr_eq_precode_rom.v
-../../rtl/mqr_eq_precode.v
-../../rtl/mqr_eq_gram_term.v
-../../rtl/mqr_eq_gram.v
-../../rtl/mqr_eq_solve_delay.v
-../../rtl/mqr_eq_solve_add.v
-../../rtl/mqr_eq_solve_mul.v
-../../rtl/mqr_eq_solve_taps.v
-../../rtl/mqr_eq_solve_dot.v
-../../rtl/mqr_eq_solve_norm.v
-../../rtl/mqr_eq_solve_pivot.v
-../../rtl/mqr_eq_solve_col.v
-../../rtl/mqr_eq_solve_vr.v
-../../rtl/mqr_eq_solve_subst.v
-../../rtl/mqr_eq_solve_scale.v
-../../rtl/mqr_eq_solve.v
-../../rtl/mqr_eq_beat_exp.v
-../../rtl/mqr_eq_sfbc_seq.v
-../../rtl/mqr_eq_mmse_seq.v
-../../rtl/mqr_eq_order.v
-../../rtl/mqr_equalizer.v
-../checkers/mqr_eq_solve_checker.sv
-../checkers/mqr_eq_solve_col_checker.sv
-../checkers/mqr_eq_solve_subst_checker.sv
-../checkers/mqr_eq_order_checker.sv
-../checkers/mqr_equalizer_checker.sv
+-F ../eq/equalizer.f
 tb_eq_rate.sv
