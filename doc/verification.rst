@@ -687,7 +687,8 @@ Equalizer unit bench
 
 ``dv/eq/tb_eq.sv`` drives ``mqr_equalizer`` alone, wired as in the rate
 bench, and compares every beat of the ``eq`` stream with the C model through
-the DPI functions of the top-level monitor (``mqr_dpi_eq_mode``,
+the model's DPI functions, which it takes from the same include as the
+top-level monitor (``mqr_dpi_eq_mode``,
 ``mqr_dpi_eq_mrc``, ``mqr_dpi_eq_pair`` and ``mqr_dpi_eq_spatial``).
 ``eq_unit`` runs it with four antennas and four layers on seed 1, and
 ``eq_unit_small`` with two and two on seed 2. The words, contexts, gaps and
@@ -908,7 +909,10 @@ file                        contents
 ``mqr_model_sss.c``         SSS sequences, captures, derotation, 62-bin
                             transform, hypothesis metrics, selection
 ``mqr_model_dpi.c``         wrappers with scalar and fixed-size array
-                            arguments, used by the monitors
+                            arguments, used by the monitors and the CRS,
+                            CRS tap and equalizer unit benches
+``mqr_model_dpi.svh``       the SystemVerilog imports of those wrappers,
+                            included in each module that calls them
 ``mqr_model_selftest.c``    stand-alone checks of the model itself
 ``mqr_budget.c``            error budget of the equalized point, a program
                             of its own that ``make budget`` builds
