@@ -154,7 +154,7 @@ the specification's limit.
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
-| line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit; measured on commit 227df3b, before the estimate guard's rule for a writing lane and the demapper's sign rule | `make coverage` |
+| line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit, on commit 227df3b; the equalizer at 97.6 % of lines and 99.4 % of branches over its eight unit benches on commit f9c4f7e, with its constant functions excluded | `make coverage`, `make coverage COVERAGE_TESTS=...` |
 | deliberate one-line RTL faults (52 rows, three draws) caught | all, at most two waived | 46 caught, 3 proved equivalent by eqy and two (m04, m50) by 2-induction from reset, one waived (m52); the six caught rows of the third draw were run by `dv/mutants/run.sh` with their ids, m50 and m04 were proved by `dv/mutants/prove.sh` after its rule for a macro's write data, the scripts of the two targets, and the proofs of m01, m02 and m22 were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
 | setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +48.0 ps by the timing report (CRS estimator noise sum), 1,632,352 cells and 230 macros, on commit 3c52ae1, whose RTL is that of this README | `make synth` |
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +185.4 ps by the timing report (the scale stage's reciprocal product), 371,235 cells on commit 3c52ae1; the MMSE solver was 196,834 of 371,211 cells (53 %; 358,140 and 71 % before it was folded) in the run before the input ready's reset gate | `make synth-equalizer` |
@@ -226,21 +226,25 @@ without failing it.
   at the floating-point model's rates (Top-level verification, section Sign
   errors by stage, `make stage-swap`). An LLR whose product is exactly zero
   still leaves as 0, which the sink counts as an error.
-- `make coverage` ran the whole suite under Verilator on commit 227df3b in
-  9,983 s of wall time on a shared machine, with the search runs at 1,100 to
-  2,900 s of processor time each and a top-level test at about seven times
-  its processor time in the simulator. It failed on three counts. The
-  equalizer reaches 84.9 % of its lines against 90 %: the four-port codebook
-  rows of PMIs that no test selects (52 lines of the precoder table) and
-  parts of the SFBC and MMSE sequencers, the pair and MAC units and the
-  solver's column and substitution stages are never reached, which has not
-  been analysed further and has no tests yet. `search_drain` ran out of its
-  budget under Verilator, which draws another random plan whose receive
-  starts 3.4 million cycles later. Its budget was then raised to 18.1
-  million cycles from that run's receive start, and it has not been rerun
-  under Verilator. The run also expected counts from the full throughput
-  test, which stays outside the suite, and that fault of the script is
-  fixed. Every other run passed under Verilator.
+- `make coverage` last ran the whole suite under Verilator on commit
+  227df3b, in 9,983 s of wall time on a shared machine, and failed there on
+  the equalizer (84.9 % of its lines) and on `search_drain`. 180 of the
+  equalizer's missed lines were constant functions that run only while the
+  parameters are elaborated (the solver's schedule, `op_index`, the
+  substitution stage's pair functions and `pow2_ceil`), and they are now
+  excluded with that reason. The equalizer's own testbench, written since,
+  reaches every codebook entry and layer count, both CDD cases and every
+  pair of modes across a token, and over the eight equalizer benches
+  (`make coverage COVERAGE_TESTS=...`, commit f9c4f7e) the equalizer reaches
+  97.6 % of its lines and 99.4 % of its branches, a lower bound of its
+  figure over the whole suite. The whole suite has not run under Verilator
+  since 227df3b. A run started on commit 2abb8ac was stopped
+  after an hour, because its search runs held every slot and it could not
+  end in the time left, and the CRS estimator, the FFT, the interpolator and
+  the equalizer changed after it. SEARCH_DRAIN_RESULT Every unit testbench
+  passes under Verilator on this RTL (`make test-verilator`), after the RE
+  buffer bench drove its takes at the falling edge, because Verilator had
+  applied two assignments to one take in reverse order and lost a take.
 - The equalizer relies on the input rules of its specification (Equalizer,
   section Input rules): one mode between two tokens, SFBC beats in whole
   pairs within a symbol, one noise word a pair. Its bound checker asserts
