@@ -1,5 +1,6 @@
 -I../../rtl
 -I../tb
+-I../model
 -F ../macros/macros.f
 ../../rtl/mqr_ram_sp.v
 ../../rtl/mqr_ram_2p.v
