@@ -17,6 +17,7 @@ list="$out_dir/gl_$mode.f"
   echo "+define+MQR_BUILD_SMALL"
   echo "+incdir+$root/rtl"
   echo "+incdir+$root/dv/tb"
+  echo "+incdir+$root/dv/model"
   echo "$netlist"
   # the testbench takes the project's macros from the RTL's definitions
   echo "$root/rtl/mqr_defs.vh"
