@@ -233,18 +233,21 @@ without failing it.
   parameters are elaborated (the solver's schedule, `op_index`, the
   substitution stage's pair functions and `pow2_ceil`), and they are now
   excluded with that reason. The equalizer's own testbench, written since,
-  reaches every codebook entry and layer count, both CDD cases and every
-  pair of modes across a token, and over the eight equalizer benches
-  (`make coverage COVERAGE_TESTS=...`, commit f9c4f7e) the equalizer reaches
-  97.6 % of its lines and 99.4 % of its branches, a lower bound of its
-  figure over the whole suite. The whole suite has not run under Verilator
-  since 227df3b. A run started on commit 2abb8ac was stopped
+  reaches every codebook entry and layer count, the open-loop index's
+  restart and wrap, and every pair of modes across a token. Over the eight
+  equalizer benches (`make coverage COVERAGE_TESTS=...`, commit f9c4f7e) the
+  equalizer reaches 97.6 % of its lines and 99.4 % of its branches, a lower
+  bound of its figure over the whole suite. The whole suite has not run
+  under Verilator since 227df3b. A run started on commit 2abb8ac was stopped
   after an hour, because its search runs held every slot and it could not
   end in the time left, and the CRS estimator, the FFT, the interpolator and
-  the equalizer changed after it. SEARCH_DRAIN_RESULT Every unit testbench
-  passes under Verilator on this RTL (`make test-verilator`), after the RE
-  buffer bench drove its takes at the falling edge, because Verilator had
-  applied two assignments to one take in reverse order and lost a take.
+  the equalizer changed after it. `search_drain` now passes under Verilator
+  with its raised budget (`make test-verilator VERILATOR_TESTS=search_drain`,
+  commit eeba2e9), ending at 14.4 million of its 18.1 million cycles in
+  2,113 s of processor time. Every unit testbench passes under Verilator on
+  commit bb5bd72 (`make test-verilator` with the unit benches named), after
+  the RE buffer bench drove its takes at the falling edge, because Verilator
+  had applied two assignments to one take in reverse order and lost a take.
 - The equalizer relies on the input rules of its specification (Equalizer,
   section Input rules): one mode between two tokens, SFBC beats in whole
   pairs within a symbol, one noise word a pair. Its bound checker asserts
