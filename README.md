@@ -160,7 +160,7 @@ the specification's limit.
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +185.4 ps by the timing report (the scale stage's reciprocal product), 371,235 cells on commit 3c52ae1; the MMSE solver was 196,834 of 371,211 cells (53 %; 358,140 and 71 % before it was folded) in the run before the input ready's reset gate | `make synth-equalizer` |
 | setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 587,574 cells and 77 macros, on commit 3c52ae1; on the commit before it the interpolator's weight product missed by 25.6 ps, which its RTL change fixed | `make gl` (its synthesis step) |
 | layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL (see the table) | `make pnr` |
-| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 2,031 s and 1,999 s of wall time side by side on a loaded machine, on commit 3c52ae1, whose RTL is that of this README | `make gl` |
+| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 1,272 s and 1,267 s of wall time side by side beside a CI run, on commit aab9433, whose RTL is that of this README | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
 come from runs outside the per-landing CI. The search figure was taken on an
@@ -372,10 +372,7 @@ without failing it.
   such a symbol beyond the bin word is not covered.
 - The gate-level tests `short_sfbc` and `short_mmse` check LLR values only
   through the comparison with the RTL run, because the netlist carries no
-  unit monitors, and `basic_sfbc` is not run at gate level. They ran on
-  commit 3c52ae1. The model's include folder was added to the gate-level
-  file list after that run, when the monitors took their DPI imports from
-  an include, and the gate-level run has not been repeated with it.
+  unit monitors, and `basic_sfbc` is not run at gate level.
 - `search_reset` under Verilator ends at 21.8 million of its 23.5 million
   cycles, so another random plan may exhaust its budget.
 - `drain`, `large_drain` and `large_reset` aim at LLRs in flight but reach
