@@ -93,9 +93,9 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-On a clean clone `.ci/run` took 35.6 minutes of wall time and 10,354 s of
-processor time on this machine's 8 cores, and 107.9 minutes and 10,275 s
-when held to two of them.
+On a clean clone of commit bb5bd72 `.ci/run` took 16.6 minutes of wall time
+and 7,048 s (117.5 minutes) of processor time on this machine's 8 cores,
+with a gate-level run beside it at low priority.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage (`COVERAGE_TESTS` names a part of it, whose report then fails
@@ -256,22 +256,18 @@ without failing it.
   stalls the input for good. The pair stage keeps paths for a lone first or
   second beat that only such input reaches, and `mqr_eq_pair.v` lines 84 to
   89 stay uncovered for that reason.
-- `make check` needs more processor time than the 150 minutes aimed at.
-  On a clean clone on this machine's 8 cores `.ci/run` took 10,354 s
-  (172.6 minutes) of processor time and 35.6 minutes of wall time, with
-  other runs at low priority beside it: 7,624 s for the top-level tests and
-  unit benches, 1,321 s for the search runs, about 1,000 s for the proofs
-  and 372 s for the mutant rows. Held to two cores it took 10,275 s and
-  107.9 minutes of wall time, within CI's 120 minutes but with little
-  margin. The tests and rows added since (`sparse_control`, `stall_backlog`
-  and eight mutant rows) add about three minutes, and the six simulated
-  rows of the third mutant draw 14 to 22 s more. The cuts made so far keep
-  every test and case: the stream starts shortly before the first received
-  subframe, the C sources are built once into a shared library, each run
-  builds on one thread, budgets follow the measured cycles, the rows proved
-  equivalent are only applied, each mutant row runs its shortest catching
-  test, and the longest proofs were shortened. What remains is simulation
-  itself, because a run spends about 6 s building its model.
+- The processor time of `.ci/run` depends on what else runs on the machine.
+  On commit bb5bd72, with a gate-level run beside it at low priority, it
+  took 7,048 s (117.5 minutes), within the 150 minutes aimed at: 4,853 s
+  for the top-level tests and unit benches, 336 s for the mutant rows, and
+  the rest for the search runs, the proofs, lint and elaboration. On
+  commit 91933e7, with a coverage run beside it, it took 10,354 s
+  (172.6 minutes) on 8 cores, and 10,275 s and 107.9 minutes of wall time
+  when held to two cores, within CI's 120 minutes but with little margin.
+  A two-core run of commit 4b9bd4f was started and had not ended when these
+  figures were written, so the wall time on two cores of this commit is not
+  measured. What remains is simulation itself, because a run spends about
+  6 s building its model.
 - The proofs' time limits are wall-clock, so a heavily loaded machine can
   still fail them, although the longest proof now takes about 3 minutes of
   processor time against limits of 20 and 40 minutes.
