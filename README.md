@@ -93,9 +93,12 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-On a clean clone of commit bb5bd72 `.ci/run` took 16.6 minutes of wall time
-and 7,048 s (117.5 minutes) of processor time on this machine's 8 cores,
-with a gate-level run beside it at low priority.
+On a clean clone of commit 4b9bd4f held to two cores, `.ci/run` took 51.1
+minutes of wall time and 6,074 s (101.2 minutes) of processor time. On
+commit bb5bd72 and all 8 cores it took 16.6 minutes and 7,048 s, with a
+gate-level run beside it at low priority. The processor time grows when
+other work shares the cores: a run of commit 91933e7 beside a coverage run
+took 10,354 s.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage (`COVERAGE_TESTS` names a part of it, whose report then fails
@@ -248,6 +251,9 @@ without failing it.
   commit bb5bd72 (`make test-verilator` with the unit benches named), after
   the RE buffer bench drove its takes at the falling edge, because Verilator
   had applied two assignments to one take in reverse order and lost a take.
+  Of the top-level tests, `basic_single`, `basic_sfbc`, `large_basic`,
+  `search_lock`, `reset_traffic` and `large_mmse_cl4` were run under
+  Verilator on commit cf9cdff and pass.
 - The equalizer relies on the input rules of its specification (Equalizer,
   section Input rules): one mode between two tokens, SFBC beats in whole
   pairs within a symbol, one noise word a pair. Its bound checker asserts
@@ -256,18 +262,6 @@ without failing it.
   stalls the input for good. The pair stage keeps paths for a lone first or
   second beat that only such input reaches, and `mqr_eq_pair.v` lines 84 to
   89 stay uncovered for that reason.
-- The processor time of `.ci/run` depends on what else runs on the machine.
-  On commit bb5bd72, with a gate-level run beside it at low priority, it
-  took 7,048 s (117.5 minutes), within the 150 minutes aimed at: 4,853 s
-  for the top-level tests and unit benches, 336 s for the mutant rows, and
-  the rest for the search runs, the proofs, lint and elaboration. On
-  commit 91933e7, with a coverage run beside it, it took 10,354 s
-  (172.6 minutes) on 8 cores, and 10,275 s and 107.9 minutes of wall time
-  when held to two cores, within CI's 120 minutes but with little margin.
-  A two-core run of commit 4b9bd4f was started and had not ended when these
-  figures were written, so the wall time on two cores of this commit is not
-  measured. What remains is simulation itself, because a run spends about
-  6 s building its model.
 - The proofs' time limits are wall-clock, so a heavily loaded machine can
   still fail them, although the longest proof now takes about 3 minutes of
   processor time against limits of 20 and 40 minutes.
