@@ -203,7 +203,7 @@ module mqr_crs_store_fill_checker #(
   function automatic int bank_of(input int group, input bit cp_ext, input int sym, input int ctx);
     int ordinal;
     ordinal = crs_ordinal(group, cp_ext, sym);
-    return (ordinal < 0) ? -1 : 4 * group + estimate_slot(group, ordinal, ctx);
+    return (ordinal < 0) ? -1 : store_slot(group, ordinal, ctx);
   endfunction
 
   logic [NC-1:0][BANKS-1:0] filling;

@@ -46,6 +46,11 @@ package mqr_crs_taps_pkg;
     return ordinal + ((group == 1) ? 2 * (ctx % 2) : 0);
   endfunction
 
+  // slot among the eight of both groups, as the estimate store banks them
+  function automatic int store_slot(input int group, input int ordinal, input int ctx);
+    return 4 * group + estimate_slot(group, ordinal, ctx);
+  endfunction
+
   // one or two taps of symbol sym in a group, as ordinals and crs symbols;
   // 0 when the group has no crs symbol in the subframe
   function automatic int crs_taps(input int group, input int ports, input bit cp_ext, input int nsym, input int sym,

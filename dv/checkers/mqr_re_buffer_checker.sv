@@ -244,10 +244,6 @@ module mqr_re_buffer_estimate_checker (
   int occupant_sym[SLOTS];
   int next_seq;
 
-  function automatic int slot_of(input int group, input int ordinal, input int ctx);
-    return 4 * group + estimate_slot(group, ordinal, ctx);
-  endfunction
-
   function automatic void record(input int k, input int s, input int ctx, input int sym);
     occupant_seq[k] = s;
     occupant_ctx[k] = ctx;
@@ -348,7 +344,7 @@ module mqr_re_buffer_estimate_checker (
           for (int i = 0; i < count; i++) begin
             if (pos[i] == entry.sym) begin
               occupant_t o;
-              o.slot = slot_of(g, i, entry.ctx);
+              o.slot = store_slot(g, i, entry.ctx);
               o.seq  = entry.seq;
               o.ctx  = entry.ctx;
               o.sym  = entry.sym;
@@ -382,7 +378,7 @@ module mqr_re_buffer_estimate_checker (
             taps = crs_taps(g, ports, cp_ext, nsym, entry.sym, ordinal, tap_sym);
             for (int t = 0; t < taps; t++) begin
               int k;
-              k = slot_of(g, ordinal[t], entry.ctx);
+              k = store_slot(g, ordinal[t], entry.ctx);
               entry.tap_sym[k] = tap_sym[t];
               if (tap_sym[t] > entry.sym) begin
                 entry.tap_seq[k] = NONE;

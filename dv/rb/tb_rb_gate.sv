@@ -258,7 +258,7 @@ module tb_rb_gate;
       int count;
       count = crs_taps(g, sc.ports[ctx], sc.cp_ext, sc.nsym[ctx], sym, ordinal, tap_sym);
       for (int t = 0; t < count; t++) begin
-        slots.push_back(4 * g + estimate_slot(g, ordinal[t], ctx));
+        slots.push_back(store_slot(g, ordinal[t], ctx));
         taps.push_back(tap_sym[t]);
       end
     end
@@ -307,7 +307,7 @@ module tb_rb_gate;
     group = crs_group(sc.cp_ext, sym);
     if (group < 0) return;
     count = crs_symbols(group, sc.ports[ctx], sc.cp_ext, sc.nsym[ctx], pos);
-    for (int i = 0; i < count; i++) if (pos[i] == sym) slot = 4 * group + estimate_slot(group, i, ctx);
+    for (int i = 0; i < count; i++) if (pos[i] == sym) slot = store_slot(group, i, ctx);
     if (slot < 0) return;
     reuse_checks++;
     state = 3;
