@@ -127,7 +127,14 @@ its symbol, then carrier 0.
 Every RE that a descriptor names yields exactly one group, in order, with no
 loss or duplication under any ``tready`` pattern. When a carrier's input
 enable is cleared, a group of it that has started on the bus is completed,
-and no later group of that carrier is sent.
+and no later group of that carrier is sent. The cycle that divides the
+groups dropped by a drain from those completed is given in Soft demapper,
+section Output arbiter.
+
+The last beat of a subframe leaves within 30,720 cycles of the subframe's last
+input sample. The latency limit holds when both carriers have equal subframe
+numbers and their subframe boundaries lie at most 922 samples (30 µs) apart,
+as in carrier aggregation.
 
 Register access
 ---------------
@@ -332,7 +339,8 @@ SSS detector finishes again.
 bits   field          access description
 ====== ============== ====== ===============================================================
 5:0    ``PEAK``       RO     highest level of the lane's input FIFO of 32 samples since
-                             the carrier's ``INPUT_EN`` was set, 0 while it is clear
+                             the carrier's ``INPUT_EN`` was set, 0 from the cycle after
+                             ``INPUT_EN`` reads 0
 31:16  ``OVERFLOWS``  RC     number of overflowed samples, saturating at 65535
 ====== ============== ====== ===============================================================
 
@@ -449,13 +457,15 @@ The counters ``CNT_*``, ``TRK_SLIPS`` and ``FFT_SAT`` hold 16 bits in bits
 15:0 and stop at 65535. Any write clears the counter. An event in the cycle
 of the clearing write is counted after the clear, so no event is lost.
 ``FFT_SAT`` counts the carrier's symbols in which the FFT saturated a value,
-one count per symbol as its last bin leaves the FFT (FFT specification,
-section Saturation count).
+one count per antenna whose transform of the symbol saturated, as that
+transform's last bin leaves the FFT (FFT specification, section Saturation
+count). A symbol saturated on four antennas therefore counts 4.
 
 ``TRK_COUNT`` holds the 29-bit sample counter in bits 28:0, with the frame
 count (0 to 1023) in bits 28:19 and the time in frame in Ts (0 to 307199) in
 bits 18:0. ``TRK_FREQ`` holds the
-signed 24-bit frequency word in bits 23:0, and ``TRK_TIMING`` the signed
+signed 24-bit frequency word in bits 23:0, and shows ``FREQ_INIT`` while the
+carrier is not receiving. ``TRK_TIMING`` holds the signed
 16-bit timing error in bits 15:0. ``MEAS_RSRP`` and ``MEAS_RSSI`` are loaded
 from the CRS estimator's sums, and ``MEAS_SINR`` from the equalizer's
 wideband SINR, each in the cycle after the unit reports a new value, all 32
@@ -492,8 +502,9 @@ from the cycle that its ``s_axil_bvalid`` rises:
   back at context 0.
 
 ``IDLE`` is set in the cycle after a cycle in which ``INPUT_EN`` is 0, no
-unit reports work of the carrier and no write sets ``INPUT_EN``. Its rise
-sets the ``IDLE`` interrupt. A write with ``INPUT_EN`` 1 to a carrier whose
+unit reports work of the carrier and no write sets ``INPUT_EN``. The
+``IDLE`` bit of ``IRQ_STATUS`` is set in the cycle in which ``IDLE`` first
+reads 1. A write with ``INPUT_EN`` 1 to a carrier whose
 ``INPUT_EN`` is 0 is refused with ``SLVERR`` while ``IDLE`` reads 0, and
 changes neither bit. While ``IDLE`` reads 1 it enables the carrier, and
 ``RX_EN`` can be set in the same write. A write with ``INPUT_EN`` 1 to a
@@ -509,6 +520,10 @@ A drain keeps the carrier's configuration, counters, measurements and
 staging registers, and keeps descriptors pushed after the drain write.
 Software can therefore queue descriptors while the carrier is disabled.
 The other carrier is not affected.
+
+A drain of the search carrier does not stop a search in progress, and the
+result of that search is not specified. Software aborts the search before
+draining its carrier.
 
 Subframe descriptors
 --------------------

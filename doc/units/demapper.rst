@@ -159,5 +159,7 @@ skid register, so ``tvalid`` and the beat hold until ``tready``. The first beat
 of a group is taken only in a cycle in which the output register is empty or
 being emptied, so it is offered on ``m_axis_llr`` in the next cycle and never
 waits in the skid register. A group therefore starts on ``m_axis_llr`` in the
-cycle after its first beat is taken, and a drain that comes before that cycle
-drops the whole group. Later beats of a group may wait in the skid register.
+cycle after its first beat is taken. A drain whose write executes before the
+cycle in which the group's first beat is taken drops the whole group. A group
+whose first beat is taken in the drain write's cycle or earlier is completed.
+Later beats of a group may wait in the skid register.

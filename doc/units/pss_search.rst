@@ -111,9 +111,10 @@ are the instants from the wrap that opens half-frame 0 up to, but not
 including, the wrap that ends the pass. In the cycle after the damaged
 instant is issued, ``pss_done`` pulses without any candidate, and the unit
 then returns to idle. Values of the search still in the pipeline are discarded as
-after an abort, and the candidate list is cleared. A loss while no search
-runs, or one that leaves its last damaged instant before the wrap that opens
-half-frame 0, does not change the result of a search. A loss after the last
+after an abort, and the candidate list is cleared. A loss whose last
+damaged instant is issued before the wrap that opens half-frame 0 does not
+change the result of a search, whether or not a search was running when it
+happened. A loss after the last
 pass has ended does not affect the ranking.
 
 The register file counts lost instants and flags a failed search (see

@@ -398,8 +398,7 @@ without failing it.
 - A bandwidth change under backpressure is not exact, because front-end
   groups already waiting keep the old time step.
 - The search tests with a reset or a drain in mid-search run on the small
-  build only, and the specification does not state what a drain does to a
-  search in progress.
+  build only.
 
 - The SSS detector clamps its group statistic Zs at 2^29, which no input can
   reach because |Z| stays below 2^27, so the clamp is specified but never
