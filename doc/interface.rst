@@ -541,8 +541,8 @@ bits    field        description
 ======= ============ ===============================================================
 
 ``DESC_CFG1`` holds ``PB`` (P_B, 0 to 3) in bits 1:0. P_A and P_B are the
-PDSCH-to-CRS power ratios of 3GPP TS 36.213, section 5.2. ``DESC_RB0`` to
-``DESC_RB3`` hold the resource-block bitmap, RB ``n`` in bit ``n mod 32`` of
+PDSCH-to-CRS power ratios of 3GPP TS 36.213, section 5.2, per antenna port,
+for every scheme. ``DESC_RB0`` to ``DESC_RB3`` hold the resource-block bitmap, RB ``n`` in bit ``n mod 32`` of
 ``DESC_RB[n / 32]``, RBs 96 to 99 in bits 3:0 of ``DESC_RB3``. A set bit
 allocates the RB in both slots. A descriptor with an empty bitmap is legal
 and makes a tracking-only subframe. ``PMI`` selects the codebook entry of

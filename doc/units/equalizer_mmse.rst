@@ -56,25 +56,38 @@ Input formats
 Entry (i, j) of A is ``a_ij = h_iᴴ·h_j`` plus σ² when i = j, with ``h_i``
 column i of Heff, and ``z_i = h_iᴴ·y``. The true values are ``a·2^EA`` and
 ``z·2^EZ``. The noise variance in units of the LSB of A is ``nm·2^ns``. The
-Gram stage forms the exact sums ``G`` (exponent GE, σ² already added on the
-diagonal) and ``Z`` (exponent XE), and reduces them to the solver's words
-by the rules below. Only layers below the layer count take part. Rounding
-is half up and ``sat24`` clamps to -2^23 to 2^23 - 1.
+Gram stage forms the exact sums ``G`` (exponent EG, σ² already added on the
+diagonal) and ``Z`` (exponent EX), with EG and EX as the equalizer section
+Gram accumulation defines them, and reduces them to the solver's words by
+the rules below. Only layers below the layer count take part. Rounding is
+half up and ``sat24`` clamps to -2^23 to 2^23 - 1.
 
 1. ``kA`` is the position of the leading one of the largest ``G_ii``, and 0
    when that value is 0 or 1. With ``sA = kA - 22``, each component is
    ``(G + 2^(sA-1)) >>> sA`` when sA > 0 and ``G << -sA`` otherwise, then
-   ``sat24``, and ``EA = GE + sA``. The largest diagonal entry therefore
+   ``sat24``, and ``EA = EG + sA``. The largest diagonal entry therefore
    lies in 2^22 to 2^23 - 1.
 2. ``kz`` is the position of the leading one of the OR of the one's
    complement magnitudes (``x`` for x ≥ 0, ``-x - 1`` otherwise) of every
    component of Z, and 0 when that OR is 0 or 1. With ``sZ = kz - 20``, each
-   component is rounded and saturated as in step 1, and ``EZ = XE + sZ``.
+   component is rounded and saturated as in step 1, and ``EZ = EX + sZ``.
    The components stay within ±2^21, which leaves a factor of four of
    headroom for the substitution.
 3. ``nm`` is bits 9:0 of the noise word, and ``ns = ne - EA`` clamped to
    -128 to 127. An nm of 0 means no noise, and the solver then gives the
-   zero-forcing solution with an SINR of 65535.
+   zero-forcing solution, with ``q_l = 0`` and an SINR of 65535 for every
+   layer that is not void.
+
+A layer l below the layer count is void when its Gram diagonal ``G_ll`` is
+0 before σ² is added, that is, when the term ``g[l][l]`` of every antenna
+is 0 after its shift to the exponent of the sum (equalizer section Gram
+accumulation). A zero effective channel is the usual case. The rule holds
+for any nm, nm = 0 included. The words above are formed for a void layer as
+for any other, and the solver runs as usual, but the equalizer sends the
+layer with a symbol of 0 and an SINR of 0 whatever the solver returns for
+it. The other layers keep the solver's result. The Gram stage passes the void flags
+of the RE with its words, and they are applied to the solver's result as it
+enters the output FIFO, without a cycle of latency.
 
 The diagonal entries must be at least 0, and the diagonal of A is real.
 Inside the solver every entry of a layer at or above the layer count is
@@ -171,7 +184,8 @@ forms ``q_l = σ²·P_ll`` with 24 fraction bits, in which 2^24 is 1.
    and ``g_il = (m_il·r_i + 2^15) >> 16``.
 3. ``q_l = r_l + Σ_{l < i < n} g_il``.
 
-If ``q_l ≥ 2^24`` the layer is void, and its symbol and SINR are zero.
+If ``q_l ≥ 2^24`` the layer is void as well, and its symbol and SINR are
+zero.
 Otherwise ``β_l = 2^24 - q_l``, ``(bn_l, kb_l) = norm16(β_l)`` and
 ``Rb_l = recip(bn_l)``.
 
@@ -191,7 +205,8 @@ for I and Q. This gives ``x̃_l/β_l`` with 9 fraction bits, because
 SINR
 ----
 
-A void layer has an SINR of 0, and ``q_l = 0`` gives 65535. Otherwise
+A void layer has an SINR of 0, and ``q_l = 0`` of a layer that is not void
+gives 65535. Otherwise
 ``(qn_l, kq_l) = norm16(q_l)``, ``Rq_l = recip(qn_l)`` and
 ``U = 26 + kq_l - kb_l``:
 

@@ -228,9 +228,14 @@ scaled by 1/√2 and kept with 18 fraction bits:
 ``a_t1' = (a_t1·92682 + 2^14) >>> 15``, 22-bit signed (``|a'| <= 1517965``), with
 92682 = round(2^17/√2). The extra two fraction bits keep the error of
 ``a_t0' + a_t1'`` below 2^-18 of the amplitude, where 16 would let it reach
-2^-16 (0.07 LSB on the outer 256QAM points). The amplitude absorbs the 1/√2
-of the transmit-diversity precoder as well, so the equalizer models a data
-RE as the plain product of this channel and the unit-power symbol.
+2^-16 (0.07 LSB on the outer 256QAM points).
+
+P_A and P_B give the PDSCH EPRE of each antenna port for every scheme, so α
+is the amplitude of one port. The equalizer's precoders send every port
+that carries data at unit power: SFBC without the 1/√2 of the 3GPP TS 36.211
+precoder, and spatial multiplexing with √N times its precoding matrix for N
+ports (Equalizer, section Precoding). The equalizer then models a data RE
+as the product of this channel, its precoder and the unit-power symbols.
 
 Channel value
 -------------
