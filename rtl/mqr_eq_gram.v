@@ -234,7 +234,7 @@ module mqr_eq_gram #(
   wire term_last = last_reg[TERM_LAT-1];
   wire [INFO_W-1:0] term_info = info_reg[TERM_LAT-1];
 
-  // noise term in the lsb of g
+  // noise term in the lsb of g, exponent ge + 2
   wire [9:0] term_nm = term_info[`MQR_LAYER_W+:10];
   wire signed [5:0] term_ne = term_info[`MQR_LAYER_W+10+:6];
   wire signed [6:0] term_ge = term_info[`MQR_LAYER_W+16+7+:7];
@@ -242,7 +242,7 @@ module mqr_eq_gram #(
       {term_ne[5], term_ne[5], term_ne}
   ) - $signed(
       {term_ge[6], term_ge}
-  );
+  ) - 8'sd2;
   wire [7:0] noise_right = -noise_q;
   reg [ACC_W-1:0] noise_term;
   reg [ACC_W+10:0] noise_wide;
@@ -493,16 +493,18 @@ module mqr_eq_gram #(
   wire signed [5:0] exp_ne = exp_info[`MQR_LAYER_W+10+:6];
   wire signed [6:0] shift_a = $signed({1'b0, leading_one(max_diag_reg)}) - 7'sd22;
   wire signed [6:0] shift_z = $signed({1'b0, leading_one(or_z_reg)}) - 7'sd20;
+
+  // heff carries the exponent eh + 1, so g has ge + 2 and z has xe + 1
   wire signed [8:0] a_exp_next = $signed(
       {exp_ge[6], exp_ge[6], exp_ge}
   ) + $signed(
       {shift_a[6], shift_a[6], shift_a}
-  );
+  ) + 9'sd2;
   wire signed [8:0] z_exp_next = $signed(
       {exp_xe[6], exp_xe[6], exp_xe}
   ) + $signed(
       {shift_z[6], shift_z[6], shift_z}
-  );
+  ) + 9'sd1;
   wire signed [9:0] sigma_exp_next = $signed(
       {{4{exp_ne[5]}}, exp_ne}
   ) - $signed(

@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Write the equalizer's precoder table for spatial multiplexing.
 
-mqr_eq_precode_rom.v holds the precoding matrix P = W D U of 3GPP TS 36.211,
+mqr_eq_precode_rom.v holds P/2, where P = sqrt(N) W D U sends every one of
+the N ports at unit power and W D U is the precoding matrix of 3GPP TS 36.211,
 sections 6.3.4.2.1 (closed loop, D U = I) and 6.3.4.2.2 (large-delay CDD),
 with the codebooks of tables 6.3.4.2.3-1 and 6.3.4.2.3-2. Each component is
-round(2^15 * value), halves up, as 16-bit two's complement.
+round(2^15 * value), halves up, as 16-bit two's complement. The equalizer
+restores the factor 2 in the exponent of the effective channel.
 
 The address is {open_loop, four_ports, layers - 1, select, half}. select is the
 PMI in closed loop, and {k, d} in open loop with d = i mod layers and
@@ -132,12 +134,13 @@ def fixed(value):
 def word(matrix, half):
     ports = len(matrix)
     layers = len(matrix[0])
+    stored = math.sqrt(ports) / 2
     fields = []
     for j in range(2):
         for p in range(4):
             layer = 2 * half + j
             value = matrix[p][layer] if (p < ports and layer < layers) else 0
-            value = complex(value)
+            value = complex(value) * stored
             fields.append((fixed(value.real), fixed(value.imag)))
     bits = 0
     for index, (real, imag) in enumerate(fields):
