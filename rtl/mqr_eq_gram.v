@@ -31,6 +31,7 @@ module mqr_eq_gram #(
     output wire signed [`MQR_GRAM_EXP_W-1:0] out_z_exp,
     output wire [9:0] out_sigma_mant,
     output wire signed [`MQR_GRAM_EXP_W-1:0] out_sigma_exp,
+    output wire [MAX_LAYERS-1:0] out_void,
     output wire [SIDE_W-1:0] out_side
 );
 
@@ -360,6 +361,7 @@ module mqr_eq_gram #(
   reg signed [ACC_W-1:0] norm_z_i_reg[0:NL-1];
   reg signed [ACC_W-1:0] norm_z_q_reg[0:NL-1];
   reg [INFO_W-1:0] norm_info_reg;
+  reg [NL-1:0] norm_void_reg;
   reg [5:0] norm_valid_reg;
 
   function automatic active;
@@ -377,6 +379,13 @@ module mqr_eq_gram #(
       off_row = (index == 0) ? 1 : (index < 3) ? 2 : 3;
     end
   endfunction
+
+  // a layer without channel energy is void
+  always @(posedge clk) begin
+    for (l = 0; l < NL; l = l + 1) begin
+      norm_void_reg[l] <= active(acc_layers, l) && (diag_acc_reg[l] == {ACC_W{1'b0}});
+    end
+  end
 
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
@@ -446,6 +455,7 @@ module mqr_eq_gram #(
   reg signed [ACC_W-1:0] wait_z_i_reg[0:2][0:NL-1];
   reg signed [ACC_W-1:0] wait_z_q_reg[0:2][0:NL-1];
   reg [INFO_W-1:0] wait_info_reg[0:2];
+  reg [NL-1:0] wait_void_reg[0:2];
   integer w;
 
   always @(posedge clk) begin
@@ -459,6 +469,7 @@ module mqr_eq_gram #(
       wait_off_q_reg[0][l] <= norm_off_q_reg[l];
     end
     wait_info_reg[0] <= norm_info_reg;
+    wait_void_reg[0] <= norm_void_reg;
     for (w = 1; w < 3; w = w + 1) begin
       for (l = 0; l < NL; l = l + 1) begin
         wait_diag_reg[w][l] <= wait_diag_reg[w-1][l];
@@ -470,6 +481,7 @@ module mqr_eq_gram #(
         wait_off_q_reg[w][l] <= wait_off_q_reg[w-1][l];
       end
       wait_info_reg[w] <= wait_info_reg[w-1];
+      wait_void_reg[w] <= wait_void_reg[w-1];
     end
   end
 
@@ -593,6 +605,8 @@ module mqr_eq_gram #(
   reg [OUT_W-1:0] out_z_q_reg[0:NL-1];
   reg [INFO_W-1:0] pre_info_reg;
   reg [INFO_W-1:0] out_info_reg;
+  reg [NL-1:0] pre_void_reg;
+  reg [NL-1:0] out_void_reg;
 
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
@@ -611,6 +625,8 @@ module mqr_eq_gram #(
     end
     pre_info_reg <= wait_info_reg[2];
     out_info_reg <= pre_info_reg;
+    pre_void_reg <= wait_void_reg[2];
+    out_void_reg <= pre_void_reg;
   end
 
   // solver words
@@ -631,6 +647,7 @@ module mqr_eq_gram #(
   assign out_z_exp = z_exp_reg[2];
   assign out_sigma_mant = out_info_reg[`MQR_LAYER_W+:10];
   assign out_sigma_exp = sigma_exp_reg[2];
+  assign out_void = out_void_reg[MAX_LAYERS-1:0];
   assign out_side = out_info_reg[INFO_W-1-:SIDE_W];
 
 endmodule

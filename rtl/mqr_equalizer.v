@@ -55,6 +55,7 @@ module mqr_equalizer #(
   localparam integer SIDE_ZERO_LSB = SIDE_NOISE_LSB + `MQR_NOISE_W;
   localparam integer SIDE_W = SIDE_ZERO_LSB + 1;
   localparam integer OUT_SIDE_W = SIDE_NOISE_LSB;
+  localparam integer SOLVE_SIDE_W = OUT_SIDE_W + MAX_LAYERS;
 
   // mmse items
   localparam integer NOFF = MAX_LAYERS * (MAX_LAYERS - 1) / 2;
@@ -303,6 +304,7 @@ module mqr_equalizer #(
   wire signed [`MQR_GRAM_EXP_W-1:0] gram_z_exp;
   wire [9:0] gram_sigma_mant;
   wire signed [`MQR_GRAM_EXP_W-1:0] gram_sigma_exp;
+  wire [MAX_LAYERS-1:0] gram_void;
   wire [OUT_SIDE_W-1:0] gram_side;
 
   mqr_eq_gram #(
@@ -334,6 +336,7 @@ module mqr_equalizer #(
       .out_z_exp        (gram_z_exp),
       .out_sigma_mant   (gram_sigma_mant),
       .out_sigma_exp    (gram_sigma_exp),
+      .out_void         (gram_void),
       .out_side         (gram_side)
   );
 
@@ -342,14 +345,14 @@ module mqr_equalizer #(
   wire [`MQR_LAYER_W-1:0] solve_layers;
   wire [MAX_LAYERS*SYM_W-1:0] solve_sym;
   wire [MAX_LAYERS*`MQR_SINR_W-1:0] solve_sinr;
-  wire [OUT_SIDE_W-1:0] solve_side;
+  wire [SOLVE_SIDE_W-1:0] solve_side_void;
 
   // the solver has no clear, so an epoch change resets its valid pipe
   wire solve_rst_n = rst_n && !flush;
 
   mqr_eq_solve #(
       .MAX_LAYERS(MAX_LAYERS),
-      .SIDE_W    (OUT_SIDE_W)
+      .SIDE_W    (SOLVE_SIDE_W)
   ) u_solve (
       .clk         (clk),
       .rst_n       (solve_rst_n),
@@ -362,13 +365,28 @@ module mqr_equalizer #(
       .s_z_exp     (gram_z_exp),
       .s_sigma_mant(gram_sigma_mant),
       .s_sigma_exp (gram_sigma_exp),
-      .s_side      (gram_side),
+      .s_side      ({gram_void, gram_side}),
       .m_valid     (solve_valid),
       .m_layers    (solve_layers),
       .m_x         (solve_sym),
       .m_sinr      (solve_sinr),
-      .m_side      (solve_side)
+      .m_side      (solve_side_void)
   );
+
+  // void layers leave with zero symbol and sinr
+  wire [OUT_SIDE_W-1:0] solve_side = solve_side_void[0+:OUT_SIDE_W];
+  wire [MAX_LAYERS-1:0] solve_void = solve_side_void[OUT_SIDE_W+:MAX_LAYERS];
+  wire [MAX_LAYERS*SYM_W-1:0] kept_sym;
+  wire [MAX_LAYERS*`MQR_SINR_W-1:0] kept_sinr;
+
+  genvar v;
+  generate
+    for (v = 0; v < MAX_LAYERS; v = v + 1) begin : g_void
+      assign kept_sym[v*SYM_W+:SYM_W] = solve_void[v] ? {SYM_W{1'b0}} : solve_sym[v*SYM_W+:SYM_W];
+      assign kept_sinr[v*`MQR_SINR_W+:`MQR_SINR_W] =
+          solve_void[v] ? {`MQR_SINR_W{1'b0}} : solve_sinr[v*`MQR_SINR_W+:`MQR_SINR_W];
+    end
+  endgenerate
 
   // output fifo, both paths
   wire [OUT_SIDE_W-1:0] out_side;
@@ -392,8 +410,8 @@ module mqr_equalizer #(
       .sfbc_sinr (scaled_sinr),
       .sfbc_side (scaled_side[OUT_SIDE_W-1:0]),
       .mmse_valid(solve_valid),
-      .mmse_sym  (solve_sym),
-      .mmse_sinr (solve_sinr),
+      .mmse_sym  (kept_sym),
+      .mmse_sinr (kept_sinr),
       .mmse_side (solve_side),
       .m_valid   (m_eq_valid),
       .m_ready   (m_eq_ready),

@@ -30,7 +30,20 @@ module mqr_equalizer_checker #(
     input logic pair_out1_valid,
     input logic pair_deferred,
     input logic beat_valid,
-    input logic eq_busy
+    input logic eq_busy,
+    input logic heff_valid,
+    input logic heff_first,
+    input logic heff_last,
+    input logic heff_half,
+    input logic [5:0] heff_energy_shift,
+    input logic [2*`MQR_HEFF_RE_W-1:0] heff,
+    input logic gram_valid,
+    input logic [`MQR_LAYER_W-1:0] gram_layers,
+    input logic [MAX_LAYERS-1:0] gram_void,
+    input logic solve_valid,
+    input logic [MAX_LAYERS-1:0] solve_void,
+    input logic [MAX_LAYERS*2*`MQR_EQ_W-1:0] kept_sym,
+    input logic [MAX_LAYERS*`MQR_SINR_W-1:0] kept_sinr
 );
 
   default clocking cb @(posedge clk);
@@ -126,6 +139,85 @@ module mqr_equalizer_checker #(
   busy_covers :
   assert property (order_pending || m_eq_valid |-> eq_busy);
 
+  // void rule: a layer is void exactly when every antenna's energy term,
+  // shifted to the exponent of the gram sum, is zero. the flags of each re
+  // are formed here from the heff items and wait in order for the gram output
+  localparam int HW = `MQR_HEFF_W;
+  localparam int VOID_DEPTH = 8;
+
+  logic [3:0] energy_seen;
+  logic [3:0] item_energy;
+  logic [3:0] re_energy;
+  logic [3:0] energy_queue[VOID_DEPTH];
+  logic [$clog2(VOID_DEPTH):0] queue_count;
+  logic [$clog2(VOID_DEPTH)-1:0] queue_head;
+  logic [$clog2(VOID_DEPTH)-1:0] queue_tail;
+  logic [MAX_LAYERS-1:0] expected_void;
+
+  function automatic logic layer_energy(input logic [`MQR_HEFF_RE_W-1:0] value, input logic [5:0] shift);
+    logic signed [2*HW+1:0] part_i;
+    logic signed [2*HW+1:0] part_q;
+    logic signed [2*HW+1:0] energy;
+    part_i = $signed(value[0+:HW]);
+    part_q = $signed(value[HW+:HW]);
+    energy = part_i * part_i + part_q * part_q;
+    return (energy >>> shift) != '0;
+  endfunction
+
+  // the first item of each layer pair (antenna 0) opens its two layers
+  always_comb begin
+    item_energy = 4'b0000;
+    item_energy[{heff_half, 1'b0}] = layer_energy(heff[0+:`MQR_HEFF_RE_W], heff_energy_shift);
+    item_energy[{heff_half, 1'b1}] = layer_energy(heff[`MQR_HEFF_RE_W+:`MQR_HEFF_RE_W], heff_energy_shift);
+    re_energy = energy_seen;
+    if (heff_first) begin
+      re_energy[{heff_half, 1'b0}] = 1'b0;
+      re_energy[{heff_half, 1'b1}] = 1'b0;
+    end
+    re_energy = re_energy | item_energy;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      expected_void[l] = (l <= int'(gram_layers)) && !energy_queue[queue_head][l];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      queue_count <= '0;
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      energy_seen <= 4'b0000;
+    end else begin
+      if (heff_valid) begin
+        energy_seen <= re_energy;
+        if (heff_last) begin
+          energy_queue[queue_tail] <= re_energy;
+          queue_tail <= queue_tail + 1'b1;
+        end
+      end
+      if (gram_valid) begin
+        queue_head <= queue_head + 1'b1;
+      end
+      queue_count <= queue_count + (heff_valid && heff_last) - gram_valid;
+    end
+  end
+
+  void_queue_bounded :
+  assert property (disable iff (!rst_n || flush) queue_count <= VOID_DEPTH);
+  void_re_known :
+  assert property (disable iff (!rst_n || flush) gram_valid |-> queue_count != 0);
+  void_rule :
+  assert property (disable iff (!rst_n || flush) gram_valid |-> gram_void == expected_void);
+
+  // a void layer leaves with zero symbol and sinr
+  for (genvar v = 0; v < MAX_LAYERS; v++) begin : g_void_zero
+    void_zero :
+    assert property (solve_valid && solve_void[v] |->
+        (kept_sym[v*2*`MQR_EQ_W+:2*`MQR_EQ_W] == '0) && (kept_sinr[v*`MQR_SINR_W+:`MQR_SINR_W] == '0));
+  end
+
+  void_seen :
+  cover property (gram_valid && (gram_void != '0));
+
   sfbc_pair_emitted :
   cover property (pair_out0_valid && pair_out1_valid);
 
@@ -161,5 +253,18 @@ bind mqr_equalizer mqr_equalizer_checker #(
     .pair_out1_valid(u_pair.out1_valid_reg),
     .pair_deferred  (u_pair.deferred_reg),
     .beat_valid     (beat_valid),
-    .eq_busy        (eq_busy)
+    .eq_busy        (eq_busy),
+    .heff_valid     (heff_valid),
+    .heff_first     (heff_side[0]),
+    .heff_last      (heff_side[1]),
+    .heff_half      (heff_side[2]),
+    .heff_energy_shift(heff_side[3+`MQR_RE_W+6+:6]),
+    .heff           (heff),
+    .gram_valid     (gram_valid),
+    .gram_layers    (gram_layers),
+    .gram_void      (gram_void),
+    .solve_valid    (solve_valid),
+    .solve_void     (solve_void),
+    .kept_sym       (kept_sym),
+    .kept_sinr      (kept_sinr)
 );
