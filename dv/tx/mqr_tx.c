@@ -25,6 +25,7 @@ typedef struct {
     int sf;
     mqr_tx_subframe config;
     int sparse_control;
+    int pdsch_symbols;
     double amplitude;
     cplx *grid;                 /* [port][sym][sc] */
     mqr_tx_group *groups;
@@ -54,6 +55,7 @@ struct mqr_tx {
     double scale;
     int last_ports;
     int sparse_control;
+    int pdsch_symbols;
     double level_db;
 
     subframe_record *records;
@@ -206,6 +208,11 @@ void mqr_tx_set_tdd(mqr_tx *tx, int tdd)
 void mqr_tx_set_control(mqr_tx *tx, int sparse)
 {
     tx->sparse_control = sparse != 0;
+}
+
+void mqr_tx_set_pdsch_symbols(mqr_tx *tx, int symbols)
+{
+    tx->pdsch_symbols = symbols;
 }
 
 void mqr_tx_set_level(mqr_tx *tx, double level_db)
@@ -450,6 +457,7 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
     rec->config = *config;
     rec->config.sf = rec->sf;
     rec->sparse_control = tx->sparse_control;
+    rec->pdsch_symbols = tx->pdsch_symbols > 0 && tx->pdsch_symbols < tx->nsym ? tx->pdsch_symbols : tx->nsym;
     rec->amplitude = pow(10.0, tx->level_db / 20.0);
     config = &rec->config;
     grid = (cplx *)calloc((size_t)MQR_TX_MAX_PORTS * tx->nsym * tx->nsc, sizeof(cplx));
@@ -529,7 +537,7 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
         }
 
     /* PDSCH */
-    for (sym = config->cfi; sym < tx->nsym; sym++) {
+    for (sym = config->cfi; sym < rec->pdsch_symbols; sym++) {
         int list[MQR_TX_NRB_MAX * 12];
         int count = 0;
         int block = config->scheme == MQR_TX_SCHEME_TXDIV ? config->ports : 1;
@@ -560,10 +568,13 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
 
             if (config->scheme != MQR_TX_SCHEME_TXDIV) {
                 /*
-                 * 3GPP TS 36.211, section 6.3.4.2, with the precoder's own
-                 * scaling kept, so the ports share the PDSCH power of one RE
+                 * 3GPP TS 36.211, section 6.3.4.2. Every row of the precoder
+                 * has power 1/ports, and each port sends its PDSCH at rho
+                 * times its own CRS EPRE in every scheme (3GPP TS 36.213,
+                 * section 5.2), so the layers are scaled by sqrt(ports).
                  */
                 double w_re[4][4], w_im[4][4];
+                double gain = amplitude * sqrt((double)config->ports);
                 mqr_tx_precoder(config->ports, config->scheme, config->layers, config->pmi, rec->num_groups, w_re,
                                 w_im);
                 for (p = 0; p < config->ports; p++) {
@@ -571,8 +582,8 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
                     int layer;
                     value->re = value->im = 0.0;
                     for (layer = 0; layer < config->layers; layer++) {
-                        value->re += amplitude * (w_re[p][layer] * x[layer].re - w_im[p][layer] * x[layer].im);
-                        value->im += amplitude * (w_re[p][layer] * x[layer].im + w_im[p][layer] * x[layer].re);
+                        value->re += gain * (w_re[p][layer] * x[layer].re - w_im[p][layer] * x[layer].im);
+                        value->im += gain * (w_re[p][layer] * x[layer].im + w_im[p][layer] * x[layer].re);
                     }
                 }
             } else {

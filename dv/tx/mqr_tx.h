@@ -74,6 +74,9 @@ void mqr_tx_set_tdd(mqr_tx *tx, int tdd);
    mqr_tx_true_channel leave out */
 void mqr_tx_set_control(mqr_tx *tx, int sparse);
 void mqr_tx_set_level(mqr_tx *tx, double level_db);
+/* for the subframes pushed after the call: PDSCH in symbols below this count only, as in a subframe of NSYM
+   downlink symbols; 0 for every symbol */
+void mqr_tx_set_pdsch_symbols(mqr_tx *tx, int symbols);
 const char *mqr_tx_error(const mqr_tx *tx);
 
 /* queue the next subframe of the stream; returns its sequence number or -1 */

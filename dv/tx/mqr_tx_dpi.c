@@ -36,6 +36,11 @@ void mqr_tx_dpi_control(void *handle, int sparse)
     mqr_tx_set_control((mqr_tx *)handle, sparse);
 }
 
+void mqr_tx_dpi_pdsch_symbols(void *handle, int symbols)
+{
+    mqr_tx_set_pdsch_symbols((mqr_tx *)handle, symbols);
+}
+
 void mqr_tx_dpi_level(void *handle, double level_db)
 {
     mqr_tx_set_level((mqr_tx *)handle, level_db);

@@ -64,13 +64,19 @@ static void expect(int condition, const char *what, int a, int b)
     }
 }
 
+/*
+ * amplitude of the layers against the CRS with P_A 0 dB and P_B 1: each port sends its PDSCH at
+ * its own CRS EPRE, twice that on the two ports of a four-port transmit-diversity RE, and a
+ * precoder whose rows have power 1/ports is scaled up by sqrt(ports)
+ */
 static double pa_amplitude(int ports, int scheme, int sym_in_slot)
 {
-    double rho = 1.0;
     (void)sym_in_slot;
     if (ports == 4 && scheme == MQR_TX_SCHEME_TXDIV)
-        rho = 2.0;
-    return sqrt(rho);
+        return sqrt(2.0);
+    if (scheme == MQR_TX_SCHEME_CLSM || scheme == MQR_TX_SCHEME_OLSM)
+        return sqrt((double)ports);
+    return 1.0;
 }
 
 /* zero-forcing solve of y = H x for up to four layers, by elimination on the normal equations */
@@ -311,6 +317,24 @@ static void run_case(int cell_id, int ports, int scheme, int layers, int pmi, in
                     group_index++;
                 }
             }
+        }
+        /* PDSCH EPRE of each port against its CRS EPRE, from the port signals over the square unitary
+           channel of the spatial-multiplexing cases */
+        if ((scheme == MQR_TX_SCHEME_CLSM || scheme == MQR_TX_SCHEME_OLSM) && num_rx == ports) {
+            int groups = mqr_tx_record_groups(tx, seq), index, p;
+            double port_power[4] = {0.0, 0.0, 0.0, 0.0};
+            for (index = 0; index < groups; index++) {
+                const mqr_tx_group *g = mqr_tx_record_group(tx, seq, index);
+                cplx y[4], x[4];
+                for (r = 0; r < num_rx; r++)
+                    y[r] = bins[((size_t)r * 14 + g->sym) * nsc + g->sc];
+                solve(num_rx, ports, h, y, x);
+                for (p = 0; p < ports; p++)
+                    port_power[p] += x[p].re * x[p].re + x[p].im * x[p].im;
+            }
+            for (p = 0; p < ports; p++)
+                expect(groups > 0 && fabs(port_power[p] / groups - 1.0) < 0.03, "port PDSCH EPRE over CRS EPRE",
+                       scheme * 10 + ports, (int)lround(1000.0 * port_power[p] / (groups > 0 ? groups : 1)));
         }
         mqr_tx_record_release(tx, seq);
     }
@@ -616,6 +640,34 @@ static void check_tdd_sync(int cp_ext)
 
 /* sparse control region: CRS and the 16 PCFICH REs in symbol 0, nothing else before the PDSCH, and the level
    of each subframe as set when it was pushed */
+/* a subframe of six downlink symbols keeps the PDSCH of symbols 1 to 5 of a full one and no more */
+static void check_pdsch_symbols(void)
+{
+    mqr_tx *tx = mqr_tx_new(41u, 5, 0, 77, 2, 3);
+    mqr_tx_subframe config;
+    int sym;
+
+    memset(&config, 0, sizeof(config));
+    config.ports = 2;
+    config.cfi = 1;
+    config.scheme = MQR_TX_SCHEME_CLSM;
+    config.layers = 1;
+    config.mod[0] = 3;
+    config.pa = 4;
+    config.pb = 1;
+    config.rb[0] = config.rb[1] = config.rb[2] = 0xFFFFFFFFu;
+    config.rb[3] = 0xFu;
+    expect(mqr_tx_push(tx, &config) == 0, mqr_tx_error(tx), 0, 0);
+    mqr_tx_set_pdsch_symbols(tx, 6);
+    expect(mqr_tx_push(tx, &config) == 1, mqr_tx_error(tx), 1, 0);
+    for (sym = 0; sym < 14; sym++) {
+        int full = mqr_tx_record_symbol_groups(tx, 0, sym), part = mqr_tx_record_symbol_groups(tx, 1, sym);
+        expect(part == (sym < 6 ? full : 0), "PDSCH of a six-symbol subframe", sym, part);
+        expect(sym == 0 || full > 0, "PDSCH of a full subframe", sym, full);
+    }
+    mqr_tx_free(tx);
+}
+
 static void check_sparse_control(int cell_id, int ports)
 {
     const int bw = 5, cfi = 3;
@@ -735,6 +787,7 @@ int main(void)
     run_case(14, 4, MQR_TX_SCHEME_OLSM, 4, 0, 2, 4, 9, 1);
     check_tdd_sync(0);
     check_tdd_sync(1);
+    check_pdsch_symbols();
     check_sparse_control(0, 1);
     check_sparse_control(157, 2);
     check_sparse_control(205, 1);
