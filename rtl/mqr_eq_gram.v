@@ -380,6 +380,13 @@ module mqr_eq_gram #(
     end
   endfunction
 
+  function automatic integer off_column;
+    input integer index;
+    begin
+      off_column = (index == 2 || index == 4) ? 1 : (index == 5) ? 2 : 0;
+    end
+  endfunction
+
   // a layer without channel energy is void
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
@@ -608,20 +615,31 @@ module mqr_eq_gram #(
   reg [NL-1:0] pre_void_reg;
   reg [NL-1:0] out_void_reg;
 
+  // a void layer is cut off from the others, and its pivot lies above
+  // every other, so that it sets neither kmin nor their results
+  localparam [OUT_W-1:0] VOID_DIAG = {1'b0, {(OUT_W - 1) {1'b1}}};
+  reg [NOFF-1:0] off_void;
+
+  always @(*) begin
+    for (l = 0; l < NOFF; l = l + 1) begin
+      off_void[l] = pre_void_reg[off_row(l)] || pre_void_reg[off_column(l)];
+    end
+  end
+
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
       pre_diag_reg[l] <= prescale(wait_diag_reg[2][l], right_a_reg);
       pre_z_i_reg[l]  <= prescale(wait_z_i_reg[2][l], right_z_reg);
       pre_z_q_reg[l]  <= prescale(wait_z_q_reg[2][l], right_z_reg);
-      out_diag_reg[l] <= finish(pre_diag_reg[l]);
-      out_z_i_reg[l]  <= finish(pre_z_i_reg[l]);
-      out_z_q_reg[l]  <= finish(pre_z_q_reg[l]);
+      out_diag_reg[l] <= pre_void_reg[l] ? VOID_DIAG : finish(pre_diag_reg[l]);
+      out_z_i_reg[l]  <= pre_void_reg[l] ? {OUT_W{1'b0}} : finish(pre_z_i_reg[l]);
+      out_z_q_reg[l]  <= pre_void_reg[l] ? {OUT_W{1'b0}} : finish(pre_z_q_reg[l]);
     end
     for (l = 0; l < NOFF; l = l + 1) begin
       pre_off_i_reg[l] <= prescale(wait_off_i_reg[2][l], right_a_reg);
       pre_off_q_reg[l] <= prescale(wait_off_q_reg[2][l], right_a_reg);
-      out_off_i_reg[l] <= finish(pre_off_i_reg[l]);
-      out_off_q_reg[l] <= finish(pre_off_q_reg[l]);
+      out_off_i_reg[l] <= off_void[l] ? {OUT_W{1'b0}} : finish(pre_off_i_reg[l]);
+      out_off_q_reg[l] <= off_void[l] ? {OUT_W{1'b0}} : finish(pre_off_q_reg[l]);
     end
     pre_info_reg <= wait_info_reg[2];
     out_info_reg <= pre_info_reg;

@@ -82,12 +82,17 @@ A layer l below the layer count is void when its Gram diagonal ``G_ll`` is
 0 before σ² is added, that is, when the term ``g[l][l]`` of every antenna
 is 0 after its shift to the exponent of the sum (equalizer section Gram
 accumulation). A zero effective channel is the usual case. The rule holds
-for any nm, nm = 0 included. The words above are formed for a void layer as
-for any other, and the solver runs as usual, but the equalizer sends the
-layer with a symbol of 0 and an SINR of 0 whatever the solver returns for
-it. The other layers keep the solver's result. The Gram stage passes the void flags
-of the RE with its words, and they are applied to the solver's result as it
-enters the output FIFO, without a cycle of latency.
+for any nm, nm = 0 included. EA, EZ and ns are formed by the steps above
+with the void layer taking part. The Gram stage then replaces the words of
+a void layer: its diagonal entry becomes 2^23 - 1, and its off-diagonal
+entries (in its row and in its column) and its ``z`` become 0. The solver
+therefore solves the other layers as if the void layer were absent, and the
+void layer's pivot has ``kd = 23``, so it never lowers ``kmin`` below that of
+the other layers. The equalizer sends a void layer with a symbol of 0 and an
+SINR of 0 whatever the solver returns for it, and the other layers keep the
+solver's result. The Gram stage passes the void flags of the RE with its
+words, and they are applied to the solver's result as it enters the output
+FIFO, without a cycle of latency.
 
 The diagonal entries must be at least 0, and the diagonal of A is real.
 Inside the solver every entry of a layer at or above the layer count is

@@ -40,6 +40,9 @@ module mqr_equalizer_checker #(
     input logic gram_valid,
     input logic [`MQR_LAYER_W-1:0] gram_layers,
     input logic [MAX_LAYERS-1:0] gram_void,
+    input logic [MAX_LAYERS*`MQR_GRAM_W-1:0] gram_a_diag,
+    input logic [MAX_LAYERS*(MAX_LAYERS-1)*`MQR_GRAM_W-1:0] gram_a_off,
+    input logic [MAX_LAYERS*2*`MQR_GRAM_W-1:0] gram_z,
     input logic solve_valid,
     input logic [MAX_LAYERS-1:0] solve_void,
     input logic [MAX_LAYERS*2*`MQR_EQ_W-1:0] kept_sym,
@@ -208,6 +211,21 @@ module mqr_equalizer_checker #(
   void_rule :
   assert property (disable iff (!rst_n || flush) gram_valid |-> gram_void == expected_void);
 
+  // the solver words of a void layer: the largest diagonal, no coupling, no z
+  localparam int GW = `MQR_GRAM_W;
+
+  for (genvar v = 0; v < MAX_LAYERS; v++) begin : g_void_words
+    void_words :
+    assert property (disable iff (!rst_n || flush) gram_valid && gram_void[v] |->
+        (gram_a_diag[v*GW+:GW] == {1'b0, {(GW - 1) {1'b1}}}) && (gram_z[v*2*GW+:2*GW] == '0));
+    for (genvar c = 0; c < v; c++) begin : g_void_off
+      localparam int INDEX = v * (v - 1) / 2 + c;
+      void_coupling :
+      assert property (disable iff (!rst_n || flush) gram_valid && (gram_void[v] || gram_void[c]) |->
+          gram_a_off[INDEX*2*GW+:2*GW] == '0);
+    end
+  end
+
   // a void layer leaves with zero symbol and sinr
   for (genvar v = 0; v < MAX_LAYERS; v++) begin : g_void_zero
     void_zero :
@@ -263,6 +281,9 @@ bind mqr_equalizer mqr_equalizer_checker #(
     .gram_valid     (gram_valid),
     .gram_layers    (gram_layers),
     .gram_void      (gram_void),
+    .gram_a_diag    (gram_a_diag),
+    .gram_a_off     (gram_a_off),
+    .gram_z         (gram_z),
     .solve_valid    (solve_valid),
     .solve_void     (solve_void),
     .kept_sym       (kept_sym),
