@@ -51,6 +51,9 @@ stall_backlog           small 98  1230000
 gating_ext_4port        small 98  2400000
 large_throughput_short  large 96  1300000
 mmse_flat_points        small 78  3200000
+power_schemes           small 85  2000000
+power_layers            small 86  2400000
+zero_channel            small 87  3600000
 mmse_port_change        small 79  3200000
 mmse_rank_one           small 80  2400000
 mmse_cl2                small 81  2400000

@@ -12,6 +12,7 @@ package mqr_tb_pkg;
                                               input int rb2, input int rb3);
   import "DPI-C" function void mqr_tx_dpi_control(input chandle tx, input int sparse);
   import "DPI-C" function void mqr_tx_dpi_level(input chandle tx, input real level_db);
+  import "DPI-C" function void mqr_tx_dpi_pdsch_symbols(input chandle tx, input int symbols);
   import "DPI-C" function string mqr_tx_dpi_error(input chandle tx);
   import "DPI-C" function int mqr_tx_dpi_step(input chandle tx, output int lane0, output int lane1,
                                               output int lane2, output int lane3);
@@ -119,6 +120,7 @@ package mqr_tb_pkg;
     bit check_signs;
     bit sparse_control; // CRS and PCFICH alone in the control region
     real level_db;      // transmit level above the channel's
+    int nsym;           // downlink symbols, 0 for the whole subframe
   } plan_t;
 
   function automatic int ports_code(int ports);

@@ -393,6 +393,7 @@ module tb;
       plan_t p = plan[c][s];
       mqr_tx_dpi_control(tx[c], p.sparse_control);
       mqr_tx_dpi_level(tx[c], p.level_db);
+      mqr_tx_dpi_pdsch_symbols(tx[c], p.nsym);
       if (mqr_tx_dpi_push(tx[c], p.ports, p.cfi, p.scheme, p.layers, p.mod0, p.mod1, p.pmi, p.pa, p.pb, p.rb[31:0],
                           p.rb[63:32], p.rb[95:64], {28'd0, p.rb[99:96]}) != s)
         fail($sformatf("transmitter refused subframe %0d: %s", s, mqr_tx_dpi_error(tx[c])));
@@ -436,7 +437,8 @@ module tb;
     plan_t p = plan[c][seq];
     int base = carrier_base(c);
     int sf = (first_sf[c] + seq) % 10;
-    int cfg0 = sf | ((cp_ext ? 12 : 14) << 4) | (5 << 8) | (ports_code(p.ports) << 11) | (p.cfi << 13) | (p.scheme << 16) |
+    int nsym = p.nsym > 0 ? p.nsym : (cp_ext ? 12 : 14);
+    int cfg0 = sf | (nsym << 4) | (5 << 8) | (ports_code(p.ports) << 11) | (p.cfi << 13) | (p.scheme << 16) |
         ((p.layers - 1) << 18) | (p.mod0 << 20) | (p.mod1 << 22) | (p.pmi << 24) | (p.pa << 28);
     reg_write(base + REG_DESC_CFG0, cfg0);
     reg_write(base + REG_DESC_CFG1, p.pb);
@@ -1322,6 +1324,7 @@ module tb;
 `include "tests_stall.svh"
 `include "tests_short.svh"
 `include "tests_control.svh"
+`include "tests_power.svh"
 
   initial begin
     direct_read = 0;
@@ -1441,6 +1444,9 @@ module tb;
           "large_mmse_cl2", "large_mmse_cl4", "large_mmse_ol", "large_mmse_multipath", "large_mmse_port_change",
           "large_mmse_rank_one", "large_mmse_flat_points", "large_mmse_latency":
       fork run_mmse(test_name); start_streams(); join
+      "power_schemes", "power_layers", "zero_channel", "large_power_schemes", "large_power_layers",
+          "large_zero_channel":
+      fork run_power(test_name); start_streams(); join
       "large_doppler_flat", "large_doppler_multipath": begin
         if (NC != 2) fail($sformatf("%s runs on the large build only", test_name));
         else if (test_name == "large_doppler_flat") fork test_doppler(CHANNEL_FLAT_FADING); start_streams(); join

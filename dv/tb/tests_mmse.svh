@@ -286,6 +286,7 @@
   bit sm_check_points = 0;
   int sm_points_checked[int];
   real sm_points_worst[int];
+  int sm_points_over[int];
   real sm_point_worst = 0.0;
 
   function automatic real sm_norm(int modulation);
@@ -338,9 +339,11 @@
               if (want_q - got_q > error) error = want_q - got_q;
               if (error > sm_points_worst[key]) sm_points_worst[key] = error;
               if (error > sm_point_worst) sm_point_worst = error;
-              if (error > 1.0)
+              if (error > 1.0) begin
                 fail($sformatf("%s: symbol %0d subcarrier %0d layer %0d: got (%.0f, %.0f), expected (%.2f, %.2f)",
                                sm_label(c, seq), sym, sc, l, got_i, got_q, want_i, want_q));
+                if (sm_points_over.exists(key)) sm_points_over[key]++;
+              end
             end
           end
           sm_points_checked[key] = index + 1;
