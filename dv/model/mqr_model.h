@@ -200,11 +200,13 @@ typedef struct {
     int sigma_mant, sigma_exp;
 } mqr_mmse_in_t;
 
-/* gram stage of one RE: heff, exact sums with the noise on the diagonal, their exponents */
+/* gram stage of one RE: heff, exact sums with the noise on the diagonal, their exponents EG
+   and EX, and a bit per layer whose diagonal was 0 before the noise */
 typedef struct {
     int32_t heff_re[MQR_MODEL_ANTENNAS][4], heff_im[MQR_MODEL_ANTENNAS][4];
     int64_t g_diag[4], g_off_re[6], g_off_im[6], z_re[4], z_im[4];
     int ge, xe;
+    int void_layers;
 } mqr_mmse_gram_t;
 
 int mqr_model_mmse_off_index(int i, int j);
@@ -214,6 +216,7 @@ void mqr_model_mmse_precoder(int scheme, int ports, int layers, int pmi, int ind
 void mqr_model_mmse_normalize(int layers, const int64_t *g_diag, const int64_t *g_off_re,
                               const int64_t *g_off_im, int ge, const int64_t *z_re,
                               const int64_t *z_im, int xe, uint32_t noise, mqr_mmse_in_t *out);
+void mqr_model_mmse_void_words(int void_layers, mqr_mmse_in_t *in);
 void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im, uint32_t *sinr);
 void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers,
                          const int32_t *p_re, const int32_t *p_im, mqr_mmse_gram_t *out);

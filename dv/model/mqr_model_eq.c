@@ -230,5 +230,12 @@ void mqr_model_eq_spatial(const mqr_eq_beat_t *beat, int num_antennas, int schem
     mqr_model_mmse_gram(beat, num_antennas, layers, p_re, p_im, &gram);
     mqr_model_mmse_normalize(layers, gram.g_diag, gram.g_off_re, gram.g_off_im, gram.ge, gram.z_re,
                              gram.z_im, gram.xe, beat->noise, &in);
+    mqr_model_mmse_void_words(gram.void_layers, &in);
     mqr_model_mmse_solve(&in, x_re, x_im, sinr);
+    for (l = 0; l < layers; l++)
+        if (gram.void_layers >> l & 1) {
+            x_re[l] = 0;
+            x_im[l] = 0;
+            sinr[l] = 0;
+        }
 }

@@ -557,6 +557,32 @@ void mqr_model_mmse_normalize(int layers, const int64_t *g_diag, const int64_t *
     out->sigma_exp = ne - out->a_exp < -128 ? -128 : ne - out->a_exp > 127 ? 127 : ne - out->a_exp;
 }
 
+/*
+ * solver words of the void layers, after the exponents are formed: a unit pivot at the top of
+ * the diagonal's range and nothing that couples the layer to the others
+ */
+void mqr_model_mmse_void_words(int void_layers, mqr_mmse_in_t *in)
+{
+    int l, m;
+
+    for (l = 0; l < in->layers; l++) {
+        if (!(void_layers >> l & 1))
+            continue;
+        in->a_diag[l] = (1 << 23) - 1;
+        in->z_re[l] = 0;
+        in->z_im[l] = 0;
+        for (m = 0; m < in->layers; m++) {
+            int o;
+
+            if (m == l)
+                continue;
+            o = m < l ? mqr_model_mmse_off_index(l, m) : mqr_model_mmse_off_index(m, l);
+            in->a_off_re[o] = 0;
+            in->a_off_im[o] = 0;
+        }
+    }
+}
+
 /* codebook index of the descriptor's PMI: two layers on two ports skip index 0, as in TS 36.213 */
 int mqr_model_mmse_codebook_index(int scheme, int ports, int layers, int pmi)
 {
@@ -565,19 +591,22 @@ int mqr_model_mmse_codebook_index(int scheme, int ports, int layers, int pmi)
     return pmi;
 }
 
-/* precoder of the RE as held by the equalizer, 15 fraction bits, p[port * 4 + layer] */
+/*
+ * precoder of the RE as held by the equalizer, p[port * 4 + layer] with 15 fraction bits:
+ * P/2 with P = sqrt(ports) W(i) D(i) U, so every port carries unit power
+ */
 void mqr_model_mmse_precoder(int scheme, int ports, int layers, int pmi, int index, int32_t *p_re,
                              int32_t *p_im)
 {
-    double w_re[16], w_im[16];
+    double w_re[16], w_im[16], half = sqrt((double)ports) / 2.0;
     int e;
 
     mqr_model_mmse_ref_precoder(scheme, ports, layers,
                                 mqr_model_mmse_codebook_index(scheme, ports, layers, pmi), index, w_re,
                                 w_im);
     for (e = 0; e < 16; e++) {
-        p_re[e] = (int32_t)floor(w_re[e] * 32768.0 + 0.5);
-        p_im[e] = (int32_t)floor(w_im[e] * 32768.0 + 0.5);
+        p_re[e] = (int32_t)floor(w_re[e] * half * 32768.0 + 0.5);
+        p_im[e] = (int32_t)floor(w_im[e] * half * 32768.0 + 0.5);
     }
 }
 
@@ -589,23 +618,25 @@ static int64_t hold44(int64_t v)
     return w >= span / 2 ? w - span : w;
 }
 
-/* effective channel, gram matrix with the noise on its diagonal, and matched filter */
+/*
+ * effective channel, gram matrix with the noise on its diagonal, and matched filter, with
+ * the exponents EG and EX of the sums; heff carries the exponent eh + 1 of the table's P/2
+ */
 void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers,
                          const int32_t *p_re, const int32_t *p_im, mqr_mmse_gram_t *out)
 {
     int64_t h_re[MQR_MODEL_ANTENNAS][4], h_im[MQR_MODEL_ANTENNAS][4];
     int nm = (int)(beat->noise & 0x3ff), ne = (int)((beat->noise >> 10) & 0x3f);
+    int ge = -1000, xe = -1000;
     int a, l, m, p, q;
 
     if (ne >= 32)
         ne -= 64;
-    out->ge = -1000;
-    out->xe = -1000;
     for (a = 0; a < num_antennas; a++) {
-        if (2 * beat->h_exp[a] > out->ge)
-            out->ge = 2 * beat->h_exp[a];
-        if (beat->h_exp[a] + beat->y_exp[a] > out->xe)
-            out->xe = beat->h_exp[a] + beat->y_exp[a];
+        if (2 * beat->h_exp[a] > ge)
+            ge = 2 * beat->h_exp[a];
+        if (beat->h_exp[a] + beat->y_exp[a] > xe)
+            xe = beat->h_exp[a] + beat->y_exp[a];
         for (l = 0; l < 4; l++) {
             int64_t vi = 0, vq = 0;
 
@@ -629,7 +660,7 @@ void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers
             out->g_off_re[mqr_model_mmse_off_index(l, m)] = out->g_off_im[mqr_model_mmse_off_index(l, m)] = 0;
     }
     for (a = 0; a < num_antennas; a++) {
-        int sg = out->ge - 2 * beat->h_exp[a], sx = out->xe - beat->h_exp[a] - beat->y_exp[a];
+        int sg = ge - 2 * beat->h_exp[a], sx = xe - beat->h_exp[a] - beat->y_exp[a];
         int64_t yi = beat->y_re[a], yq = beat->y_im[a];
 
         for (l = 0; l < layers; l++) {
@@ -647,6 +678,15 @@ void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers
             }
         }
     }
+
+    out->ge = ge + 2;
+    out->xe = xe + 1;
+
+    /* a layer without channel is void, whatever the noise */
+    out->void_layers = 0;
+    for (l = 0; l < layers; l++)
+        if (out->g_diag[l] == 0)
+            out->void_layers |= 1 << l;
 
     /* noise variance in the lsb of g */
     q = ne - out->ge;

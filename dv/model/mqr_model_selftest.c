@@ -827,15 +827,45 @@ static int check_mmse_precoders(void)
     mqr_model_mmse_ref_precoder(MQR_SCHEME_OLSM, 2, 2, 0, 7, w_re, w_im);
     failures += !(near_entry(w_re, w_im, 0, 0, 0.5, 0) && near_entry(w_re, w_im, 0, 1, 0.5, 0) &&
                   near_entry(w_re, w_im, 1, 0, -0.5, 0) && near_entry(w_re, w_im, 1, 1, 0.5, 0));
-    /* the model's q15 precoder of two-layer pmi 0 on two ports is codebook index 1 */
+    /* the model's q15 table holds P/2 with P = sqrt(ports) W: two-layer pmi 0 on two ports is codebook
+       index 1, [1 1; 1 -1] / (2 sqrt(2)), one layer on two ports is [1 1] / 2, W_0 column 1 on four is 1/2 */
     {
         int32_t p_re[16], p_im[16];
 
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 2, 0, 0, p_re, p_im);
-        failures += !(p_re[0] == 16384 && p_re[1] == 16384 && p_re[4] == 16384 && p_re[5] == -16384);
+        failures += !(p_re[0] == 11585 && p_re[1] == 11585 && p_re[4] == 11585 && p_re[5] == -11585);
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 2, 1, 0, p_re, p_im);
-        failures += !(p_re[0] == 16384 && p_re[1] == 16384 && p_im[4] == 16384 && p_im[5] == -16384);
+        failures += !(p_re[0] == 11585 && p_re[1] == 11585 && p_im[4] == 11585 && p_im[5] == -11585);
+        mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 1, 0, 0, p_re, p_im);
+        failures += !(p_re[0] == 16384 && p_re[4] == 16384 && p_im[0] == 0 && p_im[4] == 0);
+        mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 4, 1, 0, 0, p_re, p_im);
+        for (p = 0; p < 4; p++)
+            failures += p_re[p * 4] != 16384 || p_im[p * 4] != 0;
     }
+
+    /* every port of every table entry sends unit power: the row power of 2 P/2 is 1 */
+    bad = 0;
+    for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+        int scheme = cases[c][0], ports = cases[c][1], layers = cases[c][2];
+        int pmis = scheme == MQR_SCHEME_OLSM ? 1 : ports == 4 ? 16 : layers == 1 ? 4 : 2;
+        int32_t p_re[16], p_im[16];
+
+        for (pmi = 0; pmi < pmis; pmi++)
+            for (index = 0; index < 24; index++) {
+                mqr_model_mmse_precoder(scheme, ports, layers, pmi, index, p_re, p_im);
+                for (p = 0; p < 4; p++) {
+                    double power = 0.0;
+
+                    for (i = 0; i < 4; i++)
+                        power += ldexp((double)p_re[p * 4 + i] * p_re[p * 4 + i] +
+                                           (double)p_im[p * 4 + i] * p_im[p * 4 + i], -28);
+                    if (fabs(power - (p < ports ? 1.0 : 0.0)) > 1e-4)
+                        bad++;
+                }
+            }
+    }
+    printf("mmse: q15 precoders, %d ports off unit power\n", bad);
+    failures += bad != 0;
     printf("mmse: reference precoders, %d failures\n", failures);
     return failures;
 }
@@ -1231,6 +1261,9 @@ static void legal_spatial(int receivers, int *scheme, int *ports, int *layers, i
     *pmi = *scheme == MQR_SCHEME_OLSM ? 0 : *ports == 4 ? (int)(rng() % 16) : *layers == 1 ? (int)(rng() % 4) : (int)(rng() % 2);
 }
 
+/* trials whose received words would not fit in 18 bits */
+static long chain_skipped;
+
 /*
  * whole spatial path of one beat against the reference: the channel is scale times
  * the first ports columns of a unitary matrix, so heff is well conditioned when
@@ -1268,6 +1301,11 @@ static int chain_trial(int receivers, int noisy, int any_ports, double *worst_qu
     }
     mqr_model_mmse_ref_precoder(scheme, ports, layers, mqr_model_mmse_codebook_index(scheme, ports, layers, pmi),
                                 index, w_re, w_im);
+    /* each port sends its data at the power of its CRS */
+    for (p = 0; p < 16; p++) {
+        w_re[p] *= sqrt((double)ports);
+        w_im[p] *= sqrt((double)ports);
+    }
     for (l = 0; l < layers; l++) {
         sent_re[l] = qam_level();
         sent_im[l] = qam_level();
@@ -1294,8 +1332,10 @@ static int chain_trial(int receivers, int noisy, int any_ports, double *worst_qu
         beat.y_im[a] = a < receivers ? (int32_t)lround(ldexp(ei, -ey)) : 0;
         y_re[a] = ldexp(beat.y_re[a], ey);
         y_im[a] = ldexp(beat.y_im[a], ey);
-        if (beat.y_re[a] > 131071 || beat.y_re[a] < -131072 || beat.y_im[a] > 131071 || beat.y_im[a] < -131072)
+        if (beat.y_re[a] > 131071 || beat.y_re[a] < -131072 || beat.y_im[a] > 131071 || beat.y_im[a] < -131072) {
+            chain_skipped++;
             return 0;
+        }
     }
 
     mqr_model_eq_spatial(&beat, receivers, scheme, ports == 4 ? 2 : 1, layers - 1, pmi, index, x_re, x_im, sinr);
@@ -1316,6 +1356,80 @@ static int chain_trial(int receivers, int noisy, int any_ports, double *worst_qu
             return 1;
     }
     return 0;
+}
+
+/*
+ * void layers: a zero beat leaves every layer at zero with and without noise, and a channel
+ * that is the same on every port cancels one layer of [1 1; 1 -1] and of W_0 columns 1 and 4,
+ * which leaves void while the other layer keeps its point
+ */
+static int check_mmse_void(void)
+{
+    static const int cases[][4] = {{MQR_SCHEME_CLSM, 2, 1, 0}, {MQR_SCHEME_CLSM, 2, 2, 1}, {MQR_SCHEME_OLSM, 2, 2, 0},
+                                   {MQR_SCHEME_CLSM, 4, 1, 3}, {MQR_SCHEME_CLSM, 4, 4, 0}, {MQR_SCHEME_OLSM, 4, 4, 0}};
+    int failures = 0, kept = 0;
+    unsigned c;
+    int a, p, l, noisy, index;
+
+    for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++)
+        for (noisy = 0; noisy < 2; noisy++) {
+            mqr_eq_beat_t beat;
+            int32_t x_re[4], x_im[4];
+            uint32_t sinr[4];
+
+            memset(&beat, 0, sizeof(beat));
+            for (a = 0; a < 4; a++) {
+                beat.h_exp[a] = -16;
+                beat.y_exp[a] = -14;
+            }
+            beat.noise = noisy ? (uint32_t)(700 | (-20 & 0x3f) << 10) : 0;
+            mqr_model_eq_spatial(&beat, 4, cases[c][0], cases[c][1] == 4 ? 2 : 1, cases[c][2] - 1, cases[c][3], 5,
+                                 x_re, x_im, sinr);
+            for (l = 0; l < 4; l++)
+                failures += x_re[l] != 0 || x_im[l] != 0 || sinr[l] != 0;
+        }
+
+    /* pmi 0 of two layers on two ports and on four, and large-delay cdd on two ports at an even and an odd
+       index: layer 1 cancels, except on the odd index, where layer 0 does */
+    for (c = 0; c < 4; c++)
+        for (noisy = 0; noisy < 2; noisy++) {
+            int ports = c == 1 ? 4 : 2, scheme = c >= 2 ? MQR_SCHEME_OLSM : MQR_SCHEME_CLSM;
+            int gone = c == 3 ? 0 : 1;
+            mqr_eq_beat_t beat;
+            int32_t x_re[4], x_im[4];
+            uint32_t sinr[4];
+            double sent_re = 11.0 / sqrt(170.0), sent_im = -5.0 / sqrt(170.0);
+            double gain = ports == 4 ? 2.0 * sqrt(2.0) : sqrt(2.0);
+
+            index = c == 3 ? 7 : 6;
+            memset(&beat, 0, sizeof(beat));
+            beat.noise = noisy ? (uint32_t)(700 | (-20 & 0x3f) << 10) : 0;
+            for (a = 0; a < 2; a++) {
+                int32_t hr = a ? -30000 : 41000, hi = a ? 25000 : 7000;
+                double yr, yi;
+
+                beat.h_exp[a] = -16;
+                beat.y_exp[a] = -15;
+                for (p = 0; p < ports; p++) {
+                    beat.h_re[a][p] = hr;
+                    beat.h_im[a][p] = hi;
+                }
+                /* the kept column of P adds up to sqrt(2) on two ports and 2 sqrt(2) on four */
+                yr = gain * (hr * sent_re - hi * sent_im) / 2.0;
+                yi = gain * (hr * sent_im + hi * sent_re) / 2.0;
+                beat.y_re[a] = (int32_t)lround(yr);
+                beat.y_im[a] = (int32_t)lround(yi);
+            }
+            mqr_model_eq_spatial(&beat, 2, scheme, ports == 4 ? 2 : 1, 1, 0, index, x_re, x_im, sinr);
+            failures += x_re[gone] != 0 || x_im[gone] != 0 || sinr[gone] != 0;
+            failures += sinr[1 - gone] == 0 || (!noisy && sinr[1 - gone] != 65535);
+            if (!noisy) {
+                kept++;
+                failures += fabs(x_re[1 - gone] - 512.0 * sent_re) > 1.0 || fabs(x_im[1 - gone] - 512.0 * sent_im) > 1.0;
+            }
+        }
+    printf("mmse: void layers, %d kept layers checked against the sent point, %d failures\n", kept, failures);
+    return failures;
 }
 
 /* precoding, gram and solver of a beat, noiseless within one lsb of the sent points */
@@ -1345,6 +1459,9 @@ static int check_mmse_chain(void)
     printf("mmse: beat chain with noise, any ports on two receivers (not judged), worst %.3f LSB from the "
            "exact quotient, sinr worst relative error %.4f\n",
            wide_quotient, wide_sinr);
+    printf("mmse: beat chain, %ld of 60000 trials left out with a received word over 18 bits\n", chain_skipped);
+    failures += chain_skipped > 6000;
+    failures += check_mmse_void();
     printf("mmse: beat chain, %d failures\n", failures);
     return failures;
 }
