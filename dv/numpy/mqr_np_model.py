@@ -272,7 +272,7 @@ def codebook_2(index, layers):
 
 
 def precoder(ports, scheme, layers, pmi, index):
-    """Precoding matrix W(i) D(i) U of RE index i, [port, layer]."""
+    """Precoding matrix W(i) D(i) U of RE index i, [port, layer], as 3GPP TS 36.211 scales it."""
     if scheme == SCHEME_CLSM:
         if ports == 2:
             return codebook_2(pmi if layers == 1 else pmi + 1, layers)
@@ -288,20 +288,29 @@ def mmse_equalize(h, y, noise, ports, scheme, layers, pmi):
     """MMSE with bias removal: symbols [RE, layer] and SINR [RE, layer].
 
     h is [RE, antenna, port], y is [RE, antenna] and noise [RE]. The RE index
-    of the open-loop precoder counts the given REs from 0.
+    of the open-loop precoder counts the given REs from 0. Every port sends
+    its data at the power of its CRS, so the precoder is scaled by the square
+    root of the port count. A layer without channel is void, with symbol and
+    SINR 0.
     """
     count = y.shape[0]
     period = 4 * layers if scheme == SCHEME_OLSM else 1
-    table = [precoder(ports, scheme, layers, pmi, i) for i in range(period)]
+    table = [np.sqrt(ports) * precoder(ports, scheme, layers, pmi, i) for i in range(period)]
     p = np.stack([table[i % period] for i in range(count)])
     heff = np.einsum("rap,rpl->ral", h[:, :, :ports], p)
-    a = np.einsum("ral,ram->rlm", heff.conj(), heff) + noise[:, None, None] * np.eye(layers)
+    gram = np.einsum("ral,ram->rlm", heff.conj(), heff)
+    void = np.real(np.diagonal(gram, axis1=1, axis2=2)) == 0.0
+    # a void layer is held apart by a unit diagonal, which its zero row and column leave exact for the others
+    a = gram + noise[:, None, None] * np.eye(layers) + void[:, :, None] * np.eye(layers)
     inverse = np.linalg.inv(a)
     z = np.einsum("ral,ra->rl", heff.conj(), y)
     estimate = np.einsum("rlm,rm->rl", inverse, z)
     q = noise[:, None] * np.real(np.diagonal(inverse, axis1=1, axis2=2))
     beta = 1.0 - q
-    return estimate / beta, beta / q
+    with np.errstate(divide="ignore", invalid="ignore"):
+        x = np.where(void, 0.0, estimate / np.where(void, 1.0, beta))
+        sinr = np.where(void, 0.0, beta / np.where(void, 1.0, q))
+    return x, sinr
 
 
 def modulation_point(bits, nbits):

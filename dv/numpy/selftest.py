@@ -115,7 +115,8 @@ for layers in (1, 2, 4):
     scheme = 2 if layers == 1 else 3
     x, sinr = model.mmse_equalize(h, y, noise, 4, scheme, layers, 0)
     for i in range(count):
-        heff = h[i] @ model.precoder(4, scheme, layers, 0, i)
+        # every port at the power of its CRS: twice the precoder of four ports
+        heff = h[i] @ (2.0 * model.precoder(4, scheme, layers, 0, i))
         inverse = np.linalg.inv(heff.conj().T @ heff + 0.2 * np.eye(layers))
         estimate = inverse @ heff.conj().T @ y[i]
         q = 0.2 * np.real(np.diag(inverse))
@@ -123,6 +124,30 @@ for layers in (1, 2, 4):
               f"MMSE RE {i} with {layers} layers")
         if layers == 1:
             check(abs(sinr[i, 0] - np.sum(np.abs(heff) ** 2) / 0.2) < 1e-9, f"one-layer SINR RE {i}")
+
+# each port of sqrt(ports) times the precoder carries unit power
+for ports, scheme, layers, pmi in ((2, 2, 1, 3), (2, 2, 2, 1), (2, 3, 2, 0), (4, 2, 1, 9), (4, 2, 3, 6), (4, 3, 4, 0)):
+    p = np.sqrt(ports) * model.precoder(ports, scheme, layers, pmi, 5)
+    check(close(np.sum(np.abs(p) ** 2, axis=1), np.ones(ports), 1e-12),
+          f"unit port power, ports {ports} scheme {scheme} layers {layers}")
+
+# a layer without channel is void: symbol and SINR 0, the other layer exact, with and without noise
+for noise_value in (0.0, 0.3):
+    count = 6
+    h = np.zeros((count, 2, 4), dtype=complex)
+    h[:, :, 0] = h[:, :, 1] = rng.normal(size=(count, 2)) + 1j * rng.normal(size=(count, 2))
+    sent = model.modulation_point(0b10110100, 8)
+    heff = h[:, :, 0] * np.sqrt(2.0) * (model.precoder(2, 2, 2, 0, 0)[0, 0] + model.precoder(2, 2, 2, 0, 0)[1, 0])
+    y = heff * sent
+    x, sinr = model.mmse_equalize(h, y, np.full(count, noise_value), 2, 2, 2, 0)
+    check(np.all(x[:, 1] == 0) and np.all(sinr[:, 1] == 0), f"void layer with noise {noise_value}")
+    if noise_value == 0.0:
+        check(close(x[:, 0], np.full(count, sent), 1e-9), "kept layer beside a void one, noiseless")
+    else:
+        check(close(sinr[:, 0], np.sum(np.abs(heff) ** 2, axis=1) / noise_value, 1e-9),
+              "kept layer SINR beside a void one")
+x, sinr = model.mmse_equalize(np.zeros((4, 4, 4), dtype=complex), np.zeros((4, 4), dtype=complex), np.zeros(4), 4, 3, 4, 0)
+check(np.all(x == 0) and np.all(sinr == 0), "zero channel, four void layers")
 
 # modulation: spot points of 3GPP TS 36.211, section 7.1, and unit power
 check(close(model.modulation_point(0b1000, 4), (1 + 3j) / np.sqrt(10)), "16QAM 0001")
