@@ -274,6 +274,8 @@ module tb_eq;
   int hit_long_stall = 0;
   int hit_ready_low = 0;
   int hit_zero_channel[4];
+  int hit_void_zero_noise;
+  int hit_void_beside_kept;
   int hit_noise_zero = 0;
   int hit_exp_low = 0;
   int hit_exp_high = 0;
@@ -498,6 +500,14 @@ module tb_eq;
           e.sinr[l] = sinr[l];
         end
         expected.push_back(e);
+        // a void layer without noise, where the solver alone would give the largest sinr
+        if (ports >= 2 && (words[48] & 'h3ff) == 0) begin
+          int void_count;
+          void_count = 0;
+          for (int l = 0; l < layers; l++) if (sinr[l] == 0 && x_re[l] == 0 && x_im[l] == 0) void_count++;
+          if (void_count > 0) hit_void_zero_noise++;
+          if (void_count > 0 && void_count < layers) hit_void_beside_kept++;
+        end
         if (ports < 2) hit_zero_spatial++;
         else if (int'(`MQR_CTX_SCHEME(field)) == `MQR_SCHEME_CLSM)
           hit_cl[ports>2][layers-1][int'(`MQR_CTX_PMI(field))]++;
@@ -1236,10 +1246,15 @@ module tb_eq;
           case (kind)
             0: begin
               b.h = '0;
+              if (round % 2) b.noise[9:0] = '0;
               hit_zero_channel[ctx_mode(ctx)]++;
             end
             1: begin
+              // the same channel on every port in later rounds, which cancels layers of some precoders
               b.noise[9:0] = '0;
+              if (round >= 4)
+                for (int a = 0; a < NA; a++)
+                  for (int p = 1; p < PORTS; p++) b.h[(a*PORTS+p)*RE_W+:RE_W] = b.h[(a*PORTS)*RE_W+:RE_W];
               hit_noise_zero++;
             end
             2: begin
@@ -1368,6 +1383,8 @@ module tb_eq;
     $display("  zero channel mrc %0d sfbc %0d fstd %0d spatial %0d; zero noise %0d; exponents at the ends %0d; saturating words %0d; sinr ceiling %0d",
              hit_zero_channel[0], hit_zero_channel[1], hit_zero_channel[2], hit_zero_channel[3],
              hit_noise_zero, hit_exp_low, hit_saturated_in, hit_sinr_ceiling);
+    $display("  spatial REs without noise and with a void layer %0d, with a void layer beside a kept one %0d",
+             hit_void_zero_noise, hit_void_beside_kept);
     $display("  singular REs by layer count %0d %0d %0d %0d, near-singular %0d %0d %0d %0d", hit_singular[0],
              hit_singular[1], hit_singular[2], hit_singular[3], hit_near_singular[0], hit_near_singular[1],
              hit_near_singular[2], hit_near_singular[3]);
@@ -1411,6 +1428,7 @@ module tb_eq;
     require(hit_long_stall > 0, "long stall");
     require(hit_noise_zero > 0 && hit_exp_low > 0 && hit_saturated_in > 0, "zero noise, exponents at the ends, saturating words");
     require(hit_sinr_ceiling > 0, "sinr at its ceiling");
+    require(hit_void_zero_noise > 0 && hit_void_beside_kept > 0, "void layers without noise, alone and beside a kept one");
     for (int l = 0; l < ((ML > 2) ? 4 : 2); l++)
       require(hit_singular[l] > 0 && hit_near_singular[l] > 0, $sformatf("singular channel with %0d layers", l + 1));
     require(checked_latency[0] > 0 && checked_latency[1] > 0 && (ML <= 2 || checked_latency[2] > 0), "exact latency");

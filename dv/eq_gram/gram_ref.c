@@ -171,10 +171,10 @@ static int64_t reduce(int64_t x, int s)
 /*
  * One random case. cfg: ports4, open_loop, layers - 1, pmi, k, d.
  * h: [antenna][port][I, Q], y: [antenna][I, Q].
- * expect: diag[4], off I[6], off Q[6], z I[4], z Q[4], EA, EZ, nm, ns.
+ * expect: diag[4], off I[6], off Q[6], z I[4], z Q[4], EA, EZ, nm, ns, void flags.
  */
 void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int y[8], int eh[4], int ey[4],
-                   int *noise, int expect[28])
+                   int *noise, int expect[29])
 {
     rng_state = 0x9e3779b97f4a7c15ULL ^ (uint64_t)(seed + 1) * 0x2545f4914f6cdd1dULL;
     rng();
@@ -206,8 +206,11 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
         for (int p = 0; p < NP; p++) {
             for (int c = 0; c < 2; c++) {
                 int v;
-                if (a >= na || p >= nports) {
+                if (a >= na || p >= nports || style == 4) {
                     v = 0;
+                } else if (style == 5 && p > 0) {
+                    /* the same on every port, which cancels a layer of some precoders */
+                    v = h[(a * NP + 0) * 2 + c];
                 } else if (style == 0) {
                     v = rng_range(0, 1) ? 131071 : -131072;
                 } else if (style == 1 && a > 0) {
@@ -231,13 +234,15 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
     int ne = rng_range(-32, 31);
     *noise = ((ne & 63) << 10) | nm;
 
+    /* the table holds P/2 with P = sqrt(ports) W(i) D(i) U */
     cplx p[NP][NL];
     int64_t pi[NP][NL], pq[NP][NL];
+    double half = sqrt((double)nports) / 2.0;
     precoder(ports4, open_loop, layers, pmi, k, d, p);
     for (int r = 0; r < NP; r++) {
         for (int l = 0; l < NL; l++) {
-            pi[r][l] = round_q15(creal(p[r][l]));
-            pq[r][l] = round_q15(cimag(p[r][l]));
+            pi[r][l] = round_q15(creal(p[r][l]) * half);
+            pq[r][l] = round_q15(cimag(p[r][l]) * half);
         }
     }
 
@@ -280,8 +285,19 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
         }
     }
 
+    /* heff carries the exponent eh + 1, so the sums have EG = GE + 2 and EX = XE + 1 */
+    int eg = ge + 2, ex = xe + 1;
+
+    /* a layer without channel is void */
+    int void_layers = 0;
+    for (int l = 0; l < layers; l++) {
+        if (gi[l][l] == 0) {
+            void_layers |= 1 << l;
+        }
+    }
+
     /* noise on the diagonal */
-    int q = ne - ge;
+    int q = ne - eg;
     int64_t s;
     if (q >= 0) {
         s = (q > 42) ? (nm ? ((int64_t)1 << 42) - 1 : 0) : (int64_t)nm << q;
@@ -317,7 +333,7 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
     }
     int sa = leading_one((uint64_t)max_diag) - 22;
     int sz = leading_one(or_z) - 20;
-    int ea = ge + sa, ez = xe + sz;
+    int ea = eg + sa, ez = ex + sz;
     static const int off_row[6] = {1, 2, 2, 3, 3, 3};
     static const int off_col[6] = {0, 0, 1, 0, 1, 2};
     for (int l = 0; l < NL; l++) {
@@ -329,9 +345,25 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
         expect[4 + e] = (int)reduce(gi[off_row[e]][off_col[e]], sa);
         expect[10 + e] = (int)reduce(gq[off_row[e]][off_col[e]], sa);
     }
+    /* a void layer leaves with a full-scale pivot and no coupling, once the exponents are set */
+    for (int l = 0; l < layers; l++) {
+        if (!(void_layers >> l & 1)) {
+            continue;
+        }
+        expect[l] = (1 << 23) - 1;
+        expect[16 + l] = 0;
+        expect[20 + l] = 0;
+        for (int e = 0; e < 6; e++) {
+            if (off_row[e] == l || off_col[e] == l) {
+                expect[4 + e] = 0;
+                expect[10 + e] = 0;
+            }
+        }
+    }
     expect[24] = ea;
     expect[25] = ez;
     expect[26] = nm;
     int ns = ne - ea;
     expect[27] = ns > 127 ? 127 : (ns < -128 ? -128 : ns);
+    expect[28] = void_layers;
 }

@@ -24,7 +24,7 @@ module tb_eq_gram #(
     output int eh[4],
     output int ey[4],
     output int noise,
-    output int expected[28]
+    output int expected[29]
   );
 
   logic clk = 1'b0;
@@ -67,6 +67,7 @@ module tb_eq_gram #(
   wire [9:0] gram_sigma_mant;
   wire signed [`MQR_GRAM_EXP_W-1:0] gram_sigma_exp;
   wire [15:0] gram_side;
+  wire [ML-1:0] gram_void;
 
   wire [INFO_W-1:0] heff_info = heff_side[ITEM_W-1-:INFO_W];
 
@@ -99,19 +100,22 @@ module tb_eq_gram #(
       .out_z_exp        (gram_z_exp),
       .out_sigma_mant   (gram_sigma_mant),
       .out_sigma_exp    (gram_sigma_exp),
-      .out_side         (gram_side)
+      .out_side         (gram_side),
+      .out_void         (gram_void)
   );
 
   // expected words, in order
   typedef struct {
     int index;
     int layers;
-    int expected[28];
+    int expected[29];
   } case_t;
   case_t queue[$];
 
   int passed = 0;
   int failed = 0;
+  int voids_seen = 0;
+  int partial_voids_seen = 0;
   int shown = 0;
 
   function automatic int sx(input logic [GW-1:0] word);
@@ -121,7 +125,7 @@ module tb_eq_gram #(
   always @(posedge clk) begin
     if (rst_n && gram_valid) begin
       case_t c;
-      int got[28];
+      int got[29];
       bit ok;
       if (queue.size() == 0) begin
         $display("ERROR: gram result without a case");
@@ -142,7 +146,11 @@ module tb_eq_gram #(
         got[25] = int'(gram_z_exp);
         got[26] = int'(gram_sigma_mant);
         got[27] = int'(gram_sigma_exp);
-        for (int i = 0; i < 28; i++) begin
+        // void flags, none at or above the layer count
+        got[28] = int'(gram_void);
+        if (c.expected[28] != 0) voids_seen++;
+        if (c.expected[28] != 0 && c.expected[28] != (1 << (c.layers + 1)) - 1) partial_voids_seen++;
+        for (int i = 0; i < 29; i++) begin
           if (got[i] != c.expected[i]) begin
             ok = 1'b0;
           end
@@ -157,7 +165,7 @@ module tb_eq_gram #(
           if (shown < 5) begin
             shown++;
             $display("ERROR: case %0d layers %0d", c.index, c.layers + 1);
-            for (int i = 0; i < 28; i++) begin
+            for (int i = 0; i < 29; i++) begin
               if (got[i] != c.expected[i]) begin
                 $display("  word %0d: got %0d, expected %0d", i, got[i], c.expected[i]);
               end
@@ -176,7 +184,7 @@ module tb_eq_gram #(
     int eh[4];
     int ey[4];
     int noise;
-    int expected[28];
+    int expected[29];
     item_valid = 1'b0;
     item_address = '0;
     item_h = '0;
@@ -247,6 +255,11 @@ module tb_eq_gram #(
     if (queue.size() != 0) begin
       $display("ERROR: %0d cases without a result", queue.size());
       failed += queue.size();
+    end
+    $display("cases with a void layer %0d, with a void layer beside a kept one %0d", voids_seen, partial_voids_seen);
+    if (voids_seen == 0 || partial_voids_seen == 0) begin
+      $display("ERROR: void layers alone and beside a kept one not both seen");
+      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
