@@ -287,6 +287,7 @@
   int sm_points_checked[int];
   real sm_points_worst[int];
   int sm_points_over[int];
+  real sm_symbol_worst[int];
   real sm_point_worst = 0.0;
 
   function automatic real sm_norm(int modulation);
@@ -338,6 +339,8 @@
               if (got_q - want_q > error) error = got_q - want_q;
               if (want_q - got_q > error) error = want_q - got_q;
               if (error > sm_points_worst[key]) sm_points_worst[key] = error;
+              if (!sm_symbol_worst.exists(key * 16 + sym) || error > sm_symbol_worst[key * 16 + sym])
+                sm_symbol_worst[key * 16 + sym] = error;
               if (error > sm_point_worst) sm_point_worst = error;
               if (error > 1.0) begin
                 fail($sformatf("%s: symbol %0d subcarrier %0d layer %0d: got (%.0f, %.0f), expected (%.2f, %.2f)",

@@ -22,7 +22,9 @@
   endtask
 
   // open loop and more than one layer over the unitary channel, with P_A and
-  // P_B away from 0 dB in two subframes
+  // P_B away from 0 dB in two subframes. The subframe at P_A +3 dB is sent
+  // 3 dB lower, because four ports at twice their CRS EPRE would clip the
+  // 16-bit samples of the transmitter.
   task automatic test_power_layers();
     sm_entry_t list[$];
     int cell_id = $urandom_range(503);
@@ -38,6 +40,7 @@
       plan[c][2].pb = 2;
       plan[c][5].pa = 7;
       plan[c][5].pb = 3;
+      plan[c][5].level_db = -3.0;
     end
     power_points_run(CHANNEL_UNITARY, cell_id, 3);
   endtask
@@ -65,6 +68,11 @@
                  sm_points_over[key], $sformatf("worst error %.3f LSB", sm_points_worst[key]));
         if (sm_points_checked[key] != groups)
           fail($sformatf("%s: %0d REs equalized, %0d transmitted", sm_label(c, s), sm_points_checked[key], groups));
+        if (sm_points_over[key] != 0)
+          for (int sym = 0; sym < 14; sym++)
+            if (sm_symbol_worst.exists(key * 16 + sym))
+              $display("equalized points: %s: symbol %0d: worst error %.3f LSB", sm_label(c, s), sym,
+                       sm_symbol_worst[key * 16 + sym]);
       end
     $display("equalized points: worst error %.3f LSB over every layer", sm_point_worst);
   endtask
