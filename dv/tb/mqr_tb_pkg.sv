@@ -17,6 +17,7 @@ package mqr_tb_pkg;
   import "DPI-C" function int mqr_tx_dpi_step(input chandle tx, output int lane0, output int lane1,
                                               output int lane2, output int lane3);
   import "DPI-C" function int mqr_tx_dpi_samples_per_subframe(input chandle tx);
+  import "DPI-C" function int mqr_tx_dpi_clipped(input chandle tx);
   import "DPI-C" function int mqr_tx_dpi_groups(input chandle tx, input int seq);
   import "DPI-C" function int mqr_tx_dpi_symbol_groups(input chandle tx, input int seq, input int sym);
   import "DPI-C" function int mqr_tx_dpi_group(input chandle tx, input int seq, input int index, output int sym,

@@ -1235,6 +1235,9 @@ module tb;
         end
       end
       if (drv_errors(c) != 0) fail($sformatf("driver %0d reported %0d errors", c, drv_errors(c)));
+      if (tx[c] != null && mqr_tx_dpi_clipped(tx[c]) != 0)
+        $display("carrier %0d: %0d I and Q parts of the transmitted samples clipped to 16 bits", c,
+                 mqr_tx_dpi_clipped(tx[c]));
     end
     for (int m = 0; m < 4; m++) begin
       real ber = decoder.bits_checked[m] ? real'(decoder.bit_errors[m]) / decoder.bits_checked[m] : 0.0;

@@ -57,6 +57,7 @@ struct mqr_tx {
     int sparse_control;
     int pdsch_symbols;
     double level_db;
+    int64_t clipped;
 
     subframe_record *records;
     int num_records, cap_records;
@@ -813,14 +814,19 @@ static void channel_sample(mqr_tx *tx)
     tx->ch_next++;
 }
 
-static int16_t quantize(double value)
+static int16_t quantize(mqr_tx *tx, double value)
 {
     double r = floor(value + 0.5);
-    if (r > 32767.0)
-        r = 32767.0;
-    if (r < -32768.0)
-        r = -32768.0;
+    if (r > 32767.0 || r < -32768.0) {
+        tx->clipped++;
+        r = r > 0.0 ? 32767.0 : -32768.0;
+    }
     return (int16_t)r;
+}
+
+int64_t mqr_tx_clipped(const mqr_tx *tx)
+{
+    return tx->clipped;
 }
 
 int mqr_tx_step(mqr_tx *tx, uint32_t *samples)
@@ -864,8 +870,8 @@ int mqr_tx_step(mqr_tx *tx, uint32_t *samples)
         }
         tx->exact_re[r] = out_re * tx->scale;
         tx->exact_im[r] = out_im * tx->scale;
-        samples[r] = (uint32_t)(uint16_t)quantize(out_re * tx->scale) |
-                     ((uint32_t)(uint16_t)quantize(out_im * tx->scale) << 16);
+        samples[r] = (uint32_t)(uint16_t)quantize(tx, out_re * tx->scale) |
+                     ((uint32_t)(uint16_t)quantize(tx, out_im * tx->scale) << 16);
     }
     tx->out_next++;
     return 0;

@@ -87,6 +87,8 @@ int mqr_tx_step(mqr_tx *tx, uint32_t *samples);
 /* the last sample of one antenna before its rounding to 16 bits */
 void mqr_tx_exact(const mqr_tx *tx, int rx, double *re, double *im);
 int64_t mqr_tx_position(const mqr_tx *tx);
+/* I and Q parts of the samples so far that were saturated to 16 bits */
+int64_t mqr_tx_clipped(const mqr_tx *tx);
 /* the sample value of a unit-power channel output */
 double mqr_tx_scale(const mqr_tx *tx);
 /* channel of a port at a receive antenna on every subcarrier of a pushed subframe's symbol */

@@ -85,6 +85,13 @@ int mqr_tx_dpi_step(void *handle, int *lane0, int *lane1, int *lane2, int *lane3
     return status;
 }
 
+int mqr_tx_dpi_clipped(void *handle)
+{
+    int64_t clipped = mqr_tx_clipped((mqr_tx *)handle);
+
+    return clipped > 0x7fffffff ? 0x7fffffff : (int)clipped;
+}
+
 int mqr_tx_dpi_samples_per_subframe(void *handle)
 {
     return mqr_tx_samples_per_subframe((mqr_tx *)handle);

@@ -640,6 +640,39 @@ static void check_tdd_sync(int cp_ext)
 
 /* sparse control region: CRS and the 16 PCFICH REs in symbol 0, nothing else before the PDSCH, and the level
    of each subframe as set when it was pushed */
+/* the clipping count: none at the usual backoff, some with none */
+static void check_clipping(void)
+{
+    int backoff;
+
+    for (backoff = 0; backoff <= 12; backoff += 12) {
+        mqr_tx *tx = mqr_tx_new(43u, 5, 0, 12, 2, 2);
+        mqr_tx_channel channel = {0.0, 0.0, 0.0, MQR_TX_NO_NOISE, (double)backoff, MQR_TX_CHANNEL_FLAT};
+        mqr_tx_subframe config;
+        int i, spsf = mqr_tx_samples_per_subframe(tx);
+
+        memset(&config, 0, sizeof(config));
+        config.ports = 2;
+        config.cfi = 2;
+        config.scheme = MQR_TX_SCHEME_TXDIV;
+        config.layers = 1;
+        config.mod[0] = 1;
+        config.pa = 4;
+        config.pb = 1;
+        config.rb[0] = config.rb[1] = config.rb[2] = 0xFFFFFFFFu;
+        config.rb[3] = 0xFu;
+        mqr_tx_set_channel(tx, &channel);
+        expect(mqr_tx_push(tx, &config) == 0, mqr_tx_error(tx), 0, 0);
+        for (i = 0; i < spsf; i++) {
+            uint32_t s[4];
+            mqr_tx_step(tx, s);
+        }
+        expect(backoff ? mqr_tx_clipped(tx) == 0 : mqr_tx_clipped(tx) > 1000, "clipped sample parts", backoff,
+               (int)mqr_tx_clipped(tx));
+        mqr_tx_free(tx);
+    }
+}
+
 /* a subframe of six downlink symbols keeps the PDSCH of symbols 1 to 5 of a full one and no more */
 static void check_pdsch_symbols(void)
 {
@@ -788,6 +821,7 @@ int main(void)
     check_tdd_sync(0);
     check_tdd_sync(1);
     check_pdsch_symbols();
+    check_clipping();
     check_sparse_control(0, 1);
     check_sparse_control(157, 2);
     check_sparse_control(205, 1);
