@@ -13,16 +13,19 @@ subframes=${SUBFRAMES:-8}
 rule=${RULE:-interpolate}
 
 # mode, level and transmitter backoff in dB; the backoffs put the mean symbol
-# power 0.5 dB below the top and 0.5 dB above the bottom of the FFT's window
+# power 0.5 dB below the top and 0.5 dB above the bottom of the FFT's window.
+# Every port sends its PDSCH at its own CRS EPRE in every scheme, so a mode
+# of spatial multiplexing has the mean symbol power of transmit diversity on
+# the same ports and takes its backoffs
 runs="
 sfbc2 top    11.93
 sfbc2 bottom 10.93
 sfbc4 top    14.49
 sfbc4 bottom 13.49
-mmse2 top    15.51
-mmse2 bottom 14.51
-mmse4 top    15.45
-mmse4 bottom 14.45
+mmse2 top    11.93
+mmse2 bottom 10.93
+mmse4 top    14.49
+mmse4 bottom 13.49
 "
 
 if ! python3 -c "import numpy" 2>/dev/null; then
