@@ -35,7 +35,7 @@ module mqr_equalizer_checker #(
     input logic heff_first,
     input logic heff_last,
     input logic heff_half,
-    input logic [5:0] heff_energy_shift,
+    input logic [5:0] heff_shift,
     input logic [2*`MQR_HEFF_RE_W-1:0] heff,
     input logic gram_valid,
     input logic [`MQR_LAYER_W-1:0] gram_layers,
@@ -157,7 +157,8 @@ module mqr_equalizer_checker #(
   logic [$clog2(VOID_DEPTH)-1:0] queue_tail;
   logic [MAX_LAYERS-1:0] expected_void;
 
-  function automatic logic layer_energy(input logic [`MQR_HEFF_RE_W-1:0] value, input logic [5:0] shift);
+  function automatic logic layer_energy(input logic [`MQR_HEFF_RE_W-1:0] value,
+                                        input logic [5:0] shift);
     logic signed [2*HW+1:0] part_i;
     logic signed [2*HW+1:0] part_q;
     logic signed [2*HW+1:0] energy;
@@ -170,8 +171,8 @@ module mqr_equalizer_checker #(
   // the first item of each layer pair (antenna 0) opens its two layers
   always_comb begin
     item_energy = 4'b0000;
-    item_energy[{heff_half, 1'b0}] = layer_energy(heff[0+:`MQR_HEFF_RE_W], heff_energy_shift);
-    item_energy[{heff_half, 1'b1}] = layer_energy(heff[`MQR_HEFF_RE_W+:`MQR_HEFF_RE_W], heff_energy_shift);
+    item_energy[{heff_half, 1'b0}] = layer_energy(heff[0+:`MQR_HEFF_RE_W], heff_shift);
+    item_energy[{heff_half, 1'b1}] = layer_energy(heff[`MQR_HEFF_RE_W+:`MQR_HEFF_RE_W], heff_shift);
     re_energy = energy_seen;
     if (heff_first) begin
       re_energy[{heff_half, 1'b0}] = 1'b0;
@@ -276,7 +277,7 @@ bind mqr_equalizer mqr_equalizer_checker #(
     .heff_first     (heff_side[0]),
     .heff_last      (heff_side[1]),
     .heff_half      (heff_side[2]),
-    .heff_energy_shift(heff_side[3+`MQR_RE_W+6+:6]),
+    .heff_shift     (heff_side[3+`MQR_RE_W+6+:6]),
     .heff           (heff),
     .gram_valid     (gram_valid),
     .gram_layers    (gram_layers),
