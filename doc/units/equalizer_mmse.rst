@@ -92,7 +92,9 @@ the other layers. The equalizer sends a void layer with a symbol of 0 and an
 SINR of 0 whatever the solver returns for it, and the other layers keep the
 solver's result. The Gram stage passes the void flags of the RE with its
 words, and they are applied to the solver's result as it enters the output
-FIFO, without a cycle of latency.
+FIFO, without a cycle of latency. The bound checker of the equalizer forms
+the flags again from the effective channel and the energy shift of every
+item, and asserts them, the words of a void layer and its zero result.
 
 The diagonal entries must be at least 0, and the diagonal of A is real.
 Inside the solver every entry of a layer at or above the layer count is
