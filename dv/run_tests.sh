@@ -41,6 +41,7 @@ large_mmse_cl2          large 74  2400000
 large_mmse_ol           large 75  2400000
 large_mmse_multipath    large 76  2400000
 large_mmse_latency      large 77  1700000
+large_power_schemes     large 88  2000000
 large_doppler_flat      large 94  2100000
 large_doppler_multipath large 95  2100000
 gating_1port            small 96  2400000
@@ -115,6 +116,8 @@ ctrl_small       unit  2   0
 # run only when named in TESTS, because they take too long for every landing
 outside_suite="
 large_throughput        large 96  8000000
+large_power_layers      large 89  2400000
+large_zero_channel      large 90  3600000
 "
 
 # expected to fail now: name, then the reason

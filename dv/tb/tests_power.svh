@@ -3,7 +3,9 @@
   // Subframes of one layer of 256QAM in closed loop at PMI 0 to 3, then the
   // same as transmit diversity, on a noiseless flat channel. P_A and P_B set
   // each port's PDSCH EPRE against its own CRS EPRE in both schemes, so every
-  // equalized point must lie within 1 LSB of the transmitted one.
+  // equalized point must lie within 1 LSB of the transmitted one. Four ports
+  // add up in phase over the flat channel at some PMIs, so the four-port form
+  // of the large build is sent 3 dB lower, which keeps its samples unclipped.
   task automatic test_power_schemes();
     int ports = MAX_LAYERS >= 4 ? 4 : 2;
     int cell_id = $urandom_range(503);
@@ -15,6 +17,7 @@
         p.nsym = 6;
         p.pa = 4;
         p.pb = 1;
+        if (ports == 4) p.level_db = -3.0;
         plan[c].push_back(p);
       end
     end
