@@ -42,6 +42,7 @@ large_mmse_ol           large 75  2400000
 large_mmse_multipath    large 76  2400000
 large_mmse_latency      large 77  1700000
 large_power_schemes     large 88  2000000
+large_power_layers      large 89  2400000
 large_doppler_flat      large 94  2100000
 large_doppler_multipath large 95  2100000
 gating_1port            small 96  2400000
@@ -116,12 +117,12 @@ ctrl_small       unit  2   0
 # run only when named in TESTS, because they take too long for every landing
 outside_suite="
 large_throughput        large 96  8000000
-large_power_layers      large 89  2400000
 large_zero_channel      large 90  3600000
 "
 
 # expected to fail now: name, then the reason
 known_issues="
+large_power_layers one QPSK point 1.039 LSB off, limit 1 LSB, in symbol 13 (after the last CRS symbol) of the four-port, four-layer open-loop subframe at P_A +3 dB and P_B 3 on carrier 1, with no sample clipped; every unit agrees bit for bit with the model
 sparse_control equalized points up to 2.5 LSB off, limit 1 LSB, in symbol 3 of the one-port subframes at the top of the FFT window, where the control region counts as fully used, so symbol 0 with its CRS and PCFICH alone saturates 200 of its 400 CRS estimates; every unit agrees bit for bit with the model
 "
 

@@ -27,7 +27,8 @@
   // open loop and more than one layer over the unitary channel, with P_A and
   // P_B away from 0 dB in two subframes. The subframe at P_A +3 dB is sent
   // 3 dB lower, because four ports at twice their CRS EPRE would clip the
-  // 16-bit samples of the transmitter.
+  // 16-bit samples of the transmitter, and so is every subframe of the large
+  // build, whose four receive antennas see more of its peaks.
   task automatic test_power_layers();
     sm_entry_t list[$];
     int cell_id = $urandom_range(503);
@@ -39,6 +40,8 @@
               sm(4, 2, 2, 10, 3, 3), sm(4, 2, 1, 9, 3, 0)};
     sm_plans(list, 0);
     for (int c = 0; c < NC; c++) begin
+      if (MAX_LAYERS >= 4)
+        for (int s = 1; s < plan[c].size(); s++) plan[c][s].level_db = -3.0;
       plan[c][2].pa = 2;
       plan[c][2].pb = 2;
       plan[c][5].pa = 7;
