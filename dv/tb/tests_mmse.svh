@@ -225,10 +225,12 @@
   // less than one, so at most one layer has an SINR above one. The estimated
   // channel adds a second direction of about the noise power, which lifts the
   // weaker layers to a few units, and a full-rank channel at this SNR would
-  // give every layer an SINR near 1000. The mean second-largest SINR must
-  // therefore stay 20 dB below the SNR, and the mean bias sum must reach 0.5,
-  // so the one direction of the channel is kept. Subframe 1 is a one-layer
-  // reference of the same modulation and power.
+  // give every layer an SINR of 1000 or more. The mean second-largest SINR of
+  // two ports must therefore stay 20 dB below the SNR, and the mean bias sum must
+  // reach 0.5, so the one direction of the channel is kept. Subframe 1 is a
+  // one-layer reference of the same modulation on two ports. Every port sends
+  // at its own CRS EPRE, so the layers of four ports carry twice the power of
+  // those of two, and both limits of a four-port subframe are twice as high.
   task automatic test_mmse_rank_one();
     sm_entry_t list[$];
     real reference[NC];
@@ -257,6 +259,7 @@
       reference[c] = real'(sm_llr_sum[key]) / sm_llr_count[key];
       for (int s = 1; s < plan[c].size(); s++) begin
         real mean_llr, mean_second;
+        real power = real'(plan[c][s].ports) / 2.0;
         key = c * 16 + s;
         if (!sm_rank_res.exists(key) || !sm_llr_count.exists(key) || sm_llr_count[key] == 0) begin
           fail($sformatf("%s: no RE seen", sm_label(c, s)));
@@ -271,12 +274,12 @@
         if (sm_rank_beta[key] / sm_rank_res[key] < 0.5)
           fail($sformatf("%s: mean bias sum %.3f, so the one direction of the channel is lost", sm_label(c, s),
                          sm_rank_beta[key] / sm_rank_res[key]));
-        if (mean_second > RANK_ONE_SINR_LIMIT)
+        if (mean_second > RANK_ONE_SINR_LIMIT * power)
           fail($sformatf("%s: mean second-largest SINR %.3f over a rank-one channel, limit %.1f", sm_label(c, s),
-                         mean_second, RANK_ONE_SINR_LIMIT));
-        if (plan[c][s].mod0 == 0 && plan[c][s].mod1 == 0 && mean_llr > reference[c] / 4.0)
-          fail($sformatf("%s: mean |LLR| %.2f, limit a quarter of the one-layer reference %.2f", sm_label(c, s),
-                         mean_llr, reference[c]));
+                         mean_second, RANK_ONE_SINR_LIMIT * power));
+        if (plan[c][s].mod0 == 0 && plan[c][s].mod1 == 0 && mean_llr > reference[c] / 4.0 * power)
+          fail($sformatf("%s: mean |LLR| %.2f, limit %.2f of the one-layer reference %.2f", sm_label(c, s),
+                         mean_llr, power / 4.0, reference[c]));
       end
     end
   endtask
