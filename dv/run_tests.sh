@@ -41,6 +41,8 @@ large_mmse_cl2          large 74  2400000
 large_mmse_ol           large 75  2400000
 large_mmse_multipath    large 76  2400000
 large_mmse_latency      large 77  1700000
+large_power_schemes     large 88  2000000
+large_power_layers      large 89  2400000
 large_doppler_flat      large 94  2100000
 large_doppler_multipath large 95  2100000
 gating_1port            small 96  2400000
@@ -51,6 +53,9 @@ stall_backlog           small 98  1230000
 gating_ext_4port        small 98  2400000
 large_throughput_short  large 96  1300000
 mmse_flat_points        small 78  3200000
+power_schemes           small 85  2000000
+power_layers            small 86  2400000
+zero_channel            small 87  3600000
 mmse_port_change        small 79  3200000
 mmse_rank_one           small 80  2400000
 mmse_cl2                small 81  2400000
@@ -112,10 +117,12 @@ ctrl_small       unit  2   0
 # run only when named in TESTS, because they take too long for every landing
 outside_suite="
 large_throughput        large 96  8000000
+large_zero_channel      large 90  3600000
 "
 
 # expected to fail now: name, then the reason
 known_issues="
+large_power_layers one QPSK point 1.039 LSB off, limit 1 LSB, in symbol 13 (after the last CRS symbol) of the four-port, four-layer open-loop subframe at P_A +3 dB and P_B 3 on carrier 1, with no sample clipped; every unit agrees bit for bit with the model
 sparse_control equalized points up to 2.5 LSB off, limit 1 LSB, in symbol 3 of the one-port subframes at the top of the FFT window, where the control region counts as fully used, so symbol 0 with its CRS and PCFICH alone saturates 200 of its 400 CRS estimates; every unit agrees bit for bit with the model
 "
 

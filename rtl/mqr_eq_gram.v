@@ -31,6 +31,7 @@ module mqr_eq_gram #(
     output wire signed [`MQR_GRAM_EXP_W-1:0] out_z_exp,
     output wire [9:0] out_sigma_mant,
     output wire signed [`MQR_GRAM_EXP_W-1:0] out_sigma_exp,
+    output wire [MAX_LAYERS-1:0] out_void,
     output wire [SIDE_W-1:0] out_side
 );
 
@@ -234,7 +235,7 @@ module mqr_eq_gram #(
   wire term_last = last_reg[TERM_LAT-1];
   wire [INFO_W-1:0] term_info = info_reg[TERM_LAT-1];
 
-  // noise term in the lsb of g
+  // noise term in the lsb of g, exponent ge + 2
   wire [9:0] term_nm = term_info[`MQR_LAYER_W+:10];
   wire signed [5:0] term_ne = term_info[`MQR_LAYER_W+10+:6];
   wire signed [6:0] term_ge = term_info[`MQR_LAYER_W+16+7+:7];
@@ -242,7 +243,7 @@ module mqr_eq_gram #(
       {term_ne[5], term_ne[5], term_ne}
   ) - $signed(
       {term_ge[6], term_ge}
-  );
+  ) - 8'sd2;
   wire [7:0] noise_right = -noise_q;
   reg [ACC_W-1:0] noise_term;
   reg [ACC_W+10:0] noise_wide;
@@ -360,6 +361,7 @@ module mqr_eq_gram #(
   reg signed [ACC_W-1:0] norm_z_i_reg[0:NL-1];
   reg signed [ACC_W-1:0] norm_z_q_reg[0:NL-1];
   reg [INFO_W-1:0] norm_info_reg;
+  reg [NL-1:0] norm_void_reg;
   reg [5:0] norm_valid_reg;
 
   function automatic active;
@@ -377,6 +379,20 @@ module mqr_eq_gram #(
       off_row = (index == 0) ? 1 : (index < 3) ? 2 : 3;
     end
   endfunction
+
+  function automatic integer off_column;
+    input integer index;
+    begin
+      off_column = (index == 2 || index == 4) ? 1 : (index == 5) ? 2 : 0;
+    end
+  endfunction
+
+  // a layer without channel energy is void
+  always @(posedge clk) begin
+    for (l = 0; l < NL; l = l + 1) begin
+      norm_void_reg[l] <= active(acc_layers, l) && (diag_acc_reg[l] == {ACC_W{1'b0}});
+    end
+  end
 
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
@@ -446,6 +462,7 @@ module mqr_eq_gram #(
   reg signed [ACC_W-1:0] wait_z_i_reg[0:2][0:NL-1];
   reg signed [ACC_W-1:0] wait_z_q_reg[0:2][0:NL-1];
   reg [INFO_W-1:0] wait_info_reg[0:2];
+  reg [NL-1:0] wait_void_reg[0:2];
   integer w;
 
   always @(posedge clk) begin
@@ -459,6 +476,7 @@ module mqr_eq_gram #(
       wait_off_q_reg[0][l] <= norm_off_q_reg[l];
     end
     wait_info_reg[0] <= norm_info_reg;
+    wait_void_reg[0] <= norm_void_reg;
     for (w = 1; w < 3; w = w + 1) begin
       for (l = 0; l < NL; l = l + 1) begin
         wait_diag_reg[w][l] <= wait_diag_reg[w-1][l];
@@ -470,6 +488,7 @@ module mqr_eq_gram #(
         wait_off_q_reg[w][l] <= wait_off_q_reg[w-1][l];
       end
       wait_info_reg[w] <= wait_info_reg[w-1];
+      wait_void_reg[w] <= wait_void_reg[w-1];
     end
   end
 
@@ -493,16 +512,18 @@ module mqr_eq_gram #(
   wire signed [5:0] exp_ne = exp_info[`MQR_LAYER_W+10+:6];
   wire signed [6:0] shift_a = $signed({1'b0, leading_one(max_diag_reg)}) - 7'sd22;
   wire signed [6:0] shift_z = $signed({1'b0, leading_one(or_z_reg)}) - 7'sd20;
+
+  // heff carries the exponent eh + 1, so g has ge + 2 and z has xe + 1
   wire signed [8:0] a_exp_next = $signed(
       {exp_ge[6], exp_ge[6], exp_ge}
   ) + $signed(
       {shift_a[6], shift_a[6], shift_a}
-  );
+  ) + 9'sd2;
   wire signed [8:0] z_exp_next = $signed(
       {exp_xe[6], exp_xe[6], exp_xe}
   ) + $signed(
       {shift_z[6], shift_z[6], shift_z}
-  );
+  ) + 9'sd1;
   wire signed [9:0] sigma_exp_next = $signed(
       {{4{exp_ne[5]}}, exp_ne}
   ) - $signed(
@@ -591,24 +612,39 @@ module mqr_eq_gram #(
   reg [OUT_W-1:0] out_z_q_reg[0:NL-1];
   reg [INFO_W-1:0] pre_info_reg;
   reg [INFO_W-1:0] out_info_reg;
+  reg [NL-1:0] pre_void_reg;
+  reg [NL-1:0] out_void_reg;
+
+  // a void layer is cut off from the others, and its pivot lies above
+  // every other, so that it sets neither kmin nor their results
+  localparam [OUT_W-1:0] VOID_DIAG = {1'b0, {(OUT_W - 1) {1'b1}}};
+  reg [NOFF-1:0] off_void;
+
+  always @(*) begin
+    for (l = 0; l < NOFF; l = l + 1) begin
+      off_void[l] = pre_void_reg[off_row(l)] || pre_void_reg[off_column(l)];
+    end
+  end
 
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
       pre_diag_reg[l] <= prescale(wait_diag_reg[2][l], right_a_reg);
       pre_z_i_reg[l]  <= prescale(wait_z_i_reg[2][l], right_z_reg);
       pre_z_q_reg[l]  <= prescale(wait_z_q_reg[2][l], right_z_reg);
-      out_diag_reg[l] <= finish(pre_diag_reg[l]);
-      out_z_i_reg[l]  <= finish(pre_z_i_reg[l]);
-      out_z_q_reg[l]  <= finish(pre_z_q_reg[l]);
+      out_diag_reg[l] <= pre_void_reg[l] ? VOID_DIAG : finish(pre_diag_reg[l]);
+      out_z_i_reg[l]  <= pre_void_reg[l] ? {OUT_W{1'b0}} : finish(pre_z_i_reg[l]);
+      out_z_q_reg[l]  <= pre_void_reg[l] ? {OUT_W{1'b0}} : finish(pre_z_q_reg[l]);
     end
     for (l = 0; l < NOFF; l = l + 1) begin
       pre_off_i_reg[l] <= prescale(wait_off_i_reg[2][l], right_a_reg);
       pre_off_q_reg[l] <= prescale(wait_off_q_reg[2][l], right_a_reg);
-      out_off_i_reg[l] <= finish(pre_off_i_reg[l]);
-      out_off_q_reg[l] <= finish(pre_off_q_reg[l]);
+      out_off_i_reg[l] <= off_void[l] ? {OUT_W{1'b0}} : finish(pre_off_i_reg[l]);
+      out_off_q_reg[l] <= off_void[l] ? {OUT_W{1'b0}} : finish(pre_off_q_reg[l]);
     end
     pre_info_reg <= wait_info_reg[2];
     out_info_reg <= pre_info_reg;
+    pre_void_reg <= wait_void_reg[2];
+    out_void_reg <= pre_void_reg;
   end
 
   // solver words
@@ -629,6 +665,7 @@ module mqr_eq_gram #(
   assign out_z_exp = z_exp_reg[2];
   assign out_sigma_mant = out_info_reg[`MQR_LAYER_W+:10];
   assign out_sigma_exp = sigma_exp_reg[2];
+  assign out_void = out_void_reg[MAX_LAYERS-1:0];
   assign out_side = out_info_reg[INFO_W-1-:SIDE_W];
 
 endmodule

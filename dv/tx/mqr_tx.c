@@ -25,6 +25,7 @@ typedef struct {
     int sf;
     mqr_tx_subframe config;
     int sparse_control;
+    int pdsch_symbols;
     double amplitude;
     cplx *grid;                 /* [port][sym][sc] */
     mqr_tx_group *groups;
@@ -54,7 +55,9 @@ struct mqr_tx {
     double scale;
     int last_ports;
     int sparse_control;
+    int pdsch_symbols;
     double level_db;
+    int64_t clipped;
 
     subframe_record *records;
     int num_records, cap_records;
@@ -206,6 +209,11 @@ void mqr_tx_set_tdd(mqr_tx *tx, int tdd)
 void mqr_tx_set_control(mqr_tx *tx, int sparse)
 {
     tx->sparse_control = sparse != 0;
+}
+
+void mqr_tx_set_pdsch_symbols(mqr_tx *tx, int symbols)
+{
+    tx->pdsch_symbols = symbols;
 }
 
 void mqr_tx_set_level(mqr_tx *tx, double level_db)
@@ -450,6 +458,7 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
     rec->config = *config;
     rec->config.sf = rec->sf;
     rec->sparse_control = tx->sparse_control;
+    rec->pdsch_symbols = tx->pdsch_symbols > 0 && tx->pdsch_symbols < tx->nsym ? tx->pdsch_symbols : tx->nsym;
     rec->amplitude = pow(10.0, tx->level_db / 20.0);
     config = &rec->config;
     grid = (cplx *)calloc((size_t)MQR_TX_MAX_PORTS * tx->nsym * tx->nsc, sizeof(cplx));
@@ -529,7 +538,7 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
         }
 
     /* PDSCH */
-    for (sym = config->cfi; sym < tx->nsym; sym++) {
+    for (sym = config->cfi; sym < rec->pdsch_symbols; sym++) {
         int list[MQR_TX_NRB_MAX * 12];
         int count = 0;
         int block = config->scheme == MQR_TX_SCHEME_TXDIV ? config->ports : 1;
@@ -560,10 +569,13 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
 
             if (config->scheme != MQR_TX_SCHEME_TXDIV) {
                 /*
-                 * 3GPP TS 36.211, section 6.3.4.2, with the precoder's own
-                 * scaling kept, so the ports share the PDSCH power of one RE
+                 * 3GPP TS 36.211, section 6.3.4.2. Every row of the precoder
+                 * has power 1/ports, and each port sends its PDSCH at rho
+                 * times its own CRS EPRE in every scheme (3GPP TS 36.213,
+                 * section 5.2), so the layers are scaled by sqrt(ports).
                  */
                 double w_re[4][4], w_im[4][4];
+                double gain = amplitude * sqrt((double)config->ports);
                 mqr_tx_precoder(config->ports, config->scheme, config->layers, config->pmi, rec->num_groups, w_re,
                                 w_im);
                 for (p = 0; p < config->ports; p++) {
@@ -571,8 +583,8 @@ int mqr_tx_push(mqr_tx *tx, const mqr_tx_subframe *config)
                     int layer;
                     value->re = value->im = 0.0;
                     for (layer = 0; layer < config->layers; layer++) {
-                        value->re += amplitude * (w_re[p][layer] * x[layer].re - w_im[p][layer] * x[layer].im);
-                        value->im += amplitude * (w_re[p][layer] * x[layer].im + w_im[p][layer] * x[layer].re);
+                        value->re += gain * (w_re[p][layer] * x[layer].re - w_im[p][layer] * x[layer].im);
+                        value->im += gain * (w_re[p][layer] * x[layer].im + w_im[p][layer] * x[layer].re);
                     }
                 }
             } else {
@@ -802,14 +814,19 @@ static void channel_sample(mqr_tx *tx)
     tx->ch_next++;
 }
 
-static int16_t quantize(double value)
+static int16_t quantize(mqr_tx *tx, double value)
 {
     double r = floor(value + 0.5);
-    if (r > 32767.0)
-        r = 32767.0;
-    if (r < -32768.0)
-        r = -32768.0;
+    if (r > 32767.0 || r < -32768.0) {
+        tx->clipped++;
+        r = r > 0.0 ? 32767.0 : -32768.0;
+    }
     return (int16_t)r;
+}
+
+int64_t mqr_tx_clipped(const mqr_tx *tx)
+{
+    return tx->clipped;
 }
 
 int mqr_tx_step(mqr_tx *tx, uint32_t *samples)
@@ -853,8 +870,8 @@ int mqr_tx_step(mqr_tx *tx, uint32_t *samples)
         }
         tx->exact_re[r] = out_re * tx->scale;
         tx->exact_im[r] = out_im * tx->scale;
-        samples[r] = (uint32_t)(uint16_t)quantize(out_re * tx->scale) |
-                     ((uint32_t)(uint16_t)quantize(out_im * tx->scale) << 16);
+        samples[r] = (uint32_t)(uint16_t)quantize(tx, out_re * tx->scale) |
+                     ((uint32_t)(uint16_t)quantize(tx, out_im * tx->scale) << 16);
     }
     tx->out_next++;
     return 0;

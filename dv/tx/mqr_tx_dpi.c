@@ -36,6 +36,11 @@ void mqr_tx_dpi_control(void *handle, int sparse)
     mqr_tx_set_control((mqr_tx *)handle, sparse);
 }
 
+void mqr_tx_dpi_pdsch_symbols(void *handle, int symbols)
+{
+    mqr_tx_set_pdsch_symbols((mqr_tx *)handle, symbols);
+}
+
 void mqr_tx_dpi_level(void *handle, double level_db)
 {
     mqr_tx_set_level((mqr_tx *)handle, level_db);
@@ -78,6 +83,13 @@ int mqr_tx_dpi_step(void *handle, int *lane0, int *lane1, int *lane2, int *lane3
     *lane2 = (int)samples[2];
     *lane3 = (int)samples[3];
     return status;
+}
+
+int mqr_tx_dpi_clipped(void *handle)
+{
+    int64_t clipped = mqr_tx_clipped((mqr_tx *)handle);
+
+    return clipped > 0x7fffffff ? 0x7fffffff : (int)clipped;
 }
 
 int mqr_tx_dpi_samples_per_subframe(void *handle)
