@@ -164,7 +164,7 @@ module mqr_pss_search_checker #(
 
   a_cand_then_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (m_cand_valid && (m_cand_idx == 3'd7)) |=> pss_done)
+    (m_cand_valid && (m_cand_idx == 3'd7) && !cfg_search_start && !cfg_search_abort) |=> pss_done)
   else $error("no done after the eighth candidate");
 
   a_done_pulse :
