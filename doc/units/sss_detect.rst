@@ -6,8 +6,8 @@ a CP type. For each candidate it captures the PSS symbol and the SSS symbol of
 both CP lengths from the search stream of every antenna, removes the
 candidate's frequency hypothesis, estimates the offset that remains from the
 captured PSS, and takes a 62-bin transform of each symbol at the bins shifted
-by that estimate. The PSS bins give a channel estimate per antenna and
-subcarrier. The SSS bins, weighted by that estimate and summed over
+by that estimate and scaled to the power of the captured PSS. The PSS bins
+give a channel estimate per antenna and subcarrier. The SSS bins, weighted by that estimate and summed over
 antennas, are tested against all 168 cell-ID groups, both half-frame
 positions and both CP lengths. The metric is the squared magnitude of each test sum, so it does not
 depend on the common phase between the PSS and SSS symbols. Each candidate is
@@ -169,6 +169,28 @@ every capture.
 The estimate reads the capture memory ahead of the transform and adds
 ``129 * NUM_ANTENNAS + 53`` cycles to it.
 
+Level
+-----
+
+The transform is scaled to the level of each capture, so that the metrics of
+a cell do not depend on the input level. While the fine frequency estimate
+reads the derotated PSS windows, their power is summed exactly over every
+antenna:
+
+``E = sum over a, for m = 0..127, of x'_i[m]^2 + x'_q[m]^2``
+
+which fits in 41 bits unsigned. With L the index of the highest set bit of E
+(L = 0 when E is 0), the bin shift of the capture is
+
+``t = max(L >> 1, 1)``
+
+so that t ranges from 1 to 20. One step of t halves the bins, and the bins
+of a capture follow the square root of E to within a factor of two. E is
+summed rather than averaged over antennas, which gives both builds the same
+metric for the same level per antenna, because the weighted bins are summed
+over antennas. At high SNR a cell whose power lies in the PSS subcarriers
+gives one capture a metric of about 2^16 to 2^20 on either build.
+
 Transform
 ---------
 
@@ -184,8 +206,9 @@ with ``x'[m]`` the window's m-th sample, e the capture's estimate and W the
 twiddle table ``W[k] = exp(-j*2*pi*k/1024)``, in exact complex arithmetic.
 The same e is used for the PSS and both SSS windows, so the rotation between
 the two symbols that the offset leaves is common to all subcarriers and does
-not change the metric. The bin is ``sat18((Y + 2^16) >> 17)`` per part, where
-``sat18`` clamps to -131,071 to +131,071.
+not change the metric. The bin is ``sat18((Y + 2^(t - 1)) >> t)`` per part,
+with t the bin shift of the capture (see Level), where ``sat18`` clamps to
+-131,071 to +131,071.
 
 The channel estimate of antenna a at n' uses the conjugate PSS table D of the
 candidate's root:
@@ -329,8 +352,9 @@ restart_while_armed        a start while the second capture waits for its window
 empty_list                 a list without candidates
 ========================== ========================================================
 
-The clamp of ``Zs`` is never reached. The 62 bins of a 128-sample window
-hold at most 2^39 of energy, so ``|Z|`` stays below about 2^27 on four
+The clamp of ``Zs`` is never reached. Because ``2^(2t)`` exceeds E / 4, the
+PSS bins of all antennas together hold less than 2^37 of energy, and every
+SSS bin part is below 2^17, so ``|Z|`` stays below about 2^26 on four
 antennas, against 2^29 for the clamp. Its two arms are excluded from
 coverage, with this reason.
 
