@@ -11,6 +11,7 @@ module mqr_sss_freq_est #(
     input  wire [`MQR_ROOT_W-1:0] root,
     output wire                   done,
     output wire [            3:0] estimate,
+    output wire [            4:0] bin_shift,
 
     output wire                     rd_en,
     output wire [             10:0] rd_addr,
@@ -27,6 +28,11 @@ module mqr_sss_freq_est #(
   localparam integer SUM_W = 40;
   localparam integer ANGLE_W = 16;
   localparam integer EST_W = 4;
+  localparam integer SQUARE_W = 2 * IQ_W - 1;
+  localparam integer POWER_TERM_W = SQUARE_W + 1;
+  localparam integer POWER_W = 41;
+  localparam integer PAIRS = (POWER_W + 1) / 2;
+  localparam integer SHIFT_W = 5;
   localparam integer ENTRIES = 2 * NUM_ANTENNAS;
   localparam integer ENTRY_SLOTS = 8;
   localparam integer LAST_READ_INDEX = 128 * NUM_ANTENNAS - 1;
@@ -201,6 +207,73 @@ module mqr_sss_freq_est #(
     prod_qi_reg <= x_q * p_i;
     term_i_reg  <= {prod_ii_reg[PROD_W-1], prod_ii_reg} - {prod_qq_reg[PROD_W-1], prod_qq_reg};
     term_q_reg  <= {prod_iq_reg[PROD_W-1], prod_iq_reg} + {prod_qi_reg[PROD_W-1], prod_qi_reg};
+  end
+
+  // power of the windows
+  // the samples are registered again because a square does not fit behind
+  // the memory output in one cycle
+  reg sample_valid_reg;
+  reg square_valid_reg;
+  reg power_valid_reg;
+  reg signed [IQ_W-1:0] sample_i_reg;
+  reg signed [IQ_W-1:0] sample_q_reg;
+  reg signed [2*IQ_W-1:0] square_i_reg;
+  reg signed [2*IQ_W-1:0] square_q_reg;
+  reg [POWER_TERM_W-1:0] power_term_reg;
+  reg [POWER_W-1:0] power_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      sample_valid_reg <= 1'b0;
+      square_valid_reg <= 1'b0;
+      power_valid_reg  <= 1'b0;
+    end else begin
+      sample_valid_reg <= r0_valid_reg;
+      square_valid_reg <= sample_valid_reg;
+      power_valid_reg  <= square_valid_reg;
+    end
+    sample_i_reg   <= x_i;
+    sample_q_reg   <= x_q;
+    square_i_reg   <= sample_i_reg * sample_i_reg;
+    square_q_reg   <= sample_q_reg * sample_q_reg;
+    power_term_reg <= {1'b0, square_i_reg[SQUARE_W-1:0]} + {1'b0, square_q_reg[SQUARE_W-1:0]};
+    if (start && (state_reg == ST_IDLE)) begin
+      power_reg <= {POWER_W{1'b0}};
+    end else if (power_valid_reg) begin
+      power_reg <= power_reg + {{(POWER_W - POWER_TERM_W) {1'b0}}, power_term_reg};
+    end
+  end
+
+  // bin shift: half the index of the leading one, at least 1
+  reg [PAIRS-1:0] power_pairs;
+  reg [SHIFT_W-1:0] shift_next;
+  integer pair_index;
+
+  always @(*) begin
+    for (pair_index = 0; pair_index < PAIRS; pair_index = pair_index + 1) begin
+      if (2 * pair_index + 1 < POWER_W) begin
+        power_pairs[pair_index] = power_reg[2*pair_index] | power_reg[2*pair_index+1];
+      end else begin
+        power_pairs[pair_index] = power_reg[2*pair_index];
+      end
+    end
+    shift_next = {{(SHIFT_W - 1) {1'b0}}, 1'b1};
+    for (pair_index = 2; pair_index < PAIRS; pair_index = pair_index + 1) begin
+      if (power_pairs[pair_index]) begin
+        shift_next = pair_index[SHIFT_W-1:0];
+      end
+    end
+  end
+
+  reg [SHIFT_W-1:0] bin_shift_reg;
+
+  // the power is complete from the first cycle of the normalization
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      bin_shift_reg <= {{(SHIFT_W - 1) {1'b0}}, 1'b1};
+    end else if (state_reg == ST_NORM_HALF) begin
+      bin_shift_reg <= shift_next;
+    end
   end
 
   // half sums per antenna
@@ -411,5 +484,6 @@ module mqr_sss_freq_est #(
 
   assign done = done_reg;
   assign estimate = estimate_reg;
+  assign bin_shift = bin_shift_reg;
 
 endmodule

@@ -26,7 +26,7 @@ module mqr_sss_transform #(
   localparam integer TERM_W = PROD_W + 1;
   localparam integer ACC_W = 40;
   localparam integer BIN_W = 18;
-  localparam integer BIN_SHIFT = 17;
+  localparam integer SHIFT_W = 5;
   localparam integer EST_SHIFT = 14;
   localparam integer MUL_W = BIN_W + 18;
   localparam integer ROUND_W = MUL_W + 2;
@@ -40,10 +40,11 @@ module mqr_sss_transform #(
   localparam [8:0] PSS_BASE = 9'd256;
   localparam [8:0] SSS_NORMAL_FDD = 9'd23;
   localparam [8:0] SSS_NORMAL_TDD = 9'd68;
-  localparam signed [ACC_W-1:0] BIN_ROUND = 1 <<< (BIN_SHIFT - 1);
   localparam signed [ROUND_W-1:0] EST_ROUND = 1 <<< (EST_SHIFT - 1);
-  localparam signed [ACC_W-1:0] BIN_MAX = 131071;
-  localparam signed [ACC_W-1:0] BIN_MIN = -131071;
+  localparam signed [BIN_W-1:0] BIN_MAX = 18'sd131071;
+  localparam signed [BIN_W-1:0] BIN_MIN = -18'sd131071;
+  localparam signed [ACC_W-1:0] BIN_ABOVE = 131072;
+  localparam signed [ACC_W-1:0] BIN_BELOW = -131071;
   localparam signed [ROUND_W-EST_SHIFT-1:0] EST_MAX = 131071;
   localparam signed [ROUND_W-EST_SHIFT-1:0] EST_MIN = -131071;
 
@@ -58,22 +59,24 @@ module mqr_sss_transform #(
   // fine frequency estimate
   wire        estimate_done;
   wire [ 3:0] estimate;
+  wire [ 4:0] bin_shift;
   wire        est_rd_en;
   wire [10:0] est_rd_addr;
 
   mqr_sss_freq_est #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_freq_est (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
-      .start   (start),
-      .root    (root),
-      .done    (estimate_done),
-      .estimate(estimate),
-      .rd_en   (est_rd_en),
-      .rd_addr (est_rd_addr),
-      .rd_data (rd_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .start    (start),
+      .root     (root),
+      .done     (estimate_done),
+      .estimate (estimate),
+      .bin_shift(bin_shift),
+      .rd_en    (est_rd_en),
+      .rd_addr  (est_rd_addr),
+      .rd_data  (rd_data)
   );
 
   wire last_sample = (sample_reg == 7'd127);
@@ -204,19 +207,44 @@ module mqr_sss_transform #(
     end
   end
 
+  // bin scale of the capture
+  // the rounding term and the clamp limits are held in registers so that the
+  // bin stage only adds, compares and shifts
+  reg        [SHIFT_W-1:0] shift_reg;
+  reg signed [  ACC_W-1:0] round_reg;
+  reg signed [  ACC_W-1:0] above_reg;
+  reg signed [  ACC_W-1:0] below_reg;
+
+  always @(posedge clk) begin
+    if (estimate_done) begin
+      shift_reg <= bin_shift;
+      round_reg <= {{(ACC_W - 1) {1'b0}}, 1'b1} <<< (bin_shift - 1'b1);
+      above_reg <= BIN_ABOVE <<< bin_shift;
+      below_reg <= BIN_BELOW <<< bin_shift;
+    end
+  end
+
   // bin round and clamp
-  wire signed [ACC_W-1:0] bin_i_full = (acc_i_reg + BIN_ROUND) >>> BIN_SHIFT;
-  wire signed [ACC_W-1:0] bin_q_full = (acc_q_reg + BIN_ROUND) >>> BIN_SHIFT;
+  wire signed [ACC_W-1:0] bin_i_round = acc_i_reg + round_reg;
+  wire signed [ACC_W-1:0] bin_q_round = acc_q_reg + round_reg;
+  // the high bits of the shifted sum are covered by the limit compares
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ACC_W-1:0] bin_i_full = bin_i_round >>> shift_reg;
+  wire signed [ACC_W-1:0] bin_q_full = bin_q_round >>> shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function [BIN_W-1:0] clamp_bin;
     input signed [ACC_W-1:0] value;
+    input signed [ACC_W-1:0] shifted;
+    input signed [ACC_W-1:0] above;
+    input signed [ACC_W-1:0] below;
     begin
-      if (value > BIN_MAX) begin
-        clamp_bin = BIN_MAX[BIN_W-1:0];
-      end else if (value < BIN_MIN) begin
-        clamp_bin = BIN_MIN[BIN_W-1:0];
+      if (value >= above) begin
+        clamp_bin = BIN_MAX;
+      end else if (value < below) begin
+        clamp_bin = BIN_MIN;
       end else begin
-        clamp_bin = value[BIN_W-1:0];
+        clamp_bin = shifted[BIN_W-1:0];
       end
     end
   endfunction
@@ -238,8 +266,8 @@ module mqr_sss_transform #(
       bin_window_reg   <= ctl3_reg[9:8];
       bin_ant_reg      <= ctl3_reg[7:6];
       bin_position_reg <= ctl3_reg[5:0];
-      bin_i_reg        <= clamp_bin(bin_i_full);
-      bin_q_reg        <= clamp_bin(bin_q_full);
+      bin_i_reg        <= clamp_bin(bin_i_round, bin_i_full, above_reg, below_reg);
+      bin_q_reg        <= clamp_bin(bin_q_round, bin_q_full, above_reg, below_reg);
     end
   end
 

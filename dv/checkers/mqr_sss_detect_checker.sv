@@ -17,7 +17,9 @@ module mqr_sss_detect_checker #(
     input logic state_idle,
     input logic estimate_read,
     input logic transform_active,
-    input logic [3:0] estimate
+    input logic [3:0] estimate,
+    input logic [4:0] bin_shift,
+    input logic [4:0] transform_shift
 );
 
   // the capture memory is single port
@@ -37,6 +39,19 @@ module mqr_sss_detect_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (estimate_value >= -4) && (estimate_value <= 4))
   else $error("frequency estimate outside -4 to 4");
+
+  // bin scale
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (bin_shift >= 1) && (bin_shift <= 20))
+  else $error("bin shift outside 1 to 20");
+
+  a_shift_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (transform_active && $past(
+      transform_active
+  )) |-> $stable(
+      transform_shift
+  ))
+  else $error("bin shift changed within a transform");
 
   // the metric memory takes one read or write per test result
   a_metric_spacing :
@@ -106,7 +121,9 @@ bind mqr_sss_detect mqr_sss_detect_checker #(
     .state_idle      (state_reg == 4'd0),
     .estimate_read   (u_transform.u_freq_est.rd_en),
     .transform_active(u_transform.active_reg),
-    .estimate        (u_transform.u_freq_est.estimate)
+    .estimate        (u_transform.u_freq_est.estimate),
+    .bin_shift       (u_transform.u_freq_est.bin_shift),
+    .transform_shift (u_transform.shift_reg)
 );
 
 // the transform answers each start with one done, and a clear cancels the start
