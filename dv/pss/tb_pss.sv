@@ -200,8 +200,22 @@ module tb_pss;
   bit last_was_cand;
   longint cycle;
 
+  // cycle of the last beat of every instant, and what the DUT saw in the cycle of an abort
+  longint instant_end[$];
+  longint first_cand_cycle[$];
+  longint done_cycle[$];
+  int abort_cand_idx = -1;
+  bit abort_with_cand = 0;
+
   always @(posedge clk) begin
     cycle++;
+    if (rst_n && s_srch_valid && s_srch_ant == NA - 1) instant_end.push_back(cycle);
+    if (rst_n && m_cand_valid && m_cand_idx == '0) first_cand_cycle.push_back(cycle);
+    if (rst_n && pss_done) done_cycle.push_back(cycle);
+    if (rst_n && cfg_search_abort) begin
+      abort_with_cand = m_cand_valid;
+      abort_cand_idx = m_cand_idx;
+    end
     if (rst_n && m_cand_valid) begin
       if (cand_count < 8) begin
         if (m_cand_idx != cand_count[`MQR_CAND_IDX_W-1:0]) begin
@@ -251,7 +265,69 @@ module tb_pss;
     repeat (50) @(posedge clk);
   endtask
 
+  // the instant of the second wrap after an instant: it ends the pass of a one-half-frame search
+  function automatic int second_wrap(int after);
+    int wraps = 0;
+    for (int i = after + 1; i < num_instants; i++) begin
+      if ((tb_pss_time(i) & 'h7FFFF) % 153600 < (tb_pss_time(i - 1) & 'h7FFFF) % 153600) wraps++;
+      if (wraps == 2) return i;
+    end
+    return num_instants - 1;
+  endfunction
+
+  // a search on noise with a threshold of 0 sends eight candidates and then pss_done; a second search,
+  // started right after it, is aborted in the cycle of its eighth candidate
+  task automatic run_abort_eighth();
+    int start_instant, wrap_a, wrap_b, expected;
+    longint latency, abort_cycle;
+    int cands_before, done_before;
+    wait_instants(ARM_START);
+    start_instant = instants_sent;
+    pulse_start();
+    wait (done_count == 1);
+    @(negedge clk);
+    check(cand_count == 8, $sformatf("eight candidates on noise at threshold 0, got %0d", cand_count));
+    check(done_cycle[0] == first_cand_cycle[0] + 8, "pss_done in the cycle after the eighth candidate");
+    expected = tb_pss_model_search(num_instants, start_instant, 1, 0);
+    check(expected == 8, $sformatf("model candidate count %0d", expected));
+    for (int c = 0; c < expected && c < cand_count; c++)
+      check(cand_root[c] == tb_pss_model_cand(c, 0) && cand_time[c] == tb_pss_model_cand(c, 1) &&
+            cand_fhyp[c] == tb_pss_model_cand(c, 2) && cand_metric[c] == tb_pss_model_cand(c, 3),
+            $sformatf("candidate %0d: %0d %0d %0d %0d against the model", c, cand_root[c], cand_time[c],
+                      cand_fhyp[c], cand_metric[c]));
+
+    // the instant that ended the pass is the second wrap after the start
+    wrap_a = second_wrap(start_instant);
+    latency = first_cand_cycle[0] - instant_end[wrap_a];
+    $display("first candidate %0d cycles after the last beat of instant %0d, which ended the pass", latency, wrap_a);
+
+    // the second search ends its pass two wraps later
+    start_instant = instants_sent;
+    pulse_start();
+    wrap_b = second_wrap(start_instant);
+    wait (instant_end.size() > wrap_b);
+    abort_cycle = instant_end[wrap_b] + latency + 7;
+    while (cycle < abort_cycle - 1) @(negedge clk);
+    cfg_search_abort = 1'b1;
+    @(negedge clk);
+    cfg_search_abort = 1'b0;
+    cands_before = cand_count;
+    done_before = done_count;
+    check(abort_with_cand && abort_cand_idx == 7, $sformatf(
+          "abort in the cycle of the eighth candidate (candidate valid %0b, rank %0d)", abort_with_cand,
+          abort_cand_idx));
+    check(!pss_busy, "idle the cycle after the abort");
+    repeat (5 * SPACING) @(posedge clk);
+    @(negedge clk);
+    check(cand_count == cands_before && done_count == done_before, $sformatf(
+          "nothing after the abort: %0d candidates and %0d pss_done", cand_count - cands_before,
+          done_count - done_before));
+    check(cand_count == 16, $sformatf("eight candidates of the aborted search up to its abort, got %0d",
+                                      cand_count - 8));
+  endtask
+
   int  seed;
+  bit  abort_eighth;
   int  root;
   int  true_time;
   int  expected_fhyp;
@@ -267,7 +343,12 @@ module tb_pss;
     if (!$value$plusargs("thresh=%d", thresh)) begin
       thresh = 96;
     end
-    num_instants = SEARCH_WRAP + halfframes * 9600 + 100;
+    abort_eighth = $test$plusargs("abort_eighth");
+    if (abort_eighth) begin
+      halfframes = 1;
+      thresh = 0;
+    end
+    num_instants = abort_eighth ? LEAD_INSTANTS + 3 * 9600 + 100 : SEARCH_WRAP + halfframes * 9600 + 100;
     watchdog_cycles = longint'(num_instants) * SPACING + 20000;
     root = seed % 3;
     true_time = 16 * ((seed * 2711) % 9600) + PHASE_TS;
@@ -275,8 +356,8 @@ module tb_pss;
     freq_hz = (expected_fhyp - 1) * 9000.0 + 1200.0;
     $display("seed %0d: root %0d, time %0d Ts, offset %0.0f Hz, %0d half-frames, threshold %0d",
              seed, root, true_time, freq_hz, halfframes, thresh);
-    check(tb_pss_build(seed, NA, num_instants, FIRST_TIME, root, true_time, freq_hz, 3000.0, 2500.0
-          ) == 0, "stimulus built");
+    check(tb_pss_build(seed, NA, num_instants, FIRST_TIME, root, true_time, freq_hz, abort_eighth ? 0.0 : 3000.0,
+                       2500.0) == 0, "stimulus built");
 
     cfg_search_start      = 1'b0;
     cfg_search_abort      = 1'b0;
@@ -292,6 +373,13 @@ module tb_pss;
     fork
       drive_stream();
     join_none
+
+    if (abort_eighth) begin
+      run_abort_eighth();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $error("tb_pss failed");
+      $finish;
+    end
 
     // searches stopped before and during their first half-frame leave nothing behind
     wait_instants(ARM_START);
