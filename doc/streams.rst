@@ -33,7 +33,7 @@ cpext        1     extended cyclic prefix
 slip         5     signed whole-sample window slip since the subframe's first symbol
 adv          11    signed advance of the FFT window ahead of the CP end, in samples
                    (backoff plus slip), removed as a phase ramp by the RE buffer
-exp          6     signed block exponent of the symbol, set by the FFT (−15 to 7)
+exp          6     signed block exponent of the symbol, set by the FFT (−13 to 9)
 ============ ===== ===================================================================
 
 A beat whose tag epoch differs from the carrier's current ``cfg_epoch`` is
@@ -88,8 +88,10 @@ td
 
 bin
    One bin per cycle for N cycles per symbol. ``index`` is the natural bin
-   number k, 0 to N - 1, where k ≥ N/2 are the negative frequencies. Bins
-   leave in bit-reversed order. ``first`` and ``last`` mark the first and last
+   number k, 0 to N - 1, where k ≥ N/2 are the negative frequencies. ``data``
+   holds I in bits 19:0 and Q in bits 39:20, two's complement with two
+   fraction bits, so the bin is ``data`` · 2^(exp − 2). Bins leave in
+   bit-reversed order. ``first`` and ``last`` mark the first and last
    bin of the symbol. ``tag`` carries the symbol's exponent. Before it starts
    a symbol on a lane the FFT needs ``rb_slot_free`` of the lane and pulses
    ``fft_slot_take`` of the lane in the cycle it commits to it.

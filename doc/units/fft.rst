@@ -12,9 +12,10 @@ first, so the pipeline never stalls and its output needs no ready.
 Each symbol is normalized from its power, measured while it is written, and
 is transformed in 24-bit fixed point with a fixed scaling of one half on
 every second radix-2 stage, which matches the growth of noise-like input.
-The bins leave as 18-bit signed values with one exponent per symbol, in the
-``exp`` field of the tag. A value that would overflow saturates, and the
-symbols in which this happens are counted per carrier.
+The bins leave as 20-bit signed values with two fraction bits and one
+exponent per symbol, in the ``exp`` field of the tag. A value that would
+overflow saturates, and the symbols in which this happens are counted per
+carrier.
 
 Ports
 -----
@@ -40,8 +41,8 @@ port                  dir   width         description
                                           carrier leaves
 ===================== ===== ============= ==================================================
 
-``m_bin_data`` holds the real part of the bin in bits 17:0 and the imaginary
-part in bits 35:18, both 18-bit two's complement (``MQR_BIN_W``).
+``m_bin_data`` holds the real part of the bin in bits 19:0 and the imaginary
+part in bits 39:20, both 20-bit two's complement (``MQR_FFT_BIN_W``).
 
 Sample buffers
 --------------
@@ -103,31 +104,42 @@ N     nsize   K     mean bin power, log2 (all N bins)
 2048  4       44    28 to 30
 ===== ======= ===== ======================================
 
-The mean bin power over all N bins equals P · 2^(2s − 2h − 4), where
-h = floor(n/2) is the number of halving stages, and the first term of s
-holds it between 2^28 and 2^30. At the top of this window the bin components
-have an RMS of 2^14.5, 5.6 times below the full scale of 2^17, so noise-like
-input does not clip in practice at any level. White noise of full-scale uniform components (P near
+The mean power of the bin values b[k] over all N bins (section Arithmetic)
+equals P · 2^(2s − 2h − 4), where h = floor(n/2) is the number of halving
+stages, and the first term of s holds it between 2^28 and 2^30. At the top
+of this window the bin components have an RMS of 2^14.5, 22.6 times below
+the full scale of 2^19. White noise of full-scale uniform components (P near
 N · 2^31 / 3) lands at a mean bin power of 2^29.4 for even n and 2^28.4 for
 odd n, with s = 2 and 1. The used subcarriers of an OFDM symbol carry N/N_used
 times the mean power over all bins, so the bins of a full-allocation symbol
-leave with an RMS magnitude between the figures below, relative to the 18-bit
-full scale of 2^17:
+leave with an RMS magnitude between the figures below, relative to the 20-bit
+full scale of 2^19:
 
 ============ ======= ================
 bandwidth    N       bin RMS (dB)
 ============ ======= ================
-1.4 MHz      128     −15.6 to −9.5
-3 MHz        256     −16.5 to −10.5
-5 MHz        512     −15.7 to −9.7
-10 MHz       1024    −15.7 to −9.7
-15 MHz       2048    −14.5 to −8.5
-20 MHz       2048    −15.7 to −9.7
+1.4 MHz      128     −27.6 to −21.6
+3 MHz        256     −28.6 to −22.6
+5 MHz        512     −27.8 to −21.8
+10 MHz       1024    −27.8 to −21.8
+15 MHz       2048    −26.5 to −20.5
+20 MHz       2048    −27.8 to −21.8
 ============ ======= ================
 
-The figures above hold for c = 0. A strong tone saturates. A full-scale
-constant lands on the edge of the bin word: at N = 128 a constant of −32768
-gives a DC bin of exactly −2^17, which fits.
+The figures above hold for c = 0. The headroom of at least 20.5 dB above
+the RMS of a full allocation is sized for the strongest REs that the legal
+power ratios give, with room for the peaks of a frequency-selective channel
+(five equal paths peak 7 dB above their mean power). A CRS of one port at
+P_A −6 dB and P_B 3 stands 6 dB above the RMS of its symbol, and the
+least-squares sums of the CRS estimator need 3 dB more (CRS estimator
+section, Least-squares estimate), which leaves 11.5 dB for the channel.
+256QAM corners that add coherently stand at most 9 dB above the RMS of
+their symbol with SFBC-FSTD and at most 12 dB with four layers, which
+leaves 11.5 dB and 8.5 dB. The RE buffer rounds the bins into its 18-bit
+RE word with the same full scale (RE buffer section, Ramp removal). A
+full-scale tone saturates at N = 1024 and 2048 and fits at the smaller
+sizes. At N = 128 a constant of −32768 gives a DC bin of −2^17, a quarter of
+full scale.
 
 Occupancy
 ~~~~~~~~~
@@ -352,8 +364,8 @@ not halve.
 
    and in the last stage (D = 1), which rounds to the bin word,
 
-       y[p]     = sat_18((a + c + 2) >> 2)
-       y[p + 1] = sat_18((a − c + 2) >> 2)
+       y[p]     = sat_20((a + c + 2) >> 2)
+       y[p + 1] = sat_20((a − c + 2) >> 2)
 
 3. Twiddle. For every p, with k1 = bit d + 1 of p, k2 = bit d of p and
    n3 = p mod D, the twiddle index is
@@ -383,8 +395,8 @@ N       stages (D), halving and twiddle multiply after the stages marked ×
 A symbol of N points is therefore halved h = floor(n/2) times in its stages
 (3, 4, 4, 5 and 5 times from N = 128 to 2048) and divided by 4 at the output,
 so noise-like input keeps its RMS within a factor of √2 from stage to stage.
-The pipeline word carries two bits below the LSB of the bin word and four
-bits above the 18 bits that reach it, so a partial sum can grow 16 times
+The pipeline word carries two bits below the LSB of the bin word and two
+bits above the 20 bits that reach it, so a partial sum can grow 4 times
 beyond the bin range before it clips.
 
 Output. The bin of natural number k is
@@ -393,10 +405,11 @@ Output. The bin of natural number k is
 
 where r(k) reverses the n bits of k. The exponent of the symbol is
 
-    e = h + 2 − s    (−15 to 7)
+    e = h + 4 − s    (−13 to 9)
 
-and X[k] ≈ b[k] · 2^e, where X[k] = Σ x[p] · e^(−j2πpk/N) and
-x[p] = I[p] + j · Q[p].
+and X[k] ≈ b[k] · 2^(e − 2), where X[k] = Σ x[p] · e^(−j2πpk/N) and
+x[p] = I[p] + j · Q[p]. The two fraction bits of b are rounded off once, in
+the ramp removal of the RE buffer, whose RE is close to X[k] · 2^−e.
 
 Saturation count
 ~~~~~~~~~~~~~~~~
@@ -581,9 +594,10 @@ The unit testbench ``dv/fft/tb_fft.sv`` (file list ``dv/fft/tb_fft.f``) drives
 the ``td`` stream directly and models the slots of the RE buffer. It compares
 every symbol with a double-precision DFT in C (``dv/fft/fft_ref.c``) and
 checks that ``fft_sat`` marks the symbol exactly when a component of the
-exact bins, scaled by 2^−e, lies more than 4 LSB outside the 18-bit range,
-and never when every component lies more than 4 LSB inside it. Full-scale
-tones must saturate and be counted. The SQNR limits are:
+exact bins, scaled by 2^(2 − e), lies more than 4 LSB outside the 20-bit
+range, and never when every component lies more than 4 LSB inside it.
+Full-scale tones of 1024 and 2048 points must saturate and be counted. The
+SQNR limits are:
 
 ========== ===============================================================
 SQNR limit input
