@@ -276,8 +276,23 @@ int mqr_model_sss_freq_est(int num_antennas, int root, const unsigned int *windo
     return freq_estimate(num_antennas, root, pss);
 }
 
-/* bin b moved by e eighths of a subcarrier */
-static void transform_bin(int16_t window[][2], int b, int e, int64_t *y_re, int64_t *y_im)
+/* bin shift of a capture from the power of its derotated PSS windows (SSS detector, Level) */
+static int level_shift(int num_antennas, int16_t pss[][128][2])
+{
+    uint64_t power = 0;
+    int a, m, top = 0;
+
+    for (a = 0; a < num_antennas; a++)
+        for (m = 0; m < 128; m++)
+            power += (uint64_t)((int64_t)pss[a][m][0] * pss[a][m][0]) +
+                     (uint64_t)((int64_t)pss[a][m][1] * pss[a][m][1]);
+    while (power >> (top + 1))
+        top++;
+    return top >> 1 > 1 ? top >> 1 : 1;
+}
+
+/* bin b moved by e eighths of a subcarrier, shifted down by t */
+static void transform_bin(int16_t window[][2], int b, int e, int t, int64_t *y_re, int64_t *y_im)
 {
     int step = ((8 * b + e) % SSS_TWIDDLES + SSS_TWIDDLES) % SSS_TWIDDLES;
     int64_t sum_re = 0, sum_im = 0;
@@ -289,8 +304,8 @@ static void transform_bin(int16_t window[][2], int b, int e, int64_t *y_re, int6
         sum_re += (int64_t)window[m][0] * twiddle_re[w] - (int64_t)window[m][1] * twiddle_im[w];
         sum_im += (int64_t)window[m][0] * twiddle_im[w] + (int64_t)window[m][1] * twiddle_re[w];
     }
-    *y_re = sat((sum_re + 65536) >> 17, 131071);
-    *y_im = sat((sum_im + 65536) >> 17, 131071);
+    *y_re = sat((sum_re + ((int64_t)1 << (t - 1))) >> t, 131071);
+    *y_im = sat((sum_im + ((int64_t)1 << (t - 1))) >> t, 131071);
 }
 
 /* metrics q[g][h][c] of one capture */
@@ -302,6 +317,7 @@ static void capture_metrics(int num_antennas, int tdd, int root, capture_t *cap,
     int64_t g_re[2][SSS_SEQ_LEN], g_im[2][SSS_SEQ_LEN];
     int sss_offset[2];
     int e = freq_estimate(num_antennas, root, cap->pss);
+    int t = level_shift(num_antennas, cap->pss);
     int n, a, c, group, h;
 
     if (sequence_root != root) {
@@ -322,13 +338,13 @@ static void capture_metrics(int num_antennas, int tdd, int root, capture_t *cap,
             int64_t p_re, p_im, h_re, h_im;
             int64_t dr = pss_conj_re[root][n], di = pss_conj_im[root][n];
 
-            transform_bin(cap->pss[a], b, e, &p_re, &p_im);
+            transform_bin(cap->pss[a], b, e, t, &p_re, &p_im);
             h_re = sat((p_re * dr - p_im * di + 8192) >> 14, 131071);
             h_im = sat((p_re * di + p_im * dr + 8192) >> 14, 131071);
             for (c = 0; c < 2; c++) {
                 int64_t s_re, s_im;
 
-                transform_bin(&cap->sss[a][sss_offset[c]], b, e, &s_re, &s_im);
+                transform_bin(&cap->sss[a][sss_offset[c]], b, e, t, &s_re, &s_im);
                 /* conj(h) times y */
                 g_re[c][n] += (h_re * s_re + h_im * s_im + 8192) >> 14;
                 g_im[c][n] += (h_re * s_im - h_im * s_re + 8192) >> 14;
