@@ -511,6 +511,14 @@ module tb_sss;
     candidates(1, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 0, 0, 0, 0, 0, 0, 0});
     detect("full_scale_long", 12, ANY_HALF, EXPECT_CELL);
 
+    // a noiseless cell far below full scale, and 12 dB lower again: the metrics follow the level of each capture
+    new_cell(seed + 6, 226, 4, 0, 0, 0.0, 200.0, 46.0, CHANNEL_FLAT, -1);
+    candidates(1, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 0, 0, 0, 0, 0, 0, 0});
+    detect("low_level", 1, ANY_HALF, EXPECT_CELL);
+    new_cell(seed + 7, 226, 6, 0, 0, 0.0, 200.0, 58.0, CHANNEL_FLAT, -1);
+    candidates(1, '{0, 0, 0, 0, 0, 0, 0, 0}, '{1, 0, 0, 0, 0, 0, 0, 0});
+    detect("lower_level", 1, ANY_HALF, EXPECT_CELL);
+
     // a clipped interferer on one subcarrier: capture, bins and estimates clamp
     new_cell(seed + 4, 0, 1, 0, 0, 0.0, 10.0, 12.0, CHANNEL_FLAT, -1);
     tone_amplitude = 46000.0;
