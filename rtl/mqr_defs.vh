@@ -5,6 +5,7 @@
 `define MQR_IQ_W 16
 `define MQR_SAMPLE_W 32
 `define MQR_BIN_W 18
+`define MQR_FFT_BIN_W 20
 `define MQR_RE_W 36
 `define MQR_EXP_W 6
 `define MQR_BEAT_EXP_W 7

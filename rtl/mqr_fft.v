@@ -26,7 +26,7 @@ module mqr_fft #(
     output wire [NUM_CARRIERS*NUM_ANTENNAS-1:0] fft_slot_take,
 
     output wire m_bin_valid,
-    output wire [`MQR_RE_W-1:0] m_bin_data,
+    output wire [2*`MQR_FFT_BIN_W-1:0] m_bin_data,
     output wire [`MQR_BIN_IDX_W-1:0] m_bin_index,
     output wire m_bin_first,
     output wire m_bin_last,
@@ -153,8 +153,8 @@ module mqr_fft #(
   wire        [`MQR_BIN_IDX_W-1:0] bin_pos;
   wire        [  `MQR_NSIZE_W-1:0] bin_nsize;
   wire                             bin_clip;
-  wire signed [    `MQR_BIN_W-1:0] bin_re;
-  wire signed [    `MQR_BIN_W-1:0] bin_im;
+  wire signed [`MQR_FFT_BIN_W-1:0] bin_re;
+  wire signed [`MQR_FFT_BIN_W-1:0] bin_im;
 
   mqr_fft_pipe #(
       .DATA_W(DATA_W)
@@ -212,17 +212,17 @@ module mqr_fft #(
       bin_reversed[b] = bin_pos[LOG_MAX-1-b];
     end
   end
-  wire [               3:0] bin_drop = 4'd4 - {1'b0, bin_nsize};
-  wire [`MQR_BIN_IDX_W-1:0] bin_index = bin_reversed >> bin_drop;
+  wire [                 3:0] bin_drop = 4'd4 - {1'b0, bin_nsize};
+  wire [  `MQR_BIN_IDX_W-1:0] bin_index = bin_reversed >> bin_drop;
 
   // output register
-  reg                       out_valid_reg;
-  reg                       out_eos_reg;
-  reg                       out_first_reg;
-  reg                       out_last_reg;
-  reg  [`MQR_BIN_IDX_W-1:0] out_index_reg;
-  reg  [     `MQR_RE_W-1:0] out_data_reg;
-  reg  [    `MQR_TAG_W-1:0] out_tag_reg;
+  reg                         out_valid_reg;
+  reg                         out_eos_reg;
+  reg                         out_first_reg;
+  reg                         out_last_reg;
+  reg  [  `MQR_BIN_IDX_W-1:0] out_index_reg;
+  reg  [2*`MQR_FFT_BIN_W-1:0] out_data_reg;
+  reg  [      `MQR_TAG_W-1:0] out_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -16,8 +16,8 @@ module mqr_fft_pipe #(
     output wire        [`MQR_BIN_IDX_W-1:0] out_pos,
     output wire        [  `MQR_NSIZE_W-1:0] out_nsize,
     output wire                             out_clip,
-    output wire signed [    `MQR_BIN_W-1:0] out_re,
-    output wire signed [    `MQR_BIN_W-1:0] out_im
+    output wire signed [`MQR_FFT_BIN_W-1:0] out_re,
+    output wire signed [`MQR_FFT_BIN_W-1:0] out_im
 );
 
   localparam integer STAGES = 11;
@@ -129,7 +129,7 @@ module mqr_fft_pipe #(
       .ROTATE     (0),
       .NEXT_ROTATE(0),
       .DATA_W     (DATA_W),
-      .OUT_W      (`MQR_BIN_W),
+      .OUT_W      (`MQR_FFT_BIN_W),
       .SHIFT      (2)
   ) u_last (
       .clk       (clk),

@@ -48,7 +48,7 @@ module mqr_fft_sched #(
   localparam [ENTRY_W-1:0] SYMBOLS_CODE = SYMBOLS[ENTRY_W-1:0];
   localparam integer SIZE_W = 12;
   localparam integer WAIT_W = 13;
-  localparam integer EXP_BIAS = 11;
+  localparam integer EXP_BIAS = 15;
   localparam [`MQR_TAG_W-1:0] EXP_MASK = {{(`MQR_TAG_W - `MQR_EXP_W) {1'b0}}, {`MQR_EXP_W{1'b1}}} << `MQR_TAG_EXP_LSB;
 
   reg  [         ENTRIES-1:0] entry_valid_reg;
@@ -266,7 +266,7 @@ module mqr_fft_sched #(
   reg [`MQR_TAG_W-1:0] start_tag_reg;
 
   wire read_done = read_valid_reg && (read_pos_reg == read_end_reg);
-  // exponent floor(log2(N) / 2) + 2 - shift, cleared for a token
+  // exponent floor(log2(N) / 2) + 4 - shift, cleared for a token
   wire [`MQR_EXP_W-1:0] start_halvings = ({{(`MQR_EXP_W - `MQR_NSIZE_W) {1'b0}}, cand_nsize_reg} + EXP_BIAS[`MQR_EXP_W-1:0]) >> 1;
   wire [`MQR_EXP_W-1:0] start_exp = start_halvings - {{(`MQR_EXP_W - `MQR_FFT_SHIFT_W) {1'b0}}, cand_shift_reg};
   wire [`MQR_TAG_W-1:0] start_exp_field = cand_token_reg ? {`MQR_TAG_W{1'b0}} : ({{(`MQR_TAG_W - `MQR_EXP_W) {1'b0}}, start_exp} << `MQR_TAG_EXP_LSB);

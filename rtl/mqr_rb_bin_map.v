@@ -12,7 +12,7 @@ module mqr_rb_bin_map #(
     input wire [NUM_CARRIERS*`MQR_NUM_CTX*`MQR_CTX_FIELD_W-1:0] ctx_table,
 
     input wire s_bin_valid,
-    input wire [`MQR_RE_W-1:0] s_bin_data,
+    input wire [2*`MQR_FFT_BIN_W-1:0] s_bin_data,
     input wire [`MQR_BIN_IDX_W-1:0] s_bin_index,
     input wire s_bin_first,
     input wire s_bin_last,
@@ -25,7 +25,7 @@ module mqr_rb_bin_map #(
     output reg map_last_reg,
     output reg map_eos_reg,
     output reg [`MQR_TAG_W-1:0] map_tag_reg,
-    output reg [`MQR_RE_W-1:0] map_data_reg,
+    output reg [2*`MQR_FFT_BIN_W-1:0] map_data_reg,
     output reg map_bank_reg,
     output reg [`MQR_SC_W-1:0] map_offset_reg,
     output reg [`MQR_BIN_IDX_W-1:0] map_phase_reg,
@@ -61,7 +61,7 @@ module mqr_rb_bin_map #(
 
   // intake and stale drop
   reg in_valid_reg;
-  reg [`MQR_RE_W-1:0] in_data_reg;
+  reg [2*`MQR_FFT_BIN_W-1:0] in_data_reg;
   reg [`MQR_BIN_IDX_W-1:0] in_index_reg;
   reg in_first_reg;
   reg in_last_reg;

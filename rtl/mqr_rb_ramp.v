@@ -3,23 +3,27 @@
 module mqr_rb_ramp (
     input wire clk,
 
-    input wire [`MQR_RE_W-1:0] s_data,
-    input wire [`MQR_BIN_IDX_W-1:0] s_phase,
+    input wire [2*`MQR_FFT_BIN_W-1:0] s_data,
+    input wire [  `MQR_BIN_IDX_W-1:0] s_phase,
 
     output reg [`MQR_RE_W-1:0] m_data_reg
 );
 
-  localparam integer W = `MQR_BIN_W;
-  localparam integer PROD_W = 2 * W;
+  // the bin's two fraction bits and the table's 16 are rounded off together
+  localparam integer W = `MQR_FFT_BIN_W;
+  localparam integer TABLE_W = 18;
+  localparam integer OUT_W = `MQR_BIN_W;
+  localparam integer FRAC = 18;
+  localparam integer PROD_W = W + TABLE_W;
   localparam integer SUM_W = PROD_W + 1;
-  localparam integer ROUND_W = SUM_W - 16;
-  localparam signed [ROUND_W:0] SAT_MAX = (1 <<< (W - 1)) - 1;
-  localparam signed [ROUND_W:0] SAT_MIN = -(1 <<< (W - 1));
-  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< 15;
+  localparam integer ROUND_W = SUM_W - FRAC;
+  localparam signed [ROUND_W:0] SAT_MAX = (1 <<< (OUT_W - 1)) - 1;
+  localparam signed [ROUND_W:0] SAT_MIN = -(1 <<< (OUT_W - 1));
+  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (FRAC - 1);
 
   // table lookup
-  wire signed [W-1:0] cos_value;
-  wire signed [W-1:0] sin_value;
+  wire signed [TABLE_W-1:0] cos_value;
+  wire signed [TABLE_W-1:0] sin_value;
   reg [1:0] look_quadrant_reg;
   reg signed [W-1:0] look_i_reg;
   reg signed [W-1:0] look_q_reg;
@@ -40,11 +44,11 @@ module mqr_rb_ramp (
 
   // partial products, the table value split at bit 8
   localparam integer LOW_W = 8;
-  localparam integer PART_W = W + W - LOW_W;
+  localparam integer PART_W = W + TABLE_W - LOW_W;
 
-  wire signed [W-LOW_W:0] cos_high = {1'b0, cos_value[W-1:LOW_W]};
+  wire signed [TABLE_W-LOW_W:0] cos_high = {1'b0, cos_value[TABLE_W-1:LOW_W]};
   wire signed [LOW_W:0] cos_low = {1'b0, cos_value[LOW_W-1:0]};
-  wire signed [W-LOW_W:0] sin_high = {1'b0, sin_value[W-1:LOW_W]};
+  wire signed [TABLE_W-LOW_W:0] sin_high = {1'b0, sin_value[TABLE_W-1:LOW_W]};
   wire signed [LOW_W:0] sin_low = {1'b0, sin_value[LOW_W-1:0]};
 
   reg [1:0] part_quadrant_reg;
@@ -106,8 +110,8 @@ module mqr_rb_ramp (
   // round, quarter turns, saturate
   wire signed [SUM_W-1:0] round_u_sum = sum_u_reg + ROUND_HALF;
   wire signed [SUM_W-1:0] round_v_sum = sum_v_reg + ROUND_HALF;
-  wire signed [ROUND_W:0] round_u = {round_u_sum[SUM_W-1], round_u_sum[SUM_W-1:16]};
-  wire signed [ROUND_W:0] round_v = {round_v_sum[SUM_W-1], round_v_sum[SUM_W-1:16]};
+  wire signed [ROUND_W:0] round_u = {round_u_sum[SUM_W-1], round_u_sum[SUM_W-1:FRAC]};
+  wire signed [ROUND_W:0] round_v = {round_v_sum[SUM_W-1], round_v_sum[SUM_W-1:FRAC]};
   reg signed  [ROUND_W:0] turn_i;
   reg signed  [ROUND_W:0] turn_q;
 
@@ -134,8 +138,8 @@ module mqr_rb_ramp (
 
   wire signed [ROUND_W:0] clip_i = (turn_i > SAT_MAX) ? SAT_MAX : (turn_i < SAT_MIN) ? SAT_MIN : turn_i;
   wire signed [ROUND_W:0] clip_q = (turn_q > SAT_MAX) ? SAT_MAX : (turn_q < SAT_MIN) ? SAT_MIN : turn_q;
-  wire signed [W-1:0] sat_i = clip_i[W-1:0];
-  wire signed [W-1:0] sat_q = clip_q[W-1:0];
+  wire signed [OUT_W-1:0] sat_i = clip_i[OUT_W-1:0];
+  wire signed [OUT_W-1:0] sat_q = clip_q[OUT_W-1:0];
 
   always @(posedge clk) begin
     m_data_reg <= {sat_q, sat_i};

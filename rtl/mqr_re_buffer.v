@@ -15,7 +15,7 @@ module mqr_re_buffer #(
     input wire [NUM_CARRIERS*`MQR_NUM_CTX*`MQR_CTX_FIELD_W-1:0] ctx_table,
 
     input wire s_bin_valid,
-    input wire [`MQR_RE_W-1:0] s_bin_data,
+    input wire [2*`MQR_FFT_BIN_W-1:0] s_bin_data,
     input wire [`MQR_BIN_IDX_W-1:0] s_bin_index,
     input wire s_bin_first,
     input wire s_bin_last,
@@ -81,7 +81,7 @@ module mqr_re_buffer #(
   wire map_last;
   wire map_eos;
   wire [TAG_W-1:0] map_tag;
-  wire [`MQR_RE_W-1:0] map_data;
+  wire [2*`MQR_FFT_BIN_W-1:0] map_data;
   wire map_bank;
   wire [SC_W-1:0] map_offset;
   wire [`MQR_BIN_IDX_W-1:0] map_phase;

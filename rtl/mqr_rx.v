@@ -139,7 +139,7 @@ module mqr_rx #(
 
   // fft to re buffer
   wire                         bin_valid;
-  wire [       `MQR_RE_W-1:0] bin_data;
+  wire [ 2*`MQR_FFT_BIN_W-1:0] bin_data;
   wire [  `MQR_BIN_IDX_W-1:0] bin_index;
   wire                         bin_first;
   wire                         bin_last;
