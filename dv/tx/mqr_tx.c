@@ -12,6 +12,7 @@
 #define RESAMPLE_TAPS 16
 #define RESAMPLE_PHASES 256
 #define FULL_SCALE 32767.0
+#define EQUAL_PATHS 5
 
 /* four-port transmit diversity sends twice the power of two ports on each RE */
 #define NOMINAL_RE_POWER 4.0
@@ -75,6 +76,9 @@ struct mqr_tx {
     double resample_table[RESAMPLE_PHASES][RESAMPLE_TAPS];
     int64_t out_next;
     double exact_re[MQR_TX_MAX_RX], exact_im[MQR_TX_MAX_RX];
+    int64_t out_clipped, out_count;
+    double out_energy;
+    int out_peak;
     char error[160];
 };
 
@@ -120,6 +124,8 @@ static void build_channel(mqr_tx *tx)
     double total = 0.0;
 
     tx->num_taps = tx->channel.profile == MQR_TX_CHANNEL_MULTIPATH ? 7 : 1;
+    if (tx->channel.profile == MQR_TX_CHANNEL_EQUAL_PATHS)
+        tx->num_taps = EQUAL_PATHS;
     for (t = 0; t < tx->num_taps; t++)
         total += pow(10.0, profile_power_db[t] / 10.0);
 
@@ -135,6 +141,13 @@ static void build_channel(mqr_tx *tx)
                         tap->doppler_cos[m] = cos(alpha);
                         tap->phase[m] = 2.0 * M_PI * uniform(&tx->rng_channel);
                     }
+                } else if (tx->channel.profile == MQR_TX_CHANNEL_EQUAL_PATHS) {
+                    /* the taps line up on one subcarrier of each antenna pair, a peak 7 dB over the mean */
+                    int peak_sc = 97 + 211 * r + 149 * p;
+                    tap->delay = t;
+                    tap->amplitude = sqrt(1.0 / EQUAL_PATHS);
+                    tap->phase[0] = 2.0 * M_PI * (0.37 * p + 0.13 * r + (double)(t * peak_sc) / tx->fft_size);
+                    tap->doppler_cos[0] = 0.0;
                 } else {
                     /* fixed unit-magnitude gain per antenna pair */
                     double row = tx->channel.profile == MQR_TX_CHANNEL_RANK_ONE ? 0.0 : 0.13 * r;
@@ -162,6 +175,9 @@ static cplx tap_gain(const mqr_tx *tx, const fading_tap *tap, int64_t n)
             g.re += tap->amplitude * cos(phase);
             g.im += tap->amplitude * sin(phase);
         }
+    } else if (tx->channel.profile == MQR_TX_CHANNEL_EQUAL_PATHS) {
+        g.re = tap->amplitude * cos(tap->phase[0]);
+        g.im = tap->amplitude * sin(tap->phase[0]);
     } else {
         g.re = cos(tap->phase[0]);
         g.im = sin(tap->phase[0]);
@@ -812,6 +828,27 @@ static int16_t quantize(double value)
     return (int16_t)r;
 }
 
+static void count_output(mqr_tx *tx, double value)
+{
+    double r = floor(value + 0.5);
+    int magnitude;
+
+    if (r > 32767.0 || r < -32768.0)
+        tx->out_clipped++;
+    tx->out_energy += value * value;
+    tx->out_count++;
+    magnitude = (int)fmin(fabs(r), 32768.0);
+    if (magnitude > tx->out_peak)
+        tx->out_peak = magnitude;
+}
+
+void mqr_tx_output_stats(const mqr_tx *tx, int64_t *clipped, double *rms, int *peak)
+{
+    *clipped = tx->out_clipped;
+    *rms = tx->out_count ? sqrt(tx->out_energy / (double)tx->out_count) : 0.0;
+    *peak = tx->out_peak;
+}
+
 int mqr_tx_step(mqr_tx *tx, uint32_t *samples)
 {
     int64_t m = tx->out_next;
@@ -853,6 +890,8 @@ int mqr_tx_step(mqr_tx *tx, uint32_t *samples)
         }
         tx->exact_re[r] = out_re * tx->scale;
         tx->exact_im[r] = out_im * tx->scale;
+        count_output(tx, tx->exact_re[r]);
+        count_output(tx, tx->exact_im[r]);
         samples[r] = (uint32_t)(uint16_t)quantize(out_re * tx->scale) |
                      ((uint32_t)(uint16_t)quantize(out_im * tx->scale) << 16);
     }

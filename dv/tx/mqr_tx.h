@@ -24,6 +24,7 @@ extern "C" {
 #define MQR_TX_CHANNEL_RANK_ONE 2   /* flat, every receive antenna sees the same port gains */
 #define MQR_TX_CHANNEL_UNITARY 3    /* flat, rows and columns of a scaled DFT matrix */
 #define MQR_TX_CHANNEL_FLAT_FADING 4 /* one tap fading at the Doppler frequency */
+#define MQR_TX_CHANNEL_EQUAL_PATHS 5 /* static, five equal taps one sample apart */
 
 /* codes as in the descriptor */
 #define MQR_TX_SCHEME_SINGLE 0
@@ -89,6 +90,8 @@ double mqr_tx_scale(const mqr_tx *tx);
 /* channel of a port at a receive antenna on every subcarrier of a pushed subframe's symbol */
 void mqr_tx_true_channel(const mqr_tx *tx, int seq, int sym, int rx, int port, double *re, double *im);
 int mqr_tx_samples_per_subframe(const mqr_tx *tx);
+/* samples of every antenna sent so far: components clipped at 16 bits, rms per component, largest magnitude */
+void mqr_tx_output_stats(const mqr_tx *tx, int64_t *clipped, double *rms, int *peak);
 
 /* records of a pushed subframe */
 int mqr_tx_record_groups(const mqr_tx *tx, int seq);

@@ -157,6 +157,11 @@ void mqr_tx_dpi_true_channel(void *handle, int seq, int sym, int rx, int port, i
     *im = entry->im[rx & 3][port & 3][sc];
 }
 
+void mqr_tx_dpi_output_stats(void *handle, int64_t *clipped, double *rms, int *peak)
+{
+    mqr_tx_output_stats((const mqr_tx *)handle, clipped, rms, peak);
+}
+
 void mqr_tx_dpi_release(void *handle, int seq)
 {
     mqr_tx_record_release((mqr_tx *)handle, seq);
