@@ -84,6 +84,10 @@ burst_boundary   small 12  1700000
 flat_backoff     small 26  4700000
 sparse_control   small 62  3200000
 basic_single     small 11  1700000
+headroom_sfbc4       small 63  1700000
+large_headroom_sfbc4 large 64  1700000
+headroom_multipath   small 65  1400000
+search_level         small 66  40000000
 cfo_half_spacing small 24  1700000
 pss_unit         unit  1   0
 pss_abort_unit   unit  1   0

@@ -51,19 +51,24 @@ module mqr_tb_llr_sink #(
       $error("llr sink, cycle %0d, beat %0d: %s", cycle, beats_seen, what);
   endfunction
 
-  // queue every beat of a subframe from the transmitter's record
-  function automatic void expect_subframe(int carrier, chandle tx, int seq, int modulation[2], bit check_signs);
+  // queue every beat of a subframe's symbols 0 to nsym - 1 from the transmitter's record
+  function automatic void expect_subframe(int carrier, chandle tx, int seq, int modulation[2], bit check_signs,
+                                          int nsym = 14);
     int groups = mqr_tx_dpi_groups(tx, seq);
     int sf = mqr_tx_dpi_sf(tx, seq);
     int sym, sc, layers, bits, nbits, next_sym;
-    int last_beat_index = -1;
+    int kept[$];
     for (int index = 0; index < groups; index++) begin
       if (mqr_tx_dpi_group(tx, seq, index, sym, sc, layers, bits, nbits) != 0)
         error_case($sformatf("record %0d group %0d missing", seq, index));
+      else if (sym < nsym) kept.push_back(index);
+    end
+    for (int k = 0; k < kept.size(); k++) begin
+      void'(mqr_tx_dpi_group(tx, seq, kept[k], sym, sc, layers, bits, nbits));
       next_sym = -1;
-      if (index + 1 < groups) begin
+      if (k + 1 < kept.size()) begin
         int s2, sc2, l2, b2, n2;
-        void'(mqr_tx_dpi_group(tx, seq, index + 1, s2, sc2, l2, b2, n2));
+        void'(mqr_tx_dpi_group(tx, seq, kept[k + 1], s2, sc2, l2, b2, n2));
         next_sym = s2;
       end
       for (int layer = 0; layer < layers; layer++) begin
@@ -77,14 +82,14 @@ module mqr_tb_llr_sink #(
         beat.bits = (bits >> (8 * layer)) & 'hFF;
         beat.group_end = (layer == layers - 1);
         beat.tlast = beat.group_end && (next_sym != sym);
-        beat.subframe_end = beat.group_end && (index == groups - 1);
+        beat.subframe_end = beat.group_end && (k == kept.size() - 1);
         beat.check_signs = check_signs;
         // the codeword of the layer, 3GPP TS 36.211 section 6.3.3.2
         beat.modulation = modulation[(layers == 4 ? layer > 1 : layer > 0) ? 1 : 0];
         expected[carrier].push_back(beat);
       end
     end
-    if (groups > 0) expected_subframes[carrier]++;
+    if (kept.size() > 0) expected_subframes[carrier]++;
   endfunction
 
   // drop what a drain or reset may cut short; a group must never be cut

@@ -23,6 +23,8 @@ package mqr_tb_pkg;
                                                output int nbits);
   import "DPI-C" function int mqr_tx_dpi_sf(input chandle tx, input int seq);
   import "DPI-C" function void mqr_tx_dpi_release(input chandle tx, input int seq);
+  import "DPI-C" function void mqr_tx_dpi_output_stats(input chandle tx, output longint clipped, output real rms,
+                                                       output int peak);
   import "DPI-C" function void mqr_tx_dpi_true_channel(input chandle tx, input int seq, input int sym, input int rx,
                                                        input int port, input int sc, output real re,
                                                        output real im);
@@ -30,6 +32,7 @@ package mqr_tb_pkg;
   localparam int CHANNEL_FLAT = 0;
   localparam int CHANNEL_MULTIPATH = 1;
   localparam int CHANNEL_FLAT_FADING = 4;
+  localparam int CHANNEL_EQUAL_PATHS = 5;
   localparam real NO_NOISE = 200.0;
 
   localparam int SUBFRAME_CYCLES = 307200;
@@ -119,6 +122,7 @@ package mqr_tb_pkg;
     bit check_signs;
     bit sparse_control; // CRS and PCFICH alone in the control region
     real level_db;      // transmit level above the channel's
+    int nsym;           // NSYM of the descriptor, 0 for a whole subframe
   } plan_t;
 
   function automatic int ports_code(int ports);

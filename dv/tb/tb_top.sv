@@ -436,7 +436,8 @@ module tb;
     plan_t p = plan[c][seq];
     int base = carrier_base(c);
     int sf = (first_sf[c] + seq) % 10;
-    int cfg0 = sf | ((cp_ext ? 12 : 14) << 4) | (5 << 8) | (ports_code(p.ports) << 11) | (p.cfi << 13) | (p.scheme << 16) |
+    int nsym = p.nsym != 0 ? p.nsym : (cp_ext ? 12 : 14);
+    int cfg0 = sf | (nsym << 4) | (5 << 8) | (ports_code(p.ports) << 11) | (p.cfi << 13) | (p.scheme << 16) |
         ((p.layers - 1) << 18) | (p.mod0 << 20) | (p.mod1 << 22) | (p.pmi << 24) | (p.pa << 28);
     reg_write(base + REG_DESC_CFG0, cfg0);
     reg_write(base + REG_DESC_CFG1, p.pb);
@@ -449,8 +450,8 @@ module tb;
       int modulation[2];
       modulation[0] = p.mod0;
       modulation[1] = p.mod1;
-      decoder.expect_subframe(c, tx[c], seq, modulation, p.check_signs);
-      if (check_points && c == 0) expect_points(tx[c], seq, p.mod0);
+      decoder.expect_subframe(c, tx[c], seq, modulation, p.check_signs, nsym);
+      if (check_points && c == 0) expect_points(tx[c], seq, p.mod0, nsym);
     end
     reg_write(base + REG_DESC_PUSH, 1, refuse ? RESP_SLVERR : RESP_OKAY);
   endtask
@@ -1322,6 +1323,7 @@ module tb;
 `include "tests_stall.svh"
 `include "tests_short.svh"
 `include "tests_control.svh"
+`include "tests_headroom.svh"
 
   initial begin
     direct_read = 0;
@@ -1468,6 +1470,21 @@ module tb;
         for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
         fork test_sparse_control(); start_streams(); join
         report_flat_points();
+      end
+      "headroom_sfbc4", "large_headroom_sfbc4": begin
+        for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
+        if (test_name == "large_headroom_sfbc4" && NC != 2) fail("large_headroom_sfbc4 runs on the large build only");
+        else fork test_headroom_sfbc4(); start_streams(); join
+        report_flat_points();
+      end
+      "headroom_multipath": begin
+        for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
+        fork test_headroom_multipath(); start_streams(); join
+        report_flat_points();
+      end
+      "search_level": begin
+        early_stream = 0;
+        fork test_search_level('{4096, 1024}); start_streams(); join
       end
       default: fail($sformatf("no test named %s", test_name));
     endcase

@@ -8,6 +8,8 @@
   } flat_point_t;
 
   bit check_points = 0;
+  // the 1 LSB limit holds on a flat channel; elsewhere the points are measured and printed
+  bit points_judged = 1;
   flat_point_t flat_expected[$];
   int flat_backoff_of[int];
   string flat_label[int];
@@ -26,7 +28,7 @@
     return real'(u[0] * magnitude);
   endfunction
 
-  function automatic void expect_points(chandle handle, int seq, int modulation);
+  function automatic void expect_points(chandle handle, int seq, int modulation, int nsym = 14);
     real norm;
     int q = modulation + 1;
     int groups = mqr_tx_dpi_groups(handle, seq);
@@ -40,6 +42,7 @@
       flat_point_t point;
       int layers, bits, nbits;
       void'(mqr_tx_dpi_group(handle, seq, index, point.sym, point.sc, layers, bits, nbits));
+      if (point.sym >= nsym) continue;
       point.seq = seq;
       point.i = gray_level(bits & 'hFF, q, 0) / norm * flat_lsb;
       point.q = gray_level(bits & 'hFF, q, 1) / norm * flat_lsb;
@@ -83,7 +86,7 @@
         if (!flat_symbol_worst.exists(key) || error > flat_symbol_worst[key]) flat_symbol_worst[key] = error;
         flat_sf_points[point.seq]++;
         points_checked++;
-        if (error > 1.0)
+        if (error > 1.0 && points_judged)
           fail($sformatf("point %0d (%s, symbol %0d, subcarrier %0d): got (%.0f, %.0f), expected (%.2f, %.2f)",
                          points_checked, flat_label[point.seq], sym, sc, got_i, got_q, point.i, point.q));
       end
