@@ -33,7 +33,7 @@ module tb_rb_gate;
   logic [NCTX*CW-1:0] ctx_table = '0;
 
   logic s_bin_valid = 1'b0;
-  logic [`MQR_RE_W-1:0] s_bin_data = '0;
+  logic [2*`MQR_FFT_BIN_W-1:0] s_bin_data = '0;
   logic [`MQR_BIN_IDX_W-1:0] s_bin_index = '0;
   logic s_bin_first = 1'b0;
   logic s_bin_last = 1'b0;
@@ -391,7 +391,7 @@ module tb_rb_gate;
   // bins and takes set in a cycle reach the design at its falling edge, see below
   logic [NA-1:0] take_bits = '0;
   logic bin_valid = 1'b0;
-  logic [`MQR_RE_W-1:0] bin_data = '0;
+  logic [2*`MQR_FFT_BIN_W-1:0] bin_data = '0;
   logic [`MQR_BIN_IDX_W-1:0] bin_index = '0;
   logic bin_first = 1'b0;
   logic bin_last = 1'b0;
@@ -438,7 +438,11 @@ module tb_rb_gate;
       repeat ($urandom_range(0, 3)) @(posedge clk);
       for (int i = 0; i < NBIN; i++) begin
         logic [6:0] k;
-        logic [`MQR_RE_W-1:0] value;
+        logic [2*`MQR_FFT_BIN_W-1:0] value;
+        logic signed [`MQR_FFT_BIN_W-1:0] value_i;
+        logic signed [`MQR_FFT_BIN_W-1:0] value_q;
+        logic signed [`MQR_FFT_BIN_W:0] round_i;
+        logic signed [`MQR_FFT_BIN_W:0] round_q;
         int s;
         if (drain_bin >= 0 && a == NA - 1 && i == drain_bin) begin
           drained = 1'b1;
@@ -460,7 +464,7 @@ module tb_rb_gate;
         end
 
         k = bit_reverse(7'(i));
-        value = {$urandom, $urandom};
+        value = 40'({$urandom, $urandom});
         bin_valid = 1'b1;
         bin_index = `MQR_BIN_IDX_W'(k);
         bin_first = (i == 0);
@@ -471,7 +475,14 @@ module tb_rb_gate;
         if (k >= NBIN - NSC / 2) s = int'(k) - NBIN + NSC / 2;
         else if (k >= 1 && k <= NSC / 2) s = int'(k) + NSC / 2 - 1;
         else s = -1;
-        if (s >= 0) building.data[a][s] = value;
+        // with adv 0 the ramp removal rounds the bin's two fraction bits off
+        value_i = value[`MQR_FFT_BIN_W-1:0];
+        value_q = value[`MQR_FFT_BIN_W+:`MQR_FFT_BIN_W];
+        round_i = (value_i + 2) >>> 2;
+        round_q = (value_q + 2) >>> 2;
+        if (round_i > 131071) round_i = 131071;
+        if (round_q > 131071) round_q = 131071;
+        if (s >= 0) building.data[a][s] = {round_q[17:0], round_i[17:0]};
         @(posedge clk);
       end
       take_bits[0] = 1'b0;
