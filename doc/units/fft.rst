@@ -222,9 +222,11 @@ c        4      0 to 11 (``MQR_FFT_SPARSE_W``)
 ======== ====== ========================================
 
 The control region counts as fully used, because the control channels of a
-cell are spread over the whole bandwidth. Note that a cell that leaves most
-control REs empty can therefore still saturate the symbols of its control
-region.
+cell are spread over the whole bandwidth. A control symbol that holds only
+the CRS of one port and the PCFICH (216 of 1200 REs at 20 MHz) leaves with
+its used bins 7.4 dB above the window of a full allocation, which the
+headroom of section Scan and normalization holds with about 11 dB left for
+the channel, after the 3 dB of the least-squares sums.
 
 As an example, a 20 MHz carrier with two ports and the six central RBs
 allocated in subframe 0 gives U = 72 and R = 1200 in a data symbol without
