@@ -3,7 +3,7 @@
 #include "mqr_model.h"
 
 #define FFT_WORD_BITS 24
-#define FFT_OUT_BITS 18
+#define FFT_OUT_BITS 20
 
 static int32_t table_cos[512];
 static int32_t table_sin[512];
@@ -257,5 +257,5 @@ int mqr_model_fft_sparse(int nsize, int occupancy, const uint32_t *in, int32_t *
     }
     if (mqr_model_fft_saturated)
         mqr_model_fft_overflows++;
-    return n / 2 + 2 - shift;
+    return n / 2 + 4 - shift;
 }

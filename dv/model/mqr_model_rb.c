@@ -26,9 +26,9 @@ int mqr_model_rb_sc(int nsize, int nrb, int k)
     return -1;
 }
 
-static int64_t asr_round16(int64_t v)
+static int64_t asr_round18(int64_t v)
 {
-    return (v + (1 << 15)) >> 16;
+    return (v + (1 << 17)) >> 18;
 }
 
 static int32_t sat18(int64_t v)
@@ -50,8 +50,8 @@ void mqr_model_rb_ramp(int nsize, int adv, int k, int32_t *re, int32_t *im)
     int64_t c = (int64_t)floor(65536.0 * cos(angle) + 0.5);
     int64_t s = (int64_t)floor(65536.0 * sin(angle) + 0.5);
     int64_t x = *re, y = *im;
-    int64_t u = asr_round16(x * c - y * s);
-    int64_t v = asr_round16(x * s + y * c);
+    int64_t u = asr_round18(x * c - y * s);
+    int64_t v = asr_round18(x * s + y * c);
     int64_t out_u, out_v;
 
     switch (q) {
