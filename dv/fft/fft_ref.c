@@ -97,13 +97,13 @@ void fft_ref_ofdm(int n, int nused, int order, double level_db, int seed, uint32
     }
 }
 
-/* the dft of the symbol against the bins: sqnr in dB, the largest and
-   smallest component of the dft in bin lsb, and the rms magnitude of the
-   bins on the nused subcarriers in dB of 2^17 */
+/* the dft of the symbol against the bins, whose lsb is 2^(exponent - 2): sqnr in dB, the largest
+   and smallest component of the dft in bin lsb, and the rms magnitude of the bins on the nused
+   subcarriers in dB of 2^19 */
 void fft_ref_measure(int n, int nused, const uint32_t *samples, const int32_t *bins_re, const int32_t *bins_im,
                      int exponent, double *sqnr_db, double *high, double *low, double *used_rms_db)
 {
-    double scale = ldexp(1.0, exponent);
+    double scale = ldexp(1.0, exponent - 2);
     double signal = 0.0, noise = 0.0, used = 0.0;
     int count = 0;
     int k;
@@ -130,5 +130,5 @@ void fft_ref_measure(int n, int nused, const uint32_t *samples, const int32_t *b
         }
     }
     *sqnr_db = noise == 0.0 ? 300.0 : signal == 0.0 ? -300.0 : 10.0 * log10(signal / noise);
-    *used_rms_db = count == 0 ? -300.0 : 10.0 * log10(used / count / ldexp(1.0, 34));
+    *used_rms_db = count == 0 ? -300.0 : 10.0 * log10(used / count / ldexp(1.0, 38));
 }

@@ -12,8 +12,8 @@ module tb_fft;
   localparam real OFDM_SQNR_MIN = 80.0;
   localparam real RMS_SLACK_DB = 1.0;
   localparam real CLIP_MARGIN = 4.0;
-  localparam real BIN_MAX = 131071.0;
-  localparam real BIN_MIN = -131072.0;
+  localparam real BIN_MAX = 524287.0;
+  localparam real BIN_MIN = -524288.0;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int SAMPLE_CYCLES = 10;
   localparam int CP_SAMPLES = 144;
@@ -29,8 +29,8 @@ module tb_fft;
   // used subcarriers, size code and bin rms range of the specification per bandwidth
   localparam int BW_NUSED[BANDWIDTHS] = '{72, 180, 300, 600, 900, 1200};
   localparam int BW_NSIZE[BANDWIDTHS] = '{0, 1, 2, 3, 4, 4};
-  localparam real BW_RMS_LOW[BANDWIDTHS] = '{-15.6, -16.5, -15.7, -15.7, -14.5, -15.7};
-  localparam real BW_RMS_HIGH[BANDWIDTHS] = '{-9.5, -10.5, -9.7, -9.7, -8.5, -9.7};
+  localparam real BW_RMS_LOW[BANDWIDTHS] = '{-27.6, -28.6, -27.8, -27.8, -26.5, -27.8};
+  localparam real BW_RMS_HIGH[BANDWIDTHS] = '{-21.6, -22.6, -21.8, -21.8, -20.5, -21.8};
 
   import "DPI-C" function void fft_ref_ofdm(
     input int n,
@@ -94,7 +94,7 @@ module tb_fft;
   logic   [         LANES-1:0] rb_slot_free;
   logic   [         LANES-1:0] fft_slot_take;
   logic                        bin_valid;
-  logic   [     `MQR_RE_W-1:0] bin_data;
+  logic   [`MQR_FFT_BIN_W*2-1:0] bin_data;
   logic   [`MQR_BIN_IDX_W-1:0] bin_index;
   logic                        bin_first;
   logic                        bin_last;
@@ -618,9 +618,11 @@ module tb_fft;
           high
           ));
     case (item.kind)
+      // a full-scale tone leaves the bin word from 1024 points on and fits below
       KIND_TONE: begin
-        check(must_clip && counted, $sformatf("full-scale tone N %0d: saturates and is counted",
-                                              item.size));
+        if (item.size >= 1024)
+          check(must_clip && counted, $sformatf("full-scale tone N %0d: saturates and is counted", item.size));
+        else check(!must_clip && !counted, $sformatf("full-scale tone N %0d: fits the bin word", item.size));
       end
       // a full-scale constant is judged by its exact bins alone, because one
       // of -32768 at N = 128 lands exactly on the most negative bin
@@ -795,8 +797,8 @@ module tb_fft;
               )) begin
             structure_ok = 1'b0;
           end
-          bins_re[k] = $signed(bin_data[`MQR_BIN_W-1:0]);
-          bins_im[k] = $signed(bin_data[`MQR_BIN_W+:`MQR_BIN_W]);
+          bins_re[k] = $signed(bin_data[`MQR_FFT_BIN_W-1:0]);
+          bins_im[k] = $signed(bin_data[`MQR_FFT_BIN_W+:`MQR_FFT_BIN_W]);
           position++;
           if (position == current.size) begin
             check(fft_sat == (fft_sat & (NUM_CARRIERS'(1) << current.carrier)), $sformatf(

@@ -197,7 +197,7 @@ module mqr_monitors
     input wire [   `MQR_TAG_W-1:0] td_tag,
 
     input wire                      bin_valid,
-    input wire [      `MQR_RE_W-1:0] bin_data,
+    input wire [`MQR_FFT_BIN_W*2-1:0] bin_data,
     input wire [ `MQR_BIN_IDX_W-1:0] bin_index,
     input wire                      bin_first,
     input wire                      bin_last,
@@ -468,6 +468,14 @@ module mqr_monitors
 
   function automatic logic [`MQR_RE_W-1:0] re_pack(input int i, input int q);
     return {q[17:0], i[17:0]};
+  endfunction
+
+  function automatic int bin_i(input logic [`MQR_FFT_BIN_W*2-1:0] value);
+    return sext(64'(value[`MQR_FFT_BIN_W-1:0]), `MQR_FFT_BIN_W);
+  endfunction
+
+  function automatic int bin_q(input logic [`MQR_FFT_BIN_W*2-1:0] value);
+    return sext(64'(value[`MQR_FFT_BIN_W+:`MQR_FFT_BIN_W]), `MQR_FFT_BIN_W);
   endfunction
 
   initial begin
@@ -1002,8 +1010,8 @@ module mqr_monitors
       int k;
       k = bit_reverse(fft_q, tag_nsize(fft_tag) + 7);
       `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d index", fft_q), k, bin_index);
-      `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d data", k),
-                 re_pack(fft_out_re[k], fft_out_im[k]), bin_data);
+      `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d data", k), {fft_out_re[k], fft_out_im[k]},
+                 {bin_i(bin_data), bin_q(bin_data)});
       `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d tag and exponent", k), fft_tag, bin_tag);
       `MON_CHECK(U_FFT, transactions[U_FFT], $sformatf("bin %0d first, last", k),
                  {fft_q == 0, fft_q == fft_n - 1}, {bin_first, bin_last});
@@ -1099,8 +1107,8 @@ module mqr_monitors
     nrb = nrb_of(symbol.ctx);
     sc = mqr_dpi_rb_sc(nsize, nrb, int'(bin_index));
     if (sc >= 0) begin
-      re = re_i(bin_data);
-      im = re_q(bin_data);
+      re = bin_i(bin_data);
+      im = bin_q(bin_data);
       mqr_dpi_rb_ramp(nsize, tag_adv(bin_tag), int'(bin_index), re, im);
       symbol.re[ant][sc] = re_pack(re, im);
       port = mqr_dpi_crs_port(symbol.cell_id, int'(`MQR_CTX_PORTS(symbol.ctx)),
