@@ -159,8 +159,8 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
         e = mqr_model_fft(NSIZE, words, bin_re, bin_im);
         saturated_symbols += mqr_model_fft_saturated;
         for (p = 0; p < NFFT; p++) {
-            x[p].re = scaled(bin_re[p], e);
-            x[p].im = scaled(bin_im[p], e);
+            x[p].re = scaled(bin_re[p], e - 2);
+            x[p].im = scaled(bin_im[p], e - 2);
         }
     } else {
         dft(x, NFFT);
