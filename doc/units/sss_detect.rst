@@ -343,6 +343,9 @@ tdd_normal_first_half      TDD, normal CP, -8.5 kHz over a fading channel, the
                            one
 full_scale_long            FDD, extended CP, the cell at full scale at 30 dB SNR,
                            H = 12 (eight captures); the metrics and their sums clamp
+low_level                  FDD, normal CP, a noiseless cell 46 dB below full scale,
+                           H = 1
+lower_level                the same 58 dB below full scale
 interferer                 FDD, normal CP, a tone of 46,000 clipped to 16 bits on
                            subcarrier 5 after the +9 kHz hypothesis: the derotated
                            samples, the bins and the channel estimates clamp; a
