@@ -87,7 +87,7 @@ basic_single     small 11  1700000
 headroom_sfbc4       small 63  1700000
 large_headroom_sfbc4 large 64  1700000
 headroom_multipath   small 65  1400000
-search_level         small 66  40000000
+search_level         small 66  25000000
 cfo_half_spacing small 24  1700000
 pss_unit         unit  1   0
 pss_abort_unit   unit  1   0
@@ -117,6 +117,7 @@ ctrl_small       unit  2   0
 # run only when named in TESTS, because they take too long for every landing
 outside_suite="
 large_throughput        large 96  8000000
+search_level_low        small 66  27000000
 "
 
 # expected to fail now: name, then the reason

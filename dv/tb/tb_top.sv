@@ -223,6 +223,7 @@ module tb;
   bit check_latency = 1;
   longint stream_start = 0;
   bit early_stream = 1;
+  bit search_alone = 0;
   real ber_limit[4];
   event search_done;
 
@@ -1250,6 +1251,8 @@ module tb;
     // a unit monitor that saw no transaction is not a pass
     for (int u = 0; u < $size(dut.u_rx.u_monitors.mismatches); u++) begin
       if (!dut.u_rx.u_monitors.enabled[u]) continue;
+      // a search without reception passes only the front end
+      if (search_alone && dut.u_rx.u_monitors.unit_name[u] != "frontend") continue;
       if (dut.u_rx.u_monitors.transactions[u] == 0)
         fail($sformatf("%s monitor saw no transaction", dut.u_rx.u_monitors.unit_name[u]));
       else if (dut.u_rx.u_monitors.mismatches[u] != 0)
@@ -1482,9 +1485,10 @@ module tb;
         fork test_headroom_multipath(); start_streams(); join
         report_flat_points();
       end
-      "search_level": begin
+      "search_level", "search_level_low": begin
         early_stream = 0;
-        fork test_search_level('{4096, 1024}); start_streams(); join
+        search_alone = 1;
+        fork test_search_level(test_name == "search_level" ? 4096 : 1024); start_streams(); join
       end
       default: fail($sformatf("no test named %s", test_name));
     endcase

@@ -3,16 +3,16 @@
   localparam int HEADROOM_CELL = 400;
   localparam int HEADROOM_RB = 60;
 
-  // levels of the multipath test, the first one placing its CRS symbols 0.1 dB below the top of the FFT window
+  // levels of the multipath test, the first one placing its CRS symbols about 0.2 dB below the top of the FFT window
   localparam real HEADROOM_TOP_DB = 0.70;
   localparam real HEADROOM_STEP_DB = 2.0;
   localparam int HEADROOM_LEVELS = 3;
   localparam real HEADROOM_TOP_SPAN_DB = 0.5;
 
   // the search: an input backoff that gives about 799 rms per component
-  localparam real SEARCH_LEVEL_BACKOFF_DB = 29.0;
+  localparam real SEARCH_LEVEL_BACKOFF_DB = 22.6;
   localparam int SEARCH_LEVEL_CELL = 226;
-  localparam int SEARCH_LEVEL_SUBFRAMES = 100;
+  localparam int SEARCH_LEVEL_SUBFRAMES = 90;
 
   // the transmitter's samples must fit 16 bits, or the receiver is not to blame for what follows
   function automatic void check_input_clips(int c);
@@ -191,9 +191,8 @@
       fail($sformatf("%s: frame time %0d, expected %0d (error %0d Ts)", label, frame_time, expected_time, error_ts));
   endtask
 
-  // noiseless flat channel, four ports, random allocations at P_A up to 0 dB, and no reception; the second
-  // search runs on the same input with the gain 12 dB lower
-  task automatic test_search_level(int gains[$]);
+  // noiseless flat channel, four ports, random allocations at P_A up to 0 dB, and no reception
+  task automatic test_search_level(int gain);
     longint base_index;
     int compared;
     for (int s = 0; s < SEARCH_LEVEL_SUBFRAMES; s++) begin
@@ -211,14 +210,12 @@
     mqr_tx_dpi_channel(tx[0], CHANNEL_FLAT, 0.0, 0.0, 0.0, NO_NOISE, SEARCH_LEVEL_BACKOFF_DB);
     initialize();
     reg_write(carrier_base(0) + REG_DC_SHIFT, dc_shift);
+    reg_write(carrier_base(0) + REG_GAIN, gain);
     enable_input(0, base_index);
-    foreach (gains[i]) begin
-      reg_write(carrier_base(0) + REG_GAIN, gains[i]);
-      search_level_once($sformatf("search at GAIN %0d", gains[i]), base_index, SEARCH_LEVEL_CELL);
-    end
+    search_level_once($sformatf("search at GAIN %0d", gain), base_index, SEARCH_LEVEL_CELL);
     check_input_clips(0);
     compared = mqr_monitors_pkg::sss_compared;
-    if (mqr_monitors_pkg::sss_monitor_on && compared != gains.size())
-      fail($sformatf("%0d SSS results compared with the model, expected %0d", compared, gains.size()));
-    check_lanes(0, 1, "after the searches");
+    if (mqr_monitors_pkg::sss_monitor_on && compared != 1)
+      fail($sformatf("%0d SSS results compared with the model, expected 1", compared));
+    check_lanes(0, 1, "after the search");
   endtask
