@@ -19,6 +19,7 @@ large_drain      large 32  2800000
 large_drain_fft  large 53  3200000
 large_drain_hold large 54  3200000
 large_reset      large 33  2800000
+search_level     small 66  25000000
 search_lock      small 22  10800000
 reset_traffic    small 19  2800000
 drain_sweep      small 55  4700000
@@ -87,7 +88,6 @@ basic_single     small 11  1700000
 headroom_sfbc4       small 63  1700000
 large_headroom_sfbc4 large 64  1700000
 headroom_multipath   small 65  1400000
-search_level         small 66  25000000
 cfo_half_spacing small 24  1700000
 pss_unit         unit  1   0
 pss_abort_unit   unit  1   0
