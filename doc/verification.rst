@@ -186,9 +186,7 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists one. In ``sparse_control`` the equalized points lie up to 2.5 LSB
-from the transmitted points while every unit agrees bit for bit with the
-model.
+lists none.
 
 ================= ======= ======================================================================
 test              build   content
@@ -282,6 +280,18 @@ sparse_control    small   flat noiseless channel at cell 150, CFI 3, every RB, a
                           point, ``FFT_SAT`` equal to the saturated symbols on the ``bin``
                           stream, and symbol 0 of every subframe at the upper level within
                           0.5 dB of the top of the window (see below)
+``headroom_*``    both    ``headroom_sfbc4`` (small) and ``large_headroom_sfbc4`` (large): flat
+                          noiseless channel at cell 400, four-port SFBC-FSTD of 256QAM with
+                          P_B 0: 34 RBs at P_A 0 dB, RB 60 alone with CFI 3 and NSYM 10, 34 RBs
+                          at P_A -1.77 dB, RB 60 alone at P_A +2 dB; no sign error, every
+                          equalized point within one LSB, no transmitted component clipped at
+                          16 bits. ``headroom_multipath`` (small): one port at P_A -6 dB and
+                          P_B 3, 64QAM on every RB, a noiseless static channel of five equal
+                          paths one sample apart, three subframes 2 dB apart with the CRS
+                          symbols of the first within 0.5 dB of the top of the FFT window; no
+                          sign error, ``FFT_SAT`` equal to the saturated symbols on the ``bin``
+                          stream; the window positions, FFT marks, saturated CRS estimates and
+                          point errors printed
 unscheduled       small   five empty-allocation subframes between scheduled ones, more than the
                           four contexts, then 64QAM on the six central RBs of subframe 0, whose
                           symbols take FFT occupancy terms 2 and 5, and 11 in empty subframes
@@ -548,18 +558,23 @@ both antennas. For every subframe the test prints that position, the
 least-squares products leave 18 bits, with the reference symbols taken from
 the C model, and it prints the sign-error rates of each level apart.
 
-On this RTL no symbol saturated in the FFT, and ``FFT_SAT`` read 0. In both
-one-port subframes at the top of the window 200 of the 400 CRS estimates of
-symbol 0 saturated, and no other CRS symbol lost an estimate. No sign error
-was made at either level. The channel of symbol 3 is interpolated from
-symbols 0 and 4, so its equalized points lay up to 2.51 LSB (256QAM) and
-1.98 LSB (64QAM) from the transmitted points, against the one LSB of
-flat_points, and no other symbol had a point beyond one LSB. Every unit
-monitor agreed with the C model bit for bit, so the test is listed as a
-known issue of the FFT's occupancy rule, which counts the control region as
-fully used. On the flat channel the bins of symbol 0 stay near 2^16.6,
-below the bin word, so the test does not reach a symbol that the FFT itself
-saturates.
+On this RTL no symbol saturated in the FFT, ``FFT_SAT`` read 0, and no CRS
+estimate saturated at either level. No sign error was made, the worst
+equalized point lay 0.726 LSB from its transmitted point (16QAM), and every
+unit monitor agreed with the C model bit for bit. On the flat channel the
+bins of symbol 0 stay near 2^16.6, 2.4 bits inside the 20-bit bin word, so
+the test does not reach a symbol that the FFT itself saturates.
+
+headroom_multipath places the CRS symbols of its first subframe within
+0.5 dB of the top of the FFT window by the same rule, and the two later
+subframes 2 dB and 4 dB lower. On this RTL no symbol saturated in the FFT,
+no CRS estimate saturated and no sign error was made at any level. The
+equalized points lay up to 1.02 LSB from the transmitted points at every
+level, and 2.02 LSB in symbol 7 at the top level. The one-LSB limit is that
+of a flat channel. Over five equal paths the REs next to a null of the
+channel lie up to about 50 dB below its mean power, where the errors of the
+interpolated estimate and of the RE rounding are large against the channel
+gain, so the test prints the points and judges the signs.
 
 In stall_backlog the first stall fills the RE buffer and leaves the next
 subframe's symbols up to 7 waiting in the FFT. When ready rises, those
