@@ -42,8 +42,8 @@ module mqr_rb_ramp (
     look_q_reg        <= s_data[W+:W];
   end
 
-  // partial products, the table value split at bit 8
-  localparam integer LOW_W = 8;
+  // partial products, the table value split at bit 7
+  localparam integer LOW_W = 7;
   localparam integer PART_W = W + TABLE_W - LOW_W;
 
   wire signed [TABLE_W-LOW_W:0] cos_high = {1'b0, cos_value[TABLE_W-1:LOW_W]};
