@@ -1888,11 +1888,8 @@ and their unit power, and three amplitude ratios.
 Results
 ~~~~~~~
 
-The figures below come from ``make accuracy`` on the RTL with time
-interpolation in the interpolator and the RE buffer's gating for it. The
-folded solver, the banked estimate store and the FFT's and interpolator's
-added register stages came later and change no value against the C model,
-but ``make accuracy`` was not run again on them. SINRs
+The figures below come from ``make accuracy`` on the RTL described here,
+with the FFT's 20-bit bins and the RE rounded once in the ramp removal. SINRs
 are in dB, one value per layer. Every unit monitor compared its unit with
 the C model throughout the runs and found no mismatch.
 
@@ -1901,14 +1898,14 @@ mode   level  design                        model                         differ
                                                                                           model capped, model   symbols   estimates
                                                                                                                           saturated
 ====== ====== ============================= ============================= =============== ===================== ========= ===========
-sfbc2  top    27.05                         27.05                         0.00            29.86, 29.86, 31.12   2         7
+sfbc2  top    27.05                         27.05                         0.00            29.86, 29.86, 31.12   0         0
 sfbc2  bottom 27.05                         27.05                         0.00            29.86, 29.86, 31.12   0         0
-sfbc4  top    21.91                         21.92                         −0.02           30.08, 30.08, 33.55   37        50
-sfbc4  bottom 21.91                         21.92                         −0.01           30.08, 30.08, 33.55   31        99
-mmse2  top    22.27, 22.06                  22.28, 22.06                  −0.01, 0.00     24.44, 24.44, 24.45   2         36
-mmse2  bottom 22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   4         36
-mmse4  top    9.98, 9.99, 9.98, 9.98        9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   4         89
-mmse4  bottom 9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   4         90
+sfbc4  top    21.92                         21.92                         0.00            30.08, 30.08, 33.55   0         0
+sfbc4  bottom 21.92                         21.92                         0.00            30.08, 30.08, 33.55   0         0
+mmse2  top    22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   0         0
+mmse2  bottom 22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   0         0
+mmse4  top    9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   0         0
+mmse4  bottom 9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   0         0
 ====== ====== ============================= ============================= =============== ===================== ========= ===========
 
 The reported SINRs of mmse2 are those of layer 0 (layer 1: 24.21, 24.20 and
@@ -1921,29 +1918,28 @@ taps of ports 2 and 3, on layer 0:
 mode   level  symbols                      design       model        difference   hold of the most
                                                                                    recent CRS symbol
 ====== ====== ============================ ============ ============ ============ =====================
-sfbc4  top    2 to 7, interpolated         26.43        26.47        −0.04        16.12
-sfbc4  top    8, one tap                   27.90        27.93        −0.03        25.07
-sfbc4  top    9 to 13, extrapolated        19.26        19.27        −0.01        16.76
-sfbc4  bottom 2 to 7, interpolated         26.44        26.47        −0.03        16.12
-sfbc4  bottom 8, one tap                   27.91        27.93        −0.02        25.07
-sfbc4  bottom 9 to 13, extrapolated        19.26        19.27        −0.01        16.76
+sfbc4  top    2 to 7, interpolated         26.46        26.47        0.00         16.12
+sfbc4  top    8, one tap                   27.93        27.93        0.00         25.07
+sfbc4  top    9 to 13, extrapolated        19.27        19.27        0.00         16.76
+sfbc4  bottom 2 to 7, interpolated         26.46        26.47        0.00         16.12
+sfbc4  bottom 8, one tap                   27.93        27.93        0.00         25.07
+sfbc4  bottom 9 to 13, extrapolated        19.27        19.27        0.00         16.76
 mmse4  top    2 to 7, interpolated         11.56        11.56        0.00         1.69
-mmse4  top    8, one tap                   11.79        11.80        0.00         9.68
+mmse4  top    8, one tap                   11.80        11.80        0.00         9.68
 mmse4  top    9 to 13, extrapolated        8.54         8.54         0.00         2.03
-mmse4  bottom 2 to 7, interpolated         11.56        11.56        −0.01        1.69
-mmse4  bottom 8, one tap                   11.79        11.80        0.00         9.68
-mmse4  bottom 9 to 13, extrapolated        8.55         8.54         0.00         2.03
+mmse4  bottom 2 to 7, interpolated         11.56        11.56        0.00         1.69
+mmse4  bottom 8, one tap                   11.80        11.80        0.00         9.68
+mmse4  bottom 9 to 13, extrapolated        8.54         8.54         0.00         2.03
 ====== ====== ============================ ============ ============ ============ =====================
 
-Every difference lies within 0.04 dB of zero, against the limit of 0.3 dB.
-The standard error of the differences over the 16 subframes is at most
-0.008 dB over all symbols and 0.018 dB in a class of symbols, so the
-comparison is stable to better than 0.05 dB. The SINRs themselves vary by
-0.13 to 0.22 dB (standard error) with the fading of these 16 subframes. The
-mixtures agree with the design to 0.05 dB, so neither the FFT, the
-estimates nor the equalizer's arithmetic loses a measurable share. The
-difference between the design's channel and the model's lies 45 to 88 dB
-below the channel power.
+Every difference rounds to 0.00 dB, against the limit of 0.3 dB. The
+standard error of the differences over the 16 subframes is below 0.001 dB
+over all symbols and at most 0.001 dB in a class of symbols. The SINRs
+themselves vary by 0.13 to 0.22 dB (standard error) with the fading of these
+16 subframes. The mixtures agree with the design to 0.01 dB, so neither the
+FFT, the estimates nor the equalizer's arithmetic loses a measurable share.
+The difference between the design's channel and the model's lies 79 to
+85 dB below the channel power.
 
 The reported SINR exceeds the measured one by 2 dB (mmse2) to 7 dB (mmse4)
 in the model as in the design, because it takes the channel estimate as
@@ -1953,10 +1949,9 @@ saturate at 1023.98.
 The two levels differ little, because each symbol and antenna fades on its
 own and spreads over the whole 6 dB window at either level. In the upper
 half of the window lay 39 to 58 % of the symbols at the top level and 24 to
-32 % at the bottom level. At either level at most 0.07 % of the CRS
-estimates saturated, against the few percent that a symbol at the very top
-of the window would give, and no figure changed by more than 0.01 dB
-between the levels.
+32 % at the bottom level. No FFT symbol and no CRS estimate saturated at
+either level, and no figure changed by more than 0.01 dB between the
+levels.
 
 The RTL before time interpolation, which held the most recent CRS symbol of
 each port, was measured by the same target. It agreed with the model's hold
@@ -1965,9 +1960,8 @@ time interpolation by 7.14 dB (sfbc2), 5.27 dB (sfbc4), 7.46 and 7.49 dB
 (mmse2) and 7.88 to 7.92 dB (mmse4). The mixtures put that whole loss in
 the channel.
 
-``make accuracy`` took 31 and 34 minutes of wall time for its eight runs,
-two at a time on a shared machine, and each run writes about 70 MB of
-stream data.
+``make accuracy`` took 12 minutes of wall time for its eight runs, two at
+a time on a shared machine, and each run writes about 70 MB of stream data.
 
 Not measured
 ~~~~~~~~~~~~
