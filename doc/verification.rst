@@ -186,9 +186,7 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists one. In ``sparse_control`` the equalized points lie up to 2.5 LSB
-from the transmitted points while every unit agrees bit for bit with the
-model.
+lists none.
 
 ================= ======= ======================================================================
 test              build   content
@@ -282,6 +280,18 @@ sparse_control    small   flat noiseless channel at cell 150, CFI 3, every RB, a
                           point, ``FFT_SAT`` equal to the saturated symbols on the ``bin``
                           stream, and symbol 0 of every subframe at the upper level within
                           0.5 dB of the top of the window (see below)
+``headroom_*``    both    ``headroom_sfbc4`` (small) and ``large_headroom_sfbc4`` (large): flat
+                          noiseless channel at cell 400, four-port SFBC-FSTD of 256QAM with
+                          P_B 0: 34 RBs at P_A 0 dB, RB 60 alone with CFI 3 and NSYM 10, 34 RBs
+                          at P_A -1.77 dB, RB 60 alone at P_A +2 dB; no sign error, every
+                          equalized point within one LSB, no transmitted component clipped at
+                          16 bits. ``headroom_multipath`` (small): one port at P_A -6 dB and
+                          P_B 3, 64QAM on every RB, a noiseless static channel of five equal
+                          paths one sample apart, three subframes 2 dB apart with the CRS
+                          symbols of the first within 0.5 dB of the top of the FFT window; no
+                          sign error, ``FFT_SAT`` equal to the saturated symbols on the ``bin``
+                          stream; the window positions, FFT marks, saturated CRS estimates and
+                          point errors printed
 unscheduled       small   five empty-allocation subframes between scheduled ones, more than the
                           four contexts, then 64QAM on the six central RBs of subframe 0, whose
                           symbols take FFT occupancy terms 2 and 5, and 11 in empty subframes
@@ -548,18 +558,23 @@ both antennas. For every subframe the test prints that position, the
 least-squares products leave 18 bits, with the reference symbols taken from
 the C model, and it prints the sign-error rates of each level apart.
 
-On this RTL no symbol saturated in the FFT, and ``FFT_SAT`` read 0. In both
-one-port subframes at the top of the window 200 of the 400 CRS estimates of
-symbol 0 saturated, and no other CRS symbol lost an estimate. No sign error
-was made at either level. The channel of symbol 3 is interpolated from
-symbols 0 and 4, so its equalized points lay up to 2.51 LSB (256QAM) and
-1.98 LSB (64QAM) from the transmitted points, against the one LSB of
-flat_points, and no other symbol had a point beyond one LSB. Every unit
-monitor agreed with the C model bit for bit, so the test is listed as a
-known issue of the FFT's occupancy rule, which counts the control region as
-fully used. On the flat channel the bins of symbol 0 stay near 2^16.6,
-below the bin word, so the test does not reach a symbol that the FFT itself
-saturates.
+On this RTL no symbol saturated in the FFT, ``FFT_SAT`` read 0, and no CRS
+estimate saturated at either level. No sign error was made, the worst
+equalized point lay 0.726 LSB from its transmitted point (16QAM), and every
+unit monitor agreed with the C model bit for bit. On the flat channel the
+bins of symbol 0 stay near 2^16.6, 2.4 bits inside the 20-bit bin word, so
+the test does not reach a symbol that the FFT itself saturates.
+
+headroom_multipath places the CRS symbols of its first subframe within
+0.5 dB of the top of the FFT window by the same rule, and the two later
+subframes 2 dB and 4 dB lower. On this RTL no symbol saturated in the FFT,
+no CRS estimate saturated and no sign error was made at any level. The
+equalized points lay up to 1.02 LSB from the transmitted points at every
+level, and 2.02 LSB in symbol 7 at the top level. The one-LSB limit is that
+of a flat channel. Over five equal paths the REs next to a null of the
+channel lie up to about 50 dB below its mean power, where the errors of the
+interpolated estimate and of the RE rounding are large against the channel
+gain, so the test prints the points and judges the signs.
 
 In stall_backlog the first stall fills the RE buffer and leaves the next
 subframe's symbols up to 7 waiting in the FFT. When ready rises, those
@@ -1873,11 +1888,8 @@ and their unit power, and three amplitude ratios.
 Results
 ~~~~~~~
 
-The figures below come from ``make accuracy`` on the RTL with time
-interpolation in the interpolator and the RE buffer's gating for it. The
-folded solver, the banked estimate store and the FFT's and interpolator's
-added register stages came later and change no value against the C model,
-but ``make accuracy`` was not run again on them. SINRs
+The figures below come from ``make accuracy`` on the RTL described here,
+with the FFT's 20-bit bins and the RE rounded once in the ramp removal. SINRs
 are in dB, one value per layer. Every unit monitor compared its unit with
 the C model throughout the runs and found no mismatch.
 
@@ -1886,14 +1898,14 @@ mode   level  design                        model                         differ
                                                                                           model capped, model   symbols   estimates
                                                                                                                           saturated
 ====== ====== ============================= ============================= =============== ===================== ========= ===========
-sfbc2  top    27.05                         27.05                         0.00            29.86, 29.86, 31.12   2         7
+sfbc2  top    27.05                         27.05                         0.00            29.86, 29.86, 31.12   0         0
 sfbc2  bottom 27.05                         27.05                         0.00            29.86, 29.86, 31.12   0         0
-sfbc4  top    21.91                         21.92                         −0.02           30.08, 30.08, 33.55   37        50
-sfbc4  bottom 21.91                         21.92                         −0.01           30.08, 30.08, 33.55   31        99
-mmse2  top    22.27, 22.06                  22.28, 22.06                  −0.01, 0.00     24.44, 24.44, 24.45   2         36
-mmse2  bottom 22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   4         36
-mmse4  top    9.98, 9.99, 9.98, 9.98        9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   4         89
-mmse4  bottom 9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   4         90
+sfbc4  top    21.92                         21.92                         0.00            30.08, 30.08, 33.55   0         0
+sfbc4  bottom 21.92                         21.92                         0.00            30.08, 30.08, 33.55   0         0
+mmse2  top    22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   0         0
+mmse2  bottom 22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   0         0
+mmse4  top    9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   0         0
+mmse4  bottom 9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   0         0
 ====== ====== ============================= ============================= =============== ===================== ========= ===========
 
 The reported SINRs of mmse2 are those of layer 0 (layer 1: 24.21, 24.20 and
@@ -1906,29 +1918,28 @@ taps of ports 2 and 3, on layer 0:
 mode   level  symbols                      design       model        difference   hold of the most
                                                                                    recent CRS symbol
 ====== ====== ============================ ============ ============ ============ =====================
-sfbc4  top    2 to 7, interpolated         26.43        26.47        −0.04        16.12
-sfbc4  top    8, one tap                   27.90        27.93        −0.03        25.07
-sfbc4  top    9 to 13, extrapolated        19.26        19.27        −0.01        16.76
-sfbc4  bottom 2 to 7, interpolated         26.44        26.47        −0.03        16.12
-sfbc4  bottom 8, one tap                   27.91        27.93        −0.02        25.07
-sfbc4  bottom 9 to 13, extrapolated        19.26        19.27        −0.01        16.76
+sfbc4  top    2 to 7, interpolated         26.46        26.47        0.00         16.12
+sfbc4  top    8, one tap                   27.93        27.93        0.00         25.07
+sfbc4  top    9 to 13, extrapolated        19.27        19.27        0.00         16.76
+sfbc4  bottom 2 to 7, interpolated         26.46        26.47        0.00         16.12
+sfbc4  bottom 8, one tap                   27.93        27.93        0.00         25.07
+sfbc4  bottom 9 to 13, extrapolated        19.27        19.27        0.00         16.76
 mmse4  top    2 to 7, interpolated         11.56        11.56        0.00         1.69
-mmse4  top    8, one tap                   11.79        11.80        0.00         9.68
+mmse4  top    8, one tap                   11.80        11.80        0.00         9.68
 mmse4  top    9 to 13, extrapolated        8.54         8.54         0.00         2.03
-mmse4  bottom 2 to 7, interpolated         11.56        11.56        −0.01        1.69
-mmse4  bottom 8, one tap                   11.79        11.80        0.00         9.68
-mmse4  bottom 9 to 13, extrapolated        8.55         8.54         0.00         2.03
+mmse4  bottom 2 to 7, interpolated         11.56        11.56        0.00         1.69
+mmse4  bottom 8, one tap                   11.80        11.80        0.00         9.68
+mmse4  bottom 9 to 13, extrapolated        8.54         8.54         0.00         2.03
 ====== ====== ============================ ============ ============ ============ =====================
 
-Every difference lies within 0.04 dB of zero, against the limit of 0.3 dB.
-The standard error of the differences over the 16 subframes is at most
-0.008 dB over all symbols and 0.018 dB in a class of symbols, so the
-comparison is stable to better than 0.05 dB. The SINRs themselves vary by
-0.13 to 0.22 dB (standard error) with the fading of these 16 subframes. The
-mixtures agree with the design to 0.05 dB, so neither the FFT, the
-estimates nor the equalizer's arithmetic loses a measurable share. The
-difference between the design's channel and the model's lies 45 to 88 dB
-below the channel power.
+Every difference rounds to 0.00 dB, against the limit of 0.3 dB. The
+standard error of the differences over the 16 subframes is below 0.001 dB
+over all symbols and at most 0.001 dB in a class of symbols. The SINRs
+themselves vary by 0.13 to 0.22 dB (standard error) with the fading of these
+16 subframes. The mixtures agree with the design to 0.01 dB, so neither the
+FFT, the estimates nor the equalizer's arithmetic loses a measurable share.
+The difference between the design's channel and the model's lies 79 to
+85 dB below the channel power.
 
 The reported SINR exceeds the measured one by 2 dB (mmse2) to 7 dB (mmse4)
 in the model as in the design, because it takes the channel estimate as
@@ -1938,10 +1949,9 @@ saturate at 1023.98.
 The two levels differ little, because each symbol and antenna fades on its
 own and spreads over the whole 6 dB window at either level. In the upper
 half of the window lay 39 to 58 % of the symbols at the top level and 24 to
-32 % at the bottom level. At either level at most 0.07 % of the CRS
-estimates saturated, against the few percent that a symbol at the very top
-of the window would give, and no figure changed by more than 0.01 dB
-between the levels.
+32 % at the bottom level. No FFT symbol and no CRS estimate saturated at
+either level, and no figure changed by more than 0.01 dB between the
+levels.
 
 The RTL before time interpolation, which held the most recent CRS symbol of
 each port, was measured by the same target. It agreed with the model's hold
@@ -1950,9 +1960,8 @@ time interpolation by 7.14 dB (sfbc2), 5.27 dB (sfbc4), 7.46 and 7.49 dB
 (mmse2) and 7.88 to 7.92 dB (mmse4). The mixtures put that whole loss in
 the channel.
 
-``make accuracy`` took 31 and 34 minutes of wall time for its eight runs,
-two at a time on a shared machine, and each run writes about 70 MB of
-stream data.
+``make accuracy`` took 12 minutes of wall time for its eight runs, two at
+a time on a shared machine, and each run writes about 70 MB of stream data.
 
 Not measured
 ~~~~~~~~~~~~

@@ -19,6 +19,7 @@ large_drain      large 32  2800000
 large_drain_fft  large 53  3200000
 large_drain_hold large 54  3200000
 large_reset      large 33  2800000
+search_level     small 66  25000000
 search_lock      small 22  10800000
 reset_traffic    small 19  2800000
 drain_sweep      small 55  4700000
@@ -89,8 +90,12 @@ burst_boundary   small 12  1700000
 flat_backoff     small 26  4700000
 sparse_control   small 62  3200000
 basic_single     small 11  1700000
+headroom_sfbc4       small 63  1700000
+large_headroom_sfbc4 large 64  1700000
+headroom_multipath   small 65  1400000
 cfo_half_spacing small 24  1700000
 pss_unit         unit  1   0
+pss_abort_unit   unit  1   0
 sss_unit         unit  1   0
 fft_unit         unit  1   0
 fft_unit_small   unit  2   0
@@ -118,12 +123,12 @@ ctrl_small       unit  2   0
 outside_suite="
 large_throughput        large 96  8000000
 large_zero_channel      large 90  3600000
+search_level_low        small 66  27000000
 "
 
 # expected to fail now: name, then the reason
 known_issues="
 large_power_layers one QPSK point 1.039 LSB off, limit 1 LSB, in symbol 13 (after the last CRS symbol) of the four-port, four-layer open-loop subframe at P_A +3 dB and P_B 3 on carrier 1, with no sample clipped; every unit agrees bit for bit with the model
-sparse_control equalized points up to 2.5 LSB off, limit 1 LSB, in symbol 3 of the one-port subframes at the top of the FFT window, where the control region counts as fully used, so symbol 0 with its CRS and PCFICH alone saturates 200 of its 400 CRS estimates; every unit agrees bit for bit with the model
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"
@@ -138,6 +143,7 @@ unit_words() {
     fft_unit) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT" ;;
     fft_unit_small) echo "$root/dv/fft/tb_fft.f tb_fft $root/dv/fft/fft_ref.c $root/dv/model/mqr_model_fft.c -I$root/dv/model +define+MQR_FFT_BITEXACT -G NUM_CARRIERS=1 -G NUM_ANTENNAS=2 --two-state=random:2 --two-state-module mqr_fft" ;;
     pss_unit) echo "$root/dv/pss/tb_pss.f tb_pss $root/dv/pss/tb_pss.c $root/dv/model/mqr_model_pss.c +seed=1" ;;
+    pss_abort_unit) echo "$root/dv/pss/tb_pss.f tb_pss $root/dv/pss/tb_pss.c $root/dv/model/mqr_model_pss.c +seed=1 +abort_eighth" ;;
     sss_unit) echo "$root/dv/sss/tb_sss.f tb_sss $tx_sources $(echo $model_sources) +seed=1" ;;
     rb_gate_unit) echo "$root/dv/rb/tb_rb_gate.f tb_rb_gate" ;;
     eq_gram_unit) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c" ;;

@@ -223,6 +223,7 @@ module tb;
   bit check_latency = 1;
   longint stream_start = 0;
   bit early_stream = 1;
+  bit search_alone = 0;
   real ber_limit[4];
   event search_done;
 
@@ -451,8 +452,8 @@ module tb;
       int modulation[2];
       modulation[0] = p.mod0;
       modulation[1] = p.mod1;
-      decoder.expect_subframe(c, tx[c], seq, modulation, p.check_signs);
-      if (check_points && c == 0) expect_points(tx[c], seq, p.mod0);
+      decoder.expect_subframe(c, tx[c], seq, modulation, p.check_signs, nsym);
+      if (check_points && c == 0) expect_points(tx[c], seq, p.mod0, nsym);
     end
     reg_write(base + REG_DESC_PUSH, 1, refuse ? RESP_SLVERR : RESP_OKAY);
   endtask
@@ -1254,6 +1255,8 @@ module tb;
     // a unit monitor that saw no transaction is not a pass
     for (int u = 0; u < $size(dut.u_rx.u_monitors.mismatches); u++) begin
       if (!dut.u_rx.u_monitors.enabled[u]) continue;
+      // a search without reception passes only the front end
+      if (search_alone && dut.u_rx.u_monitors.unit_name[u] != "frontend") continue;
       if (dut.u_rx.u_monitors.transactions[u] == 0)
         fail($sformatf("%s monitor saw no transaction", dut.u_rx.u_monitors.unit_name[u]));
       else if (dut.u_rx.u_monitors.mismatches[u] != 0)
@@ -1328,6 +1331,7 @@ module tb;
 `include "tests_short.svh"
 `include "tests_control.svh"
 `include "tests_power.svh"
+`include "tests_headroom.svh"
 
   initial begin
     direct_read = 0;
@@ -1477,6 +1481,22 @@ module tb;
         for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
         fork test_sparse_control(); start_streams(); join
         report_flat_points();
+      end
+      "headroom_sfbc4", "large_headroom_sfbc4": begin
+        for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
+        if (test_name == "large_headroom_sfbc4" && NC != 2) fail("large_headroom_sfbc4 runs on the large build only");
+        else fork test_headroom_sfbc4(); start_streams(); join
+        report_flat_points();
+      end
+      "headroom_multipath": begin
+        for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
+        fork test_headroom_multipath(); start_streams(); join
+        report_flat_points();
+      end
+      "search_level", "search_level_low": begin
+        early_stream = 0;
+        search_alone = 1;
+        fork test_search_level(test_name == "search_level" ? 4096 : 1024); start_streams(); join
       end
       default: fail($sformatf("no test named %s", test_name));
     endcase
