@@ -39,9 +39,12 @@ CRS EPRE of that port (3GPP TS 36.213, section 5.2, and the amplitude scaling
 of 3GPP TS 36.211, section 6.3.5). The 1/√2 of the transmit-diversity
 precoder is therefore taken back, so a two-port SFBC RE carries each symbol
 at the CRS amplitude when P_A is 0 dB, as the interpolator specification
-assumes. A spatial-multiplexing precoder keeps its own scale factors, so the
-ports of one RE share the PDSCH power, as the equalizer's precoding
-specification assumes.
+assumes. A spatial-multiplexing RE is sent with √N times the precoding
+matrix of 3GPP TS 36.211 for N ports, because every row of that matrix has a
+power of 1/N, so every port carries its PDSCH at ρ_A or ρ_B times its own
+CRS EPRE in every scheme. The transmitter counts the I and Q parts of its
+samples that clip to 16 bits, and every top-level test prints a count that
+is not zero.
 
 A subframe can also be sent with a sparse control region and at a level of
 its own. A sparse control region holds the CRS and the PCFICH alone, and its

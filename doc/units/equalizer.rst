@@ -458,17 +458,17 @@ scale. No FFT symbol of the run saturates.
 stage                    rms (LSB) worst (LSB)
 ======================== ========= ===========
 FFT                      0.012     0.196
-ramp removal             0.005     0.050
+ramp removal             0.022     0.203
 oscillator               0.007     0.095
 CRS estimator            0.000     0.000
-interpolator             0.007     0.059
-equalizer rounding       0.179     0.519
+interpolator             0.007     0.108
+equalizer rounding       0.180     0.521
 ======================== ========= ===========
 
 The interpolator interpolates and extrapolates in time. Extrapolation
 weights of up to 1.71 raise the share of the earlier stages in the symbols
 after the last CRS symbol, which the chain held before. The whole chain
-lands 0.178 LSB rms and at most 0.657 LSB from the
+lands 0.179 LSB rms and at most 0.657 LSB from the
 transmitted points. The worst case is set by the rounding into the word of
 256QAM points whose exact value lies near a half LSB (level 13 is
 13·512/√170 = 510.49 LSB). The oscillator row is for a carrier with no
