@@ -1,13 +1,19 @@
 #!/usr/bin/env bash
 # usage: tools/pnr.sh OUT_DIR [UNIT ...]
-# runs tools/pnr_unit.sh on the units of syn/pnr_units.txt (or those named),
-# PNR_JOBS at a time, then tools/pnr_report.py over all of them
+# checks the port budgets of the SDC against the top, runs tools/pnr_unit.sh on
+# the units of syn/pnr_units.txt (or those named), PNR_JOBS at a time, then
+# tools/pnr_report.py over all of them
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out_dir=$(realpath -m "$1")
 shift
 jobs=${PNR_JOBS:-2}
 mkdir -p "$out_dir"
+
+python3 "$root/syn/pnr_budget_check.py" >"$out_dir/budget_check.txt" 2>&1 || {
+  cat "$out_dir/budget_check.txt"
+  exit 1
+}
 
 selected=" $* "
 units=()

@@ -18,8 +18,8 @@ cd "$out_dir" || exit 1
 rm -rf synth stages flow check
 status=0
 
-# the sources that this run read
-(cd "$root" && sha256sum rtl/*.v rtl/*.vh) >rtl.sha256
+# the sources and constraints that this run read
+(cd "$root" && sha256sum rtl/*.v rtl/*.vh syn/*) >rtl.sha256
 
 # synthesis
 start=$(date +%s)
