@@ -15,8 +15,9 @@ set external_share 0.30
 # receiver takes it as arriving one top share later, so every net between
 # two units, and every chain of feed-throughs across units, fits one period.
 # The top share covers the top's wires and the OR of the busy flags in
-# mqr_rx. syn/pnr_budget_check.py checks that both ends of every net of
-# mqr_rx fall in one group.
+# mqr_rx. syn/pnr_budget_check.py evaluates this file on the ports of every
+# unit and fails where the two delays of a net between units add up to less
+# than one period.
 set top_share 0.05
 
 # Most outputs leave a register through a few gates (under 750 ps in
