@@ -36,12 +36,14 @@ set default_due 0.40
 set early_ports {cfg_* ctx_*}
 set early_due 0.15
 #   Stream fields that the receiver's ready is formed from (demapper to
-#   output arbiter, interpolator to equalizer, up to 650 ps from the
-#   register in synthesis), the channel exponents, from which the
+#   output arbiter, where two carriers add the tag and RE count to it, and
+#   interpolator to equalizer, up to 650 ps from the register in
+#   synthesis), the channel exponents, from which the
 #   equalizer's SFBC sequencer takes about 1,900 ps with four antennas, and
 #   the tracking unit's rate code, from which the front end's search timer
 #   takes about 1,700 ps.
-set forward_ports {m_dm_valid m_dm_eos m_dm_ctx s_dm_valid s_dm_eos s_dm_ctx
+set forward_ports {m_dm_valid m_dm_eos m_dm_ctx m_dm_user m_dm_left
+                   s_dm_valid s_dm_eos s_dm_ctx s_dm_user s_dm_left
                    m_ch_eos m_ch_tag s_ch_eos s_ch_tag m_ch_h_exp s_ch_h_exp
                    m_ch_y_exp s_ch_y_exp trk_rate}
 set forward_due 0.30
