@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 
-.PHONY: all check lint elab test test-suite test-verilator throughput accuracy coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget time-rule stage-swap $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
+.PHONY: all check lint elab budget-check test test-suite test-verilator throughput accuracy coverage formal mutants mutants-prove synth synth-equalizer pnr gl search search-ci budget time-rule stage-swap $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) clean
 
 all: check
 
@@ -15,7 +15,7 @@ all: check
 # Coverage runs the
 # suite again under Verilator at two to three times the processor time, which
 # would take check past the CI's time limit, so it runs outside check
-check: test mutants formal lint elab
+check: test mutants formal lint elab budget-check
 check: MUTANT_JOBS = $(shell echo $$((($(JOBS) * 3 + 7) / 8)))
 check: MUTANT_SUITE = SUITE_DIR=$(abspath $(BUILD_DIR))
 # the proofs' time limits are wall-clock, so in check the simulations yield the
@@ -27,6 +27,11 @@ lint: $(addprefix lint-,$(BUILDS))
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall rtl/lint.vlt -F rtl/mqr_rx_$*.f -F dv/macros/macros.f --top-module mqr_rx_$*
 	slang --quiet -F rtl/mqr_rx_$*.f -F dv/macros/macros.f --top mqr_rx_$*
+
+# the port budgets of the unit-by-unit layout: the two delays of every net
+# between units add up to at least one period
+budget-check:
+	python3 syn/pnr_budget_check.py
 
 elab: $(addprefix elab-,$(BUILDS))
 
