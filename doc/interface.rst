@@ -88,7 +88,10 @@ Each lane is an AXI4-Stream without ``tlast``. A sample moves in a cycle
 where ``tvalid`` and ``tready`` of its lane are both high. A lane holds
 ``tready`` low while the input enable of its carrier is clear. Samples that
 arrive faster than the receiver drains its input FIFO overflow it. The
-overflow is counted per lane and raises the ``OVERFLOW`` interrupt.
+overflow is counted per lane and raises the ``OVERFLOW`` interrupt. Each
+overflowed sample is replaced by a zero sample, so an overflow of any length
+keeps the carrier's time base and the alignment of its lanes, and the
+subframes that it touched are still received, with their LLRs, in order.
 
 LLR stream
 ----------

@@ -48,16 +48,27 @@ in which case it is dropped and ``fe_overflow[l]`` pulses in the next cycle.
 ``fe_tick[c]`` pulses in the cycle after each handshake of antenna 0 of
 carrier ``c``, dropped samples included.
 
-A lane counts the samples it has dropped since its last write. The count is
-stored with the next sample written into the FIFO, and when that entry
-reaches the head of the FIFO the datapath first issues that many zero samples
-with ``m_fe_fill`` set, then the sample itself. Every lane of a carrier
-therefore delivers exactly one sample per input handshake, in order, and the
-time stamps of the lanes stay aligned. The drop count saturates at 1023. A run
-of more than 1023 consecutive drops on one lane shifts that lane against the
-others, which the specification treats as a fault of the system, because the
-FIFOs only fill when the tracking unit stalls for far longer than any
-downstream unit is allowed to.
+Every lane numbers its input handshakes, dropped samples included, with a
+29-bit input index, and stores the index of each written sample with it in
+the FIFO. A second 29-bit index counts the samples that the lane has issued.
+The lane's next issued beat is a zero sample with ``m_fe_fill`` set whenever
+the issue index is behind the sample at the head of the FIFO, or behind the
+input index while the FIFO is empty, and otherwise the head of the FIFO. A
+drop run of any length is therefore replaced by exactly as many fill samples,
+also when no sample follows it. Every lane of a carrier delivers exactly one
+sample per input handshake, in order, the time stamps of the lanes stay
+aligned, and the carrier's sample counter keeps the time base of the input.
+The indices are compared modulo 2^29, which keeps the count exact while a
+lane is less than 2^29 samples (17 s at 30.72 Msps) behind its input, longer
+than the 1024-frame period of the time stamps.
+
+A long stall downstream therefore costs the dropped samples but never the
+time base. Once the stall ends, the front end issues the fill samples and the
+queued samples at up to one beat per cycle, faster than the input at every
+rate, so the carrier returns to real time as fast as the units after it take
+the backlog. Windows that take fill samples are transformed and demapped like
+any other, so every granted group still leaves, and the tracking loops drop
+the statistics of such symbols (tracking, section Loop statistics).
 
 ``fe_fifo_peak[l]`` holds the highest level that the lane's FIFO has reached
 since the carrier's input enable was last set, from 0 to 32. It is loaded one
@@ -82,8 +93,8 @@ count, which wraps at 1024 frames. The first sample after the input enable is
 set is stamped 0. ``trk_rate`` is read in the cycle that the group's antenna 0
 beat is issued.
 
-A carrier is ready to issue when the FIFO of every one of its lanes holds a
-sample. Its group then leaves in ``NUM_ANTENNAS`` consecutive cycles, and for
+A carrier is ready to issue when every one of its lanes holds a sample in its
+FIFO or owes a fill sample. Its group then leaves in ``NUM_ANTENNAS`` consecutive cycles, and for
 each lane the beat is either the next zero owed to a drop or the head of the
 FIFO. When both carriers are ready, they take turns group by group. A group
 starts only when the output FIFO of 16 beats has room for it and for every
@@ -173,10 +184,23 @@ antennas of one output time leave in consecutive cycles in ascending order,
 one output per antenna per 1.92 Msps period (160 cycles). With ``K`` = 0 the
 conditioned samples themselves leave, stamped with their own time.
 
-The filter state of every stage is flushed while the search carrier's input
-enable is low and in the cycle after ``cfg_search_carrier`` changes. The
-chain is fed from the datapath output, ahead of the output FIFO, so it keeps
-the datapath's real-time order. ``srch`` has no ready.
+The chain is fed from the datapath output, ahead of the output FIFO, so it
+keeps the datapath's real-time order. It takes the groups of the search
+carrier whole, and ``srch`` has no ready.
+
+The chain is flushed while the search carrier's input enable is low, when
+``cfg_search_carrier`` differs from the carrier that feeds the chain, and
+when the search carrier's ``trk_rate`` differs from the rate that set ``K``.
+A flush takes effect at a group boundary. From the cycle after the one in
+which the changed input is seen, the chain takes no new group, finishes the
+group it is taking, and waits until every stage has passed on its outputs, so
+every output time that has started leaves whole, with its stamp. It then
+clears the state of every stage and takes the carrier and ``K`` of the
+request, at most 20 cycles after the input changed. The first group that it
+takes afterwards is the first group of the new search carrier whose antenna 0
+beat leaves the datapath after the flush, and every antenna starts on that
+input sample. While the request stays, the flush is repeated and no group is
+taken.
 
 Search stream rate
 ------------------
@@ -200,12 +224,13 @@ Drain
 -----
 
 While a carrier's input enable is low, its lanes hold ``tready`` low, their
-FIFOs, drop counts and fill counts are cleared, its accumulators, peak levels
+FIFOs and both indices are cleared, its accumulators, peak levels
 and sample counter are held at 0, and no group of it is issued. Beats of the
 carrier that are already in the datapath or the output FIFO still leave on
 ``fe``, and the tracking unit drops them. ``fe_busy[c]`` is high while any
-FIFO of the carrier holds a sample, a group of it is being issued, or a beat
-of it is in the datapath or the output FIFO.
+FIFO of the carrier holds a sample, a lane of it owes a fill sample, a group
+of it is being issued, or a beat of it is in the datapath or the output
+FIFO.
 
 Latency
 -------

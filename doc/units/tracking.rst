@@ -8,10 +8,11 @@ samples to the FFT on the ``td`` stream, each symbol with its tag. It asks the
 control unit for the context of every subframe, and sends the end-of-subframe
 token behind the last downlink symbol. During the first subframe after
 reception starts it measures the carrier frequency offset by correlating the
-cyclic prefix with the end of each symbol. From then on a second-order
-frequency loop and a second-order timing loop per carrier run once per CRS
-symbol from the statistics of the CRS estimator, and the timing loop moves the
-window by whole samples.
+cyclic prefix with the end of each symbol, and corrects the oscillator at
+the end of that subframe. From the next subframe on a second-order frequency
+loop and a second-order timing loop per carrier run once per CRS symbol from
+the statistics of the CRS estimator, and the timing loop moves the window by
+whole samples.
 
 The unit takes one ``fe`` beat per cycle. It relies on the front end's
 grouping: the beats of one sample of a carrier arrive as ``NUM_ANTENNAS``
@@ -279,8 +280,24 @@ Loop statistics
 ``crs_stat_freq`` of ``H_l[m]·conj(H_p[m])`` against the previous CRS symbol
 of port 0 in the subframe and the complex sum ``crs_stat_time`` of
 ``H_l[m+1]·conj(H_l[m])``, both with I in bits 19:0 and Q in bits 39:20, and
-the symbol's tag. Statistics whose tag epoch differs from ``cfg_epoch`` are
-dropped. From the angle ``α`` of the first and ``β`` of the second:
+the symbol's tag. Statistics are dropped in these cases:
+
+* Their tag epoch differs from ``cfg_epoch``.
+* They arrive before the close of the last window of the acquisition subframe,
+  the close at which the CFO correction is applied (see Acquisition CFO).
+  These statistics belong to the acquisition subframe, whose samples were
+  derotated without the correction. With an offset above 1.75 kHz the
+  frequency statistic is aliased, because CRS symbols of port 0 lie up to
+  8,768 Ts apart, and at several kHz the timing statistic is spoiled as well.
+* A window of the same subframe, of symbol 0 up to and including the
+  statistics' own symbol, took a fill sample (``s_fe_fill``) on any lane. The
+  FFT of such a window does not hold the received symbol, and the frequency
+  statistic also depends on the earlier CRS symbol.
+
+The loops therefore run from CRS symbol 0 of the first subframe after the
+acquisition subframe, or from the first CRS symbol after it whose statistics
+are not dropped, if that subframe has no context or took fill samples.
+From the angle ``α`` of the first and ``β`` of the second:
 
 * The frequency error in word units is ``ef = (α × Kf + 2^11) >>> 12``, where
   ``Kf = round(2^28 / Δ)`` and ``Δ`` is the distance in Ts between the useful
@@ -306,10 +323,11 @@ dropped. From the angle ``α`` of the first and ``β`` of the second:
   plus ``tm / 256`` samples), so one sample of drift gives one slip, and a
   static offset gives no further slip once the loop has reached it.
 * ``ref`` (16-bit signed, 0 at the start of reception) is the ``et`` of the
-  first update computed after the start of reception, taken when that update
-  is computed. That update has ``slip = 0`` and ``tm = 0``, so its ``e`` is 0.
-  An update that is replaced before it has been computed does not set
-  ``ref``. The window therefore stays where ``cfg_frame_offset`` placed it
+  first update computed from statistics that were not dropped, normally those
+  of CRS symbol 0 of the subframe after the acquisition subframe. It is taken
+  when that update is computed. That update has ``slip = 0`` and ``tm = 0``,
+  so its ``e`` is 0. An update that is replaced before it has been computed
+  does not set ``ref``. The window therefore stays where ``cfg_frame_offset`` placed it
   relative to the channel, and the loop follows only later changes of the
   delay, which are the sample-clock drift and the slow change of the mean
   delay as the channel fades. The power-weighted mean delay of the multipath
@@ -347,8 +365,9 @@ applied at the first window close that comes at least two cycles after their
 update has been computed, and
 statistics that arrive while an earlier update is still waiting replace it.
 Both cases are errors of the system and are flagged by the unit's
-assertions. The acquisition correction and a loop update that fall on the
-same close are applied together.
+assertions. Because no statistics are taken before the acquisition correction,
+no loop update falls on the close that applies it. Until that close the
+frequency word is ``cfg_freq_init``, and ``trk_timing`` is 0.
 
 ``trk_slip[c]`` pulses in the cycle after the close that slips.
 
