@@ -15,7 +15,8 @@ module mqr_fe_halfband #(
     output wire                     m_valid,
     output wire [   `MQR_ANT_W-1:0] m_ant,
     output wire [`MQR_SAMPLE_W-1:0] m_data,
-    output wire [ `MQR_COUNT_W-1:0] m_time
+    output wire [ `MQR_COUNT_W-1:0] m_time,
+    output wire                     busy
 );
 
   `include "mqr_fe_halfband_taps.vh"
@@ -137,7 +138,7 @@ module mqr_fe_halfband #(
 
   // pair sums, I in even and Q in odd entries
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       va_reg <= 1'b0;
     end else begin
       va_reg <= launch;
@@ -159,7 +160,7 @@ module mqr_fe_halfband #(
 
   // products
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       vb_reg <= 1'b0;
     end else begin
       vb_reg <= va_reg;
@@ -181,7 +182,7 @@ module mqr_fe_halfband #(
 
   // partial sums, the centre tap and the rounding constant in the high half
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       vc_reg <= 1'b0;
     end else begin
       vc_reg <= vb_reg;
@@ -198,7 +199,7 @@ module mqr_fe_halfband #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       vd_reg <= 1'b0;
     end else begin
       vd_reg <= vc_reg;
@@ -212,6 +213,7 @@ module mqr_fe_halfband #(
   end
 
   assign m_valid = vd_reg;
+  assign busy    = va_reg || vb_reg || vc_reg || vd_reg;
   assign m_ant   = ant_d_reg;
   assign m_data  = data_d_reg;
   assign m_time  = time_d_reg;

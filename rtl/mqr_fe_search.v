@@ -17,7 +17,8 @@ module mqr_fe_search #(
     output wire                     m_valid,
     output wire [   `MQR_ANT_W-1:0] m_ant,
     output wire [`MQR_SAMPLE_W-1:0] m_data,
-    output wire [ `MQR_COUNT_W-1:0] m_time
+    output wire [ `MQR_COUNT_W-1:0] m_time,
+    output wire                     idle
 );
 
   localparam integer STAGES = 4;
@@ -28,6 +29,7 @@ module mqr_fe_search #(
   wire [      STAGES*`MQR_ANT_W+`MQR_ANT_W-1:0] ant;
   wire [STAGES*`MQR_SAMPLE_W+`MQR_SAMPLE_W-1:0] data;
   wire [  STAGES*`MQR_COUNT_W+`MQR_COUNT_W-1:0] stamp;
+  wire [                              STAGES-1:0] stage_busy;
 
   assign valid[0] = s_valid;
   assign ant[0+:`MQR_ANT_W] = s_ant;
@@ -50,10 +52,13 @@ module mqr_fe_search #(
           .m_valid(valid[stage+1]),
           .m_ant  (ant[(stage+1)*`MQR_ANT_W+:`MQR_ANT_W]),
           .m_data (data[(stage+1)*`MQR_SAMPLE_W+:`MQR_SAMPLE_W]),
-          .m_time (stamp[(stage+1)*`MQR_COUNT_W+:`MQR_COUNT_W])
+          .m_time (stamp[(stage+1)*`MQR_COUNT_W+:`MQR_COUNT_W]),
+          .busy   (stage_busy[stage])
       );
     end
   endgenerate
+
+  assign idle = !(|stage_busy);
 
   // stage count and group delay by bandwidth
   reg [2:0] stages_used;
@@ -132,7 +137,7 @@ module mqr_fe_search #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       tap_valid_reg <= 1'b0;
     end else begin
       tap_valid_reg <= tap_valid;
@@ -155,7 +160,7 @@ module mqr_fe_search #(
   wire [       TIME_W-1:0] wrapped_time = tap_time_reg[TIME_W-1:0] + 19'd307200;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       out_valid_reg <= 1'b0;
     end else begin
       out_valid_reg <= tap_valid_reg;

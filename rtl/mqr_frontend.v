@@ -40,9 +40,8 @@ module mqr_frontend #(
   localparam integer LANES = NC * NA;
   localparam integer FIFO_DEPTH = 32;
   localparam integer LEVEL_W = `MQR_FIFO_LEVEL_W;
-  localparam integer GAP_W = 10;
-  localparam integer GAP_MAX = (1 << GAP_W) - 1;
-  localparam integer ENTRY_W = GAP_W + `MQR_SAMPLE_W;
+  localparam integer INDEX_W = `MQR_COUNT_W;
+  localparam integer ENTRY_W = INDEX_W + `MQR_SAMPLE_W;
   localparam integer OUT_DEPTH = 16;
   localparam integer OUT_LEVEL_W = 5;
   localparam integer OUT_W = `MQR_LANE_W + `MQR_SAMPLE_W + `MQR_COUNT_W + 1;
@@ -58,16 +57,18 @@ module mqr_frontend #(
   localparam integer LAST_CARRIER_INDEX = NC - 1;
   localparam [`MQR_CARRIER_W-1:0] LAST_CARRIER = LAST_CARRIER_INDEX[`MQR_CARRIER_W-1:0];
 
-  // input fifos, drop counts and fill counts
+  // input fifos and the input and issue indices of every lane
   wire [        LANES-1:0] fifo_in_ready;
   wire [        LANES-1:0] fifo_out_valid;
   wire [LANES*ENTRY_W-1:0] fifo_out_entry;
   wire [LANES*LEVEL_W-1:0] fifo_level;
   wire [        LANES-1:0] fifo_pop;
   wire [        LANES-1:0] lane_enable;
+  wire [        LANES-1:0] lane_owes;
+  wire [        LANES-1:0] lane_fill;
 
-  reg  [        GAP_W-1:0] drop_count_reg [0:LANES-1];
-  reg  [        GAP_W-1:0] fill_sent_reg  [0:LANES-1];
+  reg  [      INDEX_W-1:0] in_index_reg   [0:LANES-1];
+  reg  [      INDEX_W-1:0] out_index_reg  [0:LANES-1];
   reg  [      LEVEL_W-1:0] peak_reg       [0:LANES-1];
   reg  [        LANES-1:0] overflow_reg;
   reg  [           NC-1:0] tick_reg;
@@ -79,6 +80,7 @@ module mqr_frontend #(
       wire write = accept && fifo_in_ready[lane];
       wire drop = accept && !fifo_in_ready[lane];
       wire [LEVEL_W-1:0] level = fifo_level[lane*LEVEL_W+:LEVEL_W];
+      wire [INDEX_W-1:0] head_index = fifo_out_entry[lane*ENTRY_W+`MQR_SAMPLE_W+:INDEX_W];
 
       assign lane_enable[lane] = cfg_input_en[lane/NA];
       assign s_axis_rx_tready[lane] = rst_n && lane_enable[lane];
@@ -92,7 +94,7 @@ module mqr_frontend #(
           .clear  (!lane_enable[lane]),
           .s_valid(write),
           .s_ready(fifo_in_ready[lane]),
-          .s_data ({drop_count_reg[lane], s_axis_rx_tdata[lane*`MQR_SAMPLE_W+:`MQR_SAMPLE_W]}),
+          .s_data ({in_index_reg[lane], s_axis_rx_tdata[lane*`MQR_SAMPLE_W+:`MQR_SAMPLE_W]}),
           .m_valid(fifo_out_valid[lane]),
           .m_ready(fifo_pop[lane]),
           .m_data (fifo_out_entry[lane*ENTRY_W+:ENTRY_W]),
@@ -101,14 +103,12 @@ module mqr_frontend #(
 
       always @(posedge clk) begin
         if (!rst_n || !lane_enable[lane]) begin
-          drop_count_reg[lane] <= {GAP_W{1'b0}};
-          peak_reg[lane]       <= {LEVEL_W{1'b0}};
-          overflow_reg[lane]   <= 1'b0;
+          in_index_reg[lane] <= {INDEX_W{1'b0}};
+          peak_reg[lane]     <= {LEVEL_W{1'b0}};
+          overflow_reg[lane] <= 1'b0;
         end else begin
-          if (write) begin
-            drop_count_reg[lane] <= {GAP_W{1'b0}};
-          end else if (drop && drop_count_reg[lane] != GAP_MAX[GAP_W-1:0]) begin
-            drop_count_reg[lane] <= drop_count_reg[lane] + 1'b1;
+          if (accept) begin
+            in_index_reg[lane] <= in_index_reg[lane] + 1'b1;
           end
           if (level > peak_reg[lane]) begin
             peak_reg[lane] <= level;
@@ -118,6 +118,10 @@ module mqr_frontend #(
       end
 
       assign fe_fifo_peak[lane*LEVEL_W+:LEVEL_W] = peak_reg[lane];
+
+      // a dropped sample is owed as a fill, also when no later sample follows it
+      assign lane_owes[lane] = out_index_reg[lane] != in_index_reg[lane];
+      assign lane_fill[lane] = !fifo_out_valid[lane] || (head_index != out_index_reg[lane]);
     end
   endgenerate
 
@@ -161,7 +165,7 @@ module mqr_frontend #(
 
   generate
     for (lane = 0; lane < NC; lane = lane + 1) begin : g_ready
-      assign carrier_ready[lane] = cfg_input_en[lane] && (&fifo_out_valid[lane*NA+:NA]);
+      assign carrier_ready[lane] = cfg_input_en[lane] && (&lane_owes[lane*NA+:NA]);
     end
   endgenerate
 
@@ -194,8 +198,7 @@ module mqr_frontend #(
   wire [`MQR_LANE_W-1:0] issue_lane = lane_of(issue_carrier, issue_ant);
   wire [LANE_BITS-1:0] issue_slot = issue_lane[LANE_BITS-1:0];
   wire [ENTRY_W-1:0] head_entry = fifo_out_entry[issue_slot*ENTRY_W+:ENTRY_W];
-  wire [GAP_W-1:0] head_gap = head_entry[`MQR_SAMPLE_W+:GAP_W];
-  wire issue_fill = fill_sent_reg[issue_slot] != head_gap;
+  wire issue_fill = lane_fill[issue_slot];
   wire group_end = issue && (issue_ant == LAST_ANT);
   wire issue_head = (issue_ant == {`MQR_ANT_W{1'b0}});
   wire [`MQR_COUNT_W-1:0] issue_count = count_padded[issue_carrier*`MQR_COUNT_W+:`MQR_COUNT_W];
@@ -204,13 +207,17 @@ module mqr_frontend #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pop
-      assign fifo_pop[lane] = issue && issue_lane == lane && !issue_fill;
+      wire issue_here = issue && issue_lane == lane;
+
+      assign fifo_pop[lane] = issue_here && !lane_fill[lane];
 
       always @(posedge clk) begin
-        if (!rst_n || !lane_enable[lane]) begin
-          fill_sent_reg[lane] <= {GAP_W{1'b0}};
-        end else if (issue && issue_lane == lane) begin
-          fill_sent_reg[lane] <= issue_fill ? fill_sent_reg[lane] + 1'b1 : {GAP_W{1'b0}};
+        if (!rst_n) begin
+          out_index_reg[lane] <= {INDEX_W{1'b0}};
+        end else if (!cfg_input_en[lane/NA]) begin
+          out_index_reg[lane] <= {INDEX_W{1'b0}};
+        end else if (issue_here) begin
+          out_index_reg[lane] <= out_index_reg[lane] + 1'b1;
         end
       end
     end
@@ -402,27 +409,52 @@ module mqr_frontend #(
 
   generate
     for (lane = 0; lane < NC; lane = lane + 1) begin : g_busy
-      assign fe_busy[lane] = (|fifo_out_valid[lane*NA+:NA])
+      assign fe_busy[lane] = (|fifo_out_valid[lane*NA+:NA]) || (|lane_owes[lane*NA+:NA])
           || (issuing_reg && issue_carrier_reg == lane)
           || (held_reg[lane] != {HELD_W{1'b0}});
     end
   endgenerate
 
-  // search chain
-  reg [`MQR_CARRIER_W-1:0] search_carrier_reg;
-  reg search_flush_reg;
+  // search chain. A change of carrier, rate or enable stops the chain taking
+  // groups; the flush waits for the group being fed and for the stages to pass
+  // on their outputs, so that no output time is cut and every antenna restarts
+  // on the same input sample.
+  reg [`MQR_CARRIER_W-1:0] request_carrier_reg;
+  reg [`MQR_BW_W-1:0] request_rate_reg;
+  reg request_enable_reg;
+  reg [`MQR_CARRIER_W-1:0] chain_carrier_reg;
+  reg [`MQR_BW_W-1:0] chain_rate_reg;
+  reg feeding_reg;
+  wire chain_idle;
+
   wire [`MQR_CARRIER_W-1:0] dp_lane_carrier = dp_lane[ANT_BITS+:`MQR_CARRIER_W];
   wire [`MQR_ANT_W-1:0] dp_lane_ant = {{(`MQR_ANT_W - ANT_BITS) {1'b0}}, dp_lane[ANT_BITS-1:0]};
-  wire search_enable = input_en_padded[search_carrier_reg];
-  wire search_input = dp_valid && (dp_lane_carrier == search_carrier_reg);
+  wire flush_request = !request_enable_reg || (request_carrier_reg != chain_carrier_reg)
+      || (request_rate_reg != chain_rate_reg);
+  wire search_flush = flush_request && !feeding_reg && chain_idle;
+  wire chain_beat = dp_valid && (dp_lane_carrier == chain_carrier_reg);
+  wire chain_head = chain_beat && (dp_lane_ant == {`MQR_ANT_W{1'b0}}) && !flush_request;
+  wire search_input = chain_beat && (feeding_reg || chain_head);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      search_carrier_reg <= {`MQR_CARRIER_W{1'b0}};
-      search_flush_reg   <= 1'b1;
+      request_carrier_reg <= {`MQR_CARRIER_W{1'b0}};
+      request_rate_reg    <= `MQR_BW_20M;
+      request_enable_reg  <= 1'b0;
+      chain_carrier_reg   <= {`MQR_CARRIER_W{1'b0}};
+      chain_rate_reg      <= `MQR_BW_20M;
+      feeding_reg         <= 1'b0;
     end else begin
-      search_carrier_reg <= cfg_search_carrier;
-      search_flush_reg   <= (cfg_search_carrier != search_carrier_reg);
+      request_carrier_reg <= cfg_search_carrier;
+      request_rate_reg    <= rate_padded[cfg_search_carrier*`MQR_BW_W+:`MQR_BW_W];
+      request_enable_reg  <= input_en_padded[cfg_search_carrier];
+      if (search_flush) begin
+        chain_carrier_reg <= request_carrier_reg;
+        chain_rate_reg    <= request_rate_reg;
+      end
+      if (search_input) begin
+        feeding_reg <= (dp_lane_ant != LAST_ANT);
+      end
     end
   end
 
@@ -431,12 +463,13 @@ module mqr_frontend #(
   ) u_search (
       .clk    (clk),
       .rst_n  (rst_n),
-      .flush  (search_flush_reg || !search_enable),
-      .rate   (rate_padded[search_carrier_reg*`MQR_BW_W+:`MQR_BW_W]),
+      .flush  (search_flush),
+      .rate   (chain_rate_reg),
       .s_valid(search_input),
       .s_ant  (dp_lane_ant),
       .s_data (dp_data),
       .s_time (dp_time),
+      .idle   (chain_idle),
       .m_valid(m_srch_valid),
       .m_ant  (m_srch_ant),
       .m_data (m_srch_data),

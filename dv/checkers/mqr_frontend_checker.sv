@@ -21,7 +21,16 @@ module mqr_frontend_checker #(
     input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_in_ready,
     input logic                                 dp_valid,
     input logic                                 out_in_ready,
-    input logic [                          4:0] in_flight
+    input logic [                          4:0] in_flight,
+    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_out_valid,
+    input logic [             `MQR_COUNT_W-1:0] in_index      [NUM_CARRIERS*NUM_ANTENNAS],
+    input logic [             `MQR_COUNT_W-1:0] out_index     [NUM_CARRIERS*NUM_ANTENNAS],
+    input logic [NUM_CARRIERS*NUM_ANTENNAS*(`MQR_COUNT_W+`MQR_SAMPLE_W)-1:0] fifo_out_entry,
+    input logic                                 issuing,
+    input logic                                 search_flush,
+    input logic                                 search_input,
+    input logic                                 feeding,
+    input logic                                 chain_idle
 );
 
   localparam int LANES = NUM_CARRIERS * NUM_ANTENNAS;
@@ -38,6 +47,21 @@ module mqr_frontend_checker #(
     assert property (s_axis_rx_tready[lane] == cfg_input_en[lane/NUM_ANTENNAS]);
     a_drop_full :
     assert property (fe_overflow[lane] |-> $past(s_axis_rx_tvalid[lane] && !fifo_in_ready[lane]));
+
+    // the head of the fifo lies between the issued and the input index, so
+    // every slot before it that was not written is owed as a fill
+    wire [`MQR_COUNT_W-1:0] head_index =
+        fifo_out_entry[lane*(`MQR_COUNT_W+`MQR_SAMPLE_W)+`MQR_SAMPLE_W+:`MQR_COUNT_W];
+    wire [`MQR_COUNT_W-1:0] head_ahead = head_index - out_index[lane];
+    wire [`MQR_COUNT_W-1:0] input_ahead = in_index[lane] - out_index[lane];
+
+    a_head_between :
+    assert property (fifo_out_valid[lane] |-> head_ahead < input_ahead);
+
+    // the lanes of a carrier have issued the same number of samples between groups
+    a_lanes_aligned :
+    assert property (!issuing && cfg_input_en[lane/NUM_ANTENNAS] |->
+        out_index[lane] == out_index[(lane/NUM_ANTENNAS)*NUM_ANTENNAS]);
   end
 
   // fe stream
@@ -84,6 +108,13 @@ module mqr_frontend_checker #(
   a_srch_head :
   assert property (m_srch_valid && m_srch_ant != 0 |-> $past(m_srch_valid));
 
+  // the chain takes whole groups and is flushed only between them, while no
+  // stage holds an output
+  a_chain_group :
+  assert property (feeding |-> search_input);
+  a_flush_between :
+  assert property (search_flush |-> !feeding && !search_input && chain_idle);
+
 endmodule
 
 bind mqr_frontend mqr_frontend_checker #(
@@ -107,5 +138,14 @@ bind mqr_frontend mqr_frontend_checker #(
     .fifo_in_ready   (fifo_in_ready),
     .dp_valid        (dp_valid),
     .out_in_ready    (out_in_ready),
-    .in_flight       (in_flight_reg)
+    .in_flight       (in_flight_reg),
+    .fifo_out_valid  (fifo_out_valid),
+    .in_index        (in_index_reg),
+    .out_index       (out_index_reg),
+    .fifo_out_entry  (fifo_out_entry),
+    .issuing         (issuing_reg),
+    .search_flush    (search_flush),
+    .search_input    (search_input),
+    .feeding         (feeding_reg),
+    .chain_idle      (chain_idle)
 );
