@@ -28,11 +28,11 @@ module mqr_tracking #(
     output wire s_fe_ready,
     input wire [`MQR_LANE_W-1:0] s_fe_lane,
     input wire [`MQR_SAMPLE_W-1:0] s_fe_data,
-    // the frame count and the fill mark are not needed for timing
+    // the frame count is not needed for timing
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MQR_COUNT_W-1:0] s_fe_time,
-    input wire s_fe_fill,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire s_fe_fill,
     input wire [NUM_CARRIERS-1:0] fe_tick,
     output wire [NUM_CARRIERS*`MQR_BW_W-1:0] trk_rate,
 
@@ -112,6 +112,9 @@ module mqr_tracking #(
   wire [           NC-1:0] walk_last;
   wire [           NC-1:0] walk_token;
   wire [           NC-1:0] walk_freeze;
+  wire [           NC-1:0] walk_window;
+  wire [           NC-1:0] walk_acquired;
+  wire [           NC-1:0] walk_sf_start;
   wire [NC*`MQR_TAG_W-1:0] walk_tag;
   wire [NC*`MQR_SYM_W-1:0] walk_nsym;
   wire [        NC*16-1:0] walk_phase;
@@ -131,6 +134,7 @@ module mqr_tracking #(
   reg  [  `MQR_LANE_W-1:0] s1_lane_reg;
   reg  [`MQR_SAMPLE_W-1:0] s1_data_reg;
   reg  [       TIME_W-1:0] s1_time_reg;
+  reg                      s1_fill_reg;
   reg                      s1_rx_en_reg;
 
   assign s_fe_ready = advance && rst_n;
@@ -152,6 +156,7 @@ module mqr_tracking #(
       s1_lane_reg <= s_fe_lane;
       s1_data_reg <= s_fe_data;
       s1_time_reg <= s_fe_time[0+:TIME_W];
+      s1_fill_reg <= s_fe_fill;
       s1_rx_en_reg <= cfg_input_en[carrier_slot(NC, fe_carrier)] && cfg_rx_en[carrier_slot(NC, fe_carrier)];
     end
   end
@@ -176,6 +181,7 @@ module mqr_tracking #(
   reg [`MQR_LANE_W-1:0] s2_lane_reg;
   reg [`MQR_SAMPLE_W-1:0] s2_data_reg;
   reg [TIME_W-1:0] s2_time_reg;
+  reg s2_fill_reg;
   reg s2_near_reg;
   reg [TIME_W-1:0] s2_cur_dist_reg;
   reg [TIME_W-1:0] s2_prev_dist_reg;
@@ -200,6 +206,7 @@ module mqr_tracking #(
       s2_lane_reg         <= s1_lane_reg;
       s2_data_reg         <= s1_data_reg;
       s2_time_reg         <= s1_time_reg;
+      s2_fill_reg         <= s1_fill_reg;
       s2_near_reg         <= s1_near_dist < 19'd2048;
       s2_cur_dist_reg     <= s1_cur_dist;
       s2_prev_dist_reg    <= s1_prev_dist;
@@ -238,6 +245,7 @@ module mqr_tracking #(
   reg rec_first_reg;
   reg rec_last_reg;
   reg rec_token_reg;
+  reg rec_window_reg;
   reg rec_store_reg;
   reg rec_tail_reg;
   reg [6:0] rec_index_reg;
@@ -249,6 +257,7 @@ module mqr_tracking #(
   wire head_last = walk_last[carrier_slot(NC, s2_carrier)];
   wire head_token = walk_token[carrier_slot(NC, s2_carrier)];
   wire head_freeze = walk_freeze[carrier_slot(NC, s2_carrier)];
+  wire head_window = walk_window[carrier_slot(NC, s2_carrier)];
   wire [`MQR_TAG_W-1:0] head_tag = walk_tag[carrier_slot(NC, s2_carrier)*`MQR_TAG_W+:`MQR_TAG_W];
   wire [15:0] head_phase = walk_phase[carrier_slot(NC, s2_carrier)*16+:16];
 
@@ -256,6 +265,7 @@ module mqr_tracking #(
   wire g_first = s2_head ? head_first : rec_first_reg;
   wire g_last = s2_head ? head_last : rec_last_reg;
   wire g_freeze = s2_head ? head_freeze : 1'b0;
+  wire g_window = s2_head ? head_window : rec_window_reg;
   wire g_store = s2_head ? s2_store : rec_store_reg;
   wire g_tail = s2_head ? s2_tail : rec_tail_reg;
   wire [6:0] g_index = s2_head ? s2_index : rec_index_reg;
@@ -268,6 +278,7 @@ module mqr_tracking #(
       rec_first_reg <= 1'b0;
       rec_last_reg  <= 1'b0;
       rec_token_reg <= 1'b0;
+      rec_window_reg <= 1'b0;
       rec_store_reg <= 1'b0;
       rec_tail_reg  <= 1'b0;
     end else if (advance && s2_head) begin
@@ -275,6 +286,7 @@ module mqr_tracking #(
       rec_first_reg <= head_first;
       rec_last_reg  <= head_last;
       rec_token_reg <= head_token;
+      rec_window_reg <= head_window;
       rec_store_reg <= s2_store;
       rec_tail_reg  <= s2_tail;
     end
@@ -444,6 +456,7 @@ module mqr_tracking #(
       wire [`MQR_FREQ_W-1:0] word;
       wire [`MQR_BW_W-1:0] rate;
       wire head_here = advance && s2_head && (s2_carrier == c);
+      wire window_fill = advance && s2_valid_reg && s2_fill_reg && g_window && (s2_carrier == c);
 
       mqr_trk_walker u_walker (
           .clk(clk),
@@ -474,6 +487,8 @@ module mqr_tracking #(
           .close(walk_close[c]),
           .apply_loop(walk_apply_loop[c]),
           .apply_cfo(walk_apply_cfo[c]),
+          .acquired(walk_acquired[c]),
+          .sf_start(walk_sf_start[c]),
           .slip(trk_slip[c]),
           .target(walk_target[c*TIME_W+:TIME_W]),
           .base_cur(walk_base_cur[c*TIME_W+:TIME_W]),
@@ -489,6 +504,7 @@ module mqr_tracking #(
           .dec_last(walk_last[c]),
           .dec_token(walk_token[c]),
           .dec_freeze(walk_freeze[c]),
+          .dec_window(walk_window[c]),
           .dec_tag(walk_tag[c*`MQR_TAG_W+:`MQR_TAG_W]),
           .dec_nsym(walk_nsym[c*`MQR_SYM_W+:`MQR_SYM_W]),
           .dec_phase(walk_phase[c*16+:16]),
@@ -521,6 +537,10 @@ module mqr_tracking #(
           .close          (walk_close[c]),
           .apply_loop     (walk_apply_loop[c]),
           .apply_cfo      (walk_apply_cfo[c]),
+          .acquired       (walk_acquired[c]),
+          .sf_start       (walk_sf_start[c]),
+          .window_fill    (window_fill),
+          .window_fill_sym(`MQR_TAG_SYM(g_tag)),
           .pend_ready     (pend_ready),
           .pend_sf        (pend_sf),
           .pend_sym       (pend_sym),

@@ -28,6 +28,10 @@ module mqr_trk_loop #(
     input wire close,
     input wire apply_loop,
     input wire apply_cfo,
+    input wire acquired,
+    input wire sf_start,
+    input wire window_fill,
+    input wire [`MQR_SYM_W-1:0] window_fill_sym,
 
     output wire                   pend_ready,
     output wire [  `MQR_SF_W-1:0] pend_sf,
@@ -112,7 +116,33 @@ module mqr_trk_loop #(
   reg        [        CW-1:0] cp_x_reg;
   reg        [        CW-1:0] cp_y_reg;
 
-  wire                        stat_fresh = stat_valid && (`MQR_TAG_EPOCH(stat_tag) == cfg_epoch);
+  // statistics count only once the acquisition correction is in force, and
+  // only while no window of the subframe up to their symbol took a fill
+  reg                         acquired_reg;
+  reg                         fill_seen_reg;
+  reg        [`MQR_SYM_W-1:0] fill_sym_reg;
+
+  wire                        stat_spoiled = fill_seen_reg && (fill_sym_reg <= `MQR_TAG_SYM(stat_tag));
+  wire                        stat_fresh = stat_valid && (`MQR_TAG_EPOCH(stat_tag) == cfg_epoch)
+      && acquired_reg && !stat_spoiled;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      acquired_reg  <= 1'b0;
+      fill_seen_reg <= 1'b0;
+      fill_sym_reg  <= {`MQR_SYM_W{1'b0}};
+    end else begin
+      if (acquired) begin
+        acquired_reg <= 1'b1;
+      end
+      if (sf_start) begin
+        fill_seen_reg <= 1'b0;
+      end else if (window_fill && (!fill_seen_reg || window_fill_sym < fill_sym_reg)) begin
+        fill_seen_reg <= 1'b1;
+        fill_sym_reg  <= window_fill_sym;
+      end
+    end
+  end
 
   // acquisition sum normalization
   reg                         cp_norm_valid_reg;

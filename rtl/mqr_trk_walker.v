@@ -33,6 +33,8 @@ module mqr_trk_walker (
     output wire                   close,
     output wire                   apply_loop,
     output wire                   apply_cfo,
+    output wire                   acquired,
+    output wire                   sf_start,
     output wire                   slip,
 
     output wire [`MQR_TIME_W-1:0] target,
@@ -50,6 +52,7 @@ module mqr_trk_walker (
     output wire                  dec_last,
     output wire                  dec_token,
     output wire                  dec_freeze,
+    output wire                  dec_window,
     output wire [`MQR_TAG_W-1:0] dec_tag,
     output wire [`MQR_SYM_W-1:0] dec_nsym,
     output wire [          15:0] dec_phase,
@@ -514,6 +517,7 @@ module mqr_trk_walker (
   assign dec_last = closing;
   assign dec_token = closing && last_downlink;
   assign dec_freeze = opening && acq_sf_reg && (sym_reg == last_sym);
+  assign dec_window = opening || (state_reg == OPEN);
   assign dec_tag = tag;
   assign dec_nsym = nsym_reg;
   assign dec_phase = phase_reg[31:16];
@@ -522,6 +526,8 @@ module mqr_trk_walker (
   assign close = closing;
   assign apply_loop = loop_now;
   assign apply_cfo = cfo_now;
+  assign acquired = closing && acq_sf_reg && end_of_subframe;
+  assign sf_start = boundary && head_rx_en;
   assign slip = slip_reg;
 
   assign sf_req = sf_req_reg;

@@ -166,7 +166,12 @@ module mqr_trk_loop_checker (
     input logic rst_n,
     input logic stat_fresh,
     input logic pend_ready,
-    input logic stat_busy
+    input logic stat_busy,
+    input logic acquired,
+    input logic stat_spoiled,
+    input logic apply_loop,
+    input logic apply_cfo,
+    input logic have_ref
 );
 
   default clocking @(posedge clk);
@@ -176,6 +181,17 @@ module mqr_trk_loop_checker (
   // new statistics never replace an update that is still waiting or in work
   a_no_replace :
   assert property (stat_fresh |-> !pend_ready && !stat_busy);
+
+  // the loops and the timing reference start after the acquisition correction,
+  // and never from a symbol whose windows took fill samples
+  a_stat_after_acq :
+  assert property (stat_fresh |-> acquired && !stat_spoiled);
+  a_update_after_acq :
+  assert property (apply_loop |-> acquired);
+  a_ref_after_acq :
+  assert property (have_ref |-> acquired);
+  a_cfo_alone :
+  assert property (apply_cfo |-> !apply_loop);
 
 endmodule
 
@@ -228,9 +244,14 @@ bind mqr_trk_walker mqr_trk_walker_checker u_checker (
 );
 
 bind mqr_trk_loop mqr_trk_loop_checker u_checker (
-    .clk       (clk),
-    .rst_n     (rst_n && cfg_input_en),
-    .stat_fresh(stat_fresh),
-    .pend_ready(pend_ready_reg),
-    .stat_busy (freq_req_reg || time_req_reg || have_freq_reg || (|step_valid_reg))
+    .clk         (clk),
+    .rst_n       (rst_n && cfg_input_en),
+    .stat_fresh  (stat_fresh),
+    .pend_ready  (pend_ready_reg),
+    .stat_busy   (freq_req_reg || time_req_reg || have_freq_reg || (|step_valid_reg)),
+    .acquired    (acquired_reg),
+    .stat_spoiled(stat_spoiled),
+    .apply_loop  (apply_loop),
+    .apply_cfo   (apply_cfo),
+    .have_ref    (have_ref_reg)
 );
