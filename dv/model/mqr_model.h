@@ -69,6 +69,8 @@ int mqr_model_trk_stat_angle(uint64_t stat);
 int mqr_model_trk_freq_gain(int cpext, int sym);
 int mqr_model_trk_freq_error(int alpha, int cpext, int sym);
 int mqr_model_trk_time_error(int beta, int nsize);
+/* 1 when statistics of CRS symbol sym enter the loops */
+int mqr_model_trk_stat_taken(int corrected, uint32_t fill_windows, int sym);
 /* gains as in LOOP_GAIN; returns the slip, +1, -1 or 0 */
 int mqr_model_trk_loop_update(mqr_trk_loop_t *loop, int ef, int et, int slip, int gains);
 int mqr_model_trk_freq_word(int freq_init, int cfo, int cf);

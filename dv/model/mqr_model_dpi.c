@@ -104,6 +104,11 @@ int mqr_dpi_trk_loop(long long freq, long long time, int cpext, int sym, int nsi
     return moved;
 }
 
+int mqr_dpi_trk_stat_taken(int corrected, int fill_windows, int sym)
+{
+    return mqr_model_trk_stat_taken(corrected, (uint32_t)fill_windows, sym);
+}
+
 int mqr_dpi_trk_freq_word(int freq_init, int cfo, int cf)
 {
     return mqr_model_trk_freq_word(freq_init, cfo, cf);

@@ -725,6 +725,15 @@ static int check_trk_loops(void)
         }
     }
 
+    /* statistics taken after the acquisition correction, unless a window of
+       their subframe up to their own symbol took a fill sample */
+    if (mqr_model_trk_stat_taken(0, 0, 4) || !mqr_model_trk_stat_taken(1, 0, 0) ||
+        !mqr_model_trk_stat_taken(1, 1u << 5, 4) || mqr_model_trk_stat_taken(1, 1u << 4, 4) ||
+        mqr_model_trk_stat_taken(1, 1u << 0, 11) || !mqr_model_trk_stat_taken(1, 1u << 12, 11)) {
+        printf("trk: statistics taken or dropped against the rule\n");
+        failures++;
+    }
+
     /* closed loops at the recommended gains: 20 ppm of timing drift over 40
        subframes, four updates a subframe, and a 500-word offset */
     {

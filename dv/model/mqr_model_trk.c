@@ -90,6 +90,18 @@ int mqr_model_trk_time_error(int beta, int nsize)
     return (int)sat(((-(int64_t)beta) * kt[nsize] + 2048) >> 12, 16);
 }
 
+/* statistics of CRS symbol sym are taken once the acquisition correction has
+   been applied, and only when no window of symbols 0 to sym of their subframe
+   took a fill sample (bit k of fill_windows for the window of symbol k) */
+int mqr_model_trk_stat_taken(int corrected, uint32_t fill_windows, int sym)
+{
+    uint32_t up_to_sym = sym >= 31 ? 0xffffffffu : ((uint32_t)2 << sym) - 1;
+
+    if (!corrected || sym < 0)
+        return 0;
+    return (fill_windows & up_to_sym) == 0;
+}
+
 /* loops */
 
 int mqr_model_trk_loop_update(mqr_trk_loop_t *loop, int ef, int et, int slip, int gains)

@@ -9,6 +9,7 @@ package mqr_monitors_pkg;
     int shift;
     int stamp;
     int lane;
+    longint group;
   endclass
 
   class mon_srch_sample;
@@ -487,6 +488,8 @@ module mqr_monitors
   logic [NC-1:0] input_en_seen;
   wire  [NC-1:0] carrier_clear = (cfg_epoch ^ epoch_seen) | (input_en_seen & ~cfg_input_en);
 
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
   always @(posedge clk) begin
     epoch_seen <= cfg_epoch;
     input_en_seen <= cfg_input_en;
@@ -498,7 +501,6 @@ module mqr_monitors
 
   mon_fe_sample fe_arrived[LANES];
   mon_fe_sample fe_expect[LANES][$];
-  mon_srch_sample srch_expect[`MQR_MAX_ANTENNAS][$];
   // the model's estimates of every CRS symbol at est_done, when the testbench opens it
   int est_dump_file = 0;
 
@@ -507,10 +509,56 @@ module mqr_monitors
   int fe_stamp[LANES];
   int fe_group_carrier;
   int fe_group_next;
-  int hb_window_i[`MQR_MAX_ANTENNAS][4][11];
-  int hb_window_q[`MQR_MAX_ANTENNAS][4][11];
-  bit hb_phase[`MQR_MAX_ANTENNAS][4];
   logic [`MQR_CARRIER_W-1:0] search_carrier_seen;
+  logic [`MQR_BW_W-1:0] search_rate_seen;
+
+  // half-band chain: the conditioned groups of every carrier, numbered from
+  // reset, and the chain as a function of the whole groups it has taken.
+  // Which group a flush leaves the chain on depends on the datapath's timing,
+  // so after a flush the model finds the group from the stamp of the first
+  // srch beat, and checks that it lies where the flush rule allows
+  localparam integer HB_DEPTH = 1 << 17;
+  // cycles from a group's input handshake to its exit from the datapath without
+  // a backlog, and from the last cycle of a flush request to the clear, at most
+  localparam integer HB_DATAPATH = 16;
+  localparam integer HB_CLEAR = 20;
+  localparam longint HB_NOT_OUT = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  int hb_hist[NC][`MQR_MAX_ANTENNAS][HB_DEPTH];
+  int hb_hist_stamp[NC][HB_DEPTH];
+  longint hb_hist_cycle[NC][HB_DEPTH];
+  // the cycle of the group's antenna 0 beat on fe, after its exit from the datapath
+  longint hb_hist_fe[NC][HB_DEPTH];
+  longint hb_lane_groups[LANES];
+  longint hb_groups[NC];
+
+  typedef struct {
+    int window_i[`MQR_MAX_ANTENNAS][4][11];
+    int window_q[`MQR_MAX_ANTENNAS][4][11];
+    bit phase[`MQR_MAX_ANTENNAS][4];
+    int carrier;
+    int rate;
+    longint next;
+  } hb_chain_t;
+
+  hb_chain_t hb;
+  bit hb_synced;
+  longint cycle_count;
+  // flush requests, each a run of cycles with the request seen, and the search carrier at its end
+  localparam integer HB_REQUESTS = 64;
+  longint hb_req_first[HB_REQUESTS];
+  longint hb_req_last[HB_REQUESTS];
+  int hb_req_carrier[HB_REQUESTS];
+  longint hb_requests;
+  bit hb_req_open;
+  // requests before the sync of the chain in the model
+  longint hb_sync_requests;
+  // the output time being checked
+  int hb_out[`MQR_MAX_ANTENNAS];
+  int hb_out_stamp;
+  int hb_out_next_ant;
+  int hb_resyncs;
+  int hb_in_flight;
 
   function automatic int sample_period(input int rate);
     case (rate)
@@ -522,49 +570,87 @@ module mqr_monitors
     endcase
   endfunction
 
-  function automatic void hb_flush();
+  function automatic void hb_clear(inout hb_chain_t chain);
     for (int a = 0; a < `MQR_MAX_ANTENNAS; a++)
       for (int k = 0; k < 4; k++) begin
-        hb_phase[a][k] = 0;
+        chain.phase[a][k] = 0;
         for (int i = 0; i < 11; i++) begin
-          hb_window_i[a][k][i] = 0;
-          hb_window_q[a][k][i] = 0;
+          chain.window_i[a][k][i] = 0;
+          chain.window_q[a][k][i] = 0;
         end
       end
   endfunction
 
-  // one conditioned sample into the chain of its antenna
-  function automatic void hb_feed(input int ant, input int value, input int stamp);
-    int rate;
+  // one conditioned sample into the chain of its antenna; returns 1 with the
+  // chain's output in out when the last stage produces one
+  function automatic bit hb_feed(inout hb_chain_t chain, input int ant, input int value, output int out);
     int stages;
     int value_i;
     int value_q;
     int window[11];
-    mon_srch_sample out;
-    rate = int'(trk_rate[int'(cfg_search_carrier)*`MQR_BW_W+:`MQR_BW_W]);
-    stages = mqr_dpi_fe_halfband_stages(rate);
+    stages = mqr_dpi_fe_halfband_stages(chain.rate);
     value_i = sext(64'(value[15:0]), 16);
     value_q = sext(64'(value[31:16]), 16);
+    out = 0;
     for (int k = 0; k < stages; k++) begin
       bit produce;
       for (int i = 10; i > 0; i--) begin
-        hb_window_i[ant][k][i] = hb_window_i[ant][k][i-1];
-        hb_window_q[ant][k][i] = hb_window_q[ant][k][i-1];
+        chain.window_i[ant][k][i] = chain.window_i[ant][k][i-1];
+        chain.window_q[ant][k][i] = chain.window_q[ant][k][i-1];
       end
-      hb_window_i[ant][k][0] = value_i;
-      hb_window_q[ant][k][0] = value_q;
-      produce = hb_phase[ant][k];
-      hb_phase[ant][k] = !hb_phase[ant][k];
-      if (!produce) return;
-      for (int i = 0; i < 11; i++) window[i] = hb_window_i[ant][k][i];
+      chain.window_i[ant][k][0] = value_i;
+      chain.window_q[ant][k][0] = value_q;
+      produce = chain.phase[ant][k];
+      chain.phase[ant][k] = !chain.phase[ant][k];
+      if (!produce) return 0;
+      for (int i = 0; i < 11; i++) window[i] = chain.window_i[ant][k][i];
       value_i = mqr_dpi_fe_halfband(window);
-      for (int i = 0; i < 11; i++) window[i] = hb_window_q[ant][k][i];
+      for (int i = 0; i < 11; i++) window[i] = chain.window_q[ant][k][i];
       value_q = mqr_dpi_fe_halfband(window);
     end
-    out = new;
-    out.data = {value_q[15:0], value_i[15:0]};
-    out.stamp = mqr_dpi_fe_time_add(stamp, -mqr_dpi_fe_halfband_delay(rate));
-    srch_expect[ant].push_back(out);
+    out = {value_q[15:0], value_i[15:0]};
+    return 1;
+  endfunction
+
+  // whole groups into the chain from chain.next until an output time leaves,
+  // taking only groups that arrived by the cycle limit; returns 0 when they run out
+  function automatic bit hb_next_output(inout hb_chain_t chain, input longint limit, output int out[`MQR_MAX_ANTENNAS],
+                                        output int stamp);
+    int c;
+    c = chain.carrier;
+    stamp = 0;
+    for (int a = 0; a < `MQR_MAX_ANTENNAS; a++) out[a] = 0;
+    if (chain.next < hb_groups[c] - HB_DEPTH + 1) return 0;
+    while (chain.next < hb_groups[c] && hb_hist_cycle[c][chain.next%HB_DEPTH] <= limit) begin
+      int slot;
+      bit produced;
+      slot = int'(chain.next % HB_DEPTH);
+      produced = 0;
+      for (int a = 0; a < NA; a++) produced = hb_feed(chain, a, hb_hist[c][a][slot], out[a]);
+      chain.next++;
+      if (produced) begin
+        stamp = mqr_dpi_fe_time_add(hb_hist_stamp[c][slot], -mqr_dpi_fe_halfband_delay(chain.rate));
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // the newest group of a carrier with a stamp, or -1
+  function automatic longint hb_find(input int c, input int stamp);
+    for (longint g = hb_groups[c] - 1; g >= 0 && g > hb_groups[c] - HB_DEPTH; g--)
+      if (hb_hist_stamp[c][g%HB_DEPTH] == stamp) return g;
+    return -1;
+  endfunction
+
+  // the first group whose input handshake, or whose beat on fe, is at or after a cycle
+  function automatic longint hb_first_after(input int c, input longint when, input bit on_fe);
+    longint g;
+    g = hb_groups[c];
+    while (g > 0 && g > hb_groups[c] - HB_DEPTH + 1 &&
+           (on_fe ? hb_hist_fe[c][(g-1)%HB_DEPTH] : hb_hist_cycle[c][(g-1)%HB_DEPTH]) >= when)
+      g--;
+    return g;
   endfunction
 
   // the drop of a sample is known one cycle after its handshake
@@ -588,7 +674,19 @@ module mqr_monitors
     fe_acc_q[lane] = acc_q;
     sample.data = {value_q[15:0], value_i[15:0]};
     fe_expect[lane].push_back(sample);
-    if (c == int'(cfg_search_carrier)) hb_feed(lane % NA, sample.data, sample.stamp);
+    begin
+      int slot;
+      slot = int'(hb_lane_groups[lane] % HB_DEPTH);
+      sample.group = hb_lane_groups[lane];
+      hb_hist[c][lane%NA][slot] = sample.data;
+      if (lane % NA == 0) begin
+        hb_hist_stamp[c][slot] = sample.stamp;
+        hb_hist_cycle[c][slot] = cycle_count;
+        hb_hist_fe[c][slot] = HB_NOT_OUT;
+      end
+      hb_lane_groups[lane]++;
+      if (lane % NA == NA - 1) hb_groups[c] = hb_lane_groups[lane];
+    end
     fe_arrived[lane] = null;
   endfunction
 
@@ -614,26 +712,150 @@ module mqr_monitors
       return;
     end
     sample = fe_expect[lane].pop_front();
+    if (lane % NA == 0) hb_hist_fe[c][sample.group%HB_DEPTH] = cycle_count;
     `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d fill", lane), sample.fill, fe_fill);
     `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d data", lane), sample.data[31:0], fe_data);
     `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d time", lane), sample.stamp[`MQR_COUNT_W-1:0],
                fe_time);
   endtask
 
+  // the chain after a flush: the carrier and group it restarted on, from the
+  // stamp and data of its first output, then the flush that restarted it
+  // the flush that restarted a chain of carrier c on group first, among the recent requests for it. The chain
+  // restarts on the first group to leave the datapath after the clear: not one on fe before the request began,
+  // and not one whose input handshake came after the clear
+  function automatic longint hb_request_of(input int c, input longint first);
+    for (longint r = hb_requests - 1; r >= 0 && r >= hb_requests - HB_REQUESTS; r--)
+      if (hb_req_carrier[r%HB_REQUESTS] == c && first >= hb_first_after(c, hb_req_first[r%HB_REQUESTS], 1) &&
+          first <= hb_first_after(c, hb_req_last[r%HB_REQUESTS] + HB_CLEAR + 1, 0))
+        return r;
+    return -1;
+  endfunction
+
+  // the chain after a flush: the carrier and group it restarted on, from the
+  // stamp and data of its first output, then the flush that restarted it.
+  // The first outputs after a flush are small, so the data alone may not tell
+  // the carriers apart, and a carrier whose flush rule holds is preferred
+  function automatic bit hb_resync(input int stamp, input int data);
+    hb_chain_t chain;
+    hb_chain_t candidate;
+    int out[`MQR_MAX_ANTENNAS];
+    int candidate_out[`MQR_MAX_ANTENNAS];
+    int out_stamp;
+    longint first;
+    longint request_number;
+    int agreeing;
+    agreeing = 0;
+    request_number = -1;
+    checks[U_FE]++;
+    for (int k = 0; k < NC && request_number < 0; k++) begin
+      longint produced;
+      candidate.carrier = (int'(cfg_search_carrier) + k) % NC;
+      candidate.rate = int'(trk_rate[candidate.carrier*`MQR_BW_W+:`MQR_BW_W]);
+      hb_clear(candidate);
+      produced = hb_find(candidate.carrier, mqr_dpi_fe_time_add(stamp, mqr_dpi_fe_halfband_delay(candidate.rate)));
+      if (produced < 0) continue;
+      candidate.next = produced - ((1 << mqr_dpi_fe_halfband_stages(candidate.rate)) - 1);
+      first = candidate.next;
+      if (!hb_next_output(candidate, cycle_count, candidate_out, out_stamp) || out_stamp != stamp ||
+          candidate_out[0] != data)
+        continue;
+      if (agreeing == 0 || hb_request_of(candidate.carrier, first) >= 0) begin
+        chain = candidate;
+        out = candidate_out;
+        request_number = hb_request_of(candidate.carrier, first);
+      end
+      agreeing++;
+    end
+    if (agreeing == 0) begin
+      mismatch(U_FE, transactions[U_FE], "srch output time after a flush", $sformatf(
+               "the first output of a chain restarted on a group of carrier %0d, or of another carrier",
+               int'(cfg_search_carrier)), $sformatf("stamp %0h data %0h", stamp, data));
+      return 0;
+    end
+    first = chain.next - (1 << mqr_dpi_fe_halfband_stages(chain.rate));
+    checks[U_FE]++;
+    if (request_number < 0) begin
+      longint r;
+      r = hb_requests - 1;
+      if (r < 0)
+        mismatch(U_FE, transactions[U_FE], $sformatf("carrier %0d chain restarted on group %0d", chain.carrier,
+                 first), "a flush request before it", "none");
+      else
+        mismatch(U_FE, transactions[U_FE], $sformatf(
+                 "carrier %0d chain restarted after the last flush request, of cycles %0d to %0d", chain.carrier,
+                 hb_req_first[r%HB_REQUESTS], hb_req_last[r%HB_REQUESTS]), $sformatf("group %0d to %0d",
+                 hb_first_after(chain.carrier, hb_req_first[r%HB_REQUESTS], 1),
+                 hb_first_after(chain.carrier, hb_req_last[r%HB_REQUESTS] + HB_CLEAR + 1, 0)),
+                 $sformatf("group %0d", first));
+    end
+    hb = chain;
+    hb_out = out;
+    hb_out_stamp = stamp;
+    hb_synced = 1;
+    // later requests flush this chain
+    hb_sync_requests = request_number >= 0 ? request_number + 1 : hb_requests;
+    hb_resyncs++;
+    return 1;
+  endfunction
+
   task automatic srch_check();
-    mon_srch_sample sample;
     int ant;
     ant = int'(srch_ant);
     transactions[U_FE]++;
-    if (ant >= NA || srch_expect[ant].size() == 0) begin
-      fail(U_FE, transactions[U_FE], $sformatf("srch beat of antenna %0d with no sample due", ant));
+    if (ant == 0) begin
+      hb_chain_t chain;
+      int out[`MQR_MAX_ANTENNAS];
+      int stamp;
+      bit found;
+      bit flushed;
+      checks[U_FE]++;
+      if (hb_synced && hb_out_next_ant < NA)
+        mismatch(U_FE, transactions[U_FE], $sformatf("srch output time stamped %0h cut", hb_out_stamp),
+                 $sformatf("%0d antennas", NA), $sformatf("%0d", hb_out_next_ant));
+      found = 0;
+      flushed = hb_requests > hb_sync_requests;
+      if (hb_synced) begin
+        // after a flush request only the groups taken before it, or the one being taken, may still leave
+        chain = hb;
+        if (hb_next_output(chain, flushed ? hb_req_first[hb_sync_requests%HB_REQUESTS] + HB_DATAPATH : cycle_count,
+                           out, stamp))
+          if (!flushed || (stamp == int'(srch_time) && out[0] == int'(srch_data))) begin
+            found = 1;
+            hb = chain;
+            hb_out = out;
+            hb_out_stamp = stamp;
+            if (flushed) hb_in_flight++;
+          end
+      end
+      if (!found) begin
+        if (!hb_synced || flushed) begin
+          if (!hb_resync(int'(srch_time), int'(srch_data))) begin
+            hb_synced = 0;
+            hb_out_next_ant = NA;
+            return;
+          end
+        end else begin
+          if (chain.next < hb_groups[chain.carrier] - HB_DEPTH + 1)
+            fail(U_FE, transactions[U_FE], $sformatf("srch chain more than %0d groups behind the input, beyond the model's history",
+                 HB_DEPTH));
+          else fail(U_FE, transactions[U_FE], "srch beat of antenna 0 with no output time due");
+          hb_out_next_ant = NA;
+          return;
+        end
+      end
+      hb_out_next_ant = 0;
+    end
+    if (!hb_synced) return;
+    checks[U_FE]++;
+    if (ant >= NA || ant != hb_out_next_ant) begin
+      mismatch(U_FE, transactions[U_FE], "srch antenna", $sformatf("%0d", hb_out_next_ant), $sformatf("%0d", ant));
       return;
     end
-    sample = srch_expect[ant].pop_front();
-    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("srch antenna %0d data", ant), sample.data[31:0],
-               srch_data);
-    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("srch antenna %0d time", ant),
-               sample.stamp[`MQR_COUNT_W-1:0], srch_time);
+    hb_out_next_ant++;
+    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("srch antenna %0d data", ant), hb_out[ant][31:0], srch_data);
+    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("srch antenna %0d time", ant), hb_out_stamp[`MQR_COUNT_W-1:0],
+               srch_time);
   endtask
 
   always @(posedge clk) begin
@@ -645,17 +867,32 @@ module mqr_monitors
         fe_acc_q[l] = 0;
         fe_stamp[l] = 0;
       end
-      for (int a = 0; a < `MQR_MAX_ANTENNAS; a++) srch_expect[a].delete();
+      for (int l = 0; l < LANES; l++) hb_lane_groups[l] = 0;
+      for (int c = 0; c < NC; c++) hb_groups[c] = 0;
+      hb_synced = 0;
+      hb_out_next_ant = NA;
+      hb_requests = 0;
+      hb_sync_requests = 0;
+      hb_req_open = 0;
       fe_group_next = 0;
       fe_group_carrier = 0;
-      hb_flush();
       search_carrier_seen <= '0;
+      search_rate_seen <= '0;
     end else if (enabled[U_FE]) begin
       for (int l = 0; l < LANES; l++) if (fe_arrived[l] != null) fe_settle(l);
 
-      if (!cfg_input_en[int'(cfg_search_carrier)] || cfg_search_carrier != search_carrier_seen) begin
-        hb_flush();
-        for (int a = 0; a < `MQR_MAX_ANTENNAS; a++) srch_expect[a].delete();
+      // a flush request: the search carrier's input enable low, or a change of its carrier or rate
+      if (!cfg_input_en[int'(cfg_search_carrier)] || cfg_search_carrier != search_carrier_seen ||
+          trk_rate[int'(cfg_search_carrier)*`MQR_BW_W+:`MQR_BW_W] != search_rate_seen) begin
+        if (!hb_req_open) begin
+          hb_req_first[hb_requests%HB_REQUESTS] = cycle_count;
+          hb_requests++;
+        end
+        hb_req_open = 1;
+        hb_req_last[(hb_requests-1)%HB_REQUESTS] = cycle_count;
+        hb_req_carrier[(hb_requests-1)%HB_REQUESTS] = int'(cfg_search_carrier);
+      end else begin
+        hb_req_open = 0;
       end
       for (int c = 0; c < NC; c++) if (!cfg_input_en[c] && fe_group_carrier == c) fe_group_next = 0;
       for (int l = 0; l < LANES; l++)
@@ -686,6 +923,7 @@ module mqr_monitors
       if (fe_valid && fe_ready) fe_check();
       if (srch_valid) srch_check();
       search_carrier_seen <= cfg_search_carrier;
+      search_rate_seen <= trk_rate[int'(cfg_search_carrier)*`MQR_BW_W+:`MQR_BW_W];
     end
   end
 
@@ -751,7 +989,10 @@ module mqr_monitors
     end
     slot = trk_count[lane] % TRK_DEPTH;
     trk_value[lane][slot] = mqr_dpi_trk_rotate(int'(trk_head_phase[c]), int'(fe_data));
-    if (trk_receiving[c]) ref_correlate_beat(lane, trk_value[lane][slot]);
+    if (trk_receiving[c]) begin
+      ref_fill_beat(lane, fe_fill);
+      ref_correlate_beat(lane, trk_value[lane][slot]);
+    end
     trk_stamp[lane][slot] = int'(fe_time);
     trk_count[lane]++;
   endfunction
@@ -2261,8 +2502,11 @@ module mqr_monitors
 
   final begin
     int queued;
+    if (enabled[U_FE])
+      $display("[frontend] srch: chain restarts found %0d, output times in flight after a flush %0d", hb_resyncs,
+               hb_in_flight);
     for (int u = 0; u < UNITS; u++) begin
-      if (!enabled[u]) $display("[%s] monitors: switched off by plusarg, not checked", unit_name[u]);
+      if (!enabled[u]) $display("[%s] monitors: switched off, not checked", unit_name[u]);
       else if (transactions[u] == 0)
         $display("[%s] monitors: no transaction seen, not checked", unit_name[u]);
       else if (printed[u] < mismatches[u])

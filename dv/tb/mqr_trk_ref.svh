@@ -32,6 +32,11 @@
     output int et,
     output int e
   );
+  import "DPI-C" function int mqr_dpi_trk_stat_taken(
+    input int corrected,
+    input int fill_windows,
+    input int sym
+  );
   import "DPI-C" function int mqr_dpi_trk_freq_word(
     input int freq_init,
     input int cfo,
@@ -80,6 +85,7 @@
   longint ref_acq_im[NC];
   int ref_acq_alpha[NC];
   int ref_cfo[NC];
+  bit ref_corrected[NC];
   int ref_sym_start[NC];
   int ref_prev_start[NC];
   int ref_prev_sym[NC];
@@ -116,11 +122,15 @@
   int ref_window_stamp[NC][160];
   int ref_window_slip[NC][160];
   bit ref_window_valid[NC][160];
+  // windows that took a fill sample, and the window of the current group head
+  bit ref_window_fill[NC][160];
+  int ref_head_key[NC];
 
   // totals of the model, read by the tests
   int trk_model_slip_sum[NC];
   int trk_model_slip_events[NC];
   int trk_model_updates[NC];
+  int trk_model_dropped[NC];
   int trk_model_cfo[NC];
   int trk_model_worst_lag;
 
@@ -171,7 +181,11 @@
     ref_pend[c] = 0;
     ref_store_index[c] = -1;
     ref_read_index[c] = -1;
-    for (int k = 0; k < 160; k++) ref_window_valid[c][k] = 0;
+    ref_head_key[c] = -1;
+    for (int k = 0; k < 160; k++) begin
+      ref_window_valid[c][k] = 0;
+      ref_window_fill[c][k] = 0;
+    end
   endfunction
 
   // step 1, on the head that starts reception
@@ -188,6 +202,7 @@
     ref_acq_next[c] = 1;
     ref_acq[c] = 0;
     ref_cfo[c] = 0;
+    ref_corrected[c] = 0;
     ref_rf[c] = 0;
     ref_cf[c] = 0;
     ref_rt[c] = 0;
@@ -221,6 +236,13 @@
     end
   endfunction
 
+  // a fill beat of any lane inside a window marks the window
+  function automatic void ref_fill_beat(input int lane, input bit fill);
+    int c;
+    c = lane / NA;
+    if (fill && ref_head_key[c] >= 0) ref_window_fill[c][ref_head_key[c]] = 1;
+  endfunction
+
   function automatic void ref_correlate_beat(input int lane, input int value);
     int c;
     c = lane / NA;
@@ -247,6 +269,7 @@
     end
     if (ref_acq[c] && ref_sym[c] == ref_last_sym(ref_cpext[c])) begin
       ref_cfo[c] = mqr_dpi_trk_cfo(ref_acq_alpha[c]);
+      ref_corrected[c] = 1;
       trk_model_cfo[c] = ref_cfo[c];
       if (debug)
         $display("%0t [tracking] carrier %0d acquisition sum (%0d, %0d) angle %0d cfo %0d", $time,
@@ -282,6 +305,7 @@
   function automatic bit ref_head(input int c, input int stamp, input int step);
     int t;
     t = stamp[18:0];
+    ref_head_key[c] = -1;
     ref_correlate(c, t, step);
     case (ref_state[c])
       REF_BOUNDARY: begin
@@ -313,6 +337,8 @@
           ref_window_stamp[c][key] = stamp;
           ref_window_slip[c][key] = ref_sf_slip[c];
           ref_window_valid[c][key] = 1;
+          ref_window_fill[c][key] = 0;
+          ref_head_key[c] = key;
           ref_size[c] = 2048 / step;
           ref_count[c] = 1;
           if (ref_acq[c] && ref_sym[c] == ref_last_sym(ref_cpext[c])) begin
@@ -323,6 +349,7 @@
         end
       end
       default: begin
+        ref_head_key[c] = ref_sf[c] * 16 + ref_sym[c];
         if (ref_count[c] == ref_size[c] - 1) ref_close(c, step);
         else ref_count[c]++;
       end
@@ -334,9 +361,20 @@
   function automatic void ref_statistics(input int c);
     logic [`MQR_TAG_W-1:0] tag;
     int rf, cf, rt, tm, alpha, beta, ef, et, e, slip, gains;
+    int fills;
     tag = crs_stat_tag[c*`MQR_TAG_W+:`MQR_TAG_W];
     if (stale(c, tag_epoch(tag)) || !trk_receiving[c]) return;
     transactions[U_TRK]++;
+    fills = 0;
+    for (int k = 0; k < 16; k++) if (ref_window_fill[c][tag_sf(tag)*16+k]) fills |= 1 << k;
+    if (!mqr_dpi_trk_stat_taken(int'(ref_corrected[c]), fills, tag_sym(tag))) begin
+      trk_model_dropped[c]++;
+      if (debug)
+        $display("%0t [tracking] carrier %0d sf %0d sym %0d: statistics dropped, %0s", $time, c, tag_sf(tag),
+                 tag_sym(tag), ref_corrected[c] ? $sformatf("fill windows %04x", fills) :
+                 "before the acquisition correction");
+      return;
+    end
     if (ref_pend[c])
       fail(U_TRK, transactions[U_TRK], $sformatf(
            "carrier %0d statistics of sf %0d sym %0d replace those of sf %0d sym %0d", c,
@@ -464,7 +502,7 @@
 
   final begin
     for (int c = 0; c < NC; c++)
-      $display("[tracking] model: carrier %0d, %0d loop updates, %0d slips (sum %0d), cfo word %0d, worst lag %0d cycles",
-               c, trk_model_updates[c], trk_model_slip_events[c], trk_model_slip_sum[c],
+      $display("[tracking] model: carrier %0d, %0d loop updates, %0d statistics dropped, %0d slips (sum %0d), cfo word %0d, worst lag %0d cycles",
+               c, trk_model_updates[c], trk_model_dropped[c], trk_model_slip_events[c], trk_model_slip_sum[c],
                trk_model_cfo[c], trk_model_worst_lag);
   end
