@@ -48,6 +48,7 @@ gating_4port            small 97  2400000
 stall_reuse             small 98  2200000
 stall_reuse_4port       small 99  2200000
 stall_backlog           small 98  1230000
+stall_overrun           small 104 2380000
 gating_ext_4port        small 98  2400000
 large_throughput_short  large 96  1300000
 mmse_flat_points        small 78  3200000
@@ -85,6 +86,13 @@ flat_backoff     small 26  4700000
 sparse_control   small 62  3200000
 basic_single     small 11  1700000
 cfo_half_spacing small 24  1700000
+trk_acq_freq     small 100 1230000
+trk_acq_freq_neg small 101 1230000
+trk_acq_slip_pos small 102 1620000
+trk_acq_slip_neg small 103 1620000
+srch_drain_sweep small 105 90000
+large_srch_drain_sweep large 106 90000
+large_srch_switch large 107 120000
 pss_unit         unit  1   0
 sss_unit         unit  1   0
 fft_unit         unit  1   0

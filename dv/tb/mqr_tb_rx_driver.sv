@@ -23,6 +23,8 @@ module mqr_tb_rx_driver #(
   int resyncs;
   bit in_gap = 1;
   int burst_left;
+  // the last sample sent, or -1 for a stream without end
+  longint stop_index = -1;
 
   // tready low is expected while the input is disabled or in reset
   bit allow_stall = 1;
@@ -82,6 +84,7 @@ module mqr_tb_rx_driver #(
     end
     tvalid <= tvalid & ~taken;
 
+    if (active && stop_index >= 0 && position >= stop_index && timer <= 0) active = 0;
     if (active) begin
       if (timer <= 0) begin
         if ((tvalid & ~taken) != '0) begin

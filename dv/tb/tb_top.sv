@@ -236,6 +236,7 @@ module tb;
   int loop_gain = 'hFFFF;
   int slip_loop_gain = 'h4162;
   int search_threshold = 128;
+  int stall_overrun_cycles = 300000;
 
 `include "tests_flat.svh"
 
@@ -280,6 +281,14 @@ module tb;
     else
 `endif
       driver0.burst_left = samples;
+  endfunction
+
+  function automatic void drv_stop(int c, longint last_index);
+`ifdef MQR_BUILD_LARGE
+    if (c == 1) driver1.stop_index = last_index;
+    else
+`endif
+      driver0.stop_index = last_index;
   endfunction
 
   function automatic longint drv_last_sample(int c, int seq);
@@ -412,6 +421,13 @@ module tb;
 
   function automatic int freq_word(real hz);
     return int'(hz * 4294967296.0 / 30.72e6) & 'hFFFFFF;
+  endfunction
+
+  // drift in samples that the timing loop follows, from its reference in CRS
+  // symbol 0 of the subframe after the acquisition subframe to its last
+  // update in CRS symbol 11 of the last subframe
+  function automatic real loop_drift(real ppm, int first_seq, int last_seq);
+    return ppm * 1.0e-6 * (real'(last_seq - first_seq - 1) * real'(spsf) + 24128.0 * real'(spsf) / 30720.0);
   endfunction
 
   // input enable, then the frame offset from the first accepted sample
@@ -932,8 +948,8 @@ module tb;
     wait fork;
 
     // one slip per sample of drift, to within one. The timing loop keeps the
-    // delay of its first update, in subframe 1, and follows the drift from there.
-    drift = drift_ppm * 1.0e-6 * real'(plan[0].size() - 1) * real'(spsf);
+    // delay of its first update, in subframe 2, and follows the drift from there.
+    drift = loop_drift(drift_ppm, 1, plan[0].size() - 1);
     for (int c = 0; c < NC; c++) begin
       read_counter(c, REG_TRK_SLIPS, value);
       $display("carrier %0d: window slips %0d, drift %.2f samples", c, value, drift);
@@ -1022,9 +1038,9 @@ module tb;
 
     // the window holds less than a sample of error at either end of the run,
     // so the slips count the drift in samples to within one. The timing loop
-    // keeps the delay of its first update, in subframe 1, and follows the drift
+    // keeps the delay of its first update, in subframe 2, and follows the drift
     // from there.
-    drift = drift_ppm * 1.0e-6 * real'(plan[0].size() - 1) * real'(spsf);
+    drift = loop_drift(drift_ppm, 1, plan[0].size() - 1);
     $display("window slips: %0d, drift %.2f samples", value, drift);
     if (real'(value) < drift - 1.0 || real'(value) > drift + 1.0)
       fail($sformatf("%0d window slips for a drift of %.2f samples", value, drift));
@@ -1322,6 +1338,7 @@ module tb;
 `include "tests_stall.svh"
 `include "tests_short.svh"
 `include "tests_control.svh"
+`include "tests_srch.svh"
 
   initial begin
     direct_read = 0;
@@ -1344,6 +1361,7 @@ module tb;
     void'($value$plusargs("loop_gain=%h", loop_gain));
     void'($value$plusargs("slip_loop_gain=%h", slip_loop_gain));
     void'($value$plusargs("search_threshold=%d", search_threshold));
+    void'($value$plusargs("stall_cycles=%d", stall_overrun_cycles));
     // stream data of any test for the NumPy model, outside the accuracy runs
     void'($value$plusargs("dump_dir=%s", dump_dir));
     if (dump_dir != "" && test_name != "large_accuracy") void'(acc_open(dump_dir));
@@ -1452,6 +1470,25 @@ module tb;
       "stall_reuse": fork test_stall_reuse(1, 101); start_streams(); join
       "stall_reuse_4port": fork test_stall_reuse(4, 98); start_streams(); join
       "stall_backlog": fork test_stall_backlog(); start_streams(); join
+      "stall_overrun": fork test_stall_overrun(1, stall_overrun_cycles); start_streams(); join
+      "trk_acq_freq": begin
+        ber_limit[1] = 0.0;
+        fork test_acq_freq(1688.0, 'hFF62); start_streams(); join
+      end
+      "trk_acq_freq_neg": begin
+        ber_limit[1] = 0.0;
+        fork test_acq_freq(-4475.0, 'h4162); start_streams(); join
+      end
+      "srch_drain_sweep", "large_srch_drain_sweep": begin
+        if (test_name == "large_srch_drain_sweep" && NC != 2) fail("large_srch_drain_sweep runs on the large build only");
+        else fork test_srch_drain_sweep(150, 360); start_streams(); join
+      end
+      "large_srch_switch": begin
+        if (NC != 2) fail("large_srch_switch runs on the large build only");
+        else fork test_srch_switch(400); start_streams(); join
+      end
+      "trk_acq_slip_pos": fork test_acq_timing(7441.0, 0); start_streams(); join
+      "trk_acq_slip_neg": fork test_acq_timing(-7380.0, 144); start_streams(); join
       "large_throughput", "large_throughput_short": begin
         // the full run keeps the start of its published figures (Top-level verification, Sustained throughput)
         if (test_name == "large_throughput") early_stream = 0;

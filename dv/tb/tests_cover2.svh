@@ -9,7 +9,8 @@
   // A sample clock 80 ppm off drifts by one sample every 12,500 samples, and
   // LOOP_GAIN 0xF062 gives the timing loop a proportional shift of 0 and no
   // integral term, so the window slips at the first update after each whole
-  // sample of drift. From the reference update in symbol 0 the first four
+  // sample of drift. From the reference update in symbol 0 of the subframe
+  // after the acquisition subframe the first four
   // slips then come from the updates of symbols 7, 0, 4 and 11 and land on
   // symbols 10, 3, 7 and 0. Each whole sample is reached at least 18/256
   // sample of drift away from the nearest update.
@@ -37,9 +38,9 @@
     wait_drained(0, 2 * SUBFRAME_CYCLES);
     wait fork;
 
-    // one slip per whole sample of drift since the first received subframe
+    // one slip per whole sample of drift since the loop's reference
     slips = model_slips(0);
-    drift = -drift_ppm * 1.0e-6 * real'(last_seq + 1 - first_seq) * real'(spsf);
+    drift = -loop_drift(drift_ppm, first_seq, last_seq);
     read_counter(0, REG_TRK_SLIPS, value);
     $display("window slips %0d (sum %0d), drift %.2f samples", value, slips, drift);
     if (model_updates(0) == 0) fail("no loop update of the model");

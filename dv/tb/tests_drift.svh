@@ -61,7 +61,7 @@
     for (int c = 0; c < NC; c++) begin
       int value;
       int slips = model_slips(c);
-      real drift = -drift_ppm * 1.0e-6 * real'(plan[c].size() - 1) * real'(spsf);
+      real drift = -loop_drift(drift_ppm, 1, plan[c].size() - 1);
       real late_drift = -drift_ppm * 1.0e-6 * real'(longint'(plan[c].size()) * spsf - settled_position);
       int late_slips = slips - settled_slips[c];
 
@@ -73,7 +73,7 @@
       if (value != model_slip_events(c))
         fail($sformatf("carrier %0d: TRK_SLIPS %0d, the model made %0d slips", c, value, model_slip_events(c)));
       // the loop takes the delay at its first update as its reference, so
-      // the drift counts from the first received subframe
+      // the drift counts from the subframe after the acquisition subframe
       if (real'(slips) < drift - 1.0 || real'(slips) > drift + 1.0)
         fail($sformatf("carrier %0d: window slips sum to %0d for a drift of %.2f samples", c, slips, drift));
       if (real'(late_slips) < late_drift - 1.0 || real'(late_slips) > late_drift + 1.0)

@@ -285,3 +285,71 @@
     wait fork;
     check_carrier(0, "after the run");
   endtask
+
+  // LLR sink stalls far longer than the receiver's buffers, so the input FIFOs
+  // drop runs of thousands of samples. The receiver must keep its time base
+  // through them: every granted group still arrives in order, the subframes
+  // after the backlog are received right, and once the input stops at the end
+  // of the last described subframe no group is left unfinished
+  localparam int OVERRUN_FIRST = 2;
+  localparam int OVERRUN_CHECKED = 5;
+  localparam int OVERRUN_LAST = 6;
+
+  task automatic test_stall_overrun(int stalls, int stall_cycles);
+    longint base_index;
+    longint drops_ended = -1;
+    int value;
+    int dropped[NA];
+    check_latency = 0;
+    // the loops run, so that the statistics of windows with fill samples must be dropped
+    loop_gain = slip_loop_gain;
+    plan[0].push_back(idle_plan(2));
+    for (int i = 1; i <= OVERRUN_LAST; i++) plan[0].push_back(sf_plan(2, 1, i % 2, all_rbs()));
+    for (int i = OVERRUN_FIRST; i < OVERRUN_CHECKED; i++) plan[0][i].check_signs = 0;
+    standard_transmitters(233, 3);
+    initialize();
+    configure_carrier(0, cell_id_of[0]);
+    bring_up(0, base_index);
+    drv_stop(0, longint'(OVERRUN_LAST + 1) * spsf - 1);
+    fork
+      receive(0, next_seq(0), OVERRUN_LAST);
+      begin
+        wait_position(0, longint'(OVERRUN_FIRST) * spsf + spsf / 4);
+        for (int s = 0; s < stalls; s++) begin
+          $display("overrun: ready low at cycle %0d, sample %0d, for %0d cycles", cycle, drv_position(0),
+                   stall_cycles);
+          decoder.hold_ready_low = stall_cycles;
+          wait_cycles(stall_cycles);
+        end
+        // the lanes stop dropping once the front end issues faster than the input again
+        begin
+          int previous = -1;
+          while (drops_ended < 0 && drv_position(0) < longint'(OVERRUN_CHECKED) * spsf) begin
+            reg_read(REG_LANE_STATUS, value);
+            if (value[31:16] == previous) drops_ended = drv_position(0);
+            previous = value[31:16];
+            wait_cycles(2000);
+          end
+        end
+        if (drops_ended < 0)
+          fail($sformatf("lane 0 still dropping samples at the start of subframe %0d", OVERRUN_CHECKED));
+        else
+          $display("overrun: no drop after sample %0d, %0d samples after the stall", drops_ended,
+                   drops_ended - (longint'(OVERRUN_FIRST) * spsf + spsf / 4 + stalls * stall_cycles / 10));
+      end
+    join
+    for (int a = 0; a < NA; a++) begin
+      reg_read(REG_LANE_STATUS + 4 * a, value);
+      dropped[a] = value[31:16];
+      $display("overrun: lane %0d dropped %0d samples", a, dropped[a]);
+      if (dropped[a] <= 1023 * stalls)
+        fail($sformatf("lane %0d dropped %0d samples in %0d stalls, which needs a run above 1023", a, dropped[a],
+                       stalls));
+    end
+
+    // the input stops after the last sample of the last described subframe
+    wait_position(0, longint'(OVERRUN_LAST + 1) * spsf - 1);
+    $display("overrun: input stopped at cycle %0d", cycle);
+    wait_drained(0, 2 * SUBFRAME_CYCLES);
+    check_counters(0, 0, 0, 0, 0);
+  endtask

@@ -102,7 +102,7 @@
     end
 
     // the loops ran: one window slip per sample of drift, to within one
-    drift = THROUGHPUT_DRIFT_PPM * 1.0e-6 * real'(subframes) * real'(spsf);
+    drift = loop_drift(THROUGHPUT_DRIFT_PPM, 1, subframes);
     for (int c = 0; c < NC; c++) begin
       read_counter(c, REG_TRK_SLIPS, value);
       $display("throughput: carrier %0d: window slips %0d, drift %.2f samples", c, value, drift);
