@@ -284,7 +284,8 @@ the symbol's tag. Statistics are dropped in these cases:
 
 * Their tag epoch differs from ``cfg_epoch``.
 * They arrive before the close of the last window of the acquisition subframe,
-  the close at which the CFO correction is applied (see Acquisition CFO).
+  or in the cycle of that close, which is the close at which the CFO
+  correction is applied (see Acquisition CFO).
   These statistics belong to the acquisition subframe, whose samples were
   derotated without the correction. With an offset above 1.75 kHz the
   frequency statistic is aliased, because CRS symbols of port 0 lie up to
@@ -297,7 +298,7 @@ the symbol's tag. Statistics are dropped in these cases:
 The loops therefore run from CRS symbol 0 of the first subframe after the
 acquisition subframe, or from the first CRS symbol after it whose statistics
 are not dropped, if that subframe has no context or took fill samples.
-From the angle ``α`` of the first and ``β`` of the second:
+From the angle ``α`` of ``crs_stat_freq`` and ``β`` of ``crs_stat_time``:
 
 * The frequency error in word units is ``ef = (α × Kf + 2^11) >>> 12``, where
   ``Kf = round(2^28 / Δ)`` and ``Δ`` is the distance in Ts between the useful
