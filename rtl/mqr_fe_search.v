@@ -29,7 +29,7 @@ module mqr_fe_search #(
   wire [      STAGES*`MQR_ANT_W+`MQR_ANT_W-1:0] ant;
   wire [STAGES*`MQR_SAMPLE_W+`MQR_SAMPLE_W-1:0] data;
   wire [  STAGES*`MQR_COUNT_W+`MQR_COUNT_W-1:0] stamp;
-  wire [                              STAGES-1:0] stage_busy;
+  wire [                            STAGES-1:0] stage_busy;
 
   assign valid[0] = s_valid;
   assign ant[0+:`MQR_ANT_W] = s_ant;

@@ -274,21 +274,21 @@ module mqr_tracking #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rec_emit_reg  <= 1'b0;
-      rec_first_reg <= 1'b0;
-      rec_last_reg  <= 1'b0;
-      rec_token_reg <= 1'b0;
+      rec_emit_reg   <= 1'b0;
+      rec_first_reg  <= 1'b0;
+      rec_last_reg   <= 1'b0;
+      rec_token_reg  <= 1'b0;
       rec_window_reg <= 1'b0;
-      rec_store_reg <= 1'b0;
-      rec_tail_reg  <= 1'b0;
+      rec_store_reg  <= 1'b0;
+      rec_tail_reg   <= 1'b0;
     end else if (advance && s2_head) begin
-      rec_emit_reg  <= head_emit;
-      rec_first_reg <= head_first;
-      rec_last_reg  <= head_last;
-      rec_token_reg <= head_token;
+      rec_emit_reg   <= head_emit;
+      rec_first_reg  <= head_first;
+      rec_last_reg   <= head_last;
+      rec_token_reg  <= head_token;
       rec_window_reg <= head_window;
-      rec_store_reg <= s2_store;
-      rec_tail_reg  <= s2_tail;
+      rec_store_reg  <= s2_store;
+      rec_tail_reg   <= s2_tail;
     end
   end
 

@@ -106,25 +106,26 @@ module mqr_trk_loop #(
   // statistics capture
   // the whole tag is kept for its subframe, symbol, size, CP and slip fields
   /* verilator lint_off UNUSEDSIGNAL */
-  reg        [`MQR_TAG_W-1:0] stat_tag_reg;
+  reg  [`MQR_TAG_W-1:0] stat_tag_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg        [  2*STAT_W-1:0] stat_freq_reg;
-  reg        [  2*STAT_W-1:0] stat_time_reg;
-  reg                         freq_req_reg;
-  reg                         time_req_reg;
-  reg                         cp_req_reg;
-  reg        [        CW-1:0] cp_x_reg;
-  reg        [        CW-1:0] cp_y_reg;
+  reg  [  2*STAT_W-1:0] stat_freq_reg;
+  reg  [  2*STAT_W-1:0] stat_time_reg;
+  reg                   freq_req_reg;
+  reg                   time_req_reg;
+  reg                   cp_req_reg;
+  reg  [        CW-1:0] cp_x_reg;
+  reg  [        CW-1:0] cp_y_reg;
 
   // statistics count only once the acquisition correction is in force, and
   // only while no window of the subframe up to their symbol took a fill
-  reg                         acquired_reg;
-  reg                         fill_seen_reg;
-  reg        [`MQR_SYM_W-1:0] fill_sym_reg;
+  reg                   acquired_reg;
+  reg                   fill_seen_reg;
+  reg  [`MQR_SYM_W-1:0] fill_sym_reg;
 
-  wire                        stat_spoiled = fill_seen_reg && (fill_sym_reg <= `MQR_TAG_SYM(stat_tag));
-  wire                        stat_fresh = stat_valid && (`MQR_TAG_EPOCH(stat_tag) == cfg_epoch)
-      && acquired_reg && !stat_spoiled;
+  wire [`MQR_SYM_W-1:0] stat_sym_in = `MQR_TAG_SYM(stat_tag);
+  wire                  stat_current = `MQR_TAG_EPOCH(stat_tag) == cfg_epoch;
+  wire                  stat_spoiled = fill_seen_reg && (fill_sym_reg <= stat_sym_in);
+  wire                  stat_fresh = stat_valid && stat_current && acquired_reg && !stat_spoiled;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -145,9 +146,9 @@ module mqr_trk_loop #(
   end
 
   // acquisition sum normalization
-  reg                         cp_norm_valid_reg;
-  reg signed [  CP_SUM_W-1:0] cp_norm_i_reg;
-  reg signed [  CP_SUM_W-1:0] cp_norm_q_reg;
+  reg                       cp_norm_valid_reg;
+  reg signed [CP_SUM_W-1:0] cp_norm_i_reg;
+  reg signed [CP_SUM_W-1:0] cp_norm_q_reg;
 
   function fits;
     input signed [CP_SUM_W-1:0] value;

@@ -2,35 +2,36 @@
 
 module mqr_frontend_checker #(
     parameter int NUM_CARRIERS = 2,
-    parameter int NUM_ANTENNAS = 4
+    parameter int NUM_ANTENNAS = 4,
+    parameter int ENTRY_W = `MQR_COUNT_W + `MQR_SAMPLE_W
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] s_axis_rx_tvalid,
-    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] s_axis_rx_tready,
-    input logic [             NUM_CARRIERS-1:0] cfg_input_en,
-    input logic                                 m_fe_valid,
-    input logic                                 m_fe_ready,
-    input logic [              `MQR_LANE_W-1:0] m_fe_lane,
-    input logic [            `MQR_SAMPLE_W-1:0] m_fe_data,
-    input logic [             `MQR_COUNT_W-1:0] m_fe_time,
-    input logic                                 m_fe_fill,
-    input logic                                 m_srch_valid,
-    input logic [               `MQR_ANT_W-1:0] m_srch_ant,
-    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] fe_overflow,
-    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_in_ready,
-    input logic                                 dp_valid,
-    input logic                                 out_in_ready,
-    input logic [                          4:0] in_flight,
-    input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_out_valid,
-    input logic [             `MQR_COUNT_W-1:0] in_index      [NUM_CARRIERS*NUM_ANTENNAS],
-    input logic [             `MQR_COUNT_W-1:0] out_index     [NUM_CARRIERS*NUM_ANTENNAS],
-    input logic [NUM_CARRIERS*NUM_ANTENNAS*(`MQR_COUNT_W+`MQR_SAMPLE_W)-1:0] fifo_out_entry,
-    input logic                                 issuing,
-    input logic                                 search_flush,
-    input logic                                 search_input,
-    input logic                                 feeding,
-    input logic                                 chain_idle
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic [        NUM_CARRIERS*NUM_ANTENNAS-1:0] s_axis_rx_tvalid,
+    input logic [        NUM_CARRIERS*NUM_ANTENNAS-1:0] s_axis_rx_tready,
+    input logic [                     NUM_CARRIERS-1:0] cfg_input_en,
+    input logic                                         m_fe_valid,
+    input logic                                         m_fe_ready,
+    input logic [                      `MQR_LANE_W-1:0] m_fe_lane,
+    input logic [                    `MQR_SAMPLE_W-1:0] m_fe_data,
+    input logic [                     `MQR_COUNT_W-1:0] m_fe_time,
+    input logic                                         m_fe_fill,
+    input logic                                         m_srch_valid,
+    input logic [                       `MQR_ANT_W-1:0] m_srch_ant,
+    input logic [        NUM_CARRIERS*NUM_ANTENNAS-1:0] fe_overflow,
+    input logic [        NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_in_ready,
+    input logic                                         dp_valid,
+    input logic                                         out_in_ready,
+    input logic [                                  4:0] in_flight,
+    input logic [        NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_out_valid,
+    input logic [                     `MQR_COUNT_W-1:0] in_index        [NUM_CARRIERS*NUM_ANTENNAS],
+    input logic [                     `MQR_COUNT_W-1:0] out_index       [NUM_CARRIERS*NUM_ANTENNAS],
+    input logic [NUM_CARRIERS*NUM_ANTENNAS*ENTRY_W-1:0] fifo_out_entry,
+    input logic                                         issuing,
+    input logic                                         search_flush,
+    input logic                                         search_input,
+    input logic                                         feeding,
+    input logic                                         chain_idle
 );
 
   localparam int LANES = NUM_CARRIERS * NUM_ANTENNAS;
@@ -50,8 +51,7 @@ module mqr_frontend_checker #(
 
     // the head of the fifo lies between the issued and the input index, so
     // every slot before it that was not written is owed as a fill
-    wire [`MQR_COUNT_W-1:0] head_index =
-        fifo_out_entry[lane*(`MQR_COUNT_W+`MQR_SAMPLE_W)+`MQR_SAMPLE_W+:`MQR_COUNT_W];
+    wire [`MQR_COUNT_W-1:0] head_index = fifo_out_entry[lane*ENTRY_W+`MQR_SAMPLE_W+:`MQR_COUNT_W];
     wire [`MQR_COUNT_W-1:0] head_ahead = head_index - out_index[lane];
     wire [`MQR_COUNT_W-1:0] input_ahead = in_index[lane] - out_index[lane];
 
