@@ -86,6 +86,7 @@
   int ref_acq_alpha[NC];
   int ref_cfo[NC];
   bit ref_corrected[NC];
+  longint ref_corrected_cycle[NC];
   int ref_sym_start[NC];
   int ref_prev_start[NC];
   int ref_prev_sym[NC];
@@ -270,6 +271,7 @@
     if (ref_acq[c] && ref_sym[c] == ref_last_sym(ref_cpext[c])) begin
       ref_cfo[c] = mqr_dpi_trk_cfo(ref_acq_alpha[c]);
       ref_corrected[c] = 1;
+      ref_corrected_cycle[c] = ref_cycle;
       trk_model_cfo[c] = ref_cfo[c];
       if (debug)
         $display("%0t [tracking] carrier %0d acquisition sum (%0d, %0d) angle %0d cfo %0d", $time,
@@ -367,7 +369,9 @@
     transactions[U_TRK]++;
     fills = 0;
     for (int k = 0; k < 16; k++) if (ref_window_fill[c][tag_sf(tag)*16+k]) fills |= 1 << k;
-    if (!mqr_dpi_trk_stat_taken(int'(ref_corrected[c]), fills, tag_sym(tag))) begin
+    // statistics in the cycle of the close that applies the correction are dropped too
+    if (!mqr_dpi_trk_stat_taken(int'(ref_corrected[c] && ref_cycle > ref_corrected_cycle[c]), fills, tag_sym(tag)))
+    begin
       trk_model_dropped[c]++;
       if (debug)
         $display("%0t [tracking] carrier %0d sf %0d sym %0d: statistics dropped, %0s", $time, c, tag_sf(tag),

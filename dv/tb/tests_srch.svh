@@ -22,7 +22,7 @@
     int value;
     for (int n = 0; n < NC; n++)
       for (int s = 0; s < 4; s++) begin
-        // every RB loaded, so that the decimated samples are far from 0
+        // traffic on every RB, with no descriptor
         plan[n].push_back(sf_plan(2, 1, 1, all_rbs()));
         plan[n][s].push = 0;
       end
@@ -64,7 +64,7 @@
     longint base_index;
     for (int n = 0; n < NC; n++)
       for (int s = 0; s < 4; s++) begin
-        // every RB loaded, so that the decimated samples are far from 0
+        // traffic on every RB, with no descriptor
         plan[n].push_back(sf_plan(2, 1, 1, all_rbs()));
         plan[n][s].push = 0;
       end
