@@ -90,8 +90,9 @@ where ``tvalid`` and ``tready`` of its lane are both high. A lane holds
 arrive faster than the receiver drains its input FIFO overflow it. The
 overflow is counted per lane and raises the ``OVERFLOW`` interrupt. Each
 overflowed sample is replaced by a zero sample, so an overflow of any length
-keeps the carrier's time base and the alignment of its lanes, and the
-subframes that it touched are still received, with their LLRs, in order.
+keeps the carrier's time base and the alignment of its lanes (front end
+specification, section Input FIFOs), and the subframes that it touched are
+still received, with their LLRs, in order.
 
 LLR stream
 ----------
