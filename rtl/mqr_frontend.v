@@ -418,19 +418,22 @@ module mqr_frontend #(
   // search chain. A change of carrier, rate or enable stops the chain taking
   // groups; the flush waits for the group being fed and for the stages to pass
   // on their outputs, so that no output time is cut and every antenna restarts
-  // on the same input sample.
+  // on the same input sample. The request is held until its flush, because a
+  // drain can end before the stages are empty.
   reg [`MQR_CARRIER_W-1:0] request_carrier_reg;
   reg [`MQR_BW_W-1:0] request_rate_reg;
   reg request_enable_reg;
   reg [`MQR_CARRIER_W-1:0] chain_carrier_reg;
   reg [`MQR_BW_W-1:0] chain_rate_reg;
   reg feeding_reg;
+  reg flush_pending_reg;
   wire chain_idle;
 
   wire [`MQR_CARRIER_W-1:0] dp_lane_carrier = dp_lane[ANT_BITS+:`MQR_CARRIER_W];
   wire [`MQR_ANT_W-1:0] dp_lane_ant = {{(`MQR_ANT_W - ANT_BITS) {1'b0}}, dp_lane[ANT_BITS-1:0]};
-  wire flush_request = !request_enable_reg || (request_carrier_reg != chain_carrier_reg)
+  wire flush_change = !request_enable_reg || (request_carrier_reg != chain_carrier_reg)
       || (request_rate_reg != chain_rate_reg);
+  wire flush_request = flush_change || flush_pending_reg;
   wire search_flush = flush_request && !feeding_reg && chain_idle;
   wire chain_beat = dp_valid && (dp_lane_carrier == chain_carrier_reg);
   wire chain_head = chain_beat && (dp_lane_ant == {`MQR_ANT_W{1'b0}}) && !flush_request;
@@ -444,6 +447,7 @@ module mqr_frontend #(
       chain_carrier_reg   <= {`MQR_CARRIER_W{1'b0}};
       chain_rate_reg      <= `MQR_BW_20M;
       feeding_reg         <= 1'b0;
+      flush_pending_reg   <= 1'b0;
     end else begin
       request_carrier_reg <= cfg_search_carrier;
       request_rate_reg    <= rate_padded[cfg_search_carrier*`MQR_BW_W+:`MQR_BW_W];
@@ -455,6 +459,7 @@ module mqr_frontend #(
       if (search_input) begin
         feeding_reg <= (dp_lane_ant != LAST_ANT);
       end
+      flush_pending_reg <= flush_request && !search_flush;
     end
   end
 

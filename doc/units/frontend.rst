@@ -200,7 +200,8 @@ request, at most 20 cycles after the input changed. The first group that it
 takes afterwards is the first group of the new search carrier whose antenna 0
 beat leaves the datapath after the flush, and every antenna starts on that
 input sample. While the request stays, the flush is repeated and no group is
-taken.
+taken. A request that ends before its flush has taken place, as in a drain
+that is followed at once by a new input enable, is held until the flush.
 
 Search stream rate
 ------------------

@@ -28,6 +28,7 @@ module mqr_frontend_checker #(
     input logic [                     `MQR_COUNT_W-1:0] out_index       [NUM_CARRIERS*NUM_ANTENNAS],
     input logic [NUM_CARRIERS*NUM_ANTENNAS*ENTRY_W-1:0] fifo_out_entry,
     input logic                                         issuing,
+    input logic                                         flush_request,
     input logic                                         search_flush,
     input logic                                         search_input,
     input logic                                         feeding,
@@ -115,6 +116,10 @@ module mqr_frontend_checker #(
   a_flush_between :
   assert property (search_flush |-> !feeding && !search_input && chain_idle);
 
+  // a request is flushed within 20 cycles of the input change, which it sees one cycle late
+  a_flush_bound :
+  assert property (flush_request |-> ##[0:19] search_flush);
+
 endmodule
 
 bind mqr_frontend mqr_frontend_checker #(
@@ -144,6 +149,7 @@ bind mqr_frontend mqr_frontend_checker #(
     .out_index       (out_index_reg),
     .fifo_out_entry  (fifo_out_entry),
     .issuing         (issuing_reg),
+    .flush_request   (flush_request),
     .search_flush    (search_flush),
     .search_input    (search_input),
     .feeding         (feeding_reg),
