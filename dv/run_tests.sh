@@ -90,8 +90,8 @@ trk_acq_freq     small 100 1230000
 trk_acq_freq_neg small 101 1230000
 trk_acq_slip_pos small 102 1620000
 trk_acq_slip_neg small 103 1620000
-srch_drain_sweep small 105 90000
-large_srch_drain_sweep large 106 90000
+srch_drain_sweep small 105 490000
+large_srch_drain_sweep large 106 490000
 large_srch_switch large 107 120000
 pss_unit         unit  1   0
 sss_unit         unit  1   0

@@ -14,6 +14,11 @@
 `endif
   endfunction
 
+  // cycles of one output period of the chain at 20 MHz, and a time after the
+  // enable by which it has given eleven output times
+  localparam int SRCH_PERIOD = 160;
+  localparam int SRCH_SETTLED = 1920;
+
   // drains of carrier 0 from first to last cycles after its input enable, one
   // a round, each enable one cycle after a sample is drawn so that the sweep
   // meets every cycle of the chain's output times
@@ -56,6 +61,42 @@
       void'(decoder.flush(c));
     end
     $display("drains from %0d to %0d cycles after the input enable done at cycle %0d", first, last, cycle);
+
+    // drains over one output period of a chain that has run for eleven, each
+    // followed by the input enable as soon as the carrier is idle, a few
+    // cycles later, while the chain's flush may still run
+    begin
+      longint enable_cycle;
+      longint idle_cycle;
+      longint issued;
+      longint latency;
+      int resp;
+      int epoch;
+      reg_read(carrier_base(c) + REG_STATUS, value);
+      epoch = value[1];
+      // a PSS search runs through these drains, as software may leave it
+      reg_write(REG_SEARCH_CFG, c | (1 << 8) | (search_threshold << 16));
+      reg_write(REG_SEARCH_CTRL, 1);
+      direct_begin();
+      issued = cycle;
+      direct_write_word(carrier_base(c) + REG_CTRL, 1, resp, enable_cycle);
+      if (resp != RESP_OKAY) fail($sformatf("input enable answered %0d", resp));
+      latency = enable_cycle - issued;
+      for (int delay = SRCH_SETTLED; delay < SRCH_SETTLED + SRCH_PERIOD; delay++) begin
+        longint drain_cycle;
+        while (cycle < enable_cycle + delay - latency) @(posedge clk);
+        direct_drain(c, drain_cycle);
+        if (drain_cycle - enable_cycle != delay)
+          fail($sformatf("drain %0d cycles after the enable, meant %0d", drain_cycle - enable_cycle, delay));
+        epoch = !epoch;
+        enable_after_drain(c, epoch, enable_cycle, idle_cycle);
+        void'(decoder.flush(c));
+      end
+      direct_end();
+      reg_write(REG_SEARCH_CTRL, 2);
+    end
+    $display("drains from %0d to %0d cycles after the input enable, each enable right after IDLE, done at cycle %0d",
+             SRCH_SETTLED, SRCH_SETTLED + SRCH_PERIOD - 1, cycle);
   endtask
 
   // both carriers at the nominal rate, and the search carrier switched
