@@ -440,3 +440,109 @@ found by the equalizer's own testbench.
        model; the checker's ``ch_one_mode``, ``ch_pair_before_token``,
        ``ch_pair_one_symbol`` and ``ch_pair_noise`` in every test, which
        fire on the bench's former stimulus
+
+Faults found at the block's ports
+---------------------------------
+
+Both builds were driven at their ports with cases that the earlier tests
+did not reach. Each fault below was reproduced by a test that fails on the
+RTL before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - A cell sends every port's PDSCH at ρ_A times that port's CRS EPRE.
+       Transmit diversity took P_A per port, but spatial multiplexing kept
+       the scale factors of the 3GPP TS 36.211 precoder, so its ports shared
+       ρ_A. Closed-loop points of one 256QAM layer on two ports came out √2
+       too large (2x on four), with the inner-bit signs wrong at any SNR.
+     - high
+     - P_A and P_B are per port in every scheme. The equalizer's precoder
+       is √N times the 36.211 matrix for N ports, for closed and open loop
+       and one to four layers.
+     - ``power_schemes``, ``power_layers``, ``large_power_schemes``,
+       ``large_power_layers`` (a listed known issue at 1.039 LSB),
+       ``eq_gram_unit``, ``eq_unit``
+   * - MMSE on a zero channel (``GAIN`` 0). With a noise word of 0 the
+       solver took the zero-forcing case, every layer left with SINR 65535,
+       every LLR was ±127 and ``MEAS_SINR`` read 65535 per RE.
+     - high
+     - A layer whose Gram diagonal is 0 before the noise is added is void and
+       leaves with symbol and SINR 0. Its solver words are replaced so that
+       the other layers solve as if it were absent, because its floored pivot
+       otherwise cost a kept layer 48 to 60 LSB.
+     - ``zero_channel``, ``large_zero_channel`` (by name), ``eq_unit``,
+       ``eq_gram_unit``, the checker's ``void_rule`` and ``void_zero``
+   * - The loops took the CRS statistics of the acquisition subframe, whose
+       samples carry the whole uncorrected offset. At +1,688 Hz the next
+       subframe had 981 of 54,624 LLR signs wrong, at -4,475 Hz
+       ``TRK_FREQ`` settled 316 Hz past the offset, and at 7.0 to 7.45 kHz
+       the window slipped up to six samples with no drift.
+     - high
+     - Statistics up to and including the close that applies the CFO
+       correction are dropped, so the loops and ``ref`` start at CRS symbol
+       0 of the next subframe. Statistics of a symbol whose subframe has
+       taken fill samples up to it are dropped too.
+     - ``trk_acq_freq``, ``trk_acq_freq_neg``, ``trk_acq_slip_pos``,
+       ``trk_acq_slip_neg``
+   * - An LLR sink held low for 50,000 cycles at a time overflowed the input
+       FIFOs in runs far longer than the 10-bit drop count. The sample
+       counter fell behind the air, the lanes shifted against each other,
+       every later subframe had about half its signs wrong, and the last
+       subframes never finished.
+     - high
+     - Every lane numbers its input handshakes and its issued samples in 29
+       bits and issues a fill sample for every dropped one, also after the
+       input stops, so the time base and the lanes stay aligned.
+     - ``stall_overrun``
+   * - The search chain was flushed in the cycle the search carrier's input
+       enable fell or its number changed, so an output time could lose its
+       later antennas (``a_srch_order``, drain 175 to 177 cycles after the
+       enable) and a switch inside a group left the antennas one input apart
+       (``a_srch_head``). A drain followed at once by a new enable then
+       withdrew the request, and the chain kept its state.
+     - medium
+     - A flush request is held until the chain is between groups with its
+       stages empty, at most 20 cycles, so output times stay whole and every
+       antenna starts on the same input sample.
+     - ``srch_drain_sweep``, ``large_srch_drain_sweep``,
+       ``large_srch_switch``, ``search_drain``
+   * - The FFT left full-allocation bins 8.5 to 16.5 dB below the 18-bit
+       full scale. Four-port SFBC-FSTD of 256QAM on one RB at P_B 0, and one
+       port at P_A -6 dB and P_B 3 over a channel peak, clipped in the ramp
+       removal and the CRS estimate (up to 6 sign errors on a noiseless flat
+       channel, 1,952 over five equal paths).
+     - high
+     - The FFT leaves 20-bit bins with two fraction bits, and the ramp
+       removal rounds them once into the 18-bit RE, which now stands 20.5 to
+       28.6 dB below full scale.
+     - ``headroom_sfbc4``, ``large_headroom_sfbc4``, ``headroom_multipath``,
+       ``sparse_control``, ``fft_unit``
+   * - The PSS searcher's checker fired ``a_cand_then_done`` when a search
+       was aborted in the cycle of its eighth candidate, which the
+       specification allows.
+     - low
+     - The assertion excuses a start or an abort in that cycle, as
+       ``a_done_after_cand`` does. The RTL is unchanged.
+     - ``pss_abort_unit``
+   * - A noiseless cell at 799 rms per component and ``GAIN`` 4096 was ranked
+       by the PSS searcher, but the SSS detector's fixed shifts rounded every
+       hypothesis metric to 0 and no cell was reported.
+     - high
+     - Each capture's bins are shifted by a count taken from the power of its
+       derotated PSS windows.
+     - ``search_level``, ``search_level_low`` (by name), ``sss_unit``
+       (``low_level``, ``lower_level``)
+   * - The unit-by-unit layout gave every port of every unit 30 % of the
+       period on each side, so a path between two units could take 140 % of
+       the period and pass both runs.
+     - high
+     - Ports between units fall into four groups whose output and input
+       delays add up to one period less 5 % for the top. The block's ports
+       keep 30 % outside the block.
+     - ``make budget-check``, ``make pnr``
