@@ -189,7 +189,7 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists none.
+lists one, ``large_power_layers``.
 
 ================= ======= ======================================================================
 test              build   content
@@ -295,6 +295,50 @@ sparse_control    small   flat noiseless channel at cell 150, CFI 3, every RB, a
                           sign error, ``FFT_SAT`` equal to the saturated symbols on the ``bin``
                           stream; the window positions, FFT marks, saturated CRS estimates and
                           point errors printed
+power_*           both    power_schemes (small) and large_power_schemes (large): noiseless flat
+                          channel, two and four ports, every RB, 256QAM, subframes of
+                          closed-loop spatial multiplexing with PMI 0 to 3 beside transmit
+                          diversity at the same P_A and P_B, NSYM 6, CFI 1; every equalized
+                          point within one LSB, no sign error, no transmitted part clipped.
+                          power_layers and large_power_layers: the same over one to four
+                          layers, closed and open loop and P_A up to +3 dB (large_power_layers
+                          is a listed known issue)
+zero_channel      small   GAIN 0 with two- and four-port cells, transmit diversity, closed- and
+                          open-loop spatial multiplexing, 16QAM to 256QAM on every RB: every
+                          LLR and SINR 0 and MEAS_SINR 0; large_zero_channel, the same on the
+                          large build, runs only when named
+trk_acq_*         small   one port, 16QAM on every RB, noiseless flat channel, initial frequency
+                          word 0. trk_acq_freq: +1,688 Hz with the frequency loop alone
+                          (LOOP_GAIN 0xFF62), TRK_FREQ equal to the initial word through the
+                          acquisition subframe and within 5 Hz of the offset from the
+                          correction on, no sign error after the acquisition subframe;
+                          trk_acq_freq_neg the same at -4,475 Hz with 0x4162. trk_acq_slip_pos:
+                          +7,441 Hz with the timing loop alone (0x41FF), backoff 0, no drift,
+                          four subframes, at most one slip; trk_acq_slip_neg the same at
+                          -7,380 Hz with backoff 144
+stall_overrun     small   the LLR sink holds tready low for 300,000 cycles from a quarter into
+                          subframe 2, so each lane drops a run of about 14,700 samples, with
+                          both loops on (0x4162); every granted group in order, no drop from
+                          the start of subframe 5, no sign error in subframes 5 and 6, and
+                          every group of subframe 6 out after the input stops at its last
+                          sample
+srch_*            both    srch_drain_sweep (small) and large_srch_drain_sweep (large): carrier 0
+                          at the nominal rate with no search, drained 150 to 360 cycles after
+                          the enable, one round per cycle, then drains over a settled chain
+                          with the enable set again as soon as the carrier is idle and a PSS
+                          search running; large_srch_switch: both carriers, no search, and
+                          SEARCH_CFG's carrier switched 400 times every 150 to 290 cycles; the
+                          front end's checker and the srch comparison with the model
+search_level      small   a search alone of a noiseless four-port cell 226 on a flat channel with
+                          random allocations at P_A up to 0 dB, about 800 rms per component at
+                          GAIN 4096, one half-frame, THRESHOLD 255; the first candidate on the
+                          cell's root, SSS_RESULT cell 226 with normal CP and the frame time
+                          within 16 Ts, against the model; search_level_low, the same at GAIN
+                          1024, runs only when named
+pss_abort_unit    (unit)  the PSS searcher on noise at THRESHOLD 0 and one half-frame sends eight
+                          candidates and then pss_done, against the model, and a second search
+                          aborted in the cycle of its eighth candidate sends no pss_done and no
+                          candidate after the abort
 unscheduled       small   five empty-allocation subframes between scheduled ones, more than the
                           four contexts, then 64QAM on the six central RBs of subframe 0, whose
                           symbols take FFT occupancy terms 2 and 5, and 11 in empty subframes
@@ -371,8 +415,9 @@ large_slip        large   both carriers on one sample clock 10 ppm off with both
                           ``drift_neg_multipath``: sample clock 20 ppm slow with a +13.5 kHz
                           offset, or 20 ppm fast with -13.5 kHz, 16QAM, both loops on, over the
                           flat or the multipath channel; the signed sum of the model's slips
-                          within one sample of the drift since the first received subframe,
-                          and of those after the fourth subframe within one sample of the
+                          within one sample of the drift from CRS symbol 0 of the subframe
+                          after the acquisition subframe, where the timing loop takes its
+                          reference, and of those after the fourth subframe within one sample of the
                           drift since then, and ``TRK_SLIPS`` equal to the number of the
                           model's slips
 ``large_drift_*`` large   the same four tests on both carriers of the large build, on one
@@ -613,8 +658,9 @@ flat_backoff it writes ``BACKOFF`` again with each descriptor, after the
 boundary of the subframe before, so every subframe has its own backoff.
 Both tracking loops are
 switched off (``LOOP_GAIN`` = 0xFFFF) except in timing_slip, slip_multipath,
-large_slip and the drift tests, which use 0x4162, the setting that the
-tracking specification recommends. The search test sets one half-frame and a threshold of 128 (eight times the
+large_slip, the drift tests and stall_overrun, which use 0x4162, the setting
+that the tracking specification recommends, and the trk_acq tests, which set
+their own gains. The search test sets one half-frame and a threshold of 128 (eight times the
 noise floor), because the SSS detector spends two or three half-frames on
 every candidate. At 20 dB SNR a threshold of 255 lost the cell on one seed of
 four, and 64 filled all eight candidates.
