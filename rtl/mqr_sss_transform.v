@@ -145,26 +145,39 @@ module mqr_sss_transform #(
   // control pipeline: valid, first, last, window, ant, position
   localparam integer CTL_W = 3 + 2 + 2 + 6;
   reg [CTL_W-1:0] ctl0_reg;
+  reg [CTL_W-1:0] ctl_read_reg;
   reg [CTL_W-1:0] ctl1_reg;
   reg [CTL_W-1:0] ctl2_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      ctl0_reg <= {CTL_W{1'b0}};
-      ctl1_reg <= {CTL_W{1'b0}};
-      ctl2_reg <= {CTL_W{1'b0}};
+      ctl0_reg     <= {CTL_W{1'b0}};
+      ctl_read_reg <= {CTL_W{1'b0}};
+      ctl1_reg     <= {CTL_W{1'b0}};
+      ctl2_reg     <= {CTL_W{1'b0}};
     end else begin
-      ctl0_reg <= {active_reg, sample_reg == 7'd0, last_sample, window_reg, ant_reg, position_reg};
-      ctl1_reg <= ctl0_reg;
-      ctl2_reg <= ctl1_reg;
+      ctl0_reg     <= {active_reg, sample_reg == 7'd0, last_sample, window_reg, ant_reg, position_reg};
+      ctl_read_reg <= ctl0_reg;
+      ctl1_reg     <= ctl_read_reg;
+      ctl2_reg     <= ctl1_reg;
     end
   end
 
+  // the capture word is registered ahead of the multipliers, because the
+  // macro select of the capture store leaves too little of the cycle for them
+  reg [`MQR_SAMPLE_W-1:0] sample_word_reg;
+  reg [`MQR_SAMPLE_W-1:0] twiddle_word_reg;
+
+  always @(posedge clk) begin
+    sample_word_reg  <= rd_data;
+    twiddle_word_reg <= twiddle;
+  end
+
   // products
-  wire signed [  IQ_W-1:0] x_i = rd_data[IQ_W-1:0];
-  wire signed [  IQ_W-1:0] x_q = rd_data[`MQR_SAMPLE_W-1:IQ_W];
-  wire signed [  IQ_W-1:0] w_i = twiddle[IQ_W-1:0];
-  wire signed [  IQ_W-1:0] w_q = twiddle[`MQR_SAMPLE_W-1:IQ_W];
+  wire signed [  IQ_W-1:0] x_i = sample_word_reg[IQ_W-1:0];
+  wire signed [  IQ_W-1:0] x_q = sample_word_reg[`MQR_SAMPLE_W-1:IQ_W];
+  wire signed [  IQ_W-1:0] w_i = twiddle_word_reg[IQ_W-1:0];
+  wire signed [  IQ_W-1:0] w_q = twiddle_word_reg[`MQR_SAMPLE_W-1:IQ_W];
 
   reg signed  [PROD_W-1:0] prod_ii_reg;
   reg signed  [PROD_W-1:0] prod_qq_reg;

@@ -91,7 +91,7 @@ PSS       ``T >> 4``                       128
 A capture is armed by the detector. The first capture of the first
 candidate is armed in the cycle after ``pss_done``, so a beat presented in
 that cycle or later can open it. Every later capture is armed
-``23937 * NUM_ANTENNAS + 5474`` cycles after the beat that ended the capture
+``23937 * NUM_ANTENNAS + 5475`` cycles after the beat that ended the capture
 before it, one cycle more when it is the first capture of the next
 candidate. A window that opened before its capture was armed is taken one
 half-frame later.
@@ -369,7 +369,7 @@ item                               value
 ================================== ================================
 capture memory                     512 words of 32 bits per antenna
 twiddle table                      1,024 words of 32 bits
-transform cycles per capture       ``23937 * NUM_ANTENNAS + 63``
+transform cycles per capture       ``23937 * NUM_ANTENNAS + 64``
 hypothesis test cycles per capture 5,396
 hypothesis metric memory           672 words of 24 bits
 ================================== ================================

@@ -391,7 +391,7 @@ void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
     static capture_t cap[SSS_MAX_CAPTURES];
     static uint32_t metric[SSS_MAX_CAPTURES][SSS_GROUPS][2][2];
     int captures = halfframes < 2 ? 2 : (halfframes > SSS_MAX_CAPTURES ? SSS_MAX_CAPTURES : halfframes);
-    int arm_delay = 23937 * num_antennas + 5474;
+    int arm_delay = 23937 * num_antennas + 5475;
     int next = start_instant;
     uint32_t best_metric = 0;
     int best_found = 0;
