@@ -466,7 +466,7 @@ RTL before its fix.
        is √N times the 36.211 matrix for N ports, for closed and open loop
        and one to four layers.
      - ``power_schemes``, ``power_layers``, ``large_power_schemes``,
-       ``large_power_layers`` (a listed known issue at 1.039 LSB),
+       ``large_power_layers``,
        ``eq_gram_unit``, ``eq_unit``
    * - MMSE on a zero channel (``GAIN`` 0). With a noise word of 0 the
        solver took the zero-forcing case, every layer left with SINR 65535,

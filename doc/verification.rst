@@ -189,7 +189,7 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists one, ``large_power_layers``.
+lists two, ``large_power_schemes`` and ``drift_pos_multipath``.
 
 ================= ======= ======================================================================
 test              build   content
@@ -301,7 +301,7 @@ power_*           both    power_schemes (small) and large_power_schemes (large):
                           diversity at the same P_A and P_B, NSYM 6, CFI 1; every equalized
                           point within one LSB, no sign error, no transmitted part clipped.
                           power_layers and large_power_layers: the same over one to four
-                          layers, closed and open loop and P_A up to +3 dB (large_power_layers
+                          layers, closed and open loop and P_A up to +3 dB (large_power_schemes
                           is a listed known issue)
 zero_channel      small   GAIN 0 with two- and four-port cells, transmit diversity, closed- and
                           open-loop spatial multiplexing, 16QAM to 256QAM on every RB: every

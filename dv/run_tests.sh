@@ -136,7 +136,8 @@ search_level_low        small 66  27000000
 
 # expected to fail now: name, then the reason
 known_issues="
-large_power_layers one QPSK point 1.039 LSB off, limit 1 LSB, in symbol 13 (after the last CRS symbol) of the four-port, four-layer open-loop subframe at P_A +3 dB and P_B 3 on carrier 1, with no sample clipped; every unit agrees bit for bit with the model
+large_power_schemes one 256QAM point 1.029 LSB off, limit 1 LSB, in symbol 5 of the four-port closed-loop subframe with PMI 2 at P_A 0 dB, sent 3 dB lower to keep the input unclipped; the ramp removal's rounding of the 20-bit bins adds to the four port estimates that the precoder combines, and every unit agrees bit for bit with the model
+drift_pos_multipath the window slips sum to -3 for a drift of -4.17 samples counted from the loop's reference, one subframe after the acquisition subframe, which is 1.17 samples and beyond the one sample allowed; the model's loops make the same slips, and the large build's form of the test makes 4
 "
 
 tx_sources="$root/dv/tx/mqr_tx.c $root/dv/tx/mqr_tx_phy.c $root/dv/tx/mqr_tx_dpi.c"

@@ -98,7 +98,10 @@ minutes of wall time and 6,074 s (101.2 minutes) of processor time. On
 commit bb5bd72 and all 8 cores it took 16.6 minutes and 7,048 s, with a
 gate-level run beside it at low priority. The processor time grows when
 other work shares the cores: a run of commit 91933e7 beside a coverage run
-took 10,354 s.
+took 10,354 s. On commit 07b3627 and all 8 cores, beside a gate-level run and
+the layout of two units, it took 22.6 minutes and 7,730 s (128.8 minutes),
+with `large_power_schemes` and `drift_pos_multipath` failing before they were
+listed as known issues.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage (`COVERAGE_TESTS` names a part of it, whose report then fails
@@ -140,77 +143,88 @@ the specification's limit.
 |---|---|---|---|
 | latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 11,007 cycles worst over the top-level tests (`mmse_flat_points`), 9,489 without spatial multiplexing (`flat_points`); the gating and long-stall tests stall the sink past the limit on purpose and are not judged on it | `make test` |
 | latency, large build, two aligned carriers | 30,720 cycles | 23,254 cycles worst over the large-build tests without spatial multiplexing (`large_drift_neg_flat`, `large_drift_neg_multipath`) | `make test` |
-| latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 28,180 cycles worst subframe (`large_mmse_latency`), with its tail printed per FFT item, lane and output, and 28,182 over every large-build test with spatial multiplexing (`large_mmse_cl4`) | `make test` |
-| sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,182 cycles worst | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
-| post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.04 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart (see `doc/verification.rst`, section Accuracy measurement) | `make accuracy` |
-| 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.74·10^-4 with a zero LLR counted as an error, against 1.69·10^-4 for the NumPy model on the same samples; 1.07·10^-3 before the demapper kept the sign of an LLR that rounds to zero | `make test` (`large_mmse_multipath`), `make stage-swap` |
+| latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 28,180 cycles worst subframe (`large_mmse_latency`), with its tail printed per FFT item, lane and output, and 28,183 over every large-build test with spatial multiplexing (`large_power_layers`) | `make test` |
+| sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,182 cycles worst, on commit c97bc74 | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
+| post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.00 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart, no FFT symbol or CRS estimate saturated, on commit 4865001 (see `doc/verification.rst`, section Accuracy measurement) | `make accuracy` |
+| 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.24·10^-4 (77 of 619,872) with a zero LLR counted as an error; on the RTL before the PDSCH power per port and the 20-bit bins it was 1.74·10^-4 against 1.69·10^-4 for the NumPy model on the same samples (`make stage-swap`, not run since) | `make test` (`large_mmse_multipath`), `make stage-swap` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
-| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`), 0.726 (`flat_backoff`), 0.806 over every layer of one to two layers (`mmse_flat_points`), 0.731 with three and four layers (`large_mmse_flat_points`); 2.51 in symbol 3 of the one-port subframes of `sparse_control` at the top of the FFT window (a known issue) | `make test` |
+| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`, `flat_backoff`), 0.726 (`sparse_control`), 0.657 (`headroom_sfbc4`, `large_headroom_sfbc4`, `power_schemes`), 0.731 over one and two layers (`mmse_flat_points`), 0.880 (`power_layers`, `large_mmse_flat_points` with three and four layers), 0.955 (`large_power_layers`), 1.029 in one point of `large_power_schemes` (a known issue) | `make test` |
 | 16QAM sign errors at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | 1·10^-4 | 0 in every one of the 8 drift tests | `make test` |
-| window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in all 8 drift tests | `make test` |
+| window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in 7 of the 8 drift tests; `drift_pos_multipath` ends 1.17 samples from the drift (a known issue) | `make test` |
 | channel estimate at 300 Hz Doppler, 4 ports, error against the transmitter's channel, interpolated (most recent CRS symbol alone in brackets) | | ports 0 and 1: −25.1 to −26.1 dB (−12.8 to −14.5 dB); ports 2 and 3: −16.0 to −16.6 dB (−8.9 to −9.6 dB) | `make test` (`large_doppler_flat`, `large_doppler_multipath`) |
 | MMSE RE rate at the equalizer's ports, layer count changing RE by RE, both builds' parameters | one RE per 4 cycles for 1 and 2 layers, per 8 for 3 and 4 | 3,000 REs accepted in exactly the sum of their periods and delivered at that pace | `make test` (`eq_rate_unit`, `eq_rate_unit_small`) |
 | use of every multiplier of the MMSE solver, four-layer REs at one per 8 cycles (large), two-layer REs at one per 4 (small) | at least half of the cycles | 50 % lowest (pivot, v and scale units) | `make test` (`eq_solve_unit`, `eq_solve_unit_small`) |
 | interpolator rate at its ports, 20 MHz | one RE per 4 cycles | 2.66 cycles per RE with 4 ports and two taps, 2.50 with 1 or 2 ports | `make test` (`interp_unit`) |
-| cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) | `make search` |
+| cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) on the search path before this release's SSS detector and front-end changes; after the SSS detector's level change, 39 of seeds 1 to 40 (97.5 %, seed 37 without a PSS candidate as before), on commit 0e0af68 | `make search` |
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit, on commit 227df3b; the equalizer at 97.6 % of lines and 99.4 % of branches over its eight unit benches on commit f9c4f7e, with its constant functions excluded | `make coverage`, `make coverage COVERAGE_TESTS=...` |
 | deliberate one-line RTL faults (52 rows, three draws) caught | all, at most two waived | 46 caught, 3 proved equivalent by eqy and two (m04, m50) by 2-induction from reset, one waived (m52); the six caught rows of the third draw were run by `dv/mutants/run.sh` with their ids, m50 and m04 were proved by `dv/mutants/prove.sh` after its rule for a macro's write data, the scripts of the two targets, and the proofs of m01, m02 and m22 were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +48.0 ps by the timing report (CRS estimator noise sum), 1,632,352 cells and 230 macros, on commit 3c52ae1, whose RTL is that of this README | `make synth` |
-| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +185.4 ps by the timing report (the scale stage's reciprocal product), 371,235 cells on commit 3c52ae1; the MMSE solver was 196,834 of 371,211 cells (53 %; 358,140 and 71 % before it was folded) in the run before the input ready's reset gate | `make synth-equalizer` |
-| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 587,574 cells and 77 macros, on commit 3c52ae1; on the commit before it the interpolator's weight product missed by 25.6 ps, which its RTL change fixed | `make gl` (its synthesis step) |
-| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL (see the table) | `make pnr` |
-| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 1,272 s and 1,267 s of wall time side by side beside a CI run, on commit aab9433, whose RTL is that of this README | `make gl` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 1,659,449 cells and 230 macros, on commit cb6a15d, whose RTL is that of this README | `make synth` |
+| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +145.6 ps by the timing report (the SFBC sequencer's accumulator), 372,247 cells on commit cb6a15d, timed at the equalizer's port budgets of the layout; the MMSE solver was 196,834 of 371,211 cells (53 %; 358,140 and 71 % before it was folded) in an earlier run | `make synth-equalizer` |
+| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 593,093 cells and 77 macros, on commit cb6a15d; on c97bc74 the SSS detector's transform missed by 221.1 ps from the capture store's macro select to its multipliers, which the capture word's register in cb6a15d fixed | `make gl` (its synthesis step) |
+| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL, with port budgets between units that fit one period (see the table) | `make pnr` |
+| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 1,455 s and 1,465 s of wall time side by side beside a CI run, on commit cb6a15d, whose RTL is that of this README | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
-come from runs outside the per-landing CI. The search figure was taken on an
-earlier state of the search path, which this release does not change (see
-`doc/verification.rst`, section Search measurement). The throughput and
-accuracy figures were taken before the estimate guard's rule for a writing
-lane and the demapper's sign rule. Neither changes an equalized point, and
-the three-subframe throughput test gives 28,180 cycles on this RTL.
+come from runs outside the per-landing CI, on the commits they name. The
+200-trial search figure was taken on an earlier state of the search path
+(see `doc/verification.rst`, section Search measurement). Since then the SSS
+detector scales its bins to the captured level, which the 40-trial run
+covers, and the front end flushes the search chain at a group boundary and
+the SSS detector takes one more pipeline stage, after that run; search-ci
+ran on the final RTL. The accuracy run was made before the changes to the
+tracking unit, the front end and the SSS detector, none of which its runs
+use, because the loops are off and the model starts from the design's windowed and
+derotated samples. The throughput run was made before the SSS detector's
+pipeline stage, which it does not use.
 
 `make pnr` lays out the small build unit by unit, because the synthesized
-small build is 593,558 cells. Each of the twelve unit instances of the top is
-run at full size and with the small build's parameters (`syn/pnr_units.txt`),
-from one flow config (`syn/config.mk`) and one SDC (`syn/mqr_rx.sdc`). No
-unit is reduced. Slacks are in ps, cells are counted after synthesis.
+small build is about 593,000 cells. Each of the twelve unit instances of the
+top is run at full size and with the small build's parameters
+(`syn/pnr_units.txt`), from one flow config (`syn/config.mk`) and one SDC
+(`syn/mqr_rx.sdc`). No unit is reduced. Slacks are in ps, cells are counted
+after synthesis.
+
+The SDC gives each port between two units a time by which the driving unit
+delivers it and a later time at which the receiving unit takes it as
+arriving. The two add up to one period less 5 % (163 ps) for the top's
+wires and its busy OR, in four groups due at 15, 30, 40 and 60 % of the
+period. The block's own ports keep 30 % of the period outside the block, and
+a unit run adds the top's 5 %. A combinational path from an input to an
+output of a unit is timed between its two groups, so the twelve runs
+together time every path between units within one period. `make pnr` first
+runs `syn/pnr_budget_check.py` (also `make budget-check`, in `make check`),
+which fails where the two delays of a net between units add up to less than
+one period.
 
 | unit | RTL | cells | macros | WC setup | WC hold | BC setup | BC hold | DRC | routed netlist |
 |---|---|---|---|---|---|---|---|---|---|
-| `mqr_llr_arbiter` | current | 535 | 0 | 1,040.5 | 0.0 | 1,177.7 | 0.0 | 0 | equivalent |
-| `mqr_ctrl` | current | 9,031 | 0 | 1,078.6 | 62.0 | 1,224.3 | 17.0 | 0 | equivalent |
-| `mqr_tracking` | current | 22,576 | 2 | 644.0 | 48.8 | 1,110.5 | 11.0 | 0 | equivalent |
-| `mqr_demapper` | current | 31,428 | 0 | 741.6 | 50.0 | 1,041.2 | 19.4 | 0 | equivalent |
-| `mqr_frontend` | current | 33,853 | 0 | 706.9 | 46.4 | 1,082.0 | 18.8 | 0 | equivalent |
-| `mqr_sss_detect` | current | 54,119 | 2 | 894.8 | 52.0 | 1,865.5 | 15.8 | 0 | equivalent |
-| `mqr_pss_search` | current | 61,124 | 15 | 1,157.5 | 35.5 | 1,769.8 | 19.3 | 0 | equivalent |
-| `mqr_re_buffer` | current | 17,192 | 12 | 401.8 | 39.1 | 881.9 | 18.2 | 0 | equivalent |
-| `mqr_crs_est` | b688720 | 44,890 | 37 | 606.0 | 46.0 | 1,559.7 | 14.4 | 0 | equivalent |
-| `mqr_fft` | a175c01 | 69,776 | 9 | 648.0 | 31.2 | 987.2 | 15.3 | 0 | equivalent |
-| `mqr_interp` | current | 112,935 | 0 | 483.2 | 43.6 | 921.7 | 14.0 | 0 | equivalent |
-| `mqr_equalizer` | a175c01 | 146,629 | 0 | 398.0 | 36.9 | 899.3 | 10.9 | 0 | equivalent |
+| `mqr_llr_arbiter` | 59115dd | 537 | 0 | 533.1 | 0.0 | 681.9 | 0.0 | 0 | equivalent |
+| `mqr_ctrl` | 59115dd | 9,004 | 0 | 188.2 | 64.1 | 325.7 | 18.2 | 0 | equivalent |
+| `mqr_tracking` | c97bc74 | 22,632 | 2 | 619.2 | 50.3 | 755.2 | 7.5 | 0 | equivalent |
+| `mqr_demapper` | 59115dd | 31,416 | 0 | 294.1 | 47.0 | 617.1 | 19.2 | 0 | equivalent |
+| `mqr_frontend` | c97bc74 | 38,652 | 0 | 469.1 | 46.1 | 764.4 | 16.3 | 0 | equivalent |
+| `mqr_sss_detect` | cb6a15d | 55,719 | 2 | 633.8 | 45.1 | 1,051.7 | 11.0 | 0 | equivalent |
+| `mqr_pss_search` | 59115dd | 61,191 | 15 | 783.8 | 50.6 | 1,026.2 | 22.0 | 0 | equivalent |
+| `mqr_re_buffer` | 497f4e1 | 17,415 | 12 | 94.5 | 44.8 | 726.5 | 22.3 | 0 | equivalent |
+| `mqr_crs_est` | 59115dd | 44,905 | 37 | 370.2 | 50.1 | 808.6 | 7.7 | 0 | equivalent |
+| `mqr_fft` | 497f4e1 | 69,945 | 9 | 202.8 | 37.9 | 506.6 | 10.8 | 0 | equivalent |
+| `mqr_interp` | 59115dd | 113,011 | 0 | 256.8 | 39.4 | 560.2 | 16.5 | 0 | equivalent |
+| `mqr_equalizer` | 497f4e1 | 143,615 | 0 | 163.3 | 33.5 | 501.9 | 10.9 | 0 | equivalent |
 
-The RTL column is current for a unit whose RTL has not changed since its
-layout run, and otherwise names the commit laid out, after which only
-comments changed in that unit. The CRS estimator was laid out again after
-its Gold sequence key took the cell ID and its least-squares sums were
-widened, and the FFT and the equalizer after their input ready was held low
-in reset. The interpolator was laid out again after its lower weight was
-taken from the partial products of the upper one.
-
-Every unit routed with no unrouted net. The RE buffer's hold repair runs a
-second time after clock tree synthesis with a larger buffer budget
-(`syn/pnr_cts_post.tcl`), because its wide context inputs have left hundreds
-of hold endpoints failing at the default budget. Its worst setup path now
-runs from the `cfg_epoch` input through that repair's buffers to the
-`rb_slot_free` output, and its worst path between registers keeps +665 ps.
-The FFT's worst setup path runs from the `rst_n` input through the hold
-repair's buffers on the reset net to the `s_td_ready` output, and its worst
-path between registers keeps +1,076.9 ps.
+Every run read the SDC of this README. The RTL column names the commit laid
+out, whose RTL of that unit is the RTL here. The units laid out at 59115dd
+read the shared include `rtl/mqr_defs.vh` without the one define added to
+it since, which they do not use. Every unit routed with no unrouted net. The RE
+buffer's hold repair runs a second time after clock tree synthesis with a
+larger buffer budget (`syn/pnr_cts_post.tcl`), because its wide context
+inputs have left hundreds of hold endpoints failing at the default budget.
+The worst setup paths of the RE buffer (`m_re_ready` into its output FIFO),
+the FFT (`rst_n` to `s_td_ready`) and the equalizer (`s_ch_eos` to
+`s_ch_ready`) start or end at ports between units, inside their budgets.
 The FFT keeps its delay lines of
 128 entries and more in single-port 256 × 128 macros, and the CRS estimator
 its estimates in eight banks per carrier on single-port 256 × 64 macros, so
@@ -319,11 +333,11 @@ without failing it.
   build's gates by the synthesis log's count.
 - Synthesis meets 307.2 MHz on both builds and on the equalizer alone, but
   the slowest path of each build, the CRS estimator's noise sum, keeps less
-  than the 50 ps aimed at (small build +32.9 ps, large build +48.0 ps).
-  Single paths move by up to about 150 ps between runs on nearly the same
-  RTL: the small build missed by 25.6 ps at the interpolator's weight
-  product after a change elsewhere in the interpolator, until that product
-  was rebuilt from the partial products of the other weight.
+  than the 50 ps aimed at (+32.9 ps in both builds). Single paths move by up
+  to about 380 ps between the synthesis of a unit alone and of a whole
+  build: the SSS detector's transform kept +161 ps in its own synthesis and
+  missed by 221.1 ps in the small build's, until its capture word was
+  registered ahead of the multipliers.
 - At 300 Hz Doppler 16QAM makes sign errors at 1.8 to 2.0·10^-4, which the
   Doppler tests print without judging, because the specification sets no
   limit there. At 300 Hz the acquisition leaves the frequency 9 to 39 Hz off,
@@ -331,9 +345,9 @@ without failing it.
   subframe 2 on.
 - `make accuracy` cannot hold the symbols at one place in the FFT window:
   over the 300 Hz multipath channel each symbol and antenna fades across the
-  whole 6 dB window at either input level, so at most 0.07 % of the CRS
-  estimates saturated and the case of a symbol at the very top of the window
-  is not isolated. The model starts from the design's windowed and
+  whole 6 dB window at either input level, so the case of a symbol at the
+  very top of the window is not isolated, although no FFT symbol or CRS
+  estimate saturated in its runs. The model starts from the design's windowed and
   derotated samples, so it does not judge the window placement, the slips or
   the oscillator, the loops are off in its runs, and it ran on one pair of
   seeds.
@@ -351,15 +365,6 @@ without failing it.
   beyond the CRS estimator's latency (RE buffer specification, section
   Testbench). `make time-rule` works in double precision with no carrier
   offset and no slip.
-- `sparse_control`: the FFT counts the control region of every symbol as
-  fully used when it forms the shift. With a control region of CRS and
-  PCFICH alone, symbol 0 of a one-port subframe at the top of the FFT window
-  saturates 200 of its 400 CRS estimates, and the equalized points of
-  symbol 3, which is interpolated from it, lie up to 2.51 LSB from the
-  transmitted points against the limit of 1 LSB. No sign error is made, and
-  every unit agrees bit for bit with the model. On the test's flat channel
-  the FFT itself saturated no symbol, so a faded channel that lifts a bin of
-  such a symbol beyond the bin word is not covered.
 - The gate-level tests `short_sfbc` and `short_mmse` check LLR values only
   through the comparison with the RTL run, because the netlist carries no
   unit monitors, and `basic_sfbc` is not run at gate level.
@@ -379,11 +384,6 @@ without failing it.
 - The timing loop keeps the first timing error of a reception as its
   reference, so it follows the drift but does not correct a timing error
   left by the cell search.
-- Headroom at the top of the FFT window: OFDM bins leave 8.5 to 16.5 dB
-  below full scale, not within 12 dB as aimed, to keep full-scale random
-  input above 60 dB SQNR. At the top of that window the ramp removal clips
-  256QAM corner points at channel gains about 4 dB above the symbol rms, and
-  the CRS estimate saturates on peaks about 5.5 dB above it.
 - On one of eleven transmitter seed bases tried on the model, the
   transmitter's own 4-port signal clipped at 16 bits and one RE landed
   1.96 LSB off.
@@ -399,10 +399,9 @@ without failing it.
   groups already waiting keep the old time step.
 - The search tests with a reset or a drain in mid-search run on the small
   build only.
-
 - The SSS detector clamps its group statistic Zs at 2^29, which no input can
-  reach because |Z| stays below 2^27, so the clamp is specified but never
-  taken, and its branch is excluded from coverage with that reason.
+  reach because |Z| stays below about 2^26, so the clamp is specified but
+  never taken, and its branch is excluded from coverage with that reason.
 - A search start that meets a lost instant or a search result is checked
   only at the control unit's ports (`ctrl_large`, `ctrl_small`). The search
   runs read `SEARCH_STATUS`, `SEARCH_OVERRUNS` and the search interrupts at
@@ -413,6 +412,56 @@ without failing it.
   and reads none of these registers, and no top-level or search run uses
   10 MHz or below, where a hold of the front-end stream can lose an instant
   without an input overflow.
+- `large_power_schemes` (a listed known issue): one 256QAM point lands
+  1.029 LSB off, against the limit of 1 LSB, in symbol 5 of the four-port
+  closed-loop subframe with PMI 2 at P_A 0 dB, which the test sends 3 dB
+  lower to keep the input unclipped. Every unit agrees bit for bit with the
+  model. The ramp removal now rounds the 20-bit bins into an RE word that
+  stands 12 dB lower in its range than before, and the precoder adds the
+  rounding of four port estimates, so four-port spatial multiplexing keeps
+  less margin to the one-LSB invariant than transmit diversity (0.657 LSB).
+  `large_power_layers` lands at 0.955 LSB and `large_mmse_flat_points` at
+  0.880 LSB.
+- `drift_pos_multipath` (a listed known issue): the window slips of the
+  small build sum to -3 for a drift of -4.17 samples, 1.17 samples apart
+  against the one sample allowed, because the timing loop now takes its
+  reference one subframe after the acquisition subframe and lags the drift
+  at the end of the test. The model's loops make the same slips, and the
+  large build's form of the test makes 4.
+- Four-port spatial multiplexing carries its PDSCH at every port's CRS EPRE,
+  so its input peaks near the transmitter's 16-bit limit:
+  `large_mmse_cl4` clips 169 sample parts on carrier 0 and still passes, and
+  the power tests send their four-port subframes 3 dB lower to keep their
+  flat-channel points judged.
+- With a noise word of 0 a layer whose channel is not zero but cannot be
+  separated from another layer's (a singular effective channel) still takes
+  the zero-forcing case, with SINR 65535 and a bounded symbol. The void rule
+  covers only a layer with no channel.
+- The PSS searcher ranks no cell of the `search_level` input below about
+  `GAIN` 512 (about 100 rms per component after the gain), even at
+  `THRESHOLD` 0, so the level range of the search is set by the PSS
+  searcher. At about 92 dB below full scale the SSS detector reported a wrong
+  group on its bench's given candidate, where the old detector reported
+  nothing. Each SSS capture is scaled to its own power, so by reasoning a
+  faded capture weighs as much as a strong one when captures are combined,
+  which was not measured.
+- The front end keeps the time base through a drop run of any length
+  (`stall_overrun`, small build, about 14,700 samples per lane). The case of
+  both carriers of the large build at full load with repeated stalls of
+  50,000 cycles was not run, so how fast that backlog clears is not
+  measured. The acquisition's CP correlation does not leave out fill
+  samples, which add zero terms, so an overflow in the acquisition subframe
+  weakens its estimate. For up to 20 cycles after a change of the search
+  carrier, output times of the old carrier still leave on the search stream,
+  and a search started within that time could take one of them.
+- The top is not laid out. Between the units' budgets its wires and the
+  busy OR get 5 % of the period (163 ps), and the clock is taken to reach
+  every unit at the same time, so skew between units comes out of that 5 %
+  for setup and is not covered for hold. The large build is not laid out
+  unit by unit. Its units alone meet the unit budgets in synthesis only,
+  with +5.3 ps at the front end (`trk_rate` to the search timer) and
+  +46.8 ps at the FFT (`rb_slot_free`), on the RTL before this release's
+  front-end change.
 
 Not built yet, and so not claimed above: reception at bandwidths other than
 20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
