@@ -1842,8 +1842,8 @@ mode     backoff, top (dB)      backoff, bottom (dB)
 ======== ====================== =========================
 sfbc2    11.93                  10.93
 sfbc4    14.49                  13.49
-mmse2    15.51                  14.51
-mmse4    15.45                  14.45
+mmse2    11.93                  10.93
+mmse4    14.49                  13.49
 ======== ====================== =========================
 
 Stream data
@@ -1937,8 +1937,8 @@ and their unit power, and three amplitude ratios.
 Results
 ~~~~~~~
 
-The figures below come from ``make accuracy`` on the RTL described here,
-with the FFT's 20-bit bins and the RE rounded once in the ramp removal. SINRs
+The figures below come from ``make accuracy`` on commit f5e65ef, whose RTL
+is described here, with the FFT's 20-bit bins and the RE rounded once in the ramp removal. SINRs
 are in dB, one value per layer. Every unit monitor compared its unit with
 the C model throughout the runs and found no mismatch.
 
@@ -1951,14 +1951,14 @@ sfbc2  top    27.05                         27.05                         0.00  
 sfbc2  bottom 27.05                         27.05                         0.00            29.86, 29.86, 31.12   0         0
 sfbc4  top    21.92                         21.92                         0.00            30.08, 30.08, 33.55   0         0
 sfbc4  bottom 21.92                         21.92                         0.00            30.08, 30.08, 33.55   0         0
-mmse2  top    22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   0         0
-mmse2  bottom 22.28, 22.06                  22.28, 22.06                  0.00, 0.00      24.44, 24.44, 24.45   0         0
-mmse4  top    9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   0         0
-mmse4  bottom 9.99, 10.00, 9.98, 9.99       9.99, 10.00, 9.98, 9.99       0.00 (each)     16.75, 16.75, 16.75   0         0
+mmse2  top    23.10, 22.86                  23.10, 22.86                  0.00, 0.00      26.96, 26.95, 27.10   0         0
+mmse2  bottom 23.10, 22.86                  23.10, 22.86                  0.00, 0.00      26.96, 26.95, 27.10   0         0
+mmse4  top    9.66, 9.69, 9.64, 9.65        9.66, 9.69, 9.64, 9.65        0.00 (each)     21.66, 21.65, 21.67   0         0
+mmse4  bottom 9.66, 9.69, 9.64, 9.65        9.66, 9.69, 9.64, 9.65        0.00 (each)     21.66, 21.65, 21.67   0         0
 ====== ====== ============================= ============================= =============== ===================== ========= ===========
 
-The reported SINRs of mmse2 are those of layer 0 (layer 1: 24.21, 24.20 and
-24.20), and the four layers of mmse4 agree to 0.01 dB. Each run holds 896
+The reported SINRs of mmse2 are those of layer 0 (layer 1: 26.81, 26.81 and
+26.86), and the four layers of mmse4 agree to 0.01 dB. Each run holds 896
 FFT symbols of carrier and antenna, and 102,400 (two ports) or 153,600 (four
 ports) CRS estimates. With four ports the symbols are also measured by the
 taps of ports 2 and 3, on layer 0:
@@ -1973,12 +1973,12 @@ sfbc4  top    9 to 13, extrapolated        19.27        19.27        0.00       
 sfbc4  bottom 2 to 7, interpolated         26.46        26.47        0.00         16.12
 sfbc4  bottom 8, one tap                   27.93        27.93        0.00         25.07
 sfbc4  bottom 9 to 13, extrapolated        19.27        19.27        0.00         16.76
-mmse4  top    2 to 7, interpolated         11.56        11.56        0.00         1.69
-mmse4  top    8, one tap                   11.80        11.80        0.00         9.68
-mmse4  top    9 to 13, extrapolated        8.54         8.54         0.00         2.03
-mmse4  bottom 2 to 7, interpolated         11.56        11.56        0.00         1.69
-mmse4  bottom 8, one tap                   11.80        11.80        0.00         9.68
-mmse4  bottom 9 to 13, extrapolated        8.54         8.54         0.00         2.03
+mmse4  top    2 to 7, interpolated         12.37        12.37        0.00         0.19
+mmse4  top    8, one tap                   12.44        12.44        0.00         9.16
+mmse4  top    9 to 13, extrapolated        7.63         7.63         0.00         0.63
+mmse4  bottom 2 to 7, interpolated         12.37        12.37        0.00         0.19
+mmse4  bottom 8, one tap                   12.44        12.44        0.00         9.16
+mmse4  bottom 9 to 13, extrapolated        7.63         7.63         0.00         0.63
 ====== ====== ============================ ============ ============ ============ =====================
 
 Every difference rounds to 0.00 dB, against the limit of 0.3 dB. The
@@ -1990,7 +1990,7 @@ FFT, the estimates nor the equalizer's arithmetic loses a measurable share.
 The difference between the design's channel and the model's lies 79 to
 85 dB below the channel power.
 
-The reported SINR exceeds the measured one by 2 dB (mmse2) to 7 dB (mmse4)
+The reported SINR exceeds the measured one by 3 dB (sfbc2, mmse2) to 12 dB (mmse4)
 in the model as in the design, because it takes the channel estimate as
 exact. The SFBC modes report a mean near 30 dB because their SINR words
 saturate at 1023.98.
