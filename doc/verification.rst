@@ -2368,8 +2368,14 @@ target         build   trials         correct       failed trials
                                                     143 and 167)
 ============== ======= ============== ============= ==========================================
 
-In every failed trial the search ended with ``FOUND`` low, and no trial
-reported a wrong cell ID or frame time. In all four no PSS peak reached the
+After the SSS detector was scaled to the level of its captures, seeds 1
+to 40 were run again on commit 0e0af68: 39 were correct (97.5 %), and seed 37
+again had no PSS candidate. The search chain's flush at a group boundary and
+the SSS detector's register ahead of its transform came after that run, and
+only the search runs of ``make test`` have run on them.
+
+In every failed trial of the 200 the search ended with ``FOUND`` low, and no
+trial reported a wrong cell ID or frame time. In all four no PSS peak reached the
 threshold of 96. Their offsets (-6.3, -4.9, +13.1 and +13.4 kHz) lie between
 or beyond the frequency hypotheses. The frame time of every correct trial was
 within 9 Ts of the true one.
