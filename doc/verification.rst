@@ -2371,8 +2371,8 @@ target         build   trials         correct       failed trials
 After the SSS detector was scaled to the level of its captures, seeds 1
 to 40 were run again on commit 0e0af68: 39 were correct (97.5 %), and seed 37
 again had no PSS candidate. The search chain's flush at a group boundary and
-the SSS detector's register ahead of its transform came after that run, and
-only the search runs of ``make test`` have run on them.
+the SSS detector's register ahead of its transform came after that run. On
+commit 02887a2, which holds both, seeds 1 to 20 were all correct.
 
 In every failed trial of the 200 the search ended with ``FOUND`` low, and no
 trial reported a wrong cell ID or frame time. In all four no PSS peak reached the

@@ -156,7 +156,7 @@ the specification's limit.
 | MMSE RE rate at the equalizer's ports, layer count changing RE by RE, both builds' parameters | one RE per 4 cycles for 1 and 2 layers, per 8 for 3 and 4 | 3,000 REs accepted in exactly the sum of their periods and delivered at that pace | `make test` (`eq_rate_unit`, `eq_rate_unit_small`) |
 | use of every multiplier of the MMSE solver, four-layer REs at one per 8 cycles (large), two-layer REs at one per 4 (small) | at least half of the cycles | 50 % lowest (pivot, v and scale units) | `make test` (`eq_solve_unit`, `eq_solve_unit_small`) |
 | interpolator rate at its ports, 20 MHz | one RE per 4 cycles | 2.66 cycles per RE with 4 ports and two taps, 2.50 with 1 or 2 ports | `make test` (`interp_unit`) |
-| cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) on the search path before this release's SSS detector and front-end changes; after the SSS detector's level change, 39 of seeds 1 to 40 (97.5 %, seed 37 without a PSS candidate as before), on commit 0e0af68 | `make search` |
+| cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) on the search path before this release's SSS detector and front-end changes; after the SSS detector's level change, 39 of seeds 1 to 40 (97.5 %, seed 37 without a PSS candidate as before) on commit 0e0af68, and 20 of seeds 1 to 20 on commit 02887a2, whose search path is that of this README | `make search` |
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
@@ -174,8 +174,8 @@ come from runs outside the per-landing CI, on the commits they name. The
 (see `doc/verification.rst`, section Search measurement). Since then the SSS
 detector scales its bins to the captured level, which the 40-trial run
 covers, and the front end flushes the search chain at a group boundary and
-the SSS detector takes one more pipeline stage, both after that run. The
-search runs of `make test` ran on the final RTL. The throughput run was made before the SSS detector's
+the SSS detector takes one more pipeline stage, both after that run and
+before the 20-trial run. The throughput run was made before the SSS detector's
 pipeline stage, which it does not use.
 
 `make pnr` lays out the small build unit by unit, because the synthesized
