@@ -86,8 +86,9 @@ transmitter and the NumPy model,
 the top-level tests of `dv/run_tests.sh` with the unit-boundary monitors
 against the C model, and three search trials and five directed search cases
 with the PSS candidates and the SSS detector compared against the model),
-`formal` (the SymbiYosys tasks of `dv/formal`) and `mutants` (each mutant
-row of `dv/mutants/mutants.tsv` against its catching test). The runs of
+`formal` (the SymbiYosys tasks of `dv/formal`), `mutants` (each mutant
+row of `dv/mutants/mutants.tsv` against its catching test) and
+`budget-check` (the port budgets of the layout). The runs of
 `test` share one pool of a slot per core, the longest first, and `.ci/run`
 runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
