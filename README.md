@@ -94,8 +94,11 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-On a clean clone of commit 4b9bd4f held to two cores, `.ci/run` took 51.1
-minutes of wall time and 6,074 s (101.2 minutes) of processor time. On
+On a clean clone of commit f5e65ef held to two cores, `.ci/run` passed in
+72.9 minutes of wall time and 8,675 s (144.6 minutes) of processor time,
+with 110 runs of the test list passed and its two known issues reported,
+which leaves about 5 minutes of the 150 aimed at. On commit 4b9bd4f it had
+taken 51.1 minutes and 6,074 s (101.2 minutes). On
 commit bb5bd72 and all 8 cores it took 16.6 minutes and 7,048 s, with a
 gate-level run beside it at low priority. The processor time grows when
 other work shares the cores: a run of commit 91933e7 beside a coverage run
@@ -460,6 +463,9 @@ without failing it.
   with +5.3 ps at the front end (`trk_rate` to the search timer) and
   +46.8 ps at the FFT (`rb_slot_free`), on the RTL before this release's
   front-end change.
+- The CI run is near its processor budget: 144.6 of the 150 minutes aimed
+  at on two cores (commit f5e65ef), after this release's 20 new tests, so
+  the next tests added need time taken from others.
 
 Not built yet, and so not claimed above: reception at bandwidths other than
 20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
