@@ -82,10 +82,7 @@
       end
     $display("equalized points: worst error %.3f LSB over every layer", sm_point_worst);
     // a clipped input breaks the flat channel, so the points could not be judged
-    for (int c = 0; c < NC; c++)
-      if (mqr_tx_dpi_clipped(tx[c]) != 0)
-        fail($sformatf("carrier %0d: the transmitter clipped %0d sample parts, so the flat-channel points are not judged",
-                       c, mqr_tx_dpi_clipped(tx[c])));
+    for (int c = 0; c < NC; c++) check_input_clips(c);
   endtask
 
   // channel of zeros: GAIN 0 from subframe 3 on, after one subframe of normal
