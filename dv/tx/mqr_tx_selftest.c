@@ -79,6 +79,21 @@ static double pa_amplitude(int ports, int scheme, int sym_in_slot)
     return 1.0;
 }
 
+/* every RB of 20 MHz, one layer, P_A 0 dB and the usual P_B */
+static void full_allocation(mqr_tx_subframe *config, int ports, int cfi, int scheme, int mod)
+{
+    memset(config, 0, sizeof(*config));
+    config->ports = ports;
+    config->cfi = cfi;
+    config->scheme = scheme;
+    config->layers = 1;
+    config->mod[0] = mod;
+    config->pa = 4;
+    config->pb = ports == 1 ? 0 : 1;
+    config->rb[0] = config->rb[1] = config->rb[2] = 0xFFFFFFFFu;
+    config->rb[3] = 0xFu;
+}
+
 /* zero-forcing solve of y = H x for up to four layers, by elimination on the normal equations */
 static void solve(int num_rx, int layers, cplx heff[4][4], const cplx *y, cplx *x)
 {
@@ -130,20 +145,10 @@ static void run_case(int cell_id, int ports, int scheme, int layers, int pmi, in
     cplx *bins = malloc((size_t)num_rx * 14 * nsc * sizeof(cplx));
     int seq;
 
-    memset(&config, 0, sizeof(config));
-    config.ports = ports;
-    config.cfi = 2;
-    config.scheme = scheme;
+    full_allocation(&config, ports, 2, scheme, mod);
     config.layers = layers;
     config.pmi = pmi;
-    config.mod[0] = mod;
     config.mod[1] = layers > 1 ? (mod + 1) & 3 : 0;
-    config.pa = 4;
-    config.pb = ports == 1 ? 0 : 1;
-    config.rb[0] = 0xFFFFFFFFu;
-    config.rb[1] = 0xFFFFFFFFu;
-    config.rb[2] = 0xFFFFFFFFu;
-    config.rb[3] = 0xFu;
 
     if (scheme == MQR_TX_SCHEME_CLSM || scheme == MQR_TX_SCHEME_OLSM)
         mqr_tx_set_channel(tx, &channel);
@@ -584,16 +589,7 @@ static void check_tdd_sync(int cp_ext)
     int seq;
 
     mqr_tx_set_tdd(tx, 1);
-    memset(&config, 0, sizeof(config));
-    config.ports = 1;
-    config.cfi = 2;
-    config.scheme = MQR_TX_SCHEME_SINGLE;
-    config.layers = 1;
-    config.pa = 4;
-    config.rb[0] = 0xFFFFFFFFu;
-    config.rb[1] = 0xFFFFFFFFu;
-    config.rb[2] = 0xFFFFFFFFu;
-    config.rb[3] = 0xFu;
+    full_allocation(&config, 1, 2, MQR_TX_SCHEME_SINGLE, 0);
     for (seq = 0; seq < 7; seq++)
         expect(mqr_tx_push(tx, &config) == seq, mqr_tx_error(tx), seq, cp_ext);
 
@@ -638,8 +634,6 @@ static void check_tdd_sync(int cp_ext)
     mqr_tx_free(tx);
 }
 
-/* sparse control region: CRS and the 16 PCFICH REs in symbol 0, nothing else before the PDSCH, and the level
-   of each subframe as set when it was pushed */
 /* the clipping count: none at the usual backoff, some with none */
 static void check_clipping(void)
 {
@@ -651,16 +645,7 @@ static void check_clipping(void)
         mqr_tx_subframe config;
         int i, spsf = mqr_tx_samples_per_subframe(tx);
 
-        memset(&config, 0, sizeof(config));
-        config.ports = 2;
-        config.cfi = 2;
-        config.scheme = MQR_TX_SCHEME_TXDIV;
-        config.layers = 1;
-        config.mod[0] = 1;
-        config.pa = 4;
-        config.pb = 1;
-        config.rb[0] = config.rb[1] = config.rb[2] = 0xFFFFFFFFu;
-        config.rb[3] = 0xFu;
+        full_allocation(&config, 2, 2, MQR_TX_SCHEME_TXDIV, 1);
         mqr_tx_set_channel(tx, &channel);
         expect(mqr_tx_push(tx, &config) == 0, mqr_tx_error(tx), 0, 0);
         for (i = 0; i < spsf; i++) {
@@ -680,16 +665,7 @@ static void check_pdsch_symbols(void)
     mqr_tx_subframe config;
     int sym;
 
-    memset(&config, 0, sizeof(config));
-    config.ports = 2;
-    config.cfi = 1;
-    config.scheme = MQR_TX_SCHEME_CLSM;
-    config.layers = 1;
-    config.mod[0] = 3;
-    config.pa = 4;
-    config.pb = 1;
-    config.rb[0] = config.rb[1] = config.rb[2] = 0xFFFFFFFFu;
-    config.rb[3] = 0xFu;
+    full_allocation(&config, 2, 1, MQR_TX_SCHEME_CLSM, 3);
     expect(mqr_tx_push(tx, &config) == 0, mqr_tx_error(tx), 0, 0);
     mqr_tx_set_pdsch_symbols(tx, 6);
     expect(mqr_tx_push(tx, &config) == 1, mqr_tx_error(tx), 1, 0);
@@ -701,6 +677,8 @@ static void check_pdsch_symbols(void)
     mqr_tx_free(tx);
 }
 
+/* sparse control region: CRS and the 16 PCFICH REs in symbol 0, nothing else before the PDSCH, and the level
+   of each subframe as set when it was pushed */
 static void check_sparse_control(int cell_id, int ports)
 {
     const int bw = 5, cfi = 3;
@@ -717,17 +695,7 @@ static void check_sparse_control(int cell_id, int ports)
     int expected[1200];
     int seq;
 
-    memset(&config, 0, sizeof(config));
-    config.ports = ports;
-    config.cfi = cfi;
-    config.scheme = ports == 1 ? MQR_TX_SCHEME_SINGLE : MQR_TX_SCHEME_TXDIV;
-    config.layers = 1;
-    config.pa = 4;
-    config.pb = ports == 1 ? 0 : 1;
-    config.rb[0] = 0xFFFFFFFFu;
-    config.rb[1] = 0xFFFFFFFFu;
-    config.rb[2] = 0xFFFFFFFFu;
-    config.rb[3] = 0xFu;
+    full_allocation(&config, ports, cfi, ports == 1 ? MQR_TX_SCHEME_SINGLE : MQR_TX_SCHEME_TXDIV, 0);
     mqr_tx_set_control(tx, 1);
     for (seq = 0; seq < 2; seq++) {
         mqr_tx_set_level(tx, levels[seq]);
