@@ -99,11 +99,18 @@ bin
 crs
    One CRS RE per cycle at most, with its port and its index m (0 to 2·NRB - 1)
    in the symbol. ``last`` marks the last CRS RE of the symbol and antenna.
-   The RE buffer has already removed the window ramp.
+   The RE buffer has already removed the window ramp. ``data`` holds I in
+   bits 19:0 and Q in bits 39:20 (``MQR_EST_W`` each), two's complement with
+   the two fraction bits of the bin, so the RE is ``data`` · 2^(exp − 2)
+   with the exponent of the tag.
 
 re
-   One beat per data RE in output order, all antennas in one beat, with each
-   antenna's symbol exponent. ``sc`` is the subcarrier number, 0 to 12·NRB - 1,
+   One beat per data RE in output order, all antennas in one beat. Each
+   antenna's RE is an 18-bit I (bits 17:0) and Q (bits 35:18) with an
+   exponent of its own in ``exp``, so the RE is ``data`` · 2^exp. The
+   exponent is that of the symbol less 2, plus the shift of 0 to 2 that the
+   RE buffer chose for this RE to fit it into 18 bits (RE buffer, section
+   Ramp removal). ``sc`` is the subcarrier number, 0 to 12·NRB - 1,
    counted from the lowest used subcarrier. ``est_slot`` gives, per port, the
    estimate slot of the most recent CRS symbol of that port. ``left`` is the
    number of REs of the symbol that follow this one. ``last`` marks the last
@@ -131,7 +138,8 @@ Estimate read port
 
 Each carrier lane reads the CRS estimator's store through ``est_rd_en`` and
 ``est_rd_addr`` = {port, slot, m}. ``est_rd_data`` (all antennas, antenna 0
-low), ``est_rd_exp`` and ``est_rd_noise`` are valid three cycles after
+low, 20-bit I and Q per antenna), ``est_rd_exp`` and ``est_rd_noise`` are
+valid three cycles after
 ``est_rd_en`` (the read latency, fixed), and hold until the next read
 returns. A read can be issued every cycle. ``est_done`` pulses when the
 estimates of a CRS symbol are complete for every antenna, with its symbol,

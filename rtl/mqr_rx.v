@@ -150,7 +150,7 @@ module mqr_rx #(
 
   // re buffer to crs estimator
   wire                         crs_valid;
-  wire [       `MQR_RE_W-1:0] crs_data;
+  wire [   `MQR_EST_RE_W-1:0] crs_data;
   wire [  `MQR_CRS_IDX_W-1:0] crs_idx;
   wire [     `MQR_PORT_W-1:0] crs_port;
   wire                         crs_last;
@@ -172,7 +172,7 @@ module mqr_rx #(
   // estimate read ports, one per carrier lane
   wire [                  NC-1:0] est_rd_en;
   wire [          NC*EST_ADDR_W-1:0] est_rd_addr;
-  wire [    NC*NA*`MQR_RE_W-1:0] est_rd_data;
+  wire [NC*NA*`MQR_EST_RE_W-1:0] est_rd_data;
   wire [   NC*NA*`MQR_EXP_W-1:0] est_rd_exp;
   wire [     NC*`MQR_NOISE_W-1:0] est_rd_noise;
   wire [                  NC-1:0] est_release;
@@ -613,7 +613,7 @@ module mqr_rx #(
           .s_re_est_slot(re_est_slot[c*`MQR_MAX_PORTS*`MQR_EST_SLOT_W+:`MQR_MAX_PORTS*`MQR_EST_SLOT_W]),
           .est_rd_en    (est_rd_en[c]),
           .est_rd_addr  (est_rd_addr[c*EST_ADDR_W+:EST_ADDR_W]),
-          .est_rd_data  (est_rd_data[c*NA*`MQR_RE_W+:NA*`MQR_RE_W]),
+          .est_rd_data  (est_rd_data[c*NA*`MQR_EST_RE_W+:NA*`MQR_EST_RE_W]),
           .est_rd_exp   (est_rd_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W]),
           .est_rd_noise (est_rd_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]),
           .est_release  (est_release[c]),
