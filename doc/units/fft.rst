@@ -135,8 +135,9 @@ least-squares sums of the CRS estimator need 3 dB more (CRS estimator
 section, Least-squares estimate), which leaves 11.5 dB for the channel.
 256QAM corners that add coherently stand at most 9 dB above the RMS of
 their symbol with SFBC-FSTD and at most 12 dB with four layers, which
-leaves 11.5 dB and 8.5 dB. The RE buffer rounds the bins into its 18-bit
-RE word with the same full scale (RE buffer section, Ramp removal). A
+leaves 11.5 dB and 8.5 dB. The RE buffer keeps this full scale, because
+it shifts a data RE that does not fit its 18-bit word by one or two bits
+(RE buffer section, Ramp removal). A
 full-scale tone saturates at N = 1024 and 2048 and fits at the smaller
 sizes. At N = 128 a constant of −32768 gives a DC bin of −2^17, a quarter of
 full scale.
@@ -410,8 +411,9 @@ where r(k) reverses the n bits of k. The exponent of the symbol is
     e = h + 4 − s    (−13 to 9)
 
 and X[k] ≈ b[k] · 2^(e − 2), where X[k] = Σ x[p] · e^(−j2πpk/N) and
-x[p] = I[p] + j · Q[p]. The two fraction bits of b are rounded off once, in
-the ramp removal of the RE buffer, whose RE is close to X[k] · 2^−e.
+x[p] = I[p] + j · Q[p]. The ramp removal of the RE buffer keeps the two
+fraction bits of b in its CRS REs and in every data RE that fits its 18-bit
+word with them.
 
 Saturation count
 ~~~~~~~~~~~~~~~~
