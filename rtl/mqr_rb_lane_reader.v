@@ -37,7 +37,7 @@ module mqr_rb_lane_reader #(
     output wire rd_en,
     output wire rd_bank,
     output wire [ADDR_W-1:0] rd_addr,
-    input wire [NUM_ANTENNAS*`MQR_RE_W-1:0] rd_data,
+    input wire [NUM_ANTENNAS*`MQR_RE_STORE_W-1:0] rd_data,
 
     output wire m_re_valid,
     input wire m_re_ready,
@@ -61,6 +61,11 @@ module mqr_rb_lane_reader #(
   localparam integer TAG_W = `MQR_TAG_W;
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
   localparam integer EXP_W = `MQR_EXP_W;
+  localparam integer RE_W = `MQR_RE_W;
+  localparam integer STORE_W = `MQR_RE_STORE_W;
+  localparam integer SHIFT_W = `MQR_RE_SHIFT_W;
+  localparam [EXP_W-1:0] EXP_ONE = 1;
+  localparam [EXP_W-1:0] EXP_TWO = 2;
   localparam integer SC_W = `MQR_SC_W;
   localparam integer LEFT_W = `MQR_RE_LEFT_W;
   localparam integer EST_W = `MQR_MAX_PORTS * `MQR_EST_SLOT_W;
@@ -75,7 +80,7 @@ module mqr_rb_lane_reader #(
 
   // output beat
   localparam integer OUT_DATA_LSB = 0;
-  localparam integer OUT_EXP_LSB = OUT_DATA_LSB + NA * `MQR_RE_W;
+  localparam integer OUT_EXP_LSB = OUT_DATA_LSB + NA * RE_W;
   localparam integer OUT_SC_LSB = OUT_EXP_LSB + NA * EXP_W;
   localparam integer OUT_TAG_LSB = OUT_SC_LSB + SC_W;
   localparam integer OUT_LAST = OUT_TAG_LSB + TAG_W;
@@ -210,7 +215,9 @@ module mqr_rb_lane_reader #(
 
   // active symbol
   reg [TAG_W-1:0] act_tag_reg;
-  reg [NA*EXP_W-1:0] act_exp_reg;
+  reg [NA*EXP_W-1:0] act_exp_low_reg;
+  reg [NA*EXP_W-1:0] act_exp_mid_reg;
+  reg [NA*EXP_W-1:0] act_exp_high_reg;
   reg [EST_W-1:0] act_est_slot_reg;
   reg [LEFT_W-1:0] left_reg;
   reg [ADDR_W-1:0] act_slot_base_reg;
@@ -226,6 +233,21 @@ module mqr_rb_lane_reader #(
   wire [ADDR_W-1:0] slot_base = {1'b0, slot_num, 9'd0} + {4'd0, slot_num, 6'd0} +
       {6'd0, slot_num, 4'd0} + {7'd0, slot_num, 3'd0};
   wire [6:0] head_nrb = nrb_of(`MQR_CTX_BW(head_ctx));
+
+  // exponents of the head symbol for shifts 0, 1 and 2
+  wire [NA*EXP_W-1:0] head_exp = entry_exp_reg[head_idx*NA*EXP_W+:NA*EXP_W];
+  wire [NA*EXP_W-1:0] exp_low;
+  wire [NA*EXP_W-1:0] exp_mid;
+  wire [NA*EXP_W-1:0] exp_high;
+
+  genvar e;
+  generate
+    for (e = 0; e < NA; e = e + 1) begin : g_exp
+      assign exp_low[e*EXP_W+:EXP_W]  = head_exp[e*EXP_W+:EXP_W] - EXP_TWO;
+      assign exp_mid[e*EXP_W+:EXP_W]  = head_exp[e*EXP_W+:EXP_W] - EXP_ONE;
+      assign exp_high[e*EXP_W+:EXP_W] = head_exp[e*EXP_W+:EXP_W];
+    end
+  endgenerate
 
   // rb masks of the active symbol
   wire [11:0] prod_mask;
@@ -350,7 +372,9 @@ module mqr_rb_lane_reader #(
         {`MQR_ANT_W{1'b0}},
         head_tag[0+:`MQR_TAG_ANT_LSB]
       };
-      act_exp_reg <= entry_exp_reg[head_idx*NA*EXP_W+:NA*EXP_W];
+      act_exp_low_reg <= exp_low;
+      act_exp_mid_reg <= exp_mid;
+      act_exp_high_reg <= exp_high;
       act_est_slot_reg <= entry_est_slot_reg[head_idx*EST_W+:EST_W];
       act_slot_base_reg <= slot_base;
       act_nrb_reg <= head_nrb;
@@ -392,15 +416,31 @@ module mqr_rb_lane_reader #(
     end
   end
 
+  // per-re exponent, e - 2 + shift, chosen from the three exponents of the symbol
+  wire [ NA*RE_W-1:0] read_data;
+  wire [NA*EXP_W-1:0] read_exp;
+
+  genvar r;
+  generate
+    for (r = 0; r < NA; r = r + 1) begin : g_read
+      wire [STORE_W-1:0] word = rd_data[r*STORE_W+:STORE_W];
+      wire [SHIFT_W-1:0] shift = word[RE_W+:SHIFT_W];
+
+      assign read_data[r*RE_W+:RE_W] = word[0+:RE_W];
+      assign read_exp[r*EXP_W+:EXP_W] = (shift == 2'd0) ? act_exp_low_reg[r*EXP_W+:EXP_W] :
+          (shift == 2'd1) ? act_exp_mid_reg[r*EXP_W+:EXP_W] : act_exp_high_reg[r*EXP_W+:EXP_W];
+    end
+  endgenerate
+
   // output queue
   wire out_ready;
   assign token_pop = token_turn && !rd_active_reg && !issued_reg && out_ready && !clear;
   wire out_push = issued_reg || token_pop;
   wire [OUT_W-1:0] out_beat = token_pop ?
       {{EST_W{1'b0}}, {LEFT_W{1'b0}}, 1'b1, 1'b0, token_tag, {SC_W{1'b0}}, {(NA * EXP_W) {1'b0}},
-       {(NA * `MQR_RE_W) {1'b0}}} :
-      {act_est_slot_reg, issued_left_reg, 1'b0, issued_last_reg, act_tag_reg, issued_sc_reg, act_exp_reg,
-       rd_data};
+       {(NA * RE_W) {1'b0}}} :
+      {act_est_slot_reg, issued_left_reg, 1'b0, issued_last_reg, act_tag_reg, issued_sc_reg, read_exp,
+       read_data};
   wire [OUT_W-1:0] out_head;
 
   mqr_fifo #(
@@ -419,7 +459,7 @@ module mqr_rb_lane_reader #(
       .level  (out_level)
   );
 
-  assign m_re_data     = out_head[OUT_DATA_LSB+:NA*`MQR_RE_W];
+  assign m_re_data     = out_head[OUT_DATA_LSB+:NA*RE_W];
   assign m_re_exp      = out_head[OUT_EXP_LSB+:NA*EXP_W];
   assign m_re_sc       = out_head[OUT_SC_LSB+:SC_W];
   assign m_re_tag      = out_head[OUT_TAG_LSB+:TAG_W];

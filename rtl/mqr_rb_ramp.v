@@ -6,20 +6,18 @@ module mqr_rb_ramp (
     input wire [2*`MQR_FFT_BIN_W-1:0] s_data,
     input wire [  `MQR_BIN_IDX_W-1:0] s_phase,
 
-    output reg [`MQR_RE_W-1:0] m_data_reg
+    output reg [  `MQR_EST_RE_W-1:0] m_crs_data_reg,
+    output reg [`MQR_RE_STORE_W-1:0] m_store_data_reg
 );
 
-  // the bin's two fraction bits and the table's 16 are rounded off together
   localparam integer W = `MQR_FFT_BIN_W;
   localparam integer TABLE_W = 18;
-  localparam integer OUT_W = `MQR_BIN_W;
-  localparam integer FRAC = 18;
+  localparam integer TABLE_FRAC = 16;
+  localparam integer CRS_W = `MQR_EST_W;
+  localparam integer MANT_W = `MQR_BIN_W;
+  localparam integer SHIFT_W = `MQR_RE_SHIFT_W;
   localparam integer PROD_W = W + TABLE_W;
   localparam integer SUM_W = PROD_W + 1;
-  localparam integer ROUND_W = SUM_W - FRAC;
-  localparam signed [ROUND_W:0] SAT_MAX = (1 <<< (OUT_W - 1)) - 1;
-  localparam signed [ROUND_W:0] SAT_MIN = -(1 <<< (OUT_W - 1));
-  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (FRAC - 1);
 
   // table lookup
   wire signed [TABLE_W-1:0] cos_value;
@@ -107,42 +105,92 @@ module mqr_rb_ramp (
     sum_v_reg <= {mult_is_reg[PROD_W-1], mult_is_reg} + {mult_qc_reg[PROD_W-1], mult_qc_reg};
   end
 
-  // round, quarter turns, saturate
-  wire signed [SUM_W-1:0] round_u_sum = sum_u_reg + ROUND_HALF;
-  wire signed [SUM_W-1:0] round_v_sum = sum_v_reg + ROUND_HALF;
-  wire signed [ROUND_W:0] round_u = {round_u_sum[SUM_W-1], round_u_sum[SUM_W-1:FRAC]};
-  wire signed [ROUND_W:0] round_v = {round_v_sum[SUM_W-1], round_v_sum[SUM_W-1:FRAC]};
-  reg signed  [ROUND_W:0] turn_i;
-  reg signed  [ROUND_W:0] turn_q;
+  // quarter turns
+  // a turn negates by inverting the bits, because the rounding of ~t is exactly the negated rounding of t
+  reg signed [SUM_W-1:0] turn_i;
+  reg signed [SUM_W-1:0] turn_q;
 
   always @(*) begin
     case (sum_quadrant_reg)
       2'd0: begin
-        turn_i = round_u;
-        turn_q = round_v;
+        turn_i = sum_u_reg;
+        turn_q = sum_v_reg;
       end
       2'd1: begin
-        turn_i = -round_v;
-        turn_q = round_u;
+        turn_i = ~sum_v_reg;
+        turn_q = sum_u_reg;
       end
       2'd2: begin
-        turn_i = -round_u;
-        turn_q = -round_v;
+        turn_i = ~sum_u_reg;
+        turn_q = ~sum_v_reg;
       end
       default: begin
-        turn_i = round_v;
-        turn_q = -round_u;
+        turn_i = sum_v_reg;
+        turn_q = ~sum_u_reg;
       end
     endcase
   end
 
-  wire signed [ROUND_W:0] clip_i = (turn_i > SAT_MAX) ? SAT_MAX : (turn_i < SAT_MIN) ? SAT_MIN : turn_i;
-  wire signed [ROUND_W:0] clip_q = (turn_q > SAT_MAX) ? SAT_MAX : (turn_q < SAT_MIN) ? SAT_MIN : turn_q;
-  wire signed [OUT_W-1:0] sat_i = clip_i[OUT_W-1:0];
-  wire signed [OUT_W-1:0] sat_q = clip_q[OUT_W-1:0];
+  // rounding at shifts 0, 1 and 2
+  localparam integer FRAC0 = TABLE_FRAC;
+  localparam integer FRAC1 = TABLE_FRAC + 1;
+  localparam integer FRAC2 = TABLE_FRAC + 2;
+  localparam integer CAND0_W = SUM_W - FRAC0;
+  localparam integer CAND1_W = SUM_W - FRAC1;
+  localparam integer CAND2_W = SUM_W - FRAC2;
+  localparam signed [SUM_W-1:0] HALF0 = 1 <<< (FRAC0 - 1);
+  localparam signed [SUM_W-1:0] HALF1 = 1 <<< (FRAC1 - 1);
+  localparam signed [SUM_W-1:0] HALF2 = 1 <<< (FRAC2 - 1);
+
+  wire signed [SUM_W-1:0] round0_i_sum = turn_i + HALF0;
+  wire signed [SUM_W-1:0] round0_q_sum = turn_q + HALF0;
+  wire signed [SUM_W-1:0] round1_i_sum = turn_i + HALF1;
+  wire signed [SUM_W-1:0] round1_q_sum = turn_q + HALF1;
+  wire signed [SUM_W-1:0] round2_i_sum = turn_i + HALF2;
+  wire signed [SUM_W-1:0] round2_q_sum = turn_q + HALF2;
+  wire signed [CAND0_W-1:0] cand0_i = round0_i_sum[SUM_W-1:FRAC0];
+  wire signed [CAND0_W-1:0] cand0_q = round0_q_sum[SUM_W-1:FRAC0];
+  wire signed [CAND1_W-1:0] cand1_i = round1_i_sum[SUM_W-1:FRAC1];
+  wire signed [CAND1_W-1:0] cand1_q = round1_q_sum[SUM_W-1:FRAC1];
+  wire signed [CAND2_W-1:0] cand2_i = round2_i_sum[SUM_W-1:FRAC2];
+  wire signed [CAND2_W-1:0] cand2_q = round2_q_sum[SUM_W-1:FRAC2];
+
+  // a value fits a word when its bits from the word's sign bit up are all equal
+  wire [CAND0_W-CRS_W:0] crs_top_i = cand0_i[CAND0_W-1:CRS_W-1];
+  wire [CAND0_W-CRS_W:0] crs_top_q = cand0_q[CAND0_W-1:CRS_W-1];
+  wire [CAND0_W-MANT_W:0] top0_i = cand0_i[CAND0_W-1:MANT_W-1];
+  wire [CAND0_W-MANT_W:0] top0_q = cand0_q[CAND0_W-1:MANT_W-1];
+  wire [CAND1_W-MANT_W:0] top1_i = cand1_i[CAND1_W-1:MANT_W-1];
+  wire [CAND1_W-MANT_W:0] top1_q = cand1_q[CAND1_W-1:MANT_W-1];
+  wire [CAND2_W-MANT_W:0] top2_i = cand2_i[CAND2_W-1:MANT_W-1];
+  wire [CAND2_W-MANT_W:0] top2_q = cand2_q[CAND2_W-1:MANT_W-1];
+
+  wire crs_fit_i = (&crs_top_i) || !(|crs_top_i);
+  wire crs_fit_q = (&crs_top_q) || !(|crs_top_q);
+  wire fit0 = ((&top0_i) || !(|top0_i)) && ((&top0_q) || !(|top0_q));
+  wire fit1 = ((&top1_i) || !(|top1_i)) && ((&top1_q) || !(|top1_q));
+  wire fit2_i = (&top2_i) || !(|top2_i);
+  wire fit2_q = (&top2_q) || !(|top2_q);
+
+  // saturation
+  localparam [CRS_W-1:0] CRS_MAX = {1'b0, {(CRS_W - 1) {1'b1}}};
+  localparam [CRS_W-1:0] CRS_MIN = {1'b1, {(CRS_W - 1) {1'b0}}};
+  localparam [MANT_W-1:0] MANT_MAX = {1'b0, {(MANT_W - 1) {1'b1}}};
+  localparam [MANT_W-1:0] MANT_MIN = {1'b1, {(MANT_W - 1) {1'b0}}};
+
+  wire [CRS_W-1:0] crs_i = crs_fit_i ? cand0_i[CRS_W-1:0] : (cand0_i[CAND0_W-1] ? CRS_MIN : CRS_MAX);
+  wire [CRS_W-1:0] crs_q = crs_fit_q ? cand0_q[CRS_W-1:0] : (cand0_q[CAND0_W-1] ? CRS_MIN : CRS_MAX);
+  wire [MANT_W-1:0] sat2_i = fit2_i ? cand2_i[MANT_W-1:0] : (cand2_i[CAND2_W-1] ? MANT_MIN : MANT_MAX);
+  wire [MANT_W-1:0] sat2_q = fit2_q ? cand2_q[MANT_W-1:0] : (cand2_q[CAND2_W-1] ? MANT_MIN : MANT_MAX);
+
+  // smallest shift that fits
+  wire [SHIFT_W-1:0] shift = fit0 ? 2'd0 : fit1 ? 2'd1 : 2'd2;
+  wire [MANT_W-1:0] mant_i = fit0 ? cand0_i[MANT_W-1:0] : fit1 ? cand1_i[MANT_W-1:0] : sat2_i;
+  wire [MANT_W-1:0] mant_q = fit0 ? cand0_q[MANT_W-1:0] : fit1 ? cand1_q[MANT_W-1:0] : sat2_q;
 
   always @(posedge clk) begin
-    m_data_reg <= {sat_q, sat_i};
+    m_crs_data_reg   <= {crs_q, crs_i};
+    m_store_data_reg <= {shift, mant_q, mant_i};
   end
 
 endmodule

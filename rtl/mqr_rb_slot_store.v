@@ -9,16 +9,16 @@ module mqr_rb_slot_store #(
     input wire wr_en,
     input wire wr_bank,
     input wire [ADDR_W-1:0] wr_addr,
-    input wire [`MQR_RE_W-1:0] wr_data,
+    input wire [`MQR_RE_STORE_W-1:0] wr_data,
 
     input wire rd_en,
     input wire rd_bank,
     input wire [ADDR_W-1:0] rd_addr,
-    output wire [`MQR_RE_W-1:0] rd_data
+    output wire [`MQR_RE_STORE_W-1:0] rd_data
 );
 
   reg rd_bank_reg;
-  wire [`MQR_RE_W-1:0] bank_rdata[0:1];
+  wire [`MQR_RE_STORE_W-1:0] bank_rdata[0:1];
 
   always @(posedge clk) begin
     if (rd_en) begin
@@ -35,7 +35,7 @@ module mqr_rb_slot_store #(
 
       mqr_ram_sp #(
           .DEPTH(BANK_DEPTH),
-          .WIDTH(`MQR_RE_W)
+          .WIDTH(`MQR_RE_STORE_W)
       ) u_ram (
           .clk  (clk),
           .en   (bank_wr || bank_rd),

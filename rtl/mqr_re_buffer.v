@@ -25,7 +25,7 @@ module mqr_re_buffer #(
     input wire [NUM_CARRIERS*NUM_ANTENNAS-1:0] fft_slot_take,
 
     output wire m_crs_valid,
-    output wire [`MQR_RE_W-1:0] m_crs_data,
+    output wire [`MQR_EST_RE_W-1:0] m_crs_data,
     output wire [`MQR_CRS_IDX_W-1:0] m_crs_idx,
     output wire [`MQR_PORT_W-1:0] m_crs_port,
     output wire m_crs_last,
@@ -121,13 +121,15 @@ module mqr_re_buffer #(
   );
 
   // ramp removal
-  wire [`MQR_RE_W-1:0] rot_data;
+  wire [  `MQR_EST_RE_W-1:0] rot_crs;
+  wire [`MQR_RE_STORE_W-1:0] rot_store;
 
   mqr_rb_ramp u_ramp (
-      .clk       (clk),
-      .s_data    (map_data),
-      .s_phase   (map_phase),
-      .m_data_reg(rot_data)
+      .clk             (clk),
+      .s_data          (map_data),
+      .s_phase         (map_phase),
+      .m_crs_data_reg  (rot_crs),
+      .m_store_data_reg(rot_store)
   );
 
   // sideband alongside the rotator
@@ -184,13 +186,13 @@ module mqr_re_buffer #(
   // crs handoff, one re held back to mark the last of the symbol
   reg hold_valid_reg;
   reg hold_flush_reg;
-  reg [`MQR_RE_W-1:0] hold_data_reg;
+  reg [`MQR_EST_RE_W-1:0] hold_data_reg;
   reg [`MQR_CRS_IDX_W-1:0] hold_idx_reg;
   reg [`MQR_PORT_W-1:0] hold_port_reg;
   reg [TAG_W-1:0] hold_tag_reg;
   reg crs_valid_reg;
   reg crs_last_reg;
-  reg [`MQR_RE_W-1:0] crs_data_reg;
+  reg [`MQR_EST_RE_W-1:0] crs_data_reg;
   reg [`MQR_CRS_IDX_W-1:0] crs_idx_reg;
   reg [`MQR_PORT_W-1:0] crs_port_reg;
   reg [TAG_W-1:0] crs_tag_reg;
@@ -224,7 +226,7 @@ module mqr_re_buffer #(
 
   always @(posedge clk) begin
     if (new_crs) begin
-      hold_data_reg <= rot_data;
+      hold_data_reg <= rot_crs;
       hold_idx_reg  <= w_idx;
       hold_port_reg <= w_port;
       hold_tag_reg  <= w_tag;
@@ -253,7 +255,7 @@ module mqr_re_buffer #(
       wire rd_en;
       wire rd_bank;
       wire [ADDR_W-1:0] rd_addr;
-      wire [NA*`MQR_RE_W-1:0] rd_data;
+      wire [NA*`MQR_RE_STORE_W-1:0] rd_data;
       wire carrier_hit = (w_carrier == c);
 
       assign w_carrier_clear[c] = carrier_hit && clear[c];
@@ -318,11 +320,11 @@ module mqr_re_buffer #(
             .wr_en  (lane_write),
             .wr_bank(w_bank),
             .wr_addr(slot_base + {{(ADDR_W - SC_W) {1'b0}}, w_offset}),
-            .wr_data(rot_data),
+            .wr_data(rot_store),
             .rd_en  (rd_en),
             .rd_bank(rd_bank),
             .rd_addr(rd_addr),
-            .rd_data(rd_data[a*`MQR_RE_W+:`MQR_RE_W])
+            .rd_data(rd_data[a*`MQR_RE_STORE_W+:`MQR_RE_STORE_W])
         );
       end
 
