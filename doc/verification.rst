@@ -1377,7 +1377,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs one SymbiYosys task per file in ``dv/formal``. The
-properties are the assertions of four bound checkers, each written as one
+properties are the assertions of five bound checkers, each written as one
 clocked expression so that the proof tool reads it. The same checkers are
 bound in every simulation, where they run as ordinary concurrent assertions
 (the port checker of the RE buffer keeps a concurrent form of each property
@@ -1443,8 +1443,9 @@ task                  unit, size and method          properties
                       cycles from reset (``abc       and one RE fewer left than the beat before, and
                       bmc3``)                        only the last has none left; a freely chosen
                                                      subcarrier leaves exactly once when it is a
-                                                     data RE, with the word stored for it on a
-                                                     freely chosen antenna, is not written again
+                                                     data RE, with the mantissas stored for it on a
+                                                     freely chosen antenna and the exponent that
+                                                     the stored shift gives, is not written again
                                                      after it has left, and does not leave at all
                                                      otherwise; no beat of the symbol leaves after
                                                      its last, and no beat of the next data symbol
@@ -1468,6 +1469,12 @@ task                  unit, size and method          properties
 ``re_cover``          the same as ``re_ports``,      the first beat of a watched symbol with the
                       covers to 24 cycles            watched word, reached in step 23
                       (``smtbmc``)
+``re_ramp``           ``mqr_rb_ramp``, unbounded     the CRS RE and the stored word of every bin
+                      (k-induction of depth 2,       equal steps 2 to 5 of the ramp removal (RE
+                      ``smtbmc`` on bitwuzla)        buffer, section Ramp removal) as
+                                                     ``mqr_rb_ramp_checker`` forms them from the
+                                                     exact sums, and the stored shift is the
+                                                     smallest that fits both parts
 ===================== ============================== ===============================================
 
 The proofs constrain their inputs as the units around them behave. The queue
@@ -1511,9 +1518,12 @@ interpolator releases the oldest unreleased symbol within 16 cycles. Without
 the first two, writes could hold a read back for as long as the FFT writes
 one bank, and a new symbol could restart the RE count of the one before.
 
-The output of the ramp removal is cut free, because the model checks its
-arithmetic in simulation, and the proof follows the stored word from the
-write stage to the beat. Each RAM of the slot stores is replaced by a model
+The output of the ramp removal is cut free, because ``re_ramp`` proves its
+last stage and the model checks its arithmetic in simulation, and the proof
+follows the stored word from the write stage to the beat. ``re_ramp`` cuts the
+products free and bounds each sum of the checker's input below 2^36 in
+magnitude, as a 20-bit bin and table entries of at most 2^16 give, and the
+checker asserts that bound in simulation. Each RAM of the slot stores is replaced by a model
 (``dv/formal/mqr_ram_sp_watch.sv``) that keeps the word of one freely chosen
 address and returns a free value for every other read, and the proof ties
 that address to the watched RE of its antenna and bank. The watched symbols,
@@ -1575,6 +1585,7 @@ task                  processor time   wall time
 ``re_ports_last``     212 s            253 s
 ``re_ports_progress`` 160 s            289 s
 ``re_cover``          187 s            251 s
+``re_ramp``           1 s              1 s
 ``re_count``          668 s (yices)    2,182 s
 ``re_order``          441 s (yices)    1,942 s
 ===================== ================ =========

@@ -20,6 +20,7 @@ mqr_llr_arbiter_flow_checker.sv
 mqr_rb_lane_reader_flow_checker.sv
 mqr_pss_search_checker.sv
 mqr_re_buffer_checker.sv
+mqr_rb_ramp_checker.sv
 mqr_rb_est_guard_checker.sv
 mqr_re_buffer_port_checker.sv
 mqr_sss_detect_checker.sv

@@ -30,6 +30,7 @@ module mqr_re_buffer_port_checker #(
     input logic                                     m_re_valid,
     input logic                                     m_re_ready,
     input logic [       NUM_ANTENNAS*`MQR_RE_W-1:0] m_re_data,
+    input logic [      NUM_ANTENNAS*`MQR_EXP_W-1:0] m_re_exp,
     input logic [                    `MQR_SC_W-1:0] m_re_sc,
     input logic [                   `MQR_TAG_W-1:0] m_re_tag,
     input logic                                     m_re_last,
@@ -39,7 +40,7 @@ module mqr_re_buffer_port_checker #(
     input logic [                   `MQR_TAG_W-1:0] w_tag,
     input logic                                     w_bank,
     input logic [                    `MQR_SC_W-1:0] w_offset,
-    input logic [                    `MQR_RE_W-1:0] w_data,
+    input logic [              `MQR_RE_STORE_W-1:0] w_data,
     input logic                                     watch_pick,
     input logic [                    `MQR_SC_W-1:0] watch_sc,
     input logic [                   `MQR_ANT_W-1:0] watch_ant
@@ -199,7 +200,8 @@ module mqr_re_buffer_port_checker #(
   logic w1_word_valid;
   logic [`MQR_SC_W-1:0] w1_sc;
   logic [`MQR_ANT_W-1:0] w1_ant;
-  logic [`MQR_RE_W-1:0] w1_word;
+  logic [`MQR_RE_STORE_W-1:0] w1_word;
+  logic [`MQR_EXP_W-1:0] w1_exp;
   logic prev_open;
 
   logic [ID_W-1:0] prev_id;
@@ -304,6 +306,7 @@ module mqr_re_buffer_port_checker #(
         w1_ant <= watch_ant;
         w1_sc_seen <= 1'b0;
         w1_word_valid <= 1'b0;
+        w1_exp <= `MQR_TAG_EXP(s_bin_tag);
         w1_prev_open <= prev_open && !(leave && !m_re_eos && m_re_last && out_id == prev_id);
         w1_prev_id <= prev_id;
         w1_tokens <= tokens_waiting - 3'(leave && m_re_eos);
@@ -318,6 +321,7 @@ module mqr_re_buffer_port_checker #(
         if (est_hit0) w1_need0_done <= 1'b1;
         if (est_hit1) w1_need1_done <= 1'b1;
         if (est_done && done_id == w1_before_id) w1_before_done <= 1'b1;
+        if (bin_first && bin_ant == w1_ant && bin_count == w1_count) w1_exp <= `MQR_TAG_EXP(s_bin_tag);
         if (w1_write) begin
           w1_word_valid <= 1'b1;
           w1_word <= w_data;
@@ -339,12 +343,21 @@ module mqr_re_buffer_port_checker #(
     end
   end
 
+  // the beat carries the stored mantissas, and the exponent of the antenna's symbol less 2 plus the stored shift
   wire [`MQR_RE_W-1:0] beat_word = m_re_data[w1_ant*`MQR_RE_W+:`MQR_RE_W];
+  wire [`MQR_EXP_W-1:0] beat_exp = m_re_exp[w1_ant*`MQR_EXP_W+:`MQR_EXP_W];
+  wire [`MQR_RE_SHIFT_W-1:0] word_shift = w1_word[`MQR_RE_W+:`MQR_RE_SHIFT_W];
+  wire [`MQR_EXP_W-1:0] word_exp = w1_exp - `MQR_EXP_W'(2) + `MQR_EXP_W'(word_shift);
+  wire word_match = (beat_word == w1_word[`MQR_RE_W-1:0]) && (beat_exp == word_exp);
   wire [LEFT_W-1:0] w1_count_data = ones(w1_mask);
   wire beat_data = (int'(m_re_sc) < NSC_MAX) && w1_mask[m_re_sc];
   wire watch_data = (int'(w1_sc) < NSC_MAX) && w1_mask[w1_sc];
 
 `ifdef FORMAL
+  // the proof cuts the stored word free, and the ramp removal never stores a shift of 3 (re_ramp)
+  m_shift_legal :
+  assume property (@(posedge clk) w_data[`MQR_RE_W+:`MQR_RE_SHIFT_W] != 2'd3);
+
   f_data_re :
   assert property (@(posedge clk) !rst_n || !w1_beat || beat_data);
   f_data_count :
@@ -354,7 +367,7 @@ module mqr_re_buffer_port_checker #(
   f_sc_all :
   assert property (@(posedge clk) !rst_n || !w1_beat || !m_re_last || w1_sc_seen || m_re_sc == w1_sc || !watch_data);
   f_word :
-  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != w1_sc || !w1_word_valid || beat_word == w1_word);
+  assert property (@(posedge clk) !rst_n || !w1_beat || m_re_sc != w1_sc || !w1_word_valid || word_match);
   f_written_first :
   assert property (@(posedge clk) !rst_n || !w1_write || !w1_sc_seen);
   f_sc_rising :
@@ -390,7 +403,7 @@ module mqr_re_buffer_port_checker #(
   sc_all :
   assert property (w1_beat && m_re_last && watch_data |-> w1_sc_seen || m_re_sc == w1_sc);
   word_kept :
-  assert property (w1_beat && m_re_sc == w1_sc && w1_word_valid |-> beat_word == w1_word);
+  assert property (w1_beat && m_re_sc == w1_sc && w1_word_valid |-> word_match);
 
   written_first :
   assert property (w1_write |-> !w1_sc_seen);
@@ -442,6 +455,7 @@ module mqr_re_buffer_ports_checker #(
     input logic [                              NUM_CARRIERS-1:0] m_re_valid,
     input logic [                              NUM_CARRIERS-1:0] m_re_ready,
     input logic [       NUM_CARRIERS*NUM_ANTENNAS*`MQR_RE_W-1:0] m_re_data,
+    input logic [      NUM_CARRIERS*NUM_ANTENNAS*`MQR_EXP_W-1:0] m_re_exp,
     input logic [                    NUM_CARRIERS*`MQR_SC_W-1:0] m_re_sc,
     input logic [                   NUM_CARRIERS*`MQR_TAG_W-1:0] m_re_tag,
     input logic [                              NUM_CARRIERS-1:0] m_re_last,
@@ -451,7 +465,7 @@ module mqr_re_buffer_ports_checker #(
     input logic [                                `MQR_TAG_W-1:0] w_tag,
     input logic                                                  w_bank,
     input logic [                                 `MQR_SC_W-1:0] w_offset,
-    input logic [                                 `MQR_RE_W-1:0] w_data
+    input logic [                           `MQR_RE_STORE_W-1:0] w_data
 );
 
   localparam int CSW = `MQR_NUM_CTX * `MQR_CTX_FIELD_W;
@@ -513,6 +527,7 @@ module mqr_re_buffer_ports_checker #(
         .m_re_valid   (m_re_valid[c]),
         .m_re_ready   (m_re_ready[c]),
         .m_re_data    (m_re_data[c*NUM_ANTENNAS*`MQR_RE_W+:NUM_ANTENNAS*`MQR_RE_W]),
+        .m_re_exp     (m_re_exp[c*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]),
         .m_re_sc      (m_re_sc[c*`MQR_SC_W+:`MQR_SC_W]),
         .m_re_tag     (m_re_tag[c*`MQR_TAG_W+:`MQR_TAG_W]),
         .m_re_last    (m_re_last[c]),
@@ -557,6 +572,7 @@ bind mqr_re_buffer mqr_re_buffer_ports_checker #(
     .m_re_valid   (m_re_valid),
     .m_re_ready   (m_re_ready),
     .m_re_data    (m_re_data),
+    .m_re_exp     (m_re_exp),
     .m_re_sc      (m_re_sc),
     .m_re_tag     (m_re_tag),
     .m_re_last    (m_re_last),
@@ -566,5 +582,5 @@ bind mqr_re_buffer mqr_re_buffer_ports_checker #(
     .w_tag        (w_tag),
     .w_bank       (w_bank),
     .w_offset     (w_offset),
-    .w_data       (rot_data)
+    .w_data       (rot_store)
 );

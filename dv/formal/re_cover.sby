@@ -15,7 +15,7 @@ flatten
 setundef -undriven -anyseq
 # the ramp removal is checked bit for bit against the model in simulation; the
 # proof follows the stored word from the write to the beat
-cutpoint w:rot_data
+cutpoint w:rot_crs w:rot_store
 delete -output mqr_re_buffer/m_crs_data mqr_re_buffer/m_crs_idx mqr_re_buffer/m_crs_port mqr_re_buffer/m_crs_tag mqr_re_buffer/m_crs_valid mqr_re_buffer/m_crs_last mqr_re_buffer/rb_busy mqr_re_buffer/m_re_exp mqr_re_buffer/m_re_est_slot
 opt_clean
 memory_map

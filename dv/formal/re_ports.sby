@@ -15,7 +15,7 @@ flatten
 setundef -undriven -anyseq
 # the ramp removal is checked bit for bit against the model in simulation; the
 # proof follows the stored word from the write to the beat
-cutpoint w:rot_data
+cutpoint w:rot_crs w:rot_store
 # the bound on the first beat is checked by re_ports_progress
 chformal -remove c:*f_first_beat* c:*c_word* %u
 delete -output mqr_re_buffer/m_re_* mqr_re_buffer/rb_slot_free mqr_re_buffer/m_crs_* mqr_re_buffer/rb_busy

@@ -15,7 +15,7 @@ flatten
 setundef -undriven -anyseq
 # the ramp removal is checked bit for bit against the model in simulation; the
 # proof follows the stored word from the write to the beat
-cutpoint w:rot_data
+cutpoint w:rot_crs w:rot_store
 # the rules between beats, which need no word and no RE class
 chformal -remove c:*c_word* c:*f_first_beat* c:*f_data_re* c:*f_data_count* c:*f_sc_all* c:*f_word* %u %u %u %u %u
 delete -output mqr_re_buffer/m_re_* mqr_re_buffer/rb_slot_free mqr_re_buffer/m_crs_* mqr_re_buffer/rb_busy

@@ -14,7 +14,7 @@ flatten
 setundef -undriven -anyseq
 # the ramp removal is checked bit for bit against the model in simulation; the
 # proof follows the stored word from the write to the beat
-cutpoint w:rot_data
+cutpoint w:rot_crs w:rot_store
 # the last flag of every beat of the watched symbol, unbounded
 chformal -remove c:*c_word* c:*f_* c:*f_last_flag* %d %u
 delete -output mqr_re_buffer/m_re_* mqr_re_buffer/rb_slot_free mqr_re_buffer/m_crs_* mqr_re_buffer/rb_busy

@@ -17,7 +17,7 @@ flatten
 # watched address and other reads of each slot store
 setundef -undriven -anyseq
 # the words and the ramp removal play no part in the time to the first beat
-cutpoint w:rot_data
+cutpoint w:rot_crs w:rot_store
 # only the bound on the first beat; re_ports checks the other rules
 chformal -remove c:*c_word* c:*f_* c:*f_first_beat* %d %u
 delete -output mqr_re_buffer/m_re_* mqr_re_buffer/rb_slot_free mqr_re_buffer/m_crs_* mqr_re_buffer/rb_busy

@@ -13,6 +13,7 @@
 ../../rtl/mqr_re_buffer.v
 ../checkers/mqr_crs_taps_pkg.sv
 ../checkers/mqr_re_buffer_checker.sv
+../checkers/mqr_rb_ramp_checker.sv
 ../checkers/mqr_rb_est_guard_checker.sv
 ../checkers/mqr_re_buffer_port_checker.sv
 ../checkers/mqr_rb_lane_reader_flow_checker.sv

@@ -43,7 +43,7 @@ module tb_rb_gate;
   logic [NA-1:0] fft_slot_take = '0;
 
   logic m_crs_valid;
-  logic [`MQR_RE_W-1:0] m_crs_data;
+  logic [`MQR_EST_RE_W-1:0] m_crs_data;
   logic [`MQR_CRS_IDX_W-1:0] m_crs_idx;
   logic [`MQR_PORT_W-1:0] m_crs_port;
   logic m_crs_last;
@@ -360,16 +360,143 @@ module tb_rb_gate;
     int sym;
     int scs[$];
     logic [`MQR_RE_W-1:0] data[NA][NSC];
+    logic [`MQR_EXP_W-1:0] exp[NA][NSC];
   } expect_t;
 
   expect_t expected[$];
   expect_t building;
+  int shifts_drawn[3] = '{0, 0, 0};
+  int crs_checked = 0;
   longint done_time[int];
   int waits_beyond = 0;
 
   // fft model
   function automatic logic [6:0] bit_reverse(input logic [6:0] value);
     for (int b = 0; b < 7; b++) bit_reverse[b] = value[6-b];
+  endfunction
+
+  // block exponents over the FFT's range of -13 to 9, different per antenna
+  function automatic int symbol_exp(input int ant, input int sf, input int sym);
+    return ((sf * 14 + sym + 5 * ant) % 23) - 13;
+  endfunction
+
+  // bins with components of 16 to 20 bits, so that every shift of the stored RE occurs, and the
+  // edges of the 18-bit word now and then. Each part comes from one draw, as the bins always
+  // have, so the draws of the scenarios stay the same
+  function automatic logic signed [`MQR_FFT_BIN_W-1:0] bin_part(input logic [31:0] draw);
+    int width;
+    width = 16 + int'(draw[22:20]) % 5;
+    if (draw[26:23] == 4'd0) begin
+      case (draw[29:27])
+        3'd0: return -(1 <<< 17);
+        3'd1: return (1 <<< 17) - 1;
+        3'd2: return (1 <<< 17) - 2;
+        3'd3: return -(1 <<< 18) - 1;
+        3'd4: return -(1 <<< 19);
+        3'd5: return (1 <<< 19) - 1;
+        3'd6: return (1 <<< 18);
+        default: return -(1 <<< 17) - 1;
+      endcase
+    end
+    return $signed(draw[`MQR_FFT_BIN_W-1:0]) >>> (`MQR_FFT_BIN_W - width);
+  endfunction
+
+  // window advance of a symbol, the same on every antenna, over the whole signed field
+  function automatic int symbol_adv(input int sf, input int sym);
+    return ((sf * 14 + sym) * 389) % 2048 - 1024;
+  endfunction
+
+  // ramp removal of a bin (RE buffer, section Ramp removal), with the table computed here
+  function automatic longint table_entry(input int r, input bit sine);
+    real value;
+    value = 65536.0 * (sine ? $sin(2.0 * 3.14159265358979323846 * r / 2048.0) :
+                       $cos(2.0 * 3.14159265358979323846 * r / 2048.0));
+    return (value >= 0.0) ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
+  endfunction
+
+  function automatic longint round_part(input longint value, input int bits);
+    return (value + (64'sd1 <<< (bits - 1))) >>> bits;
+  endfunction
+
+  function automatic longint clip(input longint value, input int width);
+    longint high;
+    high = (64'sd1 <<< (width - 1)) - 1;
+    return (value > high) ? high : (value < -high - 1) ? -high - 1 : value;
+  endfunction
+
+  function automatic void ramp_re(input logic signed [`MQR_FFT_BIN_W-1:0] x, input logic signed [`MQR_FFT_BIN_W-1:0] y,
+                                  input int k, input int adv, output logic [`MQR_EST_RE_W-1:0] crs,
+                                  output logic [`MQR_RE_W-1:0] re, output int shift);
+    int phase;
+    int quadrant;
+    longint c;
+    longint s;
+    longint u;
+    longint v;
+    longint turn_i[3];
+    longint turn_q[3];
+    // N = 128, so the phase is (k·adv mod 128) · 16
+    phase = ((k * adv) & 127) * 16;
+    quadrant = phase / 512;
+    c = table_entry(phase % 512, 1'b0);
+    s = table_entry(phase % 512, 1'b1);
+    u = longint'(x) * c - longint'(y) * s;
+    v = longint'(x) * s + longint'(y) * c;
+    for (int n = 0; n < 3; n++) begin
+      longint round_u;
+      longint round_v;
+      round_u = round_part(u, 16 + n);
+      round_v = round_part(v, 16 + n);
+      case (quadrant)
+        0: begin
+          turn_i[n] = round_u;
+          turn_q[n] = round_v;
+        end
+        1: begin
+          turn_i[n] = -round_v;
+          turn_q[n] = round_u;
+        end
+        2: begin
+          turn_i[n] = -round_u;
+          turn_q[n] = -round_v;
+        end
+        default: begin
+          turn_i[n] = round_v;
+          turn_q[n] = -round_u;
+        end
+      endcase
+    end
+    crs = {20'(clip(turn_q[0], 20)), 20'(clip(turn_i[0], 20))};
+    shift = 2;
+    for (int n = 1; n >= 0; n--) begin
+      if (clip(turn_i[n], 18) == turn_i[n] && clip(turn_q[n], 18) == turn_q[n]) shift = n;
+    end
+    re = {18'(clip(turn_q[shift], 18)), 18'(clip(turn_i[shift], 18))};
+  endfunction
+
+  // crs res as the bins written give them
+  logic [`MQR_EST_RE_W-1:0] written_crs[int];
+
+  function automatic int bin_key(input int ant, input int ctx, input int sym, input int sc_index);
+    return ((ctx * 16 + sym) * NA + ant) * NSC + sc_index;
+  endfunction
+
+  // subcarrier of crs re m of a port (RE buffer, section CRS handoff)
+  function automatic int crs_sc(input int sf, input int sym, input int port, input int m);
+    int nsymb;
+    int l;
+    int ns;
+    int shift;
+    nsymb = sc.cp_ext ? 6 : 7;
+    l = sym % nsymb;
+    ns = 2 * sf + ((sym >= nsymb) ? 1 : 0);
+    case (port)
+      0: shift = (l == 0) ? 0 : 3;
+      1: shift = (l == 0) ? 3 : 0;
+      2: shift = 3 * (ns % 2);
+      default: shift = 3 + 3 * (ns % 2);
+    endcase
+    return 6 * m + (shift + int'(cfg_cell_id) % 6) % 6;
   endfunction
 
   function automatic logic [TW-1:0] make_tag(input int ant, input int ctx, input int sf, input int sym);
@@ -381,7 +508,8 @@ module tb_rb_gate;
     t[`MQR_TAG_SF_LSB+:`MQR_SF_W] = `MQR_SF_W'(sf);
     t[`MQR_TAG_SYM_LSB+:`MQR_SYM_W] = `MQR_SYM_W'(sym);
     t[`MQR_TAG_CPEXT_LSB] = sc.cp_ext;
-    t[`MQR_TAG_EXP_LSB+:`MQR_EXP_W] = `MQR_EXP_W'(ant + 3);
+    t[`MQR_TAG_EXP_LSB+:`MQR_EXP_W] = `MQR_EXP_W'(symbol_exp(ant, sf, sym));
+    t[`MQR_TAG_ADV_LSB+:`MQR_TAG_ADV_W] = `MQR_TAG_ADV_W'(symbol_adv(sf, sym));
     return t;
   endfunction
 
@@ -441,8 +569,9 @@ module tb_rb_gate;
         logic [2*`MQR_FFT_BIN_W-1:0] value;
         logic signed [`MQR_FFT_BIN_W-1:0] value_i;
         logic signed [`MQR_FFT_BIN_W-1:0] value_q;
-        logic signed [`MQR_FFT_BIN_W:0] round_i;
-        logic signed [`MQR_FFT_BIN_W:0] round_q;
+        logic [`MQR_RE_W-1:0] re;
+        logic [`MQR_EST_RE_W-1:0] crs;
+        int shift;
         int s;
         if (drain_bin >= 0 && a == NA - 1 && i == drain_bin) begin
           drained = 1'b1;
@@ -464,7 +593,7 @@ module tb_rb_gate;
         end
 
         k = bit_reverse(7'(i));
-        value = 40'({$urandom, $urandom});
+        value = {bin_part($urandom), bin_part($urandom)};
         bin_valid = 1'b1;
         bin_index = `MQR_BIN_IDX_W'(k);
         bin_first = (i == 0);
@@ -475,14 +604,15 @@ module tb_rb_gate;
         if (k >= NBIN - NSC / 2) s = int'(k) - NBIN + NSC / 2;
         else if (k >= 1 && k <= NSC / 2) s = int'(k) + NSC / 2 - 1;
         else s = -1;
-        // with adv 0 the ramp removal rounds the bin's two fraction bits off
         value_i = value[`MQR_FFT_BIN_W-1:0];
         value_q = value[`MQR_FFT_BIN_W+:`MQR_FFT_BIN_W];
-        round_i = (value_i + 2) >>> 2;
-        round_q = (value_q + 2) >>> 2;
-        if (round_i > 131071) round_i = 131071;
-        if (round_q > 131071) round_q = 131071;
-        if (s >= 0) building.data[a][s] = {round_q[17:0], round_i[17:0]};
+        ramp_re(value_i, value_q, int'(k), symbol_adv(sf, sym), crs, re, shift);
+        if (s >= 0) begin
+          building.data[a][s] = re;
+          building.exp[a][s] = `MQR_EXP_W'(symbol_exp(a, sf, sym) - 2 + shift);
+          shifts_drawn[shift]++;
+          written_crs[bin_key(a, ctx, sym, s)] = crs;
+        end
         @(posedge clk);
       end
       take_bits[0] = 1'b0;
@@ -525,6 +655,17 @@ module tb_rb_gate;
   int done_waiting_max = 0;
 
   always @(posedge clk) begin
+    if (cfg_input_en && m_crs_valid && `MQR_TAG_EPOCH(m_crs_tag) == cfg_epoch) begin
+      int key;
+      key = bin_key(int'(`MQR_TAG_ANT(m_crs_tag)), int'(`MQR_TAG_CTX(m_crs_tag)), int'(`MQR_TAG_SYM(m_crs_tag)),
+                    crs_sc(int'(`MQR_TAG_SF(m_crs_tag)), int'(`MQR_TAG_SYM(m_crs_tag)), int'(m_crs_port),
+                           int'(m_crs_idx)));
+      check(written_crs.exists(key) && m_crs_data == written_crs[key], $sformatf(
+            "sf %0d sym %0d antenna %0d port %0d m %0d: crs re %h, expected %h", `MQR_TAG_SF(m_crs_tag),
+            `MQR_TAG_SYM(m_crs_tag), `MQR_TAG_ANT(m_crs_tag), m_crs_port, m_crs_idx, m_crs_data,
+            written_crs.exists(key) ? written_crs[key] : 'x));
+      crs_checked++;
+    end
     if (!cfg_input_en) begin
       done_queue.delete();
       crs_lasts.delete();
@@ -698,6 +839,9 @@ module tb_rb_gate;
         for (int a = 0; a < NA; a++) begin
           check(m_re_data[a*`MQR_RE_W+:`MQR_RE_W] == e.data[a][s], $sformatf(
                 "sf %0d sym %0d sc %0d antenna %0d data", e.sf, e.sym, s, a));
+          check(m_re_exp[a*`MQR_EXP_W+:`MQR_EXP_W] == e.exp[a][s], $sformatf(
+                "sf %0d sym %0d sc %0d antenna %0d exponent %0d, expected %0d", e.sf, e.sym, s, a,
+                $signed(m_re_exp[a*`MQR_EXP_W+:`MQR_EXP_W]), $signed(e.exp[a][s])));
         end
         if (beat_index == 0) want_est_slot = est_slot_field(e.ctx, e.sym);
         check(m_re_est_slot == want_est_slot, $sformatf("sf %0d sym %0d sc %0d: estimate slots %h, expected %h", e.sf,
@@ -1278,6 +1422,12 @@ module tb_rb_gate;
     s.outside_sym = 8;
     run_seeds(s, 1);
 
+    for (int k = 0; k < 3; k++) begin
+      check(shifts_drawn[k] != 0, $sformatf("no data re with shift %0d was written", k));
+    end
+    check(crs_checked != 0, "no crs re was checked");
+    $display("data res written with shifts 0, 1 and 2: %0d, %0d, %0d; %0d crs res checked",
+             shifts_drawn[0], shifts_drawn[1], shifts_drawn[2], crs_checked);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

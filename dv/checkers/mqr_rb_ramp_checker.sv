@@ -1,0 +1,138 @@
+`include "mqr_defs.vh"
+
+// rounding, quarter turn, shift choice and saturation of the ramp removal
+// (RE buffer, section Ramp removal, steps 2 to 5), formed from the exact sums
+// in the order the specification gives them
+module mqr_rb_ramp_checker #(
+    parameter int SUM_W = 39
+) (
+    input logic                              clk,
+    input logic        [                1:0] sum_quadrant_reg,
+    input logic signed [          SUM_W-1:0] sum_u_reg,
+    input logic signed [          SUM_W-1:0] sum_v_reg,
+    input logic        [  `MQR_EST_RE_W-1:0] m_crs_data_reg,
+    input logic        [`MQR_RE_STORE_W-1:0] m_store_data_reg
+);
+
+  localparam int WIDE = SUM_W + 2;
+  localparam int CRS_W = `MQR_EST_W;
+  localparam int MANT_W = `MQR_BIN_W;
+  localparam logic signed [WIDE-1:0] MANT_MAX = (WIDE'(1) <<< (MANT_W - 1)) - 1;
+  localparam logic signed [WIDE-1:0] MANT_MIN = -(WIDE'(1) <<< (MANT_W - 1));
+  localparam logic signed [WIDE-1:0] CRS_MAX = (WIDE'(1) <<< (CRS_W - 1)) - 1;
+  localparam logic signed [WIDE-1:0] CRS_MIN = -(WIDE'(1) <<< (CRS_W - 1));
+
+  function automatic logic signed [WIDE-1:0] round_to(input logic signed [SUM_W-1:0] value, input int shift);
+    logic signed [WIDE-1:0] wide;
+    wide = WIDE'(value);
+    return (wide + (WIDE'(1) <<< (15 + shift))) >>> (16 + shift);
+  endfunction
+
+  function automatic logic signed [WIDE-1:0] saturate(
+      input logic signed [WIDE-1:0] value, input logic signed [WIDE-1:0] low, input logic signed [WIDE-1:0] high);
+    return (value > high) ? high : (value < low) ? low : value;
+  endfunction
+
+  logic signed [WIDE-1:0] turn_i[3];
+  logic signed [WIDE-1:0] turn_q[3];
+  logic [1:0] want_shift;
+  logic [`MQR_EST_RE_W-1:0] want_crs;
+  logic [`MQR_RE_STORE_W-1:0] want_store;
+  logic signed [WIDE-1:0] want_i;
+  logic signed [WIDE-1:0] want_q;
+  logic signed [WIDE-1:0] crs_i;
+  logic signed [WIDE-1:0] crs_q;
+  logic [2:0] fit;
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      logic signed [WIDE-1:0] u;
+      logic signed [WIDE-1:0] v;
+      u = round_to(sum_u_reg, s);
+      v = round_to(sum_v_reg, s);
+      case (sum_quadrant_reg)
+        2'd0: begin
+          turn_i[s] = u;
+          turn_q[s] = v;
+        end
+        2'd1: begin
+          turn_i[s] = -v;
+          turn_q[s] = u;
+        end
+        2'd2: begin
+          turn_i[s] = -u;
+          turn_q[s] = -v;
+        end
+        default: begin
+          turn_i[s] = v;
+          turn_q[s] = -u;
+        end
+      endcase
+      fit[s] = turn_i[s] >= MANT_MIN && turn_i[s] <= MANT_MAX && turn_q[s] >= MANT_MIN && turn_q[s] <= MANT_MAX;
+    end
+    want_shift = fit[0] ? 2'd0 : fit[1] ? 2'd1 : 2'd2;
+    want_i = saturate(turn_i[want_shift], MANT_MIN, MANT_MAX);
+    want_q = saturate(turn_q[want_shift], MANT_MIN, MANT_MAX);
+    want_store = {want_shift, want_q[MANT_W-1:0], want_i[MANT_W-1:0]};
+    crs_i = saturate(turn_i[0], CRS_MIN, CRS_MAX);
+    crs_q = saturate(turn_q[0], CRS_MIN, CRS_MAX);
+    want_crs = {crs_q[CRS_W-1:0], crs_i[CRS_W-1:0]};
+  end
+
+  // the outputs of one cycle against the sums of the cycle before
+  logic primed = 1'b0;
+  logic [`MQR_EST_RE_W-1:0] want_crs_reg;
+  logic [`MQR_RE_STORE_W-1:0] want_store_reg;
+  logic [1:0] smaller_fit_reg;
+  logic known_reg;
+
+  always_ff @(posedge clk) begin
+    primed <= 1'b1;
+    want_crs_reg <= want_crs;
+    want_store_reg <= want_store;
+    smaller_fit_reg <= fit[1:0];
+`ifdef FORMAL
+    known_reg <= 1'b1;
+`else
+    known_reg <= !$isunknown({sum_quadrant_reg, sum_u_reg, sum_v_reg});
+`endif
+  end
+
+  // a 20-bit bin times table entries of at most 2^16 keeps each sum below 2^36
+  localparam logic signed [SUM_W-1:0] SUM_BOUND = SUM_W'(1) <<< 36;
+  wire sums_bounded = sum_u_reg < SUM_BOUND && sum_u_reg > -SUM_BOUND && sum_v_reg < SUM_BOUND &&
+      sum_v_reg > -SUM_BOUND;
+
+`ifdef FORMAL
+  m_sums_bounded :
+  assume property (@(posedge clk) sums_bounded);
+`else
+  sums_in_range :
+  assert property (@(posedge clk) $isunknown({sum_u_reg, sum_v_reg}) || sums_bounded);
+`endif
+
+  wire [1:0] stored_shift = m_store_data_reg[`MQR_RE_W+:`MQR_RE_SHIFT_W];
+  wire check = primed && known_reg;
+
+  // a stored shift of 0 or 1 fits both parts, and no smaller shift does
+  shift_smallest :
+  assert property (@(posedge clk) !check || (stored_shift <= 2'd2 &&
+      (stored_shift != 2'd0 || smaller_fit_reg[0]) && (stored_shift != 2'd1 || smaller_fit_reg[1]) &&
+      (stored_shift == 2'd0 || !smaller_fit_reg[0]) && (stored_shift != 2'd2 || !smaller_fit_reg[1])));
+  store_word :
+  assert property (@(posedge clk) !check || m_store_data_reg == want_store_reg);
+  crs_word :
+  assert property (@(posedge clk) !check || m_crs_data_reg == want_crs_reg);
+
+endmodule
+
+bind mqr_rb_ramp mqr_rb_ramp_checker #(
+    .SUM_W(SUM_W)
+) u_ramp_checker (
+    .clk             (clk),
+    .sum_quadrant_reg(sum_quadrant_reg),
+    .sum_u_reg       (sum_u_reg),
+    .sum_v_reg       (sum_v_reg),
+    .m_crs_data_reg  (m_crs_data_reg),
+    .m_store_data_reg(m_store_data_reg)
+);
