@@ -29,9 +29,9 @@ port                       dir    description
 ``s_re_*``                 in     ``re`` stream (see the internal streams)
 ``est_rd_en``              out    estimate read strobe
 ``est_rd_addr``            out    {port, slot, m}
-``est_rd_data``            in     LS estimates of all antennas, three cycles
-                                  after ``est_rd_en``
-``est_rd_exp``             in     estimate exponent of each antenna
+``est_rd_data``            in     LS estimates of all antennas, 40 bits each,
+                                  three cycles after ``est_rd_en``
+``est_rd_exp``             in     exponent of each antenna's estimate word
 ``est_rd_noise``           in     noise variance of the CRS symbol
 ``est_release``            out    the estimates of a symbol have been read
 ``m_ch_*``                 out    ``ch`` stream (see the internal streams)
@@ -46,12 +46,18 @@ the tag, so ``s_re_est_slot`` is not used.
 Number formats
 --------------
 
-An estimate is 18-bit two's complement I (bits 17:0) and Q (bits 35:18), and
-``H·2^e`` is the channel gain, where ``e`` is the estimate exponent returned
-with it. The unit assumes that the exponent of a port's estimates is the same
-for every index m of a CRS symbol and antenna, and that it lies in -32 to 29.
-The two taps of a port generally have different exponents. The noise word is
-passed through unchanged.
+An estimate is 20-bit two's complement I (bits 19:0) and Q (bits 39:20)
+(``MQR_EST_W`` each), and ``H·2^e`` is √2 times the channel gain, where ``e``
+is the exponent of the estimate word returned with it. The unit assumes that
+the exponent of a port's estimates is the same for every index m of a CRS
+symbol and antenna, and that it lies in -32 to 27, so that every channel
+exponent below fits its 6-bit field. The two taps of a port generally have
+different exponents. The noise word is passed through unchanged.
+
+The data RE of each antenna (``ch_y``) and its exponent (``ch_y_exp``) are
+the ``data`` and ``exp`` of the ``re`` beat, passed through unchanged. The
+exponent can differ from RE to RE and from antenna to antenna, because the
+RE buffer chooses a shift for every RE (RE buffer, section Ramp removal).
 
 In the rules below, ``x >>> s`` is an arithmetic right shift (floor),
 ``round(v)`` is the nearest integer with halves rounded up, and ``sat18`` clamps
@@ -244,7 +250,7 @@ For antenna a, active port p and tap t, with ``H_t0`` and ``H_t1`` the
 estimates of CRS m and m + 1 of the tap and ``e_t`` their exponent, I and Q
 are first formed exactly per tap:
 
-``v_t = a_t0'·H_t0 + a_t1'·H_t1`` (41-bit signed, with 18 fraction bits below
+``v_t = a_t0'·H_t0 + a_t1'·H_t1`` (43-bit signed, with 18 fraction bits below
 the LSB of ``H``)
 
 The taps are aligned to the larger exponent, ``E_ap = max over the port's
@@ -252,7 +258,7 @@ taps of e_t``, and summed:
 
 ``v = sum over taps of (v_t >>> (E_ap - e_t))``
 
-The shift is a floor, so a shift of 41 or more leaves 0 or -1. With one tap,
+The shift is a floor, so a shift of 43 or more leaves 0 or -1. With one tap,
 ``E_ap = e_0`` and ``v = v_0``.
 
 The ports of one antenna share one exponent, chosen per RE from the size of
@@ -261,8 +267,9 @@ significant bits whatever the level of the estimates:
 
 1. ``L_p`` is the position of the leading one of the OR of the one's
    complement magnitudes (``x`` for ``x >= 0``, ``-x - 1`` otherwise, below
-   2^17) of every component of every estimate that the port uses on the
-   antenna (four per tap), and 0 when that OR is 0 or 1.
+   2^19) of every 20-bit component of every estimate that the port uses on
+   the antenna (four per tap), and 0 when that OR is 0 or 1. It lies in 0
+   to 18.
 2. ``g_p`` is taken from ``S``, the sum over the port's taps of
    ``|a_t0| + |a_t1|``. It is 0 when ``S <= 2^16``, 1 when ``S <= 2^17``, 2
    when ``S <= 2^18``, 3 when ``S <= 2^19`` and 4 otherwise. The largest
@@ -272,31 +279,35 @@ significant bits whatever the level of the estimates:
    ``|a'| <= 4·|a|`` in units of 2^-18.
 3. ``E = max over active p of E_ap`` and ``X = max over active p of
    (E_ap + L_p + g_p)``.
-4. ``ch_h_exp[a] = min(E + 2, max(X - 16, -32))``.
+4. ``ch_h_exp[a] = min(E + 4, max(X - 16, -32))``.
 5. Each value is rounded with ``k = ch_h_exp[a] + 18 - E_ap``:
-   ``h = sat18((v + 2^(k-1)) >>> k)``, and ``h = 0`` for k of 41 and
-   above (k is at least 2).
+   ``h = sat18((v + 2^(k-1)) >>> k)``, separately for I and Q. k is at
+   least 2, and h is 0 for k of 42 and above because ``|v| < 2^41``.
 
-Because ``|v| <= S' · 2^(L_p+1) <= 2^(18 + g_p + L_p + 1)``, with ``S'`` the
-sum of the scaled weights (at most about 3.3 · 2^20 when ``g_p`` = 4), and
-``k >= L_p + g_p + 2``, ``|h| <= 2^17``:
-saturation takes at most one LSB off the largest positive value, unless
-``ch_h_exp[a]`` is held at ``E + 2`` (the exponent rule of a fixed 18-bit
-shift), which can happen only for estimates near full scale. The alignment
-shift and this rounding are the only roundings between the estimates and the
-channel value. A data symbol that is itself a CRS symbol of the port's group
-uses one tap, so its channel value is that of frequency interpolation alone.
+The bounds follow from the magnitudes. Every component of an estimate that
+port p uses has ``|H| <= 2^(L_p+1)``, and ``S'``, the sum of ``|a'|`` over
+the port's taps, is below ``2^(18 + g_p)`` (at most about 3.2 · 2^20 when
+``g_p`` = 4). The alignment shift never enlarges a tap, so
+``|v| <= S' · 2^(L_p+1) < 2^(19 + g_p + L_p)``, which is below 2^41. While
+``ch_h_exp[a]`` is not held at ``E + 4``, it is at least ``X - 16``, so
+``k >= L_p + g_p + 2`` and ``|h| <= 2^17``. Saturation then takes at most one
+LSB off the largest positive value. The bound ``E + 4`` holds the exponent
+when ``X - 16 > E + 4``, which needs ``L_p + g_p >= 21`` and therefore an
+estimate component of at least 2^17 (within 12 dB of full scale) and
+``g_p >= 3``. Only then can h saturate further, with ``k = 22 + E - E_ap``.
+The alignment shift and this rounding are the only roundings between the
+estimates and the channel value. A data symbol that is itself a CRS symbol
+of the port's group uses one tap, so its channel value is that of frequency
+interpolation alone.
+
 On a flat channel with an amplitude of 1 (g = 0) the largest component of an
-antenna lies between 2^15.5 and 2^16.5, where the former fixed shift
-(``(a0·H0 + a1·H1 + 2^17) >>> 18`` with exponent ``e + 2``) left a typical
-value near 2^7 and added an error of about 10 LSB rms at the equalizer
-output of a noiseless 20 MHz subframe. Inactive ports (p at or above the
+antenna lies between 2^15.5 and 2^16.5. Inactive ports (p at or above the
 port count) carry zero.
 
 ``ch_noise`` is the noise word of port 0's first tap, which is its earlier
 CRS symbol, or its only one. ``ch_y``, ``ch_y_exp``, ``sc``, ``tag``,
-``last``, ``left`` and ``eos`` are those of the RE. The channel fields of a
-token beat are zero.
+``last``, ``left`` and ``eos`` are those of the ``re`` beat. The channel
+fields of a token beat are zero.
 
 Read schedule
 -------------
@@ -389,7 +400,7 @@ place, the products of each tap are registered, and so are, per port,
 largest active ``E_ap``. In the next cycle the products are summed to
 ``v_t`` and, in parallel, ``ch_h_exp`` and the shifts ``k`` are formed. The
 taps are shifted into alignment in the cycle after and summed to ``v`` in
-the next, because the shifter and the 42-bit sum together miss the clock at
+the next, because the shifter and the 44-bit sum together miss the clock at
 the slow corner. The rounding of ``v`` by ``k`` (done as
 ``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit increment, the saturation being
 decided on ``v >>> (k-1)``) feeds the output FIFO in the last cycle. Reads
