@@ -24,7 +24,7 @@ module mqr_interp #(
 
     output wire est_rd_en,
     output wire [`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W-1:0] est_rd_addr,
-    input wire [NUM_ANTENNAS*`MQR_RE_W-1:0] est_rd_data,
+    input wire [NUM_ANTENNAS*`MQR_EST_RE_W-1:0] est_rd_data,
     input wire [NUM_ANTENNAS*`MQR_EXP_W-1:0] est_rd_exp,
     input wire [`MQR_NOISE_W-1:0] est_rd_noise,
     output wire est_release,
@@ -51,6 +51,7 @@ module mqr_interp #(
   localparam integer NB = NP * NUM_TAPS;
   localparam integer NUM_GROUPS = 2;
   localparam integer RE_W = `MQR_RE_W;
+  localparam integer EST_RE_W = `MQR_EST_RE_W;
   localparam integer EXP_W = `MQR_EXP_W;
   localparam integer CRS_W = `MQR_CRS_IDX_W;
   localparam integer SLOT_W = `MQR_EST_SLOT_W;
@@ -322,8 +323,8 @@ module mqr_interp #(
   assign in_ready = !flush && (in_stale || p0_ready);
 
   wire in_keep = in_valid && in_ready && !in_stale;
-  wire [NB*NA*RE_W-1:0] bracket_lower;
-  wire [NB*NA*RE_W-1:0] bracket_upper;
+  wire [NB*NA*EST_RE_W-1:0] bracket_lower;
+  wire [NB*NA*EST_RE_W-1:0] bracket_upper;
   wire [NB*NA*EXP_W-1:0] bracket_exp;
   wire [NOISE_W-1:0] bracket_noise;
 
@@ -620,7 +621,7 @@ module mqr_interp #(
   end
 
   // channel values
-  localparam integer SUM_W = `MQR_BIN_W + SCALED_W + 2;
+  localparam integer SUM_W = `MQR_EST_W + SCALED_W + 2;
   wire [NA*NP*2*SUM_W-1:0] s7_v;
   wire [NA*NP*5-1:0] s3_lead;
   wire [NA*NP*RE_W-1:0] s7_h_aligned;
@@ -641,10 +642,10 @@ module mqr_interp #(
             .tap0_a1 (scaled_a1[B0*SCALED_W+:SCALED_W]),
             .tap1_a0 (scaled_a0[B1*SCALED_W+:SCALED_W]),
             .tap1_a1 (scaled_a1[B1*SCALED_W+:SCALED_W]),
-            .tap0_h0 (bracket_lower[(B0*NA+ga)*RE_W+:RE_W]),
-            .tap0_h1 (bracket_upper[(B0*NA+ga)*RE_W+:RE_W]),
-            .tap1_h0 (bracket_lower[(B1*NA+ga)*RE_W+:RE_W]),
-            .tap1_h1 (bracket_upper[(B1*NA+ga)*RE_W+:RE_W]),
+            .tap0_h0 (bracket_lower[(B0*NA+ga)*EST_RE_W+:EST_RE_W]),
+            .tap0_h1 (bracket_upper[(B0*NA+ga)*EST_RE_W+:EST_RE_W]),
+            .tap1_h0 (bracket_lower[(B1*NA+ga)*EST_RE_W+:EST_RE_W]),
+            .tap1_h1 (bracket_upper[(B1*NA+ga)*EST_RE_W+:EST_RE_W]),
             .tap0_exp(bracket_exp[(B0*NA+ga)*EXP_W+:EXP_W]),
             .tap1_exp(bracket_exp[(B1*NA+ga)*EXP_W+:EXP_W]),
             .port_exp(port_exp[gp*EXP_W+:EXP_W]),

@@ -1,7 +1,7 @@
 `include "mqr_defs.vh"
 
 module mqr_ip_align #(
-    parameter integer SUM_W  = 41,
+    parameter integer SUM_W  = 45,
     parameter integer FRAC_W = 18
 ) (
     input wire clk,
@@ -22,6 +22,9 @@ module mqr_ip_align #(
   localparam integer SHIFT_ZERO = SUM_W;
   localparam signed [7:0] K_ZERO = SHIFT_ZERO[7:0];
   localparam signed [7:0] K_FRAC = FRAC_W[7:0];
+  // the channel exponent is held at E + 4, which keeps it inside its field
+  // for estimate exponents up to 27
+  localparam signed [7:0] EXP_HEADROOM = 8'sd4;
 
   // cycle 1
   reg signed [7:0] e_port;
@@ -72,8 +75,8 @@ module mqr_ip_align #(
       end
     end
     e_out = (x_max < -8'sd16) ? -8'sd32 : x_max - 8'sd16;
-    if (e_out > e_max_reg + 8'sd2) begin
-      e_out = e_max_reg + 8'sd2;
+    if (e_out > e_max_reg + EXP_HEADROOM) begin
+      e_out = e_max_reg + EXP_HEADROOM;
     end
     for (p = 0; p < NP; p = p + 1) begin
       k = e_out + K_FRAC - $signed(e_reg[p*8+:8]);

@@ -19,19 +19,19 @@ module mqr_ip_fetch #(
 
     output wire est_rd_en,
     output wire [`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W-1:0] est_rd_addr,
-    input wire [NUM_ANTENNAS*`MQR_RE_W-1:0] est_rd_data,
+    input wire [NUM_ANTENNAS*`MQR_EST_RE_W-1:0] est_rd_data,
     input wire [NUM_ANTENNAS*`MQR_EXP_W-1:0] est_rd_exp,
     input wire [`MQR_NOISE_W-1:0] est_rd_noise,
 
-    output wire [`MQR_MAX_PORTS*NUM_TAPS*NUM_ANTENNAS*`MQR_RE_W-1:0] lower,
-    output wire [`MQR_MAX_PORTS*NUM_TAPS*NUM_ANTENNAS*`MQR_RE_W-1:0] upper,
+    output wire [`MQR_MAX_PORTS*NUM_TAPS*NUM_ANTENNAS*`MQR_EST_RE_W-1:0] lower,
+    output wire [`MQR_MAX_PORTS*NUM_TAPS*NUM_ANTENNAS*`MQR_EST_RE_W-1:0] upper,
     output wire [`MQR_MAX_PORTS*NUM_TAPS*NUM_ANTENNAS*`MQR_EXP_W-1:0] est_exp,
     output wire [`MQR_NOISE_W-1:0] noise
 );
 
   localparam integer NA = NUM_ANTENNAS;
   localparam integer NB = `MQR_MAX_PORTS * NUM_TAPS;
-  localparam integer RE_W = `MQR_RE_W;
+  localparam integer EST_RE_W = `MQR_EST_RE_W;
   localparam integer EXP_W = `MQR_EXP_W;
   localparam integer CRS_W = `MQR_CRS_IDX_W;
   localparam integer SLOT_W = `MQR_EST_SLOT_W;
@@ -162,12 +162,12 @@ module mqr_ip_fetch #(
 
   // bracket estimates; read data goes straight into them, so an re uses
   // them four cycles after its last read
-  reg [NB*NA*RE_W-1:0] lower_reg;
-  reg [NB*NA*RE_W-1:0] upper_reg;
+  reg [NB*NA*EST_RE_W-1:0] lower_reg;
+  reg [NB*NA*EST_RE_W-1:0] upper_reg;
   reg [NB*NA*EXP_W-1:0] est_exp_reg;
   reg [NOISE_W-1:0] noise_reg;
-  reg [NB*NA*RE_W-1:0] lower_eff;
-  reg [NB*NA*RE_W-1:0] upper_eff;
+  reg [NB*NA*EST_RE_W-1:0] lower_eff;
+  reg [NB*NA*EST_RE_W-1:0] upper_eff;
   reg [NB*NA*EXP_W-1:0] est_exp_eff;
   reg [NOISE_W-1:0] noise_eff;
 
@@ -178,12 +178,12 @@ module mqr_ip_fetch #(
     noise_eff   = noise_reg;
     if (rd_valid_d3_reg) begin
       if (!rd_upper_d3_reg) begin
-        lower_eff[rd_bracket_d3_reg*NA*RE_W+:NA*RE_W] = est_rd_data;
+        lower_eff[rd_bracket_d3_reg*NA*EST_RE_W+:NA*EST_RE_W] = est_rd_data;
       end else begin
         if (rd_shift_d3_reg) begin
-          lower_eff[rd_bracket_d3_reg*NA*RE_W+:NA*RE_W] = upper_reg[rd_bracket_d3_reg*NA*RE_W+:NA*RE_W];
+          lower_eff[rd_bracket_d3_reg*NA*EST_RE_W+:NA*EST_RE_W] = upper_reg[rd_bracket_d3_reg*NA*EST_RE_W+:NA*EST_RE_W];
         end
-        upper_eff[rd_bracket_d3_reg*NA*RE_W+:NA*RE_W] = est_rd_data;
+        upper_eff[rd_bracket_d3_reg*NA*EST_RE_W+:NA*EST_RE_W] = est_rd_data;
       end
       est_exp_eff[rd_bracket_d3_reg*NA*EXP_W+:NA*EXP_W] = est_rd_exp;
       // ch_noise is that of port 0's first tap

@@ -6,27 +6,27 @@ module mqr_ip_mac #(
     input wire clk,
     input wire signed [WEIGHT_W-1:0] a0,
     input wire signed [WEIGHT_W-1:0] a1,
-    input wire [`MQR_RE_W-1:0] h0,
-    input wire [`MQR_RE_W-1:0] h1,
-    output wire [2*(`MQR_BIN_W+WEIGHT_W+1)-1:0] v,
+    input wire [`MQR_EST_RE_W-1:0] h0,
+    input wire [`MQR_EST_RE_W-1:0] h1,
+    output wire [2*(`MQR_EST_W+WEIGHT_W+1)-1:0] v,
     output wire [4:0] lead
 );
 
-  localparam integer BIN_W = `MQR_BIN_W;
-  localparam integer SUM_W = BIN_W + WEIGHT_W + 1;
-  localparam integer MAG_W = BIN_W - 1;
+  localparam integer EST_W = `MQR_EST_W;
+  localparam integer SUM_W = EST_W + WEIGHT_W + 1;
+  localparam integer MAG_W = EST_W - 1;
 
-  wire signed [BIN_W-1:0] h0_i = h0[0+:BIN_W];
-  wire signed [BIN_W-1:0] h0_q = h0[BIN_W+:BIN_W];
-  wire signed [BIN_W-1:0] h1_i = h1[0+:BIN_W];
-  wire signed [BIN_W-1:0] h1_q = h1[BIN_W+:BIN_W];
+  wire signed [EST_W-1:0] h0_i = h0[0+:EST_W];
+  wire signed [EST_W-1:0] h0_q = h0[EST_W+:EST_W];
+  wire signed [EST_W-1:0] h1_i = h1[0+:EST_W];
+  wire signed [EST_W-1:0] h1_q = h1[EST_W+:EST_W];
 
   // each weight is split in a signed high part and an unsigned low part of
   // LOW_W bits, so that the multipliers of the first cycle stay short
   localparam integer LOW_W = 11;
   localparam integer HIGH_W = WEIGHT_W - LOW_W;
-  localparam integer PH_W = HIGH_W + BIN_W;
-  localparam integer PL_W = LOW_W + 1 + BIN_W;
+  localparam integer PH_W = HIGH_W + EST_W;
+  localparam integer PL_W = LOW_W + 1 + EST_W;
 
   // the weights are registered here, once for the real and once for the
   // imaginary products, because a weight register shared by more multipliers
@@ -65,11 +65,11 @@ module mqr_ip_mac #(
   reg signed [SUM_W-1:0] v_i_reg;
   reg signed [SUM_W-1:0] v_q_reg;
 
-  // one's complement magnitude, below 2^17
+  // one's complement magnitude, below 2^19
   function automatic [MAG_W-1:0] magnitude;
-    input [BIN_W-1:0] x;
+    input [EST_W-1:0] x;
     begin
-      magnitude = x[BIN_W-1] ? ~x[MAG_W-1:0] : x[MAG_W-1:0];
+      magnitude = x[EST_W-1] ? ~x[MAG_W-1:0] : x[MAG_W-1:0];
     end
   endfunction
 

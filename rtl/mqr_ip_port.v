@@ -10,22 +10,24 @@ module mqr_ip_port #(
     input wire signed [WEIGHT_W-1:0] tap0_a1,
     input wire signed [WEIGHT_W-1:0] tap1_a0,
     input wire signed [WEIGHT_W-1:0] tap1_a1,
-    input wire [`MQR_RE_W-1:0] tap0_h0,
-    input wire [`MQR_RE_W-1:0] tap0_h1,
-    input wire [`MQR_RE_W-1:0] tap1_h0,
-    input wire [`MQR_RE_W-1:0] tap1_h1,
+    input wire [`MQR_EST_RE_W-1:0] tap0_h0,
+    input wire [`MQR_EST_RE_W-1:0] tap0_h1,
+    input wire [`MQR_EST_RE_W-1:0] tap1_h0,
+    input wire [`MQR_EST_RE_W-1:0] tap1_h1,
     input wire [`MQR_EXP_W-1:0] tap0_exp,
     input wire [`MQR_EXP_W-1:0] tap1_exp,
 
     output wire [`MQR_EXP_W-1:0] port_exp,
     output wire [4:0] lead,
-    output wire [2*(`MQR_BIN_W+WEIGHT_W+2)-1:0] v
+    output wire [2*(`MQR_EST_W+WEIGHT_W+2)-1:0] v
 );
 
   localparam integer EXP_W = `MQR_EXP_W;
-  localparam integer TAP_W = `MQR_BIN_W + WEIGHT_W + 1;
+  localparam integer TAP_W = `MQR_EST_W + WEIGHT_W + 1;
   localparam integer SUM_W = TAP_W + 1;
   localparam integer SHIFT_W = 6;
+  localparam integer LOW_W = TAP_W / 2;
+  localparam integer HIGH_W = TAP_W - LOW_W;
 
   wire [2*TAP_W-1:0] tap0_v;
   wire [2*TAP_W-1:0] tap1_v;
@@ -82,31 +84,45 @@ module mqr_ip_port #(
     shift1_d_reg <= shift1_reg;
   end
 
-  // aligned taps are registered ahead of their sum, because the shifter and
-  // a 42-bit add do not fit one cycle; a shift past the width leaves the sign
+  // a shift past the width leaves the sign
   wire signed [TAP_W-1:0] tap0_i = tap0_v[0+:TAP_W];
   wire signed [TAP_W-1:0] tap0_q = tap0_v[TAP_W+:TAP_W];
   wire signed [TAP_W-1:0] tap1_i = tap1_v[0+:TAP_W];
   wire signed [TAP_W-1:0] tap1_q = tap1_v[TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] aligned0_i = tap0_i >>> shift0_d_reg;
+  wire signed [TAP_W-1:0] aligned0_q = tap0_q >>> shift0_d_reg;
+  wire signed [TAP_W-1:0] aligned1_i = tap1_i >>> shift1_d_reg;
+  wire signed [TAP_W-1:0] aligned1_q = tap1_q >>> shift1_d_reg;
 
-  reg signed  [TAP_W-1:0] aligned0_i_reg;
-  reg signed  [TAP_W-1:0] aligned0_q_reg;
-  reg signed  [TAP_W-1:0] aligned1_i_reg;
-  reg signed  [TAP_W-1:0] aligned1_q_reg;
+  // the sum of the aligned taps is split over two cycles, the low half in the
+  // cycle of the shift, because synthesis builds the add as a ripple chain
+  reg [LOW_W:0] low_i_reg;
+  reg [LOW_W:0] low_q_reg;
+  reg signed [HIGH_W-1:0] high0_i_reg;
+  reg signed [HIGH_W-1:0] high0_q_reg;
+  reg signed [HIGH_W-1:0] high1_i_reg;
+  reg signed [HIGH_W-1:0] high1_q_reg;
 
   always @(posedge clk) begin
-    aligned0_i_reg <= tap0_i >>> shift0_d_reg;
-    aligned0_q_reg <= tap0_q >>> shift0_d_reg;
-    aligned1_i_reg <= tap1_i >>> shift1_d_reg;
-    aligned1_q_reg <= tap1_q >>> shift1_d_reg;
+    low_i_reg   <= {1'b0, aligned0_i[LOW_W-1:0]} + {1'b0, aligned1_i[LOW_W-1:0]};
+    low_q_reg   <= {1'b0, aligned0_q[LOW_W-1:0]} + {1'b0, aligned1_q[LOW_W-1:0]};
+    high0_i_reg <= aligned0_i[TAP_W-1:LOW_W];
+    high0_q_reg <= aligned0_q[TAP_W-1:LOW_W];
+    high1_i_reg <= aligned1_i[TAP_W-1:LOW_W];
+    high1_q_reg <= aligned1_q[TAP_W-1:LOW_W];
   end
 
-  reg signed [SUM_W-1:0] v_i_reg;
-  reg signed [SUM_W-1:0] v_q_reg;
+  wire signed [HIGH_W:0] carry_i = $signed({{HIGH_W{1'b0}}, low_i_reg[LOW_W]});
+  wire signed [HIGH_W:0] carry_q = $signed({{HIGH_W{1'b0}}, low_q_reg[LOW_W]});
+  wire signed [HIGH_W:0] high_i = high0_i_reg + high1_i_reg + carry_i;
+  wire signed [HIGH_W:0] high_q = high0_q_reg + high1_q_reg + carry_q;
+
+  reg [SUM_W-1:0] v_i_reg;
+  reg [SUM_W-1:0] v_q_reg;
 
   always @(posedge clk) begin
-    v_i_reg <= aligned0_i_reg + aligned1_i_reg;
-    v_q_reg <= aligned0_q_reg + aligned1_q_reg;
+    v_i_reg <= {high_i, low_i_reg[LOW_W-1:0]};
+    v_q_reg <= {high_q, low_q_reg[LOW_W-1:0]};
   end
 
   assign v = {v_q_reg, v_i_reg};

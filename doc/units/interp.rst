@@ -399,9 +399,10 @@ place, the products of each tap are registered, and so are, per port,
 ``E_ap``, the alignment shifts ``E_ap - e_t``, ``E_ap + L_p + g_p`` and the
 largest active ``E_ap``. In the next cycle the products are summed to
 ``v_t`` and, in parallel, ``ch_h_exp`` and the shifts ``k`` are formed. The
-taps are shifted into alignment in the cycle after and summed to ``v`` in
-the next, because the shifter and the 44-bit sum together miss the clock at
-the slow corner. The rounding of ``v`` by ``k`` (done as
+taps are shifted into alignment in the cycle after, which also sums their low
+22 bits. The next cycle sums the high bits with the carry to ``v``, because
+synthesis builds the 45-bit add as one ripple chain, which misses the clock
+at the slow corner behind the shifter. The rounding of ``v`` by ``k`` (done as
 ``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit increment, the saturation being
 decided on ``v >>> (k-1)``) feeds the output FIFO in the last cycle. Reads
 of the next RE are issued while earlier reads are in flight, and take effect
