@@ -136,7 +136,7 @@ typedef struct {
 typedef struct {
     int sc, sym, cpext, cell_id, bw, ports_code, scheme, pa, pb;
     mqr_interp_taps_t taps[MQR_MODEL_PORTS];
-    /* per antenna, port and tap: exponent, estimates of crs m and m + 1 of the tap's bracket */
+    /* per antenna, port and tap: estimate word exponent, 20-bit estimates of crs m and m + 1 of the tap's bracket */
     int exp[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
     int32_t h0_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h0_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
     int32_t h1_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h1_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];

@@ -12,16 +12,16 @@ static int32_t sat18(int64_t v)
     return (int32_t)v;
 }
 
-/* one's complement magnitude, below 2^17 for an 18-bit value */
+/* one's complement magnitude, below 2^19 for a 20-bit estimate */
 static int64_t magnitude(int32_t v)
 {
     return v >= 0 ? v : -(int64_t)v - 1;
 }
 
-/* sat18((v + 2^(k-1)) >>> k), v exact, k from 0; 0 from k = 41 on */
+/* sat18((v + 2^(k-1)) >>> k), v exact and below 2^62, k from 0; 0 from k = 63 on */
 static int32_t round_shift(int64_t v, int k)
 {
-    if (k >= 41)
+    if (k >= 63)
         return 0;
     if (k == 0)
         return sat18(v);
@@ -274,8 +274,8 @@ void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_ou
                 x_max = e_port[p] + l + g;
         }
         e_out = x_max - 16 < -32 ? -32 : x_max - 16;
-        if (e_out > e_max + 2)
-            e_out = e_max + 2;
+        if (e_out > e_max + 4)
+            e_out = e_max + 4;
         out->h_exp[a] = e_out;
         for (p = 0; p < MQR_MODEL_PORTS; p++) {
             int64_t vr = 0, vi = 0;

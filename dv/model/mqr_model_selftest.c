@@ -1583,9 +1583,89 @@ static int check_interp_taps(void)
     return failures;
 }
 
+static int check_interp_wide(void)
+{
+    mqr_interp_in_t in;
+    mqr_interp_out_t out;
+    int failures = 0, p;
+
+    /*
+     * sym 0, one port, 1.4 MHz, cell 0, P_A +3 dB (alpha 23143), sc 3 midway between CRS 0 and 1:
+     * a = 46286 twice, a' = 130917 twice. H0 = (300000, -200000), H1 = (-100000, 262143) at e = -4:
+     * v = (26183400000, 8135575131), X = -4 + 18 + 1 = 15, so ch_h_exp = -1 (the bound E + 4 = 0
+     * does not act), k = 21 and h = (12485, 3879), against 6242.6 and 1939.7 for h / 2 exactly.
+     */
+    memset(&in, 0, sizeof in);
+    in.sc = 3;
+    in.sym = 0;
+    in.bw = 0;
+    in.ports_code = 0;
+    in.scheme = MQR_SCHEME_SINGLE;
+    in.pa = 7;
+    in.pb = 0;
+    mqr_model_interp_taps(0, 0, 14, 0, 0, MQR_INTERP_EXTRAPOLATE, &in.taps[0]);
+    in.exp[0][0][0] = -4;
+    in.h0_re[0][0][0] = 300000;
+    in.h0_im[0][0][0] = -200000;
+    in.h1_re[0][0][0] = -100000;
+    in.h1_im[0][0][0] = 262143;
+    mqr_model_interp(&in, 1, &out);
+    if (out.a0[0][0] != 130917 || out.a1[0][0] != 130917 || out.h_exp[0] != -1 || out.h_re[0][0] != 12485 ||
+        out.h_im[0][0] != 3879) {
+        printf("interp 20-bit one tap: a' (%d, %d), exponent %d, h (%d, %d), expected (130917, 130917), -1, "
+               "(12485, 3879)\n",
+               out.a0[0][0], out.a1[0][0], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
+        failures++;
+    }
+
+    /*
+     * sym 12, four-port transmit diversity, P_A +3 dB (alpha 32729), sc 71 above the last CRS:
+     * tap 7 (b -16384, alpha_t -8182, k0 0, t 11, w1 120149) gives a' = (77140, -169709), and
+     * tap 11 (b 81920, alpha_t 40911, k0 3, t 8, w1 87381) gives a' = (-154282, 617138).
+     * S = 360012, so g = 3, and L = 18, so X - 16 = 0 lies above E + 4 = -1 and the bound
+     * holds ch_h_exp at -1 (k 22). Ports 1 to 3 carry zero estimates at e = -32.
+     * v = (-49678680000 >>> 1) + 126513940000 = 101674600000 for I and
+     * (42736030000 >>> 1) + 145028180000 = 166396195000 for Q: h = (24241, 39672).
+     */
+    memset(&in, 0, sizeof in);
+    in.sc = 71;
+    in.sym = 12;
+    in.bw = 0;
+    in.ports_code = 2;
+    in.scheme = MQR_SCHEME_TXDIV;
+    in.pa = 7;
+    in.pb = 1;
+    for (p = 0; p < 4; p++) {
+        mqr_model_interp_taps(p / 2, 0, 14, 0, 12, MQR_INTERP_EXTRAPOLATE, &in.taps[p]);
+        in.exp[0][p][0] = -32;
+        in.exp[0][p][1] = -32;
+    }
+    in.exp[0][0][0] = -6;
+    in.h0_re[0][0][0] = 500000;
+    in.h0_im[0][0][0] = -480000;
+    in.h1_re[0][0][0] = 520000;
+    in.h1_im[0][0][0] = -470000;
+    in.exp[0][0][1] = -5;
+    in.h0_re[0][0][1] = 260000;
+    in.h0_im[0][0][1] = 300000;
+    in.h1_re[0][0][1] = 270000;
+    in.h1_im[0][0][1] = 310000;
+    mqr_model_interp(&in, 1, &out);
+    if (out.a0[0][0] != 77140 || out.a1[0][0] != -169709 || out.a0[0][1] != -154282 || out.a1[0][1] != 617138 ||
+        out.h_exp[0] != -1 || out.h_re[0][0] != 24241 || out.h_im[0][0] != 39672 || out.h_re[0][1] != 0 ||
+        out.h_im[0][3] != 0) {
+        printf("interp 20-bit bound: a' (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (77140, -169709) "
+               "(-154282, 617138), -1, (24241, 39672)\n",
+               out.a0[0][0], out.a1[0][0], out.a0[0][1], out.a1[0][1], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
+        failures++;
+    }
+    printf("interp 20-bit estimates: %d failures\n", failures);
+    return failures;
+}
+
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
