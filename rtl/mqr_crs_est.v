@@ -14,7 +14,7 @@ module mqr_crs_est #(
     input wire [NUM_CARRIERS*`MQR_NUM_CTX*`MQR_CTX_FIELD_W-1:0] ctx_table,
 
     input wire s_crs_valid,
-    input wire [`MQR_RE_W-1:0] s_crs_data,
+    input wire [`MQR_EST_RE_W-1:0] s_crs_data,
     input wire [`MQR_CRS_IDX_W-1:0] s_crs_idx,
     input wire [`MQR_PORT_W-1:0] s_crs_port,
     input wire s_crs_last,
@@ -27,7 +27,7 @@ module mqr_crs_est #(
 
     input wire [NUM_CARRIERS-1:0] est_rd_en,
     input wire [NUM_CARRIERS*(`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W)-1:0] est_rd_addr,
-    output wire [NUM_CARRIERS*NUM_ANTENNAS*`MQR_RE_W-1:0] est_rd_data,
+    output wire [NUM_CARRIERS*NUM_ANTENNAS*`MQR_EST_RE_W-1:0] est_rd_data,
     output wire [NUM_CARRIERS*NUM_ANTENNAS*`MQR_EXP_W-1:0] est_rd_exp,
     output wire [NUM_CARRIERS*`MQR_NOISE_W-1:0] est_rd_noise,
 
@@ -46,12 +46,12 @@ module mqr_crs_est #(
   localparam integer NC = NUM_CARRIERS;
   localparam integer NA = NUM_ANTENNAS;
   localparam integer TAG_W = `MQR_TAG_W;
-  localparam integer RE_W = `MQR_RE_W;
+  localparam integer RE_W = `MQR_EST_RE_W;
   localparam integer EXP_W = `MQR_EXP_W;
   localparam integer IDX_W = `MQR_CRS_IDX_W;
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
-  localparam integer NOISE_ACC_W = 50;
-  localparam integer ACC_W = 48;
+  localparam integer NOISE_ACC_W = 54;
+  localparam integer ACC_W = 52;
   localparam integer IN_DEPTH = 32;
   localparam integer IN_W = TAG_W + 1 + `MQR_PORT_W + IDX_W + RE_W;
   localparam integer IN_COUNT_W = 6;
@@ -103,6 +103,16 @@ module mqr_crs_est #(
       epoch_seen_reg <= cfg_epoch;
     end
   end
+
+  // exponent of a crs word, whose two low bits are fraction bits
+  localparam [EXP_W-1:0] WORD_FRAC = 2;
+
+  function [EXP_W-1:0] word_exp;
+    input [TAG_W-1:0] tag;
+    begin
+      word_exp = `MQR_TAG_EXP(tag) - WORD_FRAC;
+    end
+  endfunction
 
   function stale_tag;
     input [TAG_W-1:0] tag;
@@ -407,7 +417,7 @@ module mqr_crs_est #(
       pass_prev_exp_reg <= wait_prev_ok ? prev_exp_reg[wait_lane_index*EXP_W+:EXP_W] : {EXP_W{1'b0}};
     end
     if (pass_done && !act_group1 && !act_stale) begin
-      prev_exp_reg[act_lane_index*EXP_W+:EXP_W] <= `MQR_TAG_EXP(act_tag);
+      prev_exp_reg[act_lane_index*EXP_W+:EXP_W] <= word_exp(act_tag);
     end
   end
 
@@ -537,6 +547,7 @@ module mqr_crs_est #(
       .act_group1     (act_group1),
       .act_two_ports  (act_two_ports),
       .act_slot       (act_slot),
+      .act_exp        (word_exp(act_tag)),
       .act_prev_exp   (pass_prev_exp_reg),
       .pass_noise     (pass_noise),
       .pass_freq_i    (pass_freq_i),
@@ -590,7 +601,7 @@ module mqr_crs_est #(
           .exp_wr_group(ls_group1),
           .exp_wr_slot(ls_slot),
           .exp_wr_ant(ls_ant),
-          .exp_wr_value(`MQR_TAG_EXP(ls_tag)),
+          .exp_wr_value(word_exp(ls_tag)),
           .noise_wr_en(combine_publish && (publish_carrier == c)),
           .noise_wr_group(publish_group1),
           .noise_wr_slot(publish_slot),

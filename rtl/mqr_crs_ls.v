@@ -7,17 +7,17 @@ module mqr_crs_ls #(
     input wire rst_n,
 
     input wire s_valid,
-    input wire [`MQR_RE_W-1:0] s_data,
+    input wire [`MQR_EST_RE_W-1:0] s_data,
     input wire s_seq_even,
     input wire s_seq_odd,
     input wire [SIDE_W-1:0] s_side,
 
     output reg m_valid_reg,
-    output reg [`MQR_RE_W-1:0] m_data_reg,
+    output reg [`MQR_EST_RE_W-1:0] m_data_reg,
     output reg [SIDE_W-1:0] m_side_reg
 );
 
-  localparam integer W = `MQR_BIN_W;
+  localparam integer W = `MQR_EST_W;
   localparam integer T_W = W + 2;
   localparam signed [T_W-1:0] SAT_MAX = (1 <<< (W - 1)) - 1;
   localparam signed [T_W-1:0] SAT_MIN = -(1 <<< (W - 1));
@@ -41,7 +41,7 @@ module mqr_crs_ls #(
     t_side_reg <= s_side;
   end
 
-  // saturation to 18 bits, which a sum of two clipped parts (+2^18) exceeds
+  // saturation to 20 bits, which a sum of two clipped parts (+2^20) exceeds
   reg p_valid_reg;
   reg signed [W-1:0] p_i_reg;
   reg signed [W-1:0] p_q_reg;

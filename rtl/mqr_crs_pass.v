@@ -1,8 +1,8 @@
 `include "mqr_defs.vh"
 
 module mqr_crs_pass #(
-    parameter integer NOISE_ACC_W = 50,
-    parameter integer ACC_W = 48
+    parameter integer NOISE_ACC_W = 54,
+    parameter integer ACC_W = 52
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,13 +16,13 @@ module mqr_crs_pass #(
 
     output wire rd_en,
     output wire [`MQR_CRS_IDX_W-1:0] rd_m,
-    input wire [`MQR_RE_W-1:0] rd_even,
-    input wire [`MQR_RE_W-1:0] rd_odd,
-    input wire [`MQR_RE_W-1:0] rd_prev,
+    input wire [`MQR_EST_RE_W-1:0] rd_even,
+    input wire [`MQR_EST_RE_W-1:0] rd_odd,
+    input wire [`MQR_EST_RE_W-1:0] rd_prev,
 
     output wire prev_wr_en,
     output wire [`MQR_CRS_IDX_W-1:0] prev_wr_m,
-    output wire [`MQR_RE_W-1:0] prev_wr_data,
+    output wire [`MQR_EST_RE_W-1:0] prev_wr_data,
 
     output reg done_reg,
     output wire [NOISE_ACC_W-1:0] noise_acc,
@@ -34,8 +34,8 @@ module mqr_crs_pass #(
     output wire [ACC_W-1:0] rssi_acc
 );
 
-  localparam integer W = `MQR_BIN_W;
-  localparam integer D_W = W + 3;
+  localparam integer W = `MQR_EST_W;
+  localparam integer D_W = W + 2;
   localparam integer SQ_W = 2 * D_W;
   localparam integer PROD_W = 2 * W;
   localparam integer M_W = `MQR_CRS_IDX_W;
@@ -79,10 +79,10 @@ module mqr_crs_pass #(
   reg in_valid_reg;
   reg in_last_reg;
   reg [M_W-1:0] in_m_reg;
-  reg [`MQR_RE_W-1:0] even_m1_reg;
-  reg [`MQR_RE_W-1:0] even_m2_reg;
-  reg [`MQR_RE_W-1:0] odd_m1_reg;
-  reg [`MQR_RE_W-1:0] odd_m2_reg;
+  reg [`MQR_EST_RE_W-1:0] even_m1_reg;
+  reg [`MQR_EST_RE_W-1:0] even_m2_reg;
+  reg [`MQR_EST_RE_W-1:0] odd_m1_reg;
+  reg [`MQR_EST_RE_W-1:0] odd_m2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -293,11 +293,17 @@ module mqr_crs_pass #(
   assign b_pow_odd_i  = products[10*PROD_W+:PROD_W];
   assign b_pow_odd_q  = products[11*PROD_W+:PROD_W];
 
-  // pair sums
+  // pair sums, the noise in halves whose carries join in stage e
+  localparam integer NOISE_LOW_W = SQ_W / 2;
+  localparam integer NOISE_HIGH_W = SQ_W - NOISE_LOW_W;
+  localparam integer NOISE_SUM_W = SQ_W + 2;
+
   reg c_valid_reg;
   reg c_last_reg;
-  reg [SQ_W:0] c_noise_even_reg;
-  reg [SQ_W:0] c_noise_odd_reg;
+  reg [NOISE_LOW_W:0] c_noise_even_low_reg;
+  reg [NOISE_HIGH_W:0] c_noise_even_high_reg;
+  reg [NOISE_LOW_W:0] c_noise_odd_low_reg;
+  reg [NOISE_HIGH_W:0] c_noise_odd_high_reg;
   reg signed [PROD_W:0] c_freq_i_reg;
   reg signed [PROD_W:0] c_freq_q_reg;
   reg signed [PROD_W:0] c_time_i_reg;
@@ -316,20 +322,24 @@ module mqr_crs_pass #(
   end
 
   always @(posedge clk) begin
-    c_noise_even_reg <= {1'b0, b_sq_even_i} + {1'b0, b_sq_even_q};
-    c_noise_odd_reg  <= {1'b0, b_sq_odd_i} + {1'b0, b_sq_odd_q};
-    c_freq_i_reg     <= {b_freq_ii[PROD_W-1], b_freq_ii} + {b_freq_qq[PROD_W-1], b_freq_qq};
-    c_freq_q_reg     <= {b_freq_qi[PROD_W-1], b_freq_qi} - {b_freq_iq[PROD_W-1], b_freq_iq};
-    c_time_i_reg     <= {b_time_ii[PROD_W-1], b_time_ii} + {b_time_qq[PROD_W-1], b_time_qq};
-    c_time_q_reg     <= {b_time_qi[PROD_W-1], b_time_qi} - {b_time_iq[PROD_W-1], b_time_iq};
-    c_pow_even_reg   <= {1'b0, b_pow_even_i} + {1'b0, b_pow_even_q};
-    c_pow_odd_reg    <= {1'b0, b_pow_odd_i} + {1'b0, b_pow_odd_q};
+    c_noise_even_low_reg <= {1'b0, b_sq_even_i[0+:NOISE_LOW_W]} + {1'b0, b_sq_even_q[0+:NOISE_LOW_W]};
+    c_noise_even_high_reg <= {1'b0, b_sq_even_i[SQ_W-1:NOISE_LOW_W]} +
+        {1'b0, b_sq_even_q[SQ_W-1:NOISE_LOW_W]};
+    c_noise_odd_low_reg <= {1'b0, b_sq_odd_i[0+:NOISE_LOW_W]} + {1'b0, b_sq_odd_q[0+:NOISE_LOW_W]};
+    c_noise_odd_high_reg <= {1'b0, b_sq_odd_i[SQ_W-1:NOISE_LOW_W]} + {1'b0, b_sq_odd_q[SQ_W-1:NOISE_LOW_W]};
+    c_freq_i_reg <= {b_freq_ii[PROD_W-1], b_freq_ii} + {b_freq_qq[PROD_W-1], b_freq_qq};
+    c_freq_q_reg <= {b_freq_qi[PROD_W-1], b_freq_qi} - {b_freq_iq[PROD_W-1], b_freq_iq};
+    c_time_i_reg <= {b_time_ii[PROD_W-1], b_time_ii} + {b_time_qq[PROD_W-1], b_time_qq};
+    c_time_q_reg <= {b_time_qi[PROD_W-1], b_time_qi} - {b_time_iq[PROD_W-1], b_time_iq};
+    c_pow_even_reg <= {1'b0, b_pow_even_i} + {1'b0, b_pow_even_q};
+    c_pow_odd_reg <= {1'b0, b_pow_odd_i} + {1'b0, b_pow_odd_q};
   end
 
   // symbol totals
   reg d_valid_reg;
   reg d_last_reg;
-  reg [SQ_W+1:0] d_noise_reg;
+  reg [NOISE_LOW_W+1:0] d_noise_low_reg;
+  reg [NOISE_HIGH_W+1:0] d_noise_high_reg;
   reg signed [PROD_W:0] d_freq_i_reg;
   reg signed [PROD_W:0] d_freq_q_reg;
   reg signed [PROD_W:0] d_time_i_reg;
@@ -348,21 +358,45 @@ module mqr_crs_pass #(
   end
 
   always @(posedge clk) begin
-    d_noise_reg  <= {1'b0, c_noise_even_reg} + {1'b0, c_noise_odd_reg};
+    d_noise_low_reg <= {1'b0, c_noise_even_low_reg} + {1'b0, c_noise_odd_low_reg};
+    d_noise_high_reg <= {1'b0, c_noise_even_high_reg} + {1'b0, c_noise_odd_high_reg};
     d_freq_i_reg <= c_freq_i_reg;
     d_freq_q_reg <= c_freq_q_reg;
     d_time_i_reg <= c_time_i_reg;
     d_time_q_reg <= c_time_q_reg;
-    d_rsrp_reg   <= c_pow_even_reg;
-    d_rssi_reg   <= {1'b0, c_pow_even_reg} + {1'b0, c_pow_odd_reg};
+    d_rsrp_reg <= c_pow_even_reg;
+    d_rssi_reg <= {1'b0, c_pow_even_reg} + {1'b0, c_pow_odd_reg};
   end
 
-  // accumulation
+  // the noise sums are the widest adds of the pass, so they are formed in
+  // halves and the carries of the low half join the high half here
+  reg e_valid_reg;
+  reg e_last_reg;
+  reg [NOISE_SUM_W-1:0] e_noise_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e_valid_reg <= 1'b0;
+      e_last_reg  <= 1'b0;
+    end else begin
+      e_valid_reg <= d_valid_reg;
+      e_last_reg  <= d_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e_noise_reg <= {
+      d_noise_high_reg + {{NOISE_HIGH_W{1'b0}}, d_noise_low_reg[NOISE_LOW_W+:2]},
+      d_noise_low_reg[0+:NOISE_LOW_W]
+    };
+  end
+
+  // accumulation, the noise one cycle behind the others
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg <= 1'b0;
     end else begin
-      done_reg <= d_valid_reg && d_last_reg;
+      done_reg <= e_valid_reg && e_last_reg;
     end
   end
 
@@ -374,7 +408,7 @@ module mqr_crs_pass #(
     {{(ACC_W - PROD_W - 1) {d_time_i_reg[PROD_W]}}, d_time_i_reg},
     {{(ACC_W - PROD_W - 1) {d_freq_q_reg[PROD_W]}}, d_freq_q_reg},
     {{(ACC_W - PROD_W - 1) {d_freq_i_reg[PROD_W]}}, d_freq_i_reg},
-    {{(NOISE_ACC_W - SQ_W - 2) {1'b0}}, d_noise_reg}
+    {{(NOISE_ACC_W - NOISE_SUM_W) {1'b0}}, e_noise_reg}
   };
   wire [NOISE_ACC_W+6*ACC_W-1:0] acc_sums;
 
@@ -385,7 +419,7 @@ module mqr_crs_pass #(
       .clk  (clk),
       .clear(start),
       .load (1'b0),
-      .valid(d_valid_reg),
+      .valid(e_valid_reg),
       .value(acc_values[0+:NOISE_ACC_W]),
       .sum  (acc_sums[0+:NOISE_ACC_W])
   );
@@ -414,6 +448,7 @@ module mqr_crs_pass #(
   assign rsrp_acc = acc_sums[NOISE_ACC_W+4*ACC_W+:ACC_W];
   assign rssi_acc = acc_sums[NOISE_ACC_W+5*ACC_W+:ACC_W];
 
-  assign busy = issue_busy_reg || in_valid_reg || a_valid_reg || (|b_valid_reg) || c_valid_reg || d_valid_reg;
+  assign busy = issue_busy_reg || in_valid_reg || a_valid_reg || (|b_valid_reg) || c_valid_reg || d_valid_reg ||
+      e_valid_reg;
 
 endmodule

@@ -9,15 +9,15 @@ module mqr_crs_prev #(
     input wire rd_en,
     input wire [LANE_W-1:0] rd_lane,
     input wire [`MQR_CRS_IDX_W-1:0] rd_m,
-    output wire [`MQR_RE_W-1:0] rd_data,
+    output wire [`MQR_EST_RE_W-1:0] rd_data,
 
     input wire wr_en,
     input wire [LANE_W-1:0] wr_lane,
     input wire [`MQR_CRS_IDX_W-1:0] wr_m,
-    input wire [`MQR_RE_W-1:0] wr_data
+    input wire [`MQR_EST_RE_W-1:0] wr_data
 );
 
-  localparam integer RE_W = `MQR_RE_W;
+  localparam integer RE_W = `MQR_EST_RE_W;
   localparam integer IDX_W = `MQR_CRS_IDX_W;
   localparam integer PAIR_W = IDX_W - 1;
   localparam integer WORD_W = 2 * RE_W;

@@ -3,8 +3,8 @@
 module mqr_crs_stats #(
     parameter integer NUM_CARRIERS = 2,
     parameter integer NUM_ANTENNAS = 4,
-    parameter integer NOISE_ACC_W = 50,
-    parameter integer ACC_W = 48
+    parameter integer NOISE_ACC_W = 54,
+    parameter integer ACC_W = 52
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,6 +19,7 @@ module mqr_crs_stats #(
     input wire act_group1,
     input wire act_two_ports,
     input wire [`MQR_EST_SLOT_W-1:0] act_slot,
+    input wire [`MQR_EXP_W-1:0] act_exp,
     input wire [`MQR_EXP_W-1:0] act_prev_exp,
     input wire [NOISE_ACC_W-1:0] pass_noise,
     input wire [ACC_W-1:0] pass_freq_i,
@@ -110,7 +111,7 @@ module mqr_crs_stats #(
       part_time_q_reg[act_lane*ACC_W+:ACC_W]            <= pass_time_q;
       part_rsrp_reg[act_lane*ACC_W+:ACC_W]              <= pass_rsrp;
       part_rssi_reg[act_lane*ACC_W+:ACC_W]              <= pass_rssi;
-      part_exp_reg[act_lane*EXP_W+:EXP_W]               <= `MQR_TAG_EXP(act_tag);
+      part_exp_reg[act_lane*EXP_W+:EXP_W]               <= act_exp;
       part_prev_exp_reg[act_lane*EXP_W+:EXP_W]          <= act_prev_exp;
     end
     if (pass_keep && (act_ant == {`MQR_ANT_W{1'b0}})) begin

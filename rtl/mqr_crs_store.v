@@ -11,7 +11,7 @@ module mqr_crs_store #(
     input wire [`MQR_PORT_W-1:0] wr_port,
     input wire [`MQR_EST_SLOT_W-1:0] wr_slot,
     input wire [`MQR_CRS_IDX_W-1:0] wr_m,
-    input wire [`MQR_RE_W-1:0] wr_data,
+    input wire [`MQR_EST_RE_W-1:0] wr_data,
 
     input wire exp_wr_en,
     input wire exp_wr_group,
@@ -26,14 +26,14 @@ module mqr_crs_store #(
 
     input wire rd_en,
     input wire [`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W-1:0] rd_addr,
-    output wire [NUM_ANTENNAS*`MQR_RE_W-1:0] rd_data,
+    output wire [NUM_ANTENNAS*`MQR_EST_RE_W-1:0] rd_data,
     output reg [NUM_ANTENNAS*`MQR_EXP_W-1:0] rd_exp_reg,
     output reg [`MQR_NOISE_W-1:0] rd_noise_reg
 );
 
   localparam integer NA = NUM_ANTENNAS;
   localparam integer EXP_W = `MQR_EXP_W;
-  localparam integer RE_W = `MQR_RE_W;
+  localparam integer RE_W = `MQR_EST_RE_W;
   localparam integer IDX_W = `MQR_CRS_IDX_W;
   localparam integer BANK_W = 1 + `MQR_EST_SLOT_W;
   localparam integer NUM_BANKS = 1 << BANK_W;
