@@ -7,6 +7,7 @@ module mqr_crs_est_checker #(
     input logic rst_n,
     input logic in_push,
     input logic in_ready,
+    input logic [`MQR_TAG_W-1:0] push_tag,
     input logic head_go,
     input logic seq_match,
     input logic gold_start,
@@ -45,6 +46,10 @@ module mqr_crs_est_checker #(
   // the input queue absorbs every crs re
   in_no_overflow :
   assert property (in_push |-> in_ready);
+
+  // symbol exponents of the fft, so the word exponent (less 2) fits its field
+  push_exp_range :
+  assert property (in_push |-> ($signed(`MQR_TAG_EXP(push_tag)) >= -13) && ($signed(`MQR_TAG_EXP(push_tag)) <= 9));
 
   // estimation only with the sequence of its symbol
   head_has_sequence :
@@ -108,6 +113,7 @@ bind mqr_crs_est mqr_crs_est_checker #(
     .rst_n           (rst_n),
     .in_push         (in_push),
     .in_ready        (in_ready),
+    .push_tag        (s_crs_tag),
     .head_go         (head_go),
     .seq_match       (seq_match),
     .gold_start      (gold_start),

@@ -5,7 +5,8 @@ module tb_crs #(
     parameter int NA = 4
 );
 
-  localparam int RE_W = `MQR_RE_W;
+  localparam int RE_W = `MQR_EST_RE_W;
+  localparam int EST_W = `MQR_EST_W;
   localparam int EXP_W = `MQR_EXP_W;
   localparam int TAG_W = `MQR_TAG_W;
   localparam int CTX_W = `MQR_CTX_FIELD_W;
@@ -14,7 +15,8 @@ module tb_crs #(
   localparam int RE_GAP = 2;
   localparam int DONE_TIMEOUT = 2000;
   localparam int WATCHDOG_CYCLES = 2000000;
-  localparam int FULL_SCALE = 131071;
+  localparam int FULL_SCALE = 524287;
+  localparam int WORD_FRAC = 2;
 
   `include "mqr_model_dpi.svh"
 
@@ -127,7 +129,7 @@ module tb_crs #(
     return low + value;
   endfunction
 
-  function automatic int sext18(input logic [17:0] value);
+  function automatic int sext(input logic [EST_W-1:0] value);
     return int'($signed(value));
   endfunction
 
@@ -144,11 +146,11 @@ module tb_crs #(
   task automatic check_re(input string what, input int expected_re, input int expected_im,
                           input logic [RE_W-1:0] got);
     compared++;
-    if (expected_re != sext18(got[17:0]) || expected_im != sext18(got[35:18])) begin
+    if (expected_re != sext(got[0+:EST_W]) || expected_im != sext(got[EST_W+:EST_W])) begin
       wrong++;
       if (wrong <= 6) begin
         $display("ERROR: %s, cycle %0d: %s expected (%0d, %0d) got (%0d, %0d)", case_name, cycle, what,
-                 expected_re, expected_im, sext18(got[17:0]), sext18(got[35:18]));
+                 expected_re, expected_im, sext(got[0+:EST_W]), sext(got[EST_W+:EST_W]));
       end
     end
   endtask
@@ -195,8 +197,8 @@ module tb_crs #(
         y_im = -FULL_SCALE - 1;
       end
     end else begin
-      y_re = int'(amplitude * $cos(phase + step * m)) + draw(-1000, 1000);
-      y_im = int'(amplitude * $sin(phase + step * m)) + draw(-1000, 1000);
+      y_re = int'(amplitude * $cos(phase + step * m)) + draw(-4000, 4000);
+      y_im = int'(amplitude * $sin(phase + step * m)) + draw(-4000, 4000);
     end
   endtask
 
@@ -217,10 +219,10 @@ module tb_crs #(
       real phase;
       real step;
       int last_sc;
-      amplitude = 2000.0 + draw(0, 40000);
+      amplitude = 8000.0 + draw(0, 160000);
       phase = draw(0, 6283) / 1000.0;
       step = draw(-100, 100) / 1000.0;
-      sym_exp[a] = draw(-6, 6);
+      sym_exp[a] = draw(-13, 9);
       for (int p = 0; p < 4; p++)
         for (int m = 0; m < 200; m++) begin
           h_re[a][p][m] = 0;
@@ -240,7 +242,7 @@ module tb_crs #(
         channel_value(kind, a, m + 7 * port, amplitude, phase, step, y_re, y_im);
         mqr_dpi_crs_ls(cell_number, 0, sf, sym, nrb, m, y_re, y_im, h_re[a][port][m], h_im[a][port][m]);
         s_valid <= 1'b1;
-        s_data <= {y_im[17:0], y_re[17:0]};
+        s_data <= {y_im[EST_W-1:0], y_re[EST_W-1:0]};
         s_idx <= m[`MQR_CRS_IDX_W-1:0];
         s_port <= port[`MQR_PORT_W-1:0];
         s_last <= (sc == last_sc);
@@ -296,7 +298,8 @@ module tb_crs #(
 
     for (int a = 0; a < NA; a++)
       for (int p = 2 * group; p < 2 * group + 2; p++)
-        for (int m = 0; m < 2 * nrb; m++) mqr_dpi_crs_put(carrier, a, p, m, h_re[a][p][m], h_im[a][p][m], sym_exp[a]);
+        for (int m = 0; m < 2 * nrb; m++)
+          mqr_dpi_crs_put(carrier, a, p, m, h_re[a][p][m], h_im[a][p][m], sym_exp[a] - WORD_FRAC);
     mqr_dpi_crs_done(carrier, NA, nrb, ports_code, group, sf, ctx, noise, freq_re, freq_im, time_re, time_im,
                      rsrp, rssi);
 
@@ -333,7 +336,11 @@ module tb_crs #(
     end
     @(negedge clk);
 
-    for (int a = 0; a < NA; a++) exps[a*EXP_W+:EXP_W] = sym_exp[a][EXP_W-1:0];
+    for (int a = 0; a < NA; a++) begin
+      int word_exp;
+      word_exp = sym_exp[a] - WORD_FRAC;
+      exps[a*EXP_W+:EXP_W] = word_exp[EXP_W-1:0];
+    end
     for (int p = 2 * group; p < 2 * group + 2 && p < ports_of(ports_code); p++)
       for (int m = 0; m < 2 * nrb + EST_RD_LATENCY; m++) begin
         @(negedge clk);
@@ -424,7 +431,7 @@ module tb_crs #(
     symbol(0, 0, 0, 0);
     end_case();
 
-    // every RE at a corner of the bin word: both parts at -2^17 in antenna 0
+    // every RE at a corner of the 20-bit word: both parts at -2^19 in antenna 0
     begin_case("least squares at full scale");
     cell_id[0+:`MQR_CELL_ID_W] = 9'd301;
     set_context(0, 1, 5, 1, 1);
