@@ -304,6 +304,13 @@ On a flat channel with an amplitude of 1 (g = 0) the largest component of an
 antenna lies between 2^15.5 and 2^16.5. Inactive ports (p at or above the
 port count) carry zero.
 
+The bound checker asserts, for every beat entering the output FIFO and every
+active port, that ``|v| < 2^41``, that k is at least 2, that ``ch_h_exp``
+is at most ``E + 4``, that ``(v + 2^(k-1)) >>> k`` lies within ±2^17 unless
+``ch_h_exp`` is at ``E + 4``, and that h is that value saturated. It also
+asserts that inactive ports carry zero and that no estimate exponent
+returned exceeds 27.
+
 ``ch_noise`` is the noise word of port 0's first tap, which is its earlier
 CRS symbol, or its only one. ``ch_y``, ``ch_y_exp``, ``sc``, ``tag``,
 ``last``, ``left`` and ``eos`` are those of the ``re`` beat. The channel
@@ -439,4 +446,8 @@ reads every estimate of its brackets (17 cycles with one port and two taps,
 (14 cycles). It also checks that every estimate of every tap is read exactly
 once per symbol and nothing else is read, and compares the channel values,
 exponents and noise word of every beat with the model over an estimate store
-whose magnitudes and exponents differ from slot to slot.
+whose magnitudes and exponents differ from slot to slot. Two slots of port 0
+hold estimates near full scale with alternating signs, and the testbench
+fails unless some channel exponent reaches ``E + 4`` and some channel value
+saturates there. The data RE, its exponent, ``left`` and ``last`` of every
+beat must be those sent, with random data and exponents of -15 to 9.

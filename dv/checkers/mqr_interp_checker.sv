@@ -2,7 +2,8 @@
 
 module mqr_interp_checker #(
     parameter int NUM_ANTENNAS = 4,
-    parameter int FIFO_DEPTH   = 4
+    parameter int FIFO_DEPTH   = 4,
+    parameter int SUM_W        = 45
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +38,11 @@ module mqr_interp_checker #(
     input logic [2:0] rd_bracket_reg,
     input logic [NUM_ANTENNAS*`MQR_EXP_W-1:0] est_rd_exp,
     input logic [`MQR_MAX_PORTS*2*NUM_ANTENNAS*`MQR_EXP_W-1:0] est_exp_reg,
+    input logic [`MQR_MAX_PORTS-1:0] s3_active,
+    input logic [1:0] s3_two,
+    input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*2*SUM_W-1:0] s7_v,
+    input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*`MQR_RE_W-1:0] s7_h,
+    input logic [NUM_ANTENNAS*`MQR_EXP_W-1:0] s7_h_exp,
     input logic ip_busy
 );
 
@@ -96,6 +102,129 @@ module mqr_interp_checker #(
   assert property (rd_valid_reg && rd_upper_reg |-> est_rd_exp ==
       est_exp_reg[rd_bracket_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
 
+  // the channel exponent rule assumes estimate exponents of -32 to 27
+  for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_exp_range
+    est_exp_range :
+    assert property (rd_valid_reg |-> $signed(est_rd_exp[a*`MQR_EXP_W+:`MQR_EXP_W]) <= 27);
+  end
+
+  // bounds of the channel value at the fifo input (s3_valid_reg is bound to
+  // s7_valid_reg); the tap exponents of the beat in s7 are those of the
+  // bracket registers four cycles earlier
+  localparam int NP = `MQR_MAX_PORTS;
+  localparam int EXP_W = `MQR_EXP_W;
+  localparam int EXP_DELAY = 4;
+  localparam longint V_LIMIT = 64'sd1 <<< 41;
+  localparam longint H_LIMIT = 64'sd1 <<< 17;
+
+  logic [NP*2*NUM_ANTENNAS*EXP_W-1:0] exp_delay[EXP_DELAY];
+  logic [NP-1:0] active_delay[EXP_DELAY];
+  logic [1:0] two_delay[EXP_DELAY];
+
+  always_ff @(posedge clk) begin
+    exp_delay[0] <= est_exp_reg;
+    active_delay[0] <= s3_active;
+    two_delay[0] <= s3_two;
+    for (int i = 1; i < EXP_DELAY; i++) begin
+      exp_delay[i] <= exp_delay[i-1];
+      active_delay[i] <= active_delay[i-1];
+      two_delay[i] <= two_delay[i-1];
+    end
+  end
+
+  logic value_ok;
+  logic shift_ok;
+  logic exp_ok;
+  logic unsaturated_ok;
+  logic round_ok;
+  logic inactive_zero;
+  logic held_seen;
+  logic saturated_seen;
+
+  always_comb begin
+    logic [NP-1:0] active;
+    int e_port[NP];
+    int e_max;
+    int h_exp;
+    int k;
+    bit held;
+    longint v;
+    longint r;
+    longint h_sat;
+    int h;
+    active = active_delay[EXP_DELAY-1];
+    value_ok = 1'b1;
+    shift_ok = 1'b1;
+    exp_ok = 1'b1;
+    unsaturated_ok = 1'b1;
+    round_ok = 1'b1;
+    inactive_zero = 1'b1;
+    held_seen = 1'b0;
+    saturated_seen = 1'b0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      e_max = -32;
+      for (int p = 0; p < NP; p++) begin
+        int e0;
+        int e1;
+        e0 = int'($signed(exp_delay[EXP_DELAY-1][((2*p)*NUM_ANTENNAS+a)*EXP_W+:EXP_W]));
+        e1 = int'($signed(exp_delay[EXP_DELAY-1][((2*p+1)*NUM_ANTENNAS+a)*EXP_W+:EXP_W]));
+        e_port[p] = (two_delay[EXP_DELAY-1][p/2] && (e1 > e0)) ? e1 : e0;
+        if (active[p] && (e_port[p] > e_max)) begin
+          e_max = e_port[p];
+        end
+      end
+      h_exp = int'($signed(s7_h_exp[a*EXP_W+:EXP_W]));
+      held  = (h_exp == e_max + 4);
+      if ((active != '0) && (h_exp > e_max + 4)) begin
+        exp_ok = 1'b0;
+      end
+      for (int p = 0; p < NP; p++) begin
+        for (int part = 0; part < 2; part++) begin
+          h = int'($signed(s7_h[(a*NP+p)*`MQR_RE_W+part*`MQR_BIN_W+:`MQR_BIN_W]));
+          if (!active[p]) begin
+            inactive_zero &= (h == 0);
+            continue;
+          end
+          v = longint'($signed(s7_v[((a*NP+p)*2+part)*SUM_W+:SUM_W]));
+          k = h_exp + `MQR_BIN_W - e_port[p];
+          value_ok &= (v < V_LIMIT) && (v > -V_LIMIT);
+          shift_ok &= (k >= 2);
+          if (k >= 63) begin
+            r = 0;
+          end else if (k <= 0) begin
+            r = v;
+          end else begin
+            r = (v + (64'sd1 <<< (k - 1))) >>> k;
+          end
+          if (!held) begin
+            unsaturated_ok &= (r <= H_LIMIT) && (r >= -H_LIMIT);
+          end
+          h_sat = (r >= H_LIMIT) ? H_LIMIT - 1 : (r < -H_LIMIT) ? -H_LIMIT : r;
+          round_ok &= (longint'(h) == h_sat);
+          if (held && (h_sat != r)) begin
+            saturated_seen = 1'b1;
+          end
+        end
+      end
+      if ((active != '0) && held) begin
+        held_seen = 1'b1;
+      end
+    end
+  end
+
+  channel_value_bound :
+  assert property (s3_valid_reg |-> value_ok);
+  channel_shift_bound :
+  assert property (s3_valid_reg |-> shift_ok);
+  channel_exp_bound :
+  assert property (s3_valid_reg |-> exp_ok);
+  channel_saturates_only_held :
+  assert property (s3_valid_reg |-> unsaturated_ok);
+  channel_rounding :
+  assert property (s3_valid_reg |-> round_ok);
+  channel_inactive_zero :
+  assert property (s3_valid_reg |-> inactive_zero);
+
   // a symbol is released once, in the cycle after the last read of its last re
   // is issued, and before that re leaves the read stage
   int releases_ahead;
@@ -118,12 +247,17 @@ module mqr_interp_checker #(
   cover property (s_re_valid && s_re_ready);
   two_taps_read :
   cover property (est_rd_en && f_used_reg[1]);
+  channel_exp_held :
+  cover property (s3_valid_reg && held_seen);
+  channel_saturated_held :
+  cover property (s3_valid_reg && saturated_seen);
 
 endmodule
 
 bind mqr_interp mqr_interp_checker #(
     .NUM_ANTENNAS(NUM_ANTENNAS),
-    .FIFO_DEPTH  (FIFO_DEPTH)
+    .FIFO_DEPTH  (FIFO_DEPTH),
+    .SUM_W       (SUM_W)
 ) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -158,5 +292,10 @@ bind mqr_interp mqr_interp_checker #(
     .rd_bracket_reg(u_fetch.rd_bracket_d3_reg),
     .est_rd_exp    (est_rd_exp),
     .est_exp_reg   (u_fetch.est_exp_reg),
+    .s3_active     (s3_active_reg),
+    .s3_two        (s3_two_reg),
+    .s7_v          (s7_v),
+    .s7_h          (s7_h_aligned),
+    .s7_h_exp      (s7_h_exp),
     .ip_busy       (ip_busy)
 );

@@ -2,7 +2,10 @@
 #include "mqr_model.h"
 
 /* the bench's estimate store: every read address {port, slot, m} holds a value per
-   antenna, with magnitudes and exponents that differ from slot to slot */
+   antenna, with magnitudes and exponents that differ from slot to slot. Slots 1
+   and 2 of port 0 hold values near full scale whose signs alternate with m and
+   between the two slots, so that the extrapolation past the last CRS symbol and
+   past the band edge reaches the exponent bound and saturates there */
 static uint32_t mix(uint32_t x)
 {
     x ^= x >> 16;
@@ -16,19 +19,32 @@ static uint32_t mix(uint32_t x)
 int tb_interp_estimate(int addr, int antenna, int part)
 {
     uint32_t word = mix((uint32_t)(addr * 8 + antenna * 2 + part) + 0x1234U);
-    int32_t value = (int32_t)(word << 14) >> 14;
+    int32_t value = (int32_t)(word << 12) >> 12;
+    int port_slot = addr >> 8;
 
-    return value >> ((addr >> 8) % 9);
+    if (port_slot == 1 || port_slot == 2) {
+        int32_t near_full = (1 << 19) - 1 - (int32_t)(word & 0xfffU);
+
+        return ((addr & 1) ^ (port_slot == 1)) ? -near_full - 1 : near_full;
+    }
+    return value >> (port_slot % 9);
 }
 
-/* a spread of seven around a base per antenna, and one slot (port 1, slot 3) far
-   below, whose tap then shifts almost to its sign */
+/* a spread of seven around a base per antenna, one slot (port 1, slot 3) far
+   below, whose tap then shifts almost to its sign, the full-scale slots of port
+   0 above the spread, and one slot (port 3, slot 1) of the last antenna at the
+   top of the range */
 int tb_interp_exponent(int addr, int antenna)
 {
     int base = antenna * 8 - 16;
+    int port_slot = addr >> 8;
 
-    if ((addr >> 8) == 7)
+    if (port_slot == 7)
         return -32;
+    if (port_slot == 13 && antenna == 3)
+        return 27;
+    if (port_slot == 1 || port_slot == 2)
+        return base + 4;
     return base + ((addr >> 8) * 5 + antenna) % 7 - 3;
 }
 
@@ -38,10 +54,11 @@ int tb_interp_noise(int addr)
 }
 
 /* the model's channel of one RE from the same store: h_re and h_im indexed
-   antenna * 4 + port, h_exp per antenna */
+   antenna * 4 + port, h_exp per antenna, and bound per antenna when h_exp
+   is at its bound, four above the largest port exponent */
 void tb_interp_expected(int num_antennas, int sc, int sym, int cpext, int cell_id, int bw, int nsym,
                         int ctx_number, int ports_code, int scheme, int pa, int pb, int *h_re, int *h_im,
-                        int *h_exp, int *noise)
+                        int *h_exp, int *bound, int *noise)
 {
     mqr_interp_in_t in = {0};
     mqr_interp_out_t out;
@@ -81,7 +98,16 @@ void tb_interp_expected(int num_antennas, int sc, int sym, int cpext, int cell_i
     }
     mqr_model_interp(&in, num_antennas, &out);
     for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
+        int e_max = -32;
+
+        for (p = 0; p < ports && a < num_antennas; p++) {
+            for (t = 0; t < in.taps[p].count; t++) {
+                if (in.exp[a][p][t] > e_max)
+                    e_max = in.exp[a][p][t];
+            }
+        }
         h_exp[a] = a < num_antennas ? out.h_exp[a] : 0;
+        bound[a] = a < num_antennas && out.h_exp[a] == e_max + 4;
         for (p = 0; p < MQR_MODEL_PORTS; p++) {
             h_re[a * 4 + p] = a < num_antennas ? out.h_re[a][p] : 0;
             h_im[a * 4 + p] = a < num_antennas ? out.h_im[a][p] : 0;

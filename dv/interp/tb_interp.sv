@@ -8,6 +8,10 @@ module tb_interp #(
 
   localparam int NP = `MQR_MAX_PORTS;
   localparam int RE_W = `MQR_RE_W;
+  localparam int EST_W = `MQR_EST_W;
+  localparam int EST_RE_W = `MQR_EST_RE_W;
+  localparam int BIN_W = `MQR_BIN_W;
+  localparam int H_MAX = (1 << (BIN_W - 1)) - 1;
   localparam int EXP_W = `MQR_EXP_W;
   localparam int CTX_W = `MQR_CTX_FIELD_W;
   localparam int ADDR_W = `MQR_PORT_W + `MQR_EST_SLOT_W + `MQR_CRS_IDX_W;
@@ -44,6 +48,7 @@ module tb_interp #(
     output int h_re[16],
     output int h_im[16],
     output int h_exp[4],
+    output int bound[4],
     output int noise
   );
 
@@ -57,6 +62,8 @@ module tb_interp #(
   logic [`MQR_NUM_CTX*CTX_W-1:0] ctx_table;
   logic s_re_valid;
   wire s_re_ready;
+  logic [NA*RE_W-1:0] s_re_data;
+  logic [NA*EXP_W-1:0] s_re_exp;
   logic [`MQR_SC_W-1:0] s_re_sc;
   logic [`MQR_TAG_W-1:0] s_re_tag;
   logic s_re_last;
@@ -64,18 +71,22 @@ module tb_interp #(
 
   wire est_rd_en;
   wire [ADDR_W-1:0] est_rd_addr;
-  logic [NA*RE_W-1:0] est_rd_data;
+  logic [NA*EST_RE_W-1:0] est_rd_data;
   logic [NA*EXP_W-1:0] est_rd_exp;
   logic [`MQR_NOISE_W-1:0] est_rd_noise;
 
   wire m_ch_valid;
   logic m_ch_ready;
+  wire [NA*RE_W-1:0] m_ch_y;
+  wire [NA*EXP_W-1:0] m_ch_y_exp;
+  wire [`MQR_RE_LEFT_W-1:0] m_ch_left;
   wire [NA*NP*RE_W-1:0] m_ch_h;
   wire [NA*EXP_W-1:0] m_ch_h_exp;
   wire [`MQR_NOISE_W-1:0] m_ch_noise;
   wire [`MQR_SC_W-1:0] m_ch_sc;
   wire [`MQR_TAG_W-1:0] m_ch_tag;
   wire m_ch_last;
+  wire m_ch_eos;
   wire ip_busy;
 
   mqr_interp #(
@@ -89,8 +100,8 @@ module tb_interp #(
       .ctx_table    (ctx_table),
       .s_re_valid   (s_re_valid),
       .s_re_ready   (s_re_ready),
-      .s_re_data    ({NA{36'h0_0100_0100}}),
-      .s_re_exp     ({NA{6'd0}}),
+      .s_re_data    (s_re_data),
+      .s_re_exp     (s_re_exp),
       .s_re_sc      (s_re_sc),
       .s_re_tag     (s_re_tag),
       .s_re_last    (s_re_last),
@@ -104,16 +115,16 @@ module tb_interp #(
       .est_rd_noise (est_rd_noise),
       .m_ch_valid   (m_ch_valid),
       .m_ch_ready   (m_ch_ready),
-      .m_ch_y       (),
-      .m_ch_y_exp   (),
+      .m_ch_y       (m_ch_y),
+      .m_ch_y_exp   (m_ch_y_exp),
       .m_ch_h       (m_ch_h),
       .m_ch_h_exp   (m_ch_h_exp),
       .m_ch_noise   (m_ch_noise),
       .m_ch_sc      (m_ch_sc),
       .m_ch_tag     (m_ch_tag),
       .m_ch_last    (m_ch_last),
-      .m_ch_eos     (),
-      .m_ch_left    (),
+      .m_ch_eos     (m_ch_eos),
+      .m_ch_left    (m_ch_left),
       .ip_busy      (ip_busy)
   );
 
@@ -133,8 +144,8 @@ module tb_interp #(
     int addr;
     addr = int'(rd_addr_pipe[EST_RD_LATENCY-1]);
     for (int a = 0; a < NA; a++) begin
-      est_rd_data[a*RE_W+:RE_W] = {
-        18'(tb_interp_estimate(addr, a, 1)), 18'(tb_interp_estimate(addr, a, 0))
+      est_rd_data[a*EST_RE_W+:EST_RE_W] = {
+        EST_W'(tb_interp_estimate(addr, a, 1)), EST_W'(tb_interp_estimate(addr, a, 0))
       };
       est_rd_exp[a*EXP_W+:EXP_W] = EXP_W'(tb_interp_exponent(addr, a));
     end
@@ -174,6 +185,9 @@ module tb_interp #(
   int last_out_cycle;
   int accept_cycle;
   int expected_sc[$];
+  logic [NA*RE_W-1:0] expected_y[$];
+  logic [NA*EXP_W-1:0] expected_y_exp[$];
+  logic [`MQR_RE_LEFT_W:0] expected_end[$];
 
   int passed = 0;
   int failed = 0;
@@ -189,9 +203,12 @@ module tb_interp #(
       if (expected_sc.size() == 0) begin
         $display("ERROR: ch beat without an re");
         failed++;
-      end else if (int'(m_ch_sc) != expected_sc.pop_front()) begin
-        $display("ERROR: ch beat out of order, sc %0d", m_ch_sc);
-        failed++;
+      end else begin
+        if (int'(m_ch_sc) != expected_sc.pop_front()) begin
+          $display("ERROR: ch beat out of order, sc %0d", m_ch_sc);
+          failed++;
+        end
+        check_side();
       end
       check_channel();
     end
@@ -204,17 +221,42 @@ module tb_interp #(
     return (ports_code == 2) ? 4 : (ports_code == 1) ? 2 : 1;
   endfunction
 
+  // the data RE, its exponent, left, last and eos pass through unchanged
+  int side_errors;
+
+  function automatic void check_side();
+    logic [NA*RE_W-1:0] y;
+    logic [NA*EXP_W-1:0] y_exp;
+    logic [`MQR_RE_LEFT_W:0] beat_end;
+    y = expected_y.pop_front();
+    y_exp = expected_y_exp.pop_front();
+    beat_end = expected_end.pop_front();
+    if (m_ch_y !== y || m_ch_y_exp !== y_exp || {m_ch_left, m_ch_last} !== beat_end ||
+        m_ch_eos !== 1'b0) begin
+      if (side_errors < 5) begin
+        $display("ERROR: sc %0d: data RE %h exp %h left %0d last %0d, sent %h exp %h left %0d last %0d",
+                 m_ch_sc, m_ch_y, m_ch_y_exp, m_ch_left, m_ch_last, y, y_exp,
+                 beat_end[`MQR_RE_LEFT_W:1], beat_end[0]);
+      end
+      side_errors++;
+      failed++;
+    end
+  endfunction
+
   // channel of every beat against the model, from the same store
   int value_checks;
   int value_errors;
   int value_count;
   int value_nonzero;
+  int bound_count;
+  int saturated_count;
 
   function automatic void check_channel();
     logic [CTX_W-1:0] c;
     int h_re[16];
     int h_im[16];
     int h_exp[4];
+    int bound[4];
     int noise;
     bit ok;
     c = ctx_table[`MQR_TAG_CTX(m_ch_tag)*CTX_W+:CTX_W];
@@ -222,7 +264,7 @@ module tb_interp #(
                        `MQR_TAG_CPEXT(m_ch_tag)), CELL_ID, int'(`MQR_CTX_BW(c)), int'(
                        `MQR_CTX_NSYM(c)), int'(`MQR_TAG_CTX(m_ch_tag)), int'(`MQR_CTX_PORTS(c)),
                        int'(`MQR_CTX_SCHEME(c)), int'(`MQR_CTX_PA(c)), int'(`MQR_CTX_PB(c)), h_re,
-                       h_im, h_exp, noise);
+                       h_im, h_exp, bound, noise);
     ok = (int'(m_ch_noise) == noise);
     for (int a = 0; a < NA; a++) begin
       ok &= (int'($signed(m_ch_h_exp[a*EXP_W+:EXP_W])) == h_exp[a]);
@@ -232,6 +274,13 @@ module tb_interp #(
         if (h_re[a*4+p] != 0 || h_im[a*4+p] != 0) begin
           value_nonzero++;
         end
+        if (bound[a] != 0 && (h_re[a*4+p] inside {H_MAX, -H_MAX - 1} ||
+                              h_im[a*4+p] inside {H_MAX, -H_MAX - 1})) begin
+          saturated_count++;
+        end
+      end
+      if (bound[a] != 0) begin
+        bound_count++;
       end
       for (int p = 0; p < ports_of(int'(`MQR_CTX_PORTS(c))); p++) begin
         value_count++;
@@ -277,12 +326,23 @@ module tb_interp #(
   task automatic send(input int ctx, input int sym, input bit cp_ext, input int first,
                       input int last, input bit close = 1'b1);
     for (int sc = first; sc <= last; sc++) begin
+      logic [NA*RE_W-1:0] y;
+      logic [NA*EXP_W-1:0] y_exp;
+      for (int a = 0; a < NA; a++) begin
+        y[a*RE_W+:RE_W] = RE_W'({$urandom(), $urandom()});
+        y_exp[a*EXP_W+:EXP_W] = EXP_W'($urandom_range(0, 24) - 15);
+      end
       s_re_valid <= 1'b1;
+      s_re_data <= y;
+      s_re_exp <= y_exp;
       s_re_sc <= `MQR_SC_W'(sc);
       s_re_tag <= tag_word(ctx, sym, cp_ext);
       s_re_last <= close && (sc == last);
       s_re_left <= `MQR_RE_LEFT_W'(last - sc);
       expected_sc.push_back(sc);
+      expected_y.push_back(y);
+      expected_y_exp.push_back(y_exp);
+      expected_end.push_back({`MQR_RE_LEFT_W'(last - sc), close && (sc == last)});
       do begin
         @(posedge clk);
       end while (!s_re_ready);
@@ -388,6 +448,8 @@ module tb_interp #(
     s_re_tag   = '0;
     s_re_last  = 1'b0;
     s_re_left  = '0;
+    s_re_data  = '0;
+    s_re_exp   = '0;
     stall_on   = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -420,6 +482,13 @@ module tb_interp #(
              value_checks, value_nonzero, value_count);
     if (value_nonzero * 10 < value_count * 9) begin
       $display("ERROR: fewer than 90%% of the channel values are nonzero");
+      failed++;
+    end
+    // the exponent bound and the saturation behind it must be reached
+    $display("%0d antenna beats at the exponent bound, %0d channel values saturated there",
+             bound_count, saturated_count);
+    if (bound_count == 0 || saturated_count == 0) begin
+      $display("ERROR: the exponent bound or its saturation was not reached");
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
