@@ -33,11 +33,15 @@ typedef struct {
     int cell_id, ports, mod, backoff, first_sf;
 } plan_t;
 
-/* one subframe on one chain: the REs of every symbol and antenna, fixed and exact */
+/* one subframe on one chain: the REs of every symbol and antenna, fixed and exact, in their data
+   and crs forms; re_exp is the symbol exponent and re_shift the data RE's shift */
 typedef struct {
     int32_t re_fix[SYMBOLS][RX][NSC][2];
+    int32_t crs_fix[SYMBOLS][RX][NSC][2];
     int re_exp[SYMBOLS][RX];
+    int re_shift[SYMBOLS][RX][NSC];
     cplx re[SYMBOLS][RX][NSC];
+    cplx crs[SYMBOLS][RX][NSC];
     int32_t h_fix[SYMBOLS][RX][MQR_MODEL_PORTS][2 * NRB][2];
     cplx h[SYMBOLS][RX][MQR_MODEL_PORTS][2 * NRB];
 } chain_t;
@@ -171,18 +175,25 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
         int k = bin_of(sc);
 
         if (is_fixed(STAGE_RAMP)) {
-            int32_t re = bin_re[k], im = bin_im[k];
+            int32_t re = bin_re[k], im = bin_im[k], crs_re = bin_re[k], crs_im = bin_im[k];
+            int shift = mqr_model_rb_ramp_data(NSIZE, backoff, k, &re, &im);
 
-            mqr_model_rb_ramp(NSIZE, backoff, k, &re, &im);
+            mqr_model_rb_ramp_crs(NSIZE, backoff, k, &crs_re, &crs_im);
             chain.re_fix[sym][rx][sc][0] = re;
             chain.re_fix[sym][rx][sc][1] = im;
-            chain.re[sym][rx][sc].re = scaled(re, e);
-            chain.re[sym][rx][sc].im = scaled(im, e);
+            chain.re_shift[sym][rx][sc] = shift;
+            chain.re[sym][rx][sc].re = scaled(re, e - 2 + shift);
+            chain.re[sym][rx][sc].im = scaled(im, e - 2 + shift);
+            chain.crs_fix[sym][rx][sc][0] = crs_re;
+            chain.crs_fix[sym][rx][sc][1] = crs_im;
+            chain.crs[sym][rx][sc].re = scaled(crs_re, e - 2);
+            chain.crs[sym][rx][sc].im = scaled(crs_im, e - 2);
         } else {
             double angle = 2.0 * M_PI * (double)k * backoff / NFFT;
 
             chain.re[sym][rx][sc].re = x[k].re * cos(angle) - x[k].im * sin(angle);
             chain.re[sym][rx][sc].im = x[k].re * sin(angle) + x[k].im * cos(angle);
+            chain.crs[sym][rx][sc] = chain.re[sym][rx][sc];
         }
     }
 }
@@ -203,18 +214,18 @@ static void estimate(const plan_t *plan, int sf, int sym)
             if (is_fixed(STAGE_CRS)) {
                 int32_t hr, hi;
 
-                mqr_model_crs_ls(plan->cell_id, 0, sf, sym, NRB, m, chain.re_fix[sym][rx][sc][0],
-                                 chain.re_fix[sym][rx][sc][1], &hr, &hi);
+                mqr_model_crs_ls(plan->cell_id, 0, sf, sym, NRB, m, chain.crs_fix[sym][rx][sc][0],
+                                 chain.crs_fix[sym][rx][sc][1], &hr, &hi);
                 chain.h_fix[sym][rx][port][m][0] = hr;
                 chain.h_fix[sym][rx][port][m][1] = hi;
-                chain.h[sym][rx][port][m].re = scaled(hr, chain.re_exp[sym][rx]);
-                chain.h[sym][rx][port][m].im = scaled(hi, chain.re_exp[sym][rx]);
+                chain.h[sym][rx][port][m].re = scaled(hr, chain.re_exp[sym][rx] - 2);
+                chain.h[sym][rx][port][m].im = scaled(hi, chain.re_exp[sym][rx] - 2);
             } else {
                 uint32_t cinit = mqr_model_crs_cinit(plan->cell_id, 0, sf, sym);
                 int mp = m + 110 - NRB;
                 double a = 1 - 2 * mqr_model_crs_gold(cinit, 2 * mp);
                 double b = 1 - 2 * mqr_model_crs_gold(cinit, 2 * mp + 1);
-                cplx y = chain.re[sym][rx][sc];
+                cplx y = chain.crs[sym][rx][sc];
 
                 chain.h[sym][rx][port][m].re = y.re * a + y.im * b;
                 chain.h[sym][rx][port][m].im = y.im * a - y.re * b;
@@ -253,7 +264,7 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
         out->y[rx] = chain.re[sym][rx][sc];
         out->beat.y_re[rx] = chain.re_fix[sym][rx][sc][0];
         out->beat.y_im[rx] = chain.re_fix[sym][rx][sc][1];
-        out->beat.y_exp[rx] = chain.re_exp[sym][rx];
+        out->beat.y_exp[rx] = chain.re_exp[sym][rx] - 2 + chain.re_shift[sym][rx][sc];
     }
     for (p = 0; p < plan->ports; p++) {
         mqr_interp_taps_t *taps = &in.taps[p];
@@ -277,7 +288,7 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
                 cplx h0 = chain.h[source][rx][p][m], h1 = chain.h[source][rx][p][m + 1];
                 double w = (double)tt / d;
 
-                in.exp[rx][p][t] = chain.re_exp[source][rx];
+                in.exp[rx][p][t] = chain.re_exp[source][rx] - 2;
                 in.h0_re[rx][p][t] = chain.h_fix[source][rx][p][m][0];
                 in.h0_im[rx][p][t] = chain.h_fix[source][rx][p][m][1];
                 in.h1_re[rx][p][t] = chain.h_fix[source][rx][p][m + 1][0];

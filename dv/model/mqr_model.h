@@ -90,7 +90,10 @@ extern int mqr_model_fft_saturated;
 
 /* re buffer */
 int mqr_model_rb_sc(int nsize, int nrb, int k);
-void mqr_model_rb_ramp(int nsize, int adv, int k, int32_t *re, int32_t *im);
+/* ramp removal of bin k in place: the 20-bit crs re at the tag exponent less 2, and the
+   18-bit data re, which returns its shift s for an exponent of the tag's less 2 plus s */
+void mqr_model_rb_ramp_crs(int nsize, int adv, int k, int32_t *re, int32_t *im);
+int mqr_model_rb_ramp_data(int nsize, int adv, int k, int32_t *re, int32_t *im);
 int mqr_model_crs_group(int ports_code, int cpext, int sym);
 int mqr_model_crs_shift(int port, int cpext, int sf, int sym);
 int mqr_model_crs_port(int cell_id, int ports_code, int cpext, int sf, int sym, int sc);

@@ -140,13 +140,23 @@ int mqr_dpi_rb_sc(int nsize, int nrb, int k)
     return mqr_model_rb_sc(nsize, nrb, k);
 }
 
-void mqr_dpi_rb_ramp(int nsize, int adv, int k, int *re, int *im)
+void mqr_dpi_rb_ramp_crs(int nsize, int adv, int k, int *re, int *im)
 {
     int32_t x = *re, y = *im;
 
-    mqr_model_rb_ramp(nsize, adv, k, &x, &y);
+    mqr_model_rb_ramp_crs(nsize, adv, k, &x, &y);
     *re = x;
     *im = y;
+}
+
+int mqr_dpi_rb_ramp_data(int nsize, int adv, int k, int *re, int *im)
+{
+    int32_t x = *re, y = *im;
+    int shift = mqr_model_rb_ramp_data(nsize, adv, k, &x, &y);
+
+    *re = x;
+    *im = y;
+    return shift;
 }
 
 int mqr_dpi_crs_port(int cell_id, int ports_code, int cpext, int sf, int sym, int sc)

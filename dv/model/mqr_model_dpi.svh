@@ -40,7 +40,14 @@ import "DPI-C" function int mqr_dpi_rb_sc(
   input int nrb,
   input int k
 );
-import "DPI-C" function void mqr_dpi_rb_ramp(
+import "DPI-C" function void mqr_dpi_rb_ramp_crs(
+  input int nsize,
+  input int adv,
+  input int k,
+  inout int re,
+  inout int im
+);
+import "DPI-C" function int mqr_dpi_rb_ramp_data(
   input int nsize,
   input int adv,
   input int k,

@@ -26,54 +26,90 @@ int mqr_model_rb_sc(int nsize, int nrb, int k)
     return -1;
 }
 
-static int64_t asr_round18(int64_t v)
+static int64_t round_shift(int64_t v, int k)
 {
-    return (v + (1 << 17)) >> 18;
+    return (v + ((int64_t)1 << (k - 1))) >> k;
 }
 
-static int32_t sat18(int64_t v)
+static int64_t saturate(int64_t v, int bits)
 {
-    if (v > 131071)
-        return 131071;
-    if (v < -131072)
-        return -131072;
-    return (int32_t)v;
+    int64_t high = ((int64_t)1 << (bits - 1)) - 1;
+
+    if (v > high)
+        return high;
+    if (v < -high - 1)
+        return -high - 1;
+    return v;
 }
 
-void mqr_model_rb_ramp(int nsize, int adv, int k, int32_t *re, int32_t *im)
+static int fits(int64_t v, int bits)
+{
+    return saturate(v, bits) == v;
+}
+
+/* exact rotation by the fine angle, and the quadrant left to turn */
+static int ramp_products(int nsize, int adv, int k, int32_t x, int32_t y, int64_t *u, int64_t *v)
 {
     int adv11 = ((adv & 0x7ff) ^ 0x400) - 0x400;
     int phase = ((int)(((unsigned)k * (unsigned)adv11) & 0x7ff) << (4 - nsize)) & 0x7ff;
-    int q = phase >> 9;
     int r = phase & 511;
     double angle = 2.0 * M_PI * r / 2048.0;
     int64_t c = (int64_t)floor(65536.0 * cos(angle) + 0.5);
     int64_t s = (int64_t)floor(65536.0 * sin(angle) + 0.5);
-    int64_t x = *re, y = *im;
-    int64_t u = asr_round18(x * c - y * s);
-    int64_t v = asr_round18(x * s + y * c);
-    int64_t out_u, out_v;
 
+    *u = (int64_t)x * c - (int64_t)y * s;
+    *v = (int64_t)x * s + (int64_t)y * c;
+    return phase >> 9;
+}
+
+static void ramp_turn(int q, int64_t u, int64_t v, int64_t *i_out, int64_t *q_out)
+{
     switch (q) {
     case 0:
-        out_u = u;
-        out_v = v;
+        *i_out = u;
+        *q_out = v;
         break;
     case 1:
-        out_u = -v;
-        out_v = u;
+        *i_out = -v;
+        *q_out = u;
         break;
     case 2:
-        out_u = -u;
-        out_v = -v;
+        *i_out = -u;
+        *q_out = -v;
         break;
     default:
-        out_u = v;
-        out_v = -u;
+        *i_out = v;
+        *q_out = -u;
         break;
     }
-    *re = sat18(out_u);
-    *im = sat18(out_v);
+}
+
+void mqr_model_rb_ramp_crs(int nsize, int adv, int k, int32_t *re, int32_t *im)
+{
+    int64_t u, v, i_part, q_part;
+    int q = ramp_products(nsize, adv, k, *re, *im, &u, &v);
+
+    ramp_turn(q, round_shift(u, 16), round_shift(v, 16), &i_part, &q_part);
+    *re = (int32_t)saturate(i_part, 20);
+    *im = (int32_t)saturate(q_part, 20);
+}
+
+int mqr_model_rb_ramp_data(int nsize, int adv, int k, int32_t *re, int32_t *im)
+{
+    int64_t u, v, i_part, q_part;
+    int q = ramp_products(nsize, adv, k, *re, *im, &u, &v);
+    int s;
+
+    for (s = 0; s < 2; s++) {
+        ramp_turn(q, round_shift(u, 16 + s), round_shift(v, 16 + s), &i_part, &q_part);
+        if (fits(i_part, 18) && fits(q_part, 18))
+            break;
+    }
+    if (s == 2)
+        ramp_turn(q, round_shift(u, 18), round_shift(v, 18), &i_part, &q_part);
+    *re = (int32_t)saturate(i_part, 18);
+    *im = (int32_t)saturate(q_part, 18);
+    return s;
 }
 
 /* port group of a crs symbol, or -1 */

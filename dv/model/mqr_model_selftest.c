@@ -1583,6 +1583,54 @@ static int check_interp_taps(void)
     return failures;
 }
 
+/*
+ * with adv 0 the products are 65536 x and 65536 y, so shift s rounds the bin by 2^s, half up.
+ * adv 512 and 1024 at k 1 and N 2048 leave r 0 and turn by one and two quadrants. The last two
+ * bins rotate by P = 111 (N 2048) and P = 1808 (N 512), against (418264.8, 17232.9) and
+ * (-124797.5, 234576.8) exactly.
+ */
+static int check_rb_ramp(void)
+{
+    static const struct {
+        int nsize, adv, k, x, y;
+        int crs_re, crs_im, shift, data_re, data_im;
+    } cases[] = {
+        {0, 0, 5, 131071, -131072, 131071, -131072, 0, 131071, -131072},
+        {0, 0, 5, 131072, 0, 131072, 0, 1, 65536, 0},
+        {0, 0, 5, -131073, 5, -131073, 5, 1, -65536, 3},
+        {0, 0, 5, 262142, -262144, 262142, -262144, 1, 131071, -131072},
+        /* 131071.5 rounds to 131072 at s = 1 */
+        {0, 0, 5, 262143, 0, 262143, 0, 2, 65536, 0},
+        {0, 0, 5, -262146, 0, -262146, 0, 2, -65536, 0},
+        {0, 0, 5, 524287, -524288, 524287, -524288, 2, 131071, -131072},
+        /* the turn makes -131072 into 131072, which takes s = 1 */
+        {4, 512, 1, 5, -131072, 131072, 5, 1, 65536, 3},
+        {4, 512, 1, -524288, -524288, 524287, -524288, 2, 131071, -131072},
+        {4, 1024, 1, -524288, -524288, 524287, 524287, 2, 131071, 131071},
+        {4, 37, 3, 400001, -123457, 418262, 17234, 2, 104565, 4308},
+        {2, -77, 300, -250001, 90001, -124798, 234576, 1, -62399, 117288},
+    };
+    int failures = 0;
+    unsigned i;
+
+    for (i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        int32_t crs_re = cases[i].x, crs_im = cases[i].y, data_re = cases[i].x, data_im = cases[i].y;
+        int shift;
+
+        mqr_model_rb_ramp_crs(cases[i].nsize, cases[i].adv, cases[i].k, &crs_re, &crs_im);
+        shift = mqr_model_rb_ramp_data(cases[i].nsize, cases[i].adv, cases[i].k, &data_re, &data_im);
+        if (crs_re != cases[i].crs_re || crs_im != cases[i].crs_im || shift != cases[i].shift ||
+            data_re != cases[i].data_re || data_im != cases[i].data_im) {
+            printf("ramp: bin (%d, %d) adv %d k %d: crs (%d, %d) data s %d (%d, %d), expected (%d, %d) s %d (%d, %d)\n",
+                   cases[i].x, cases[i].y, cases[i].adv, cases[i].k, crs_re, crs_im, shift, data_re, data_im,
+                   cases[i].crs_re, cases[i].crs_im, cases[i].shift, cases[i].data_re, cases[i].data_im);
+            failures++;
+        }
+    }
+    printf("ramp removal: %u bins, %d failures\n", i, failures);
+    return failures;
+}
+
 static int check_interp_wide(void)
 {
     mqr_interp_in_t in;
@@ -1665,7 +1713,7 @@ static int check_interp_wide(void)
 
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
