@@ -45,12 +45,12 @@ int mqr_model_crs_gold(uint32_t cinit, int n)
     return gold_bits[n];
 }
 
-static int32_t sat18(int64_t v)
+static int32_t sat20(int64_t v)
 {
-    if (v > 131071)
-        return 131071;
-    if (v < -131072)
-        return -131072;
+    if (v > 524287)
+        return 524287;
+    if (v < -524288)
+        return -524288;
     return (int32_t)v;
 }
 
@@ -65,8 +65,8 @@ void mqr_model_crs_ls(int cell_id, int cpext, int sf, int sym, int nrb, int m, i
     int64_t tq = (int64_t)y_im * a - (int64_t)y_re * b;
 
     /* exact: the estimate is root two times the channel */
-    *h_re = sat18(ti);
-    *h_im = sat18(tq);
+    *h_re = sat20(ti);
+    *h_im = sat20(tq);
 }
 
 static int floor_log2(uint64_t v)
@@ -255,10 +255,10 @@ void mqr_model_crs_stats(const mqr_crs_symbol_t *symbol, const mqr_crs_symbol_t 
     for (a = 0; a < num_antennas; a++) {
         int sf = ef_max - ef[a], st = et_max - et[a];
 
-        f_sum_re += sf >= 48 ? (f_re[a] < 0 ? -1 : 0) : asr(f_re[a], sf);
-        f_sum_im += sf >= 48 ? (f_im[a] < 0 ? -1 : 0) : asr(f_im[a], sf);
-        t_sum_re += st >= 48 ? (t_re[a] < 0 ? -1 : 0) : asr(t_re[a], st);
-        t_sum_im += st >= 48 ? (t_im[a] < 0 ? -1 : 0) : asr(t_im[a], st);
+        f_sum_re += asr(f_re[a], sf);
+        f_sum_im += asr(f_im[a], sf);
+        t_sum_re += asr(t_re[a], st);
+        t_sum_im += asr(t_im[a], st);
     }
     scale20(f_sum_re, f_sum_im, freq_re, freq_im);
     scale20(t_sum_re, t_sum_im, time_re, time_im);

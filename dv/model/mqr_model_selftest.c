@@ -1584,6 +1584,65 @@ static int check_interp_taps(void)
 }
 
 /*
+ * cell 77, normal CP, subframe 3, symbol 4, 1.4 MHz: the 3GPP TS 36.211 sequence gives (a, b) of
+ * (-1, -1), (1, 1), (1, -1) and (1, 1) for m = 0 to 3. The words below then reach 2^20 and
+ * 2^20 - 2, lie beyond 18 bits, and saturate in Q alone.
+ *
+ * the symbol of two antennas at the word exponents -13 and -15 (tag exponents -11 and -13), one
+ * port: antenna 0 holds (400000 (-1)^m, -300001), antenna 1 (1001 m^2, 3m). D = 2.56e13 and
+ * 40080040, which aligns to 2505002, so S = 25600002505002, L = 44, Ms = 47683, K = 120, q = 7,
+ * Rm = 34952, Pr = 1666616216: mant 794, e 1, 1588 against 1589.457 exactly. R = 3000007200012
+ * + floor(40053992528 / 16): L = 41, mant 11453668, e = -9, 22370.445 against 22370.447.
+ * T = (-769993399989, -240000800000) and (31831571728, -1321320), aligned by 4 and scaled by
+ * 2^21: (-366213, -114442).
+ */
+static int check_crs(void)
+{
+    static const int32_t y[4][2] = {{-524288, -524288}, {524287, 524287}, {200000, 100000}, {-300000, 250001}};
+    static const int32_t h[4][2] = {{524287, 0}, {524287, 0}, {100000, 300000}, {-49999, 524287}};
+    static mqr_crs_symbol_t symbol;
+    uint32_t noise, rsrp, rssi;
+    int32_t freq_re, freq_im, time_re, time_im;
+    int failures = 0, m;
+
+    for (m = 0; m < 4; m++) {
+        int32_t h_re, h_im;
+
+        mqr_model_crs_ls(77, 0, 3, 4, 6, m, y[m][0], y[m][1], &h_re, &h_im);
+        if (h_re != h[m][0] || h_im != h[m][1]) {
+            printf("crs ls: m %d, (%d, %d) gives (%d, %d), expected (%d, %d)\n", m, y[m][0], y[m][1], h_re, h_im,
+                   h[m][0], h[m][1]);
+            failures++;
+        }
+    }
+
+    memset(&symbol, 0, sizeof symbol);
+    symbol.nrb = 6;
+    symbol.ports_code = 0;
+    symbol.group = 0;
+    symbol.exp[0] = -13;
+    symbol.exp[1] = -15;
+    for (m = 0; m < 12; m++) {
+        symbol.h_re[0][0][m] = m % 2 ? -400000 : 400000;
+        symbol.h_im[0][0][m] = -300001;
+        symbol.h_re[1][0][m] = 1001 * m * m;
+        symbol.h_im[1][0][m] = 3 * m;
+    }
+    noise = mqr_model_crs_noise_word(&symbol, 2);
+    mqr_model_crs_power(&symbol, 2, &rsrp, &rssi);
+    mqr_model_crs_stats(&symbol, NULL, 2, &freq_re, &freq_im, &time_re, &time_im);
+    if (noise != ((1u << 10) | 794u) || rsrp != 0xf7aec4e4u || rssi != rsrp || freq_re != 0 || freq_im != 0 ||
+        time_re != -366213 || time_im != -114442) {
+        printf("crs words: noise %#x, rsrp %#x, rssi %#x, freq (%d, %d), time (%d, %d), expected 0x71a, 0xf7aec4e4 "
+               "twice, (0, 0), (-366213, -114442)\n",
+               noise, rsrp, rssi, freq_re, freq_im, time_re, time_im);
+        failures++;
+    }
+    printf("crs estimator: %d failures\n", failures);
+    return failures;
+}
+
+/*
  * with adv 0 the products are 65536 x and 65536 y, so shift s rounds the bin by 2^s, half up.
  * adv 512 and 1024 at k 1 and N 2048 leave r 0 and turn by one and two quadrants. The last two
  * bins rotate by P = 111 (N 2048) and P = 1808 (N 512), against (418264.8, 17232.9) and
@@ -1713,7 +1772,7 @@ static int check_interp_wide(void)
 
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
