@@ -1011,7 +1011,19 @@ groups and every context with the weights printed in the Interpolator
 section, and checks a shorter downlink part of nine and of eleven symbols.
 One two-tap channel value (an extrapolation with two exponents and a
 weight sum that gives g = 2) is checked against its intermediate values
-worked out by hand from that section. It compares the weight and amplitude
+worked out by hand from that section. Two values from 20-bit estimates
+with a leading one at bit 18 are checked against intermediate values worked
+out from the same section: one tap with g = 1, and a four-port
+extrapolation with g = 3 whose exponent is held at E + 4. The
+ramp removal of twelve bins is compared with CRS REs, data REs and shifts
+worked out from the RE buffer section: the shift edges of a bin without
+rotation, including a component that rounds up out of 18 bits, components
+that a quadrant turn negates out of range, the corners of the 20-bit word
+and two rotated bins. Four least-squares estimates at the 20-bit limits
+are compared with values from a Gold sequence generated apart from the
+model, and the noise word, the power words and the time statistic of a
+two-antenna symbol at word exponents of −13 and −15 with values worked out
+from the CRS estimator section. It compares the weight and amplitude
 tables with the values
 printed in the Interpolator section and the reciprocal with its error bound
 of 1.07, and it runs a whole PSS search and a whole SSS detection on
