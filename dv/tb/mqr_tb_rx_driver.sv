@@ -35,6 +35,12 @@ module mqr_tb_rx_driver #(
   longint cycle;
   longint last_sample_cycle[int];
 
+  // input level per subframe of the stream, when a test asks for it
+  bit measure_level = 0;
+  real level_energy[int];
+  longint level_count[int];
+  int level_peak[int];
+
   initial begin
     tdata = '0;
     tvalid = '0;
@@ -59,6 +65,23 @@ module mqr_tb_rx_driver #(
 
   function automatic longint subframe_of(longint index);
     return index / samples_per_subframe;
+  endfunction
+
+  function automatic void count_level(int lane_value[4]);
+    int sf = int'(subframe_of(position));
+    if (!level_count.exists(sf)) begin
+      level_energy[sf] = 0.0;
+      level_count[sf] = 0;
+      level_peak[sf] = 0;
+    end
+    for (int lane = 0; lane < LANES; lane++)
+      for (int part = 0; part < 2; part++) begin
+        int value = int'($signed(lane_value[lane][16*part+:16]));
+        int magnitude = value < 0 ? -value : value;
+        level_energy[sf] += real'(value) * real'(value);
+        if (magnitude > level_peak[sf]) level_peak[sf] = magnitude;
+      end
+    level_count[sf] += 2 * LANES;
   endfunction
 
   always @(posedge clk) begin
@@ -105,6 +128,7 @@ module mqr_tb_rx_driver #(
         end
         position = position + 1;
         for (int lane = 0; lane < LANES; lane++) tdata[32*lane+:32] <= lane_value[lane];
+        if (measure_level) count_level(lane_value);
         tvalid <= '1;
         if (burst_left > 0) begin
           burst_left--;

@@ -76,9 +76,10 @@
     end
   endtask
 
-  // the plan subframe of a carrier's subframe number; every run here is shorter than a frame
+  // the plan subframe of a carrier's subframe number, the latest one with that number that the driver has begun
   function automatic int sm_seq_of(int c, int sf);
-    return (sf - first_sf[c] + 10) % 10;
+    int now = int'(drv_position(c) / spsf);
+    return now - (now + first_sf[c] - sf + 10) % 10;
   endfunction
 
   // closed loop; on four ports the PMIs of the small build are those whose
@@ -291,6 +292,7 @@
   real sm_points_worst[int];
   int sm_points_over[int];
   real sm_symbol_worst[int];
+  string sm_worst_point[int];
   real sm_point_worst = 0.0;
 
   function automatic real sm_norm(int modulation);
@@ -341,7 +343,11 @@
               error = got_i > want_i ? got_i - want_i : want_i - got_i;
               if (got_q - want_q > error) error = got_q - want_q;
               if (want_q - got_q > error) error = want_q - got_q;
-              if (error > sm_points_worst[key]) sm_points_worst[key] = error;
+              if (error > sm_points_worst[key]) begin
+                sm_points_worst[key] = error;
+                sm_worst_point[key] = $sformatf("symbol %0d subcarrier %0d layer %0d, got (%.0f, %.0f), expected (%.2f, %.2f)",
+                                                sym, sc, l, got_i, got_q, want_i, want_q);
+              end
               if (!sm_symbol_worst.exists(key * 16 + sym) || error > sm_symbol_worst[key * 16 + sym])
                 sm_symbol_worst[key * 16 + sym] = error;
               if (error > sm_point_worst) sm_point_worst = error;
