@@ -303,6 +303,18 @@ power_*           both    power_schemes (small) and large_power_schemes (large):
                           power_layers and large_power_layers: the same over one to four
                           layers, closed and open loop and P_A up to +3 dB (large_power_schemes
                           is a listed known issue)
+large_power_ramp  large   carrier 0, four receive antennas, a noiseless unitary channel, 256QAM
+                          on every RB, NSYM 14, BACKOFF 4 and LLR_SCALE 1: six four-port
+                          subframes whose input falls by 1.2 dB per subframe from 3,400 rms per
+                          component (closed loop with 3 layers at P_A +3 dB, open loop with 4
+                          and 2 layers, closed loop at PMI 9 and 13 at P_A 0 dB), then, at
+                          levels between those, open loop with 2 layers at P_A +3 dB and P_B 0
+                          on two and then four ports, open loop with 4 layers of 64QAM and
+                          256QAM at P_B 1 while the sink drops ready on 25 % of its cycles, and
+                          closed loop with 3 layers at PMI 8; every subframe's input within
+                          0.25 dB of its level and below a peak of 30,000, every equalized point
+                          within one LSB, no sign error, no transmitted part clipped, no input
+                          overflow, and the worst point of every subframe printed
 zero_channel      small   GAIN 0 with two- and four-port cells, transmit diversity, closed- and
                           open-loop spatial multiplexing, 16QAM to 256QAM on every RB: every
                           LLR and SINR 0 and MEAS_SINR 0; large_zero_channel, the same on the

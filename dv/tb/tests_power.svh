@@ -85,6 +85,144 @@
     for (int c = 0; c < NC; c++) check_input_clips(c);
   endtask
 
+  // Four-port spatial multiplexing of 256QAM on carrier 0 over a noiseless
+  // unitary channel, with the input level falling by 1.2 dB per subframe
+  // from 3,400 rms per component, so that the points meet the FFT's block
+  // exponent at many places of its range. Then open loop at P_A +3 dB and
+  // P_B 0 across a change from two to four CRS ports, four layers of 64QAM
+  // and 256QAM with the sink dropping ready on a quarter of its cycles, and
+  // closed loop at PMI 8, at levels 0.6 dB between those of the first six.
+  localparam real RAMP_TOP_RMS = 3400.0;
+  localparam real RAMP_RMS_SPAN_DB = 0.25;
+  localparam int RAMP_PEAK_LIMIT = 30000;
+  localparam int RAMP_CELL = 311;
+  localparam int RAMP_DROP_PERCENT = 25;
+
+  typedef struct {
+    sm_entry_t entry;
+    int cfi;
+    int pa;
+    int pb;
+    real below_top_db;
+    // The transmitter's level that puts the subframe's rms there. It depends on
+    // P_A, P_B and the port count, and the test fails if the rms misses.
+    real level_db;
+  } ramp_entry_t;
+
+  function automatic ramp_entry_t ramp_entry(sm_entry_t entry, int cfi, int pa, int pb, real below_top_db,
+                                             real level_db);
+    ramp_entry_t e;
+    e.entry = entry;
+    e.cfi = cfi;
+    e.pa = pa;
+    e.pb = pb;
+    e.below_top_db = below_top_db;
+    e.level_db = level_db;
+    return e;
+  endfunction
+
+  ramp_entry_t ramp_list[$];
+
+  task automatic ramp_drop_ready(int seq);
+    wait_position(0, longint'(seq) * spsf);
+    decoder.drop_percent = RAMP_DROP_PERCENT;
+    $display("LLR sink: ready dropped on %0d %% of cycles from sample %0d", RAMP_DROP_PERCENT, drv_position(0));
+    wait_position(0, longint'(seq + 1) * spsf + spsf / 4);
+    decoder.drop_percent = 10;
+    $display("LLR sink: ready dropped on 10 %% of cycles from sample %0d", drv_position(0));
+  endtask
+
+  task automatic test_power_ramp();
+    int last_seq, drop_seq;
+    string pa_name[8] = '{"-6", "-4.77", "-3", "-1.77", "0", "+1", "+2", "+3"};
+    if (MAX_LAYERS < 4) begin
+      fail("four-layer subframes need the large build");
+      return;
+    end
+    ramp_list = {ramp_entry(sm(4, 2, 3, 0, 3, 3), 1, 7, 2, 0.0, -6.56),
+                 ramp_entry(sm(4, 3, 4, 0, 3, 3), 1, 7, 2, 1.2, -7.77),
+                 ramp_entry(sm(4, 3, 2, 0, 3, 3), 1, 4, 3, 2.4, -5.75),
+                 ramp_entry(sm(4, 3, 2, 0, 3, 3), 2, 7, 1, 3.6, -10.22),
+                 ramp_entry(sm(4, 2, 2, 9, 3, 3), 1, 4, 1, 4.8, -8.77),
+                 ramp_entry(sm(4, 2, 2, 13, 3, 3), 2, 4, 2, 6.0, -9.56),
+                 ramp_entry(sm(2, 3, 2, 0, 3, 3), 1, 7, 0, 0.6, -4.93),
+                 ramp_entry(sm(4, 3, 2, 0, 3, 3), 1, 7, 0, 1.8, -8.97),
+                 ramp_entry(sm(4, 3, 4, 0, 2, 3), 1, 7, 1, 3.0, -9.76),
+                 ramp_entry(sm(4, 2, 3, 8, 3, 3), 1, 7, 1, 4.2, -11.09)};
+    drop_seq = 9;
+
+    // carrier 0 alone; carrier 1 streams with its input disabled
+    plan[0].push_back(idle_plan(4));
+    foreach (ramp_list[i]) begin
+      plan_t p = sm_plan(ramp_list[i].entry, all_rbs());
+      p.cfi = ramp_list[i].cfi;
+      p.pa = ramp_list[i].pa;
+      p.pb = ramp_list[i].pb;
+      p.nsym = 14;
+      p.level_db = ramp_list[i].level_db;
+      plan[0].push_back(p);
+    end
+    last_seq = plan[0].size() - 1;
+    for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
+    for (int s = 0; s < plan[0].size(); s++) begin
+      sm_points_checked[s] = 0;
+      sm_points_worst[s] = 0.0;
+      sm_points_over[s] = 0;
+    end
+    sm_check_points = 1;
+`ifndef MQR_MONITORS
+    fail("equalized points are read inside the receiver and were not checked without MQR_MONITORS");
+`endif
+    gain_word = 4096;
+    dc_shift = 0;
+    loop_gain = 'hFFFF;
+    backoff = 4;
+    llr_scale = 1;
+    driver0.measure_level = 1;
+    open_transmitter(0, RAMP_CELL, 1, CHANNEL_UNITARY, 0.0, 0.0, 0.0, NO_NOISE);
+    for (int s = 1; s < plan[0].size(); s++) $display("plan: %s", sm_label(0, s));
+    plan[1].push_back(idle_plan(4));
+    open_transmitter(1, RAMP_CELL + 7, 1, CHANNEL_UNITARY, 0.0, 0.0, 0.0, NO_NOISE);
+    initialize();
+    fork
+      traffic(0, last_seq);
+      watch_lanes(0, 1, last_seq);
+      ramp_drop_ready(drop_seq);
+    join
+    check_counters(0, 0, 0, 0, 0);
+    check_lanes(0, 1, "after the run");
+
+    for (int s = 1; s <= last_seq; s++) begin
+      ramp_entry_t e = ramp_list[s - 1];
+      int groups = mqr_tx_dpi_groups(tx[0], s);
+      real rms = driver0.level_count.exists(s) ? $sqrt(driver0.level_energy[s] / driver0.level_count[s]) : 0.0;
+      real target = RAMP_TOP_RMS * 10.0 ** (-e.below_top_db / 20.0);
+      real miss_db = rms > 0.0 ? 20.0 * $log10(rms / target) : -100.0;
+      int peak = driver0.level_peak.exists(s) ? driver0.level_peak[s] : 0;
+      $display("equalized points: %s, CFI %0d, P_A %s dB, P_B %0d: input %.0f rms (%.1f dB below %.0f), peak %0d",
+               sm_label(0, s), e.cfi, pa_name[e.pa], e.pb, rms, -20.0 * $log10(rms / RAMP_TOP_RMS),
+               RAMP_TOP_RMS, peak);
+      $display("equalized points: subframe %0d: %0d of %0d REs checked, %0d layer points over 1 LSB, worst error %.3f LSB%s",
+               s, sm_points_checked[s], groups, sm_points_over[s], sm_points_worst[s],
+               sm_worst_point.exists(s) ? {" at ", sm_worst_point[s]} : "");
+      if (miss_db > RAMP_RMS_SPAN_DB || miss_db < -RAMP_RMS_SPAN_DB)
+        fail($sformatf("subframe %0d: input %.0f rms, expected %.0f within %.2f dB", s, rms, target,
+                       RAMP_RMS_SPAN_DB));
+      if (peak >= RAMP_PEAK_LIMIT)
+        fail($sformatf("subframe %0d: input peak %0d, limit %0d", s, peak, RAMP_PEAK_LIMIT));
+      if (sm_points_checked[s] != groups)
+        fail($sformatf("%s: %0d REs equalized, %0d transmitted", sm_label(0, s), sm_points_checked[s], groups));
+      if (sm_points_over[s] != 0)
+        for (int sym = 0; sym < 14; sym++)
+          if (sm_symbol_worst.exists(s * 16 + sym))
+            $display("equalized points: subframe %0d symbol %0d: worst error %.3f LSB", s, sym,
+                     sm_symbol_worst[s * 16 + sym]);
+    end
+    $display("equalized points: worst error %.3f LSB over every layer", sm_point_worst);
+    check_input_clips(0);
+    report_fft_sat(0);
+  endtask
+
   // channel of zeros: GAIN 0 from subframe 3 on, after one subframe of normal
   // reception whose MEAS_SINR shows that the register is loaded. Every layer
   // must leave void, with symbol, SINR and LLRs 0.
@@ -223,6 +361,7 @@
       "power_schemes": test_power_schemes();
       "power_layers": test_power_layers();
       "zero_channel": test_zero_channel();
+      "power_ramp": test_power_ramp();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
