@@ -36,6 +36,7 @@ package mqr_monitors_pkg;
     int cell_id;
     int tdd;
     logic [`MQR_RE_W-1:0] re[`MQR_MAX_ANTENNAS][`MQR_NSC_MAX];
+    byte shift[`MQR_MAX_ANTENNAS][`MQR_NSC_MAX];
     int exp[`MQR_MAX_ANTENNAS];
     int started;
     int written;
@@ -45,7 +46,7 @@ package mqr_monitors_pkg;
   endclass
 
   class mon_crs_beat;
-    logic [`MQR_RE_W-1:0] data;
+    logic [`MQR_EST_RE_W-1:0] data;
     int idx;
     int port;
     logic [`MQR_TAG_W-1:0] tag;
@@ -207,7 +208,7 @@ module mqr_monitors
     input wire [    NUM_CARRIERS-1:0] fft_sat,
 
     input wire                      crs_valid,
-    input wire [      `MQR_RE_W-1:0] crs_data,
+    input wire [  `MQR_EST_RE_W-1:0] crs_data,
     input wire [ `MQR_CRS_IDX_W-1:0] crs_idx,
     input wire [    `MQR_PORT_W-1:0] crs_port,
     input wire                      crs_last,
@@ -227,7 +228,7 @@ module mqr_monitors
 
     input wire [                                           NUM_CARRIERS-1:0] est_rd_en,
     input wire [NUM_CARRIERS*(`MQR_PORT_W+`MQR_EST_SLOT_W+`MQR_CRS_IDX_W)-1:0] est_rd_addr,
-    input wire [                 NUM_CARRIERS*NUM_ANTENNAS*`MQR_RE_W-1:0] est_rd_data,
+    input wire [             NUM_CARRIERS*NUM_ANTENNAS*`MQR_EST_RE_W-1:0] est_rd_data,
     input wire [                NUM_CARRIERS*NUM_ANTENNAS*`MQR_EXP_W-1:0] est_rd_exp,
     input wire [                            NUM_CARRIERS*`MQR_NOISE_W-1:0] est_rd_noise,
 
@@ -335,8 +336,8 @@ module mqr_monitors
   string differ_expected;
   string differ_got;
 
-  function automatic bit differs(input int unit, input logic [191:0] expected,
-                                 input logic [191:0] got);
+  function automatic bit differs(input int unit, input logic [255:0] expected,
+                                 input logic [255:0] got);
     checks[unit]++;
     if (expected === got) return 0;
     differ_expected = $sformatf("%0h", expected);
@@ -348,7 +349,7 @@ module mqr_monitors
     if (differs(unit, expected, got)) mismatch(unit, txn, what, differ_expected, differ_got)
 
   function automatic void check(input int unit, input longint txn, input string what,
-                                input logic [191:0] expected, input logic [191:0] got);
+                                input logic [255:0] expected, input logic [255:0] got);
     `MON_CHECK(unit, txn, what, expected, got);
   endfunction
 
@@ -469,6 +470,18 @@ module mqr_monitors
 
   function automatic logic [`MQR_RE_W-1:0] re_pack(input int i, input int q);
     return {q[17:0], i[17:0]};
+  endfunction
+
+  function automatic int est_i(input logic [`MQR_EST_RE_W-1:0] value);
+    return sext(64'(value[`MQR_EST_W-1:0]), `MQR_EST_W);
+  endfunction
+
+  function automatic int est_q(input logic [`MQR_EST_RE_W-1:0] value);
+    return sext(64'(value[`MQR_EST_W+:`MQR_EST_W]), `MQR_EST_W);
+  endfunction
+
+  function automatic logic [`MQR_EST_RE_W-1:0] est_pack(input int i, input int q);
+    return {q[`MQR_EST_W-1:0], i[`MQR_EST_W-1:0]};
   endfunction
 
   function automatic int bin_i(input logic [`MQR_FFT_BIN_W*2-1:0] value);
@@ -1305,6 +1318,9 @@ module mqr_monitors
     int sc;
     int re;
     int im;
+    int crs_re;
+    int crs_im;
+    int shift;
     int port;
     carrier = tag_carrier(bin_tag);
     ant = tag_ant(bin_tag);
@@ -1350,13 +1366,17 @@ module mqr_monitors
     if (sc >= 0) begin
       re = bin_i(bin_data);
       im = bin_q(bin_data);
-      mqr_dpi_rb_ramp(nsize, tag_adv(bin_tag), int'(bin_index), re, im);
+      crs_re = re;
+      crs_im = im;
+      shift = mqr_dpi_rb_ramp_data(nsize, tag_adv(bin_tag), int'(bin_index), re, im);
       symbol.re[ant][sc] = re_pack(re, im);
+      symbol.shift[ant][sc] = byte'(shift);
       port = mqr_dpi_crs_port(symbol.cell_id, int'(`MQR_CTX_PORTS(symbol.ctx)),
                               tag_cpext(bin_tag), tag_sf(bin_tag), tag_sym(bin_tag), sc);
       if (port >= 0) begin
         mon_crs_beat beat = new;
-        beat.data = re_pack(re, im);
+        mqr_dpi_rb_ramp_crs(nsize, tag_adv(bin_tag), int'(bin_index), crs_re, crs_im);
+        beat.data = est_pack(crs_re, crs_im);
         beat.idx = sc / 6;
         beat.port = port;
         beat.tag = bin_tag;
@@ -1471,11 +1491,14 @@ module mqr_monitors
       `MON_CHECK(U_RB, transactions[U_RB], $sformatf("sym %0d sc", tag_sym(symbol.tag)), sc,
                  re_sc[c*`MQR_SC_W+:`MQR_SC_W]);
       for (int a = 0; a < NA; a++) begin
+        int exp;
+        exp = symbol.exp[a] - 2 + int'(symbol.shift[a][sc]);
         `MON_CHECK(U_RB, transactions[U_RB], $sformatf("sym %0d sc %0d antenna %0d data",
                                                        tag_sym(symbol.tag), sc, a),
                    symbol.re[a][sc], re_data[(c*NA+a)*`MQR_RE_W+:`MQR_RE_W]);
-        `MON_CHECK(U_RB, transactions[U_RB], $sformatf("antenna %0d exponent", a),
-                   symbol.exp[a][`MQR_EXP_W-1:0], re_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]);
+        `MON_CHECK(U_RB, transactions[U_RB], $sformatf("sym %0d sc %0d antenna %0d exponent",
+                                                       tag_sym(symbol.tag), sc, a),
+                   exp[`MQR_EXP_W-1:0], re_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]);
       end
       `MON_CHECK(U_RB, transactions[U_RB], "left, last", {total - symbol.pos - 1, symbol.pos == total - 1},
                  {int'(re_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]), re_last[c]});
@@ -1506,19 +1529,19 @@ module mqr_monitors
   // crs estimator: crs res in, estimates, noise, statistics and power out
 
   mon_crs_symbol crs_symbols[NC][$];
-  logic [NA*`MQR_RE_W-1:0] est_model[NC][4][4][200];
+  logic [NA*`MQR_EST_RE_W-1:0] est_model[NC][4][4][200];
   logic [NA*`MQR_EXP_W-1:0] est_model_exp[NC][4][4];
   logic [`MQR_NOISE_W-1:0] est_model_noise[NC][4][4];
   bit est_model_valid[NC][4][4];
   // the CRS symbol whose estimates the model of a slot holds, and the model it replaced,
   // which the last REs of the subframe before may still name; -1 for none
   int est_model_owner[NC][4][4];
-  logic [NA*`MQR_RE_W-1:0] est_prev[NC][4][4][200];
+  logic [NA*`MQR_EST_RE_W-1:0] est_prev[NC][4][4][200];
   logic [NA*`MQR_EXP_W-1:0] est_prev_exp[NC][4][4];
   logic [`MQR_NOISE_W-1:0] est_prev_noise[NC][4][4];
   int est_prev_owner[NC][4][4];
 
-  logic [NA*`MQR_RE_W-1:0] est_seen[NC][4][4][200];
+  logic [NA*`MQR_EST_RE_W-1:0] est_seen[NC][4][4][200];
   logic [NA*`MQR_EXP_W-1:0] est_seen_exp[NC][4][4];
   logic [`MQR_NOISE_W-1:0] est_seen_noise[NC][4][4];
   bit est_seen_valid[NC][4][4][200];
@@ -1594,9 +1617,10 @@ module mqr_monitors
       for (int p = 2 * group; p < 2 * group + 2; p++) est_model_valid[carrier][p][slot] = 0;
     end
     if (ant == 0) symbol.tag = tag_without_ant(crs_tag);
-    symbol.exp[ant] = tag_exp(crs_tag);
+    // the estimate word carries the two fraction bits of the CRS RE in its exponent
+    symbol.exp[ant] = tag_exp(crs_tag) - 2;
     mqr_dpi_crs_ls(int'(cfg_cell_id[carrier*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]), tag_cpext(crs_tag),
-                   tag_sf(crs_tag), tag_sym(crs_tag), nrb, m, re_i(crs_data), re_q(crs_data),
+                   tag_sf(crs_tag), tag_sym(crs_tag), nrb, m, est_i(crs_data), est_q(crs_data),
                    h_re, h_im);
     if (m < 200 && port < 4) begin
       symbol.h_re[ant][port][m] = h_re;
@@ -1660,8 +1684,8 @@ module mqr_monitors
                                             tag_sym(symbol.tag));
       for (int m = 0; m < 2 * symbol.nrb; m++)
         for (int a = 0; a < NA; a++)
-          est_model[c][p][slot][m][a*`MQR_RE_W+:`MQR_RE_W] =
-              re_pack(symbol.h_re[a][p][m], symbol.h_im[a][p][m]);
+          est_model[c][p][slot][m][a*`MQR_EST_RE_W+:`MQR_EST_RE_W] =
+              est_pack(symbol.h_re[a][p][m], symbol.h_im[a][p][m]);
       est_model_exp[c][p][slot] = exps;
       est_model_noise[c][p][slot] = noise[`MQR_NOISE_W-1:0];
       est_model_valid[c][p][slot] = 1;
@@ -1692,7 +1716,7 @@ module mqr_monitors
     m = int'(addr[`MQR_CRS_IDX_W-1:0]);
     if (m >= 200) return;
 
-    est_seen[c][port][slot][m] = est_rd_data[c*NA*`MQR_RE_W+:NA*`MQR_RE_W];
+    est_seen[c][port][slot][m] = est_rd_data[c*NA*`MQR_EST_RE_W+:NA*`MQR_EST_RE_W];
     est_seen_exp[c][port][slot] = est_rd_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W];
     est_seen_noise[c][port][slot] = est_rd_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W];
     est_seen_valid[c][port][slot][m] = 1;
@@ -1700,7 +1724,7 @@ module mqr_monitors
     if (!enabled[U_CRS] || !est_model_valid[c][port][slot]) return;
     transactions[U_CRS]++;
     `MON_CHECK(U_CRS, transactions[U_CRS], $sformatf("estimate port %0d slot %0d m %0d", port, slot, m),
-               est_model[c][port][slot][m], est_rd_data[c*NA*`MQR_RE_W+:NA*`MQR_RE_W]);
+               est_model[c][port][slot][m], est_rd_data[c*NA*`MQR_EST_RE_W+:NA*`MQR_EST_RE_W]);
     `MON_CHECK(U_CRS, transactions[U_CRS], $sformatf("estimate exponent port %0d slot %0d", port, slot),
                est_model_exp[c][port][slot], est_rd_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W]);
     `MON_CHECK(U_CRS, transactions[U_CRS], $sformatf("noise port %0d slot %0d", port, slot),
@@ -1831,8 +1855,8 @@ module mqr_monitors
         int slot;
         int m;
         int named;
-        logic [NA*`MQR_RE_W-1:0] lower_all;
-        logic [NA*`MQR_RE_W-1:0] upper_all;
+        logic [NA*`MQR_EST_RE_W-1:0] lower_all;
+        logic [NA*`MQR_EST_RE_W-1:0] upper_all;
         logic [NA*`MQR_EXP_W-1:0] exp_all;
         slot = (tap_slot >> (8 * t)) & 'hFF;
         m = mqr_dpi_interp_m(p, cell_id, tag_cpext(beat.tag), (tap_sym >> (8 * t)) & 'hFF,
@@ -1885,17 +1909,17 @@ module mqr_monitors
           noise_expected = est_seen_noise[c][0][noise_slot];
         end
         for (int a = 0; a < NA; a++) begin
-          logic [`MQR_RE_W-1:0] lower;
-          logic [`MQR_RE_W-1:0] upper;
+          logic [`MQR_EST_RE_W-1:0] lower;
+          logic [`MQR_EST_RE_W-1:0] upper;
           int i;
           i = a * 8 + p * 2 + t;
-          lower = lower_all[a*`MQR_RE_W+:`MQR_RE_W];
-          upper = upper_all[a*`MQR_RE_W+:`MQR_RE_W];
+          lower = lower_all[a*`MQR_EST_RE_W+:`MQR_EST_RE_W];
+          upper = upper_all[a*`MQR_EST_RE_W+:`MQR_EST_RE_W];
           exp[i] = sext(64'(exp_all[a*`MQR_EXP_W+:`MQR_EXP_W]), `MQR_EXP_W);
-          h0_re[i] = re_i(lower);
-          h0_im[i] = re_q(lower);
-          h1_re[i] = re_i(upper);
-          h1_im[i] = re_q(upper);
+          h0_re[i] = est_i(lower);
+          h0_im[i] = est_q(lower);
+          h1_re[i] = est_i(upper);
+          h1_im[i] = est_q(upper);
         end
       end
     end
@@ -2421,31 +2445,32 @@ module mqr_monitors
   logic [NC-1:0] ch_hold;
   logic [NC-1:0] eq_hold;
   logic [NC-1:0] dm_hold;
-  logic [191:0] re_payload[NC];
-  logic [191:0] ch_payload[NC];
-  logic [191:0] eq_payload[NC];
-  logic [191:0] dm_payload[NC];
+  logic [255:0] re_payload[NC];
+  logic [255:0] ch_payload[NC];
+  logic [255:0] eq_payload[NC];
+  logic [255:0] dm_payload[NC];
   logic llr_hold;
   logic [63+8+1+`MQR_LLR_USER_W:0] llr_payload;
 
-  function automatic logic [191:0] re_word(input int c);
-    return {re_data[c*NA*`MQR_RE_W+:NA*`MQR_RE_W], re_sc[c*`MQR_SC_W+:`MQR_SC_W],
+  function automatic logic [255:0] re_word(input int c);
+    return {re_data[c*NA*`MQR_RE_W+:NA*`MQR_RE_W], re_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W], re_sc[c*`MQR_SC_W+:`MQR_SC_W],
             re_tag[c*`MQR_TAG_W+:`MQR_TAG_W], re_last[c], re_eos[c],
             re_left[c*`MQR_RE_LEFT_W+:`MQR_RE_LEFT_W]};
   endfunction
 
-  function automatic logic [191:0] ch_word(input int c);
-    return {ch_y[c*NA*`MQR_RE_W+:NA*`MQR_RE_W], ch_sc[c*`MQR_SC_W+:`MQR_SC_W],
+  function automatic logic [255:0] ch_word(input int c);
+    return {ch_y[c*NA*`MQR_RE_W+:NA*`MQR_RE_W], ch_y_exp[c*NA*`MQR_EXP_W+:NA*`MQR_EXP_W],
+            ch_sc[c*`MQR_SC_W+:`MQR_SC_W],
             ch_tag[c*`MQR_TAG_W+:`MQR_TAG_W], ch_last[c], ch_eos[c],
             ch_noise[c*`MQR_NOISE_W+:`MQR_NOISE_W]};
   endfunction
 
-  function automatic logic [191:0] eq_word(input int c);
+  function automatic logic [255:0] eq_word(input int c);
     return {eq_sym[c*MAX_LAYERS*2*`MQR_EQ_W+:MAX_LAYERS*2*`MQR_EQ_W], eq_sc[c*`MQR_SC_W+:`MQR_SC_W],
             eq_tag[c*`MQR_TAG_W+:`MQR_TAG_W], eq_last[c], eq_eos[c]};
   endfunction
 
-  function automatic logic [191:0] dm_word(input int c);
+  function automatic logic [255:0] dm_word(input int c);
     return {dm_data[c*64+:64], dm_keep[c*8+:8], dm_last[c],
             dm_user[c*`MQR_LLR_USER_W+:`MQR_LLR_USER_W], dm_group_last[c], dm_eos[c],
             dm_ctx[c*`MQR_CTX_W+:`MQR_CTX_W]};
@@ -2457,7 +2482,7 @@ module mqr_monitors
 
   // a carrier below zero names a stream that has none
   function automatic void stream_rule(input string kind, input int c, input bit held, input bit valid,
-                                      input logic [191:0] earlier, input logic [191:0] current);
+                                      input logic [255:0] earlier, input logic [255:0] current);
     if (!held) return;
     transactions[U_STREAM]++;
     `MON_CHECK(U_STREAM, transactions[U_STREAM], {stream_name(kind, c), " valid held"}, 1, valid);
@@ -2476,16 +2501,16 @@ module mqr_monitors
       llr_hold <= 0;
     end else begin
       if (enabled[U_STREAM]) begin
-        stream_rule("td", -1, td_hold, td_valid, 192'(td_payload),
-                    192'({td_lane, td_data, td_first, td_last, td_eos, td_tag}));
+        stream_rule("td", -1, td_hold, td_valid, 256'(td_payload),
+                    256'({td_lane, td_data, td_first, td_last, td_eos, td_tag}));
         for (int c = 0; c < NC; c++) begin
           stream_rule("re", c, re_hold[c], re_valid[c], re_payload[c], re_word(c));
           stream_rule("ch", c, ch_hold[c], ch_valid[c], ch_payload[c], ch_word(c));
           stream_rule("eq", c, eq_hold[c], eq_valid[c], eq_payload[c], eq_word(c));
           stream_rule("dm", c, dm_hold[c], dm_valid[c], dm_payload[c], dm_word(c));
         end
-        stream_rule("m_axis_llr", -1, llr_hold, m_axis_llr_tvalid, 192'(llr_payload),
-                    192'({m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser}));
+        stream_rule("m_axis_llr", -1, llr_hold, m_axis_llr_tvalid, 256'(llr_payload),
+                    256'({m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser}));
       end
       // a payload is compared only in the cycle after a stall, so it is kept only then
       td_hold <= td_valid && !td_ready;

@@ -22,6 +22,11 @@
     return $sformatf(" %0d %0d", acc_signed(64'(word[17:0]), 18), acc_signed(64'(word[35:18]), 18));
   endfunction
 
+  function automatic string acc_est(logic [`MQR_EST_RE_W-1:0] word);
+    return $sformatf(" %0d %0d", acc_signed(64'(word[`MQR_EST_W-1:0]), `MQR_EST_W),
+                     acc_signed(64'(word[`MQR_EST_W+:`MQR_EST_W]), `MQR_EST_W));
+  endfunction
+
 `ifdef MQR_MONITORS
   // windowed samples with the window and frequency word of each symbol, CRS
   // REs, channel beats, equalized points and saturated FFT symbols
@@ -44,7 +49,7 @@
       if (dut.u_rx.crs_valid) begin
         tag = dut.u_rx.crs_tag;
         $fwrite(acc_crs_file, "%0d %0d %0d %0d %0d %0d%s\n", `MQR_TAG_CARRIER(tag), `MQR_TAG_ANT(tag),
-                `MQR_TAG_SF(tag), `MQR_TAG_SYM(tag), dut.u_rx.crs_port, dut.u_rx.crs_idx, acc_re(dut.u_rx.crs_data));
+                `MQR_TAG_SF(tag), `MQR_TAG_SYM(tag), dut.u_rx.crs_port, dut.u_rx.crs_idx, acc_est(dut.u_rx.crs_data));
       end
       if (dut.u_rx.bin_valid && dut.u_rx.bin_last && !dut.u_rx.bin_eos) begin
         tag = dut.u_rx.bin_tag;

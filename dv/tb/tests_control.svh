@@ -7,6 +7,8 @@
   localparam real CONTROL_TOP_SPAN_DB = 0.5;
   localparam int CONTROL_CELL = 150;
   localparam int CONTROL_SUBFRAMES = 4;
+  // the largest least-squares estimate of the CRS estimator
+  localparam longint EST_MAX = (longint'(1) << (`MQR_EST_W - 1)) - 1;
 
   bit control_watch = 0;
   int control_first_top;
@@ -101,12 +103,12 @@
         seq = control_seq(int'(`MQR_TAG_SF(tag)));
         sym = int'(`MQR_TAG_SYM(tag));
         mqr_dpi_crs_ls(CONTROL_CELL, 0, int'(`MQR_TAG_SF(tag)), sym, 100, int'(dut.u_rx.crs_idx), 1, 0, a, minus_b);
-        x = int'($signed(dut.u_rx.crs_data[17:0]));
-        y = int'($signed(dut.u_rx.crs_data[35:18]));
+        x = int'($signed(dut.u_rx.crs_data[`MQR_EST_W-1:0]));
+        y = int'($signed(dut.u_rx.crs_data[`MQR_EST_W+:`MQR_EST_W]));
         product_i = longint'(x) * a - longint'(y) * minus_b;
         product_q = longint'(y) * a + longint'(x) * minus_b;
         control_crs_count[seq][sym]++;
-        if (product_i > 131071 || product_i < -131072 || product_q > 131071 || product_q < -131072)
+        if (product_i > EST_MAX || product_i < -EST_MAX - 1 || product_q > EST_MAX || product_q < -EST_MAX - 1)
           control_crs_sat[seq][sym]++;
       end
     end
