@@ -129,16 +129,17 @@ gl:
 	    pids="$$pids $$!"; \
 	done; status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
 
+BUDGET_CASES ?= sfbc
 BUDGET_CFO ?= 0
 BUDGET_WORD_ERROR ?= 0
+BUDGET_RUN = budget_$(BUDGET_CASES)_$(BUDGET_CFO)_$(BUDGET_WORD_ERROR)
 
 budget:
 	mkdir -p $(BUILD_DIR)/budget
 	gcc -std=c99 -O2 -Wall -Idv/model -Idv/tx -o $(BUILD_DIR)/budget/mqr_budget dv/model/mqr_budget.c \
 	    $(filter-out %selftest.c,$(wildcard dv/model/mqr_model_*.c)) dv/tx/mqr_tx.c dv/tx/mqr_tx_phy.c -lm
-	$(BUILD_DIR)/budget/mqr_budget $(BUDGET_CFO) $(BUDGET_WORD_ERROR) \
-	    >$(BUILD_DIR)/budget/budget_$(BUDGET_CFO)_$(BUDGET_WORD_ERROR).txt
-	cat $(BUILD_DIR)/budget/budget_$(BUDGET_CFO)_$(BUDGET_WORD_ERROR).txt
+	$(BUILD_DIR)/budget/mqr_budget $(BUDGET_CASES) $(BUDGET_CFO) $(BUDGET_WORD_ERROR) \
+	    >$(BUILD_DIR)/budget/$(BUDGET_RUN).txt; status=$$?; cat $(BUILD_DIR)/budget/$(BUDGET_RUN).txt; exit $$status
 
 # channel estimate error after the last CRS symbol, hold against extrapolation
 time-rule:

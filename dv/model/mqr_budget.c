@@ -11,12 +11,19 @@
 #define NSC 1200
 #define NFFT 2048
 #define NSIZE 4
-#define RX 2
+#define ANTENNAS MQR_MODEL_ANTENNAS
+#define LAYERS MQR_MODEL_LAYERS
 #define SYMBOLS 14
 #define SAMPLES 30720
 
 /* chain v runs its first v stages in fixed point and the rest exactly */
 enum { STAGE_INPUT, STAGE_OSC, STAGE_FFT, STAGE_RAMP, STAGE_CRS, STAGE_INTERP, STAGE_EQ, STAGES };
+
+/* two more chains: the ramp removal to the bin's own LSB with later stages exact,
+   and every stage fixed with the wider CRS and data REs */
+enum { CHAIN_FRACTION = STAGES + 1, CHAIN_WIDE, CHAINS };
+
+enum { MODE_PLAIN, MODE_FRACTION, MODE_WIDE };
 
 static const char *stage_name[STAGES] = {
     "16-bit input", "oscillator", "FFT", "ramp removal", "CRS estimate", "interpolator", "equalizer rounding",
@@ -30,16 +37,21 @@ typedef struct {
 } cplx;
 
 typedef struct {
-    int cell_id, ports, mod, backoff, first_sf;
+    int cell_id, ports, scheme, layers, pmi, pa, pb, cfi, mod, backoff, first_sf, profile;
+    /* rms per component of the input, or 0 for 12 dB below full scale */
+    double level;
 } plan_t;
 
 /* one subframe on one chain: the REs of every symbol and antenna, fixed and exact */
 typedef struct {
-    int32_t re_fix[SYMBOLS][RX][NSC][2];
-    int re_exp[SYMBOLS][RX];
-    cplx re[SYMBOLS][RX][NSC];
-    int32_t h_fix[SYMBOLS][RX][MQR_MODEL_PORTS][2 * NRB][2];
-    cplx h[SYMBOLS][RX][MQR_MODEL_PORTS][2 * NRB];
+    int32_t re_fix[SYMBOLS][ANTENNAS][NSC][2];
+    int8_t y_exp[SYMBOLS][ANTENNAS][NSC];
+    int32_t crs_fix[SYMBOLS][ANTENNAS][NSC][2];
+    int re_exp[SYMBOLS][ANTENNAS];
+    int h_exp[SYMBOLS][ANTENNAS];
+    cplx re[SYMBOLS][ANTENNAS][NSC];
+    int32_t h_fix[SYMBOLS][ANTENNAS][MQR_MODEL_PORTS][2 * NRB][2];
+    cplx h[SYMBOLS][ANTENNAS][MQR_MODEL_PORTS][2 * NRB];
 } chain_t;
 
 typedef struct {
@@ -47,12 +59,22 @@ typedef struct {
     long count;
 } stat_t;
 
-static int16_t in_fix[RX][SAMPLES][2];
-static double in_exact[RX][SAMPLES][2];
+typedef struct {
+    double error;
+    int sym, sc, layer;
+} worst_t;
+
+static int16_t in_fix[ANTENNAS][SAMPLES][2];
+static double in_exact[ANTENNAS][SAMPLES][2];
 static chain_t chain;
 
+static int antennas = 2;
 static int fixed_count;
+static int chain_mode;
 static int saturated_symbols;
+static int exp_low, exp_high;
+static long shifted_res[3];
+static long wide_res;
 static uint32_t freq_word;
 static int32_t word_error;
 static int seed_base;
@@ -78,6 +100,23 @@ static int is_fixed(int stage)
 static double scaled(int32_t v, int e)
 {
     return ldexp((double)v, e);
+}
+
+static int64_t saturate(int64_t v, int bits)
+{
+    int64_t high = ((int64_t)1 << (bits - 1)) - 1;
+
+    return v > high ? high : v < -high - 1 ? -high - 1 : v;
+}
+
+static int is_spatial(const plan_t *plan)
+{
+    return plan->scheme == MQR_SCHEME_CLSM || plan->scheme == MQR_SCHEME_OLSM;
+}
+
+static int ports_code_of(const plan_t *plan)
+{
+    return plan->ports == 1 ? 0 : plan->ports == 2 ? 1 : 2;
 }
 
 /* in-place radix-2 dft, X[k] = sum x[p] e^(-j2πpk/N) */
@@ -121,6 +160,43 @@ static int bin_of(int sc)
     return sc < NSC / 2 ? NFFT - NSC / 2 + sc : sc - NSC / 2 + 1;
 }
 
+/* quadrant turn of the ramp removal */
+static void turn(int q, int64_t u, int64_t v, int64_t *out_u, int64_t *out_v)
+{
+    *out_u = q == 0 ? u : q == 1 ? -v : q == 2 ? -u : v;
+    *out_v = q == 0 ? v : q == 1 ? u : q == 2 ? -v : -u;
+}
+
+/*
+ * ramp removal with the wider words: the products of the 16-bit rotation rounded once,
+ * to a 20-bit CRS RE at 2^(e-2) and to an 18-bit data RE at 2^(e-2+s)
+ */
+static void ramp_wide(int adv, int k, int32_t re, int32_t im, int32_t *crs, int32_t *data, int *shift)
+{
+    int adv11 = ((adv & 0x7ff) ^ 0x400) - 0x400;
+    int phase = ((int)(((unsigned)k * (unsigned)adv11) & 0x7ff) << (4 - NSIZE)) & 0x7ff;
+    int q = phase >> 9;
+    double angle = 2.0 * M_PI * (phase & 511) / 2048.0;
+    int64_t c = (int64_t)floor(65536.0 * cos(angle) + 0.5);
+    int64_t s = (int64_t)floor(65536.0 * sin(angle) + 0.5);
+    int64_t u = (int64_t)re * c - (int64_t)im * s;
+    int64_t v = (int64_t)re * s + (int64_t)im * c;
+    int64_t a, b;
+    int n;
+
+    turn(q, (u + (1 << 15)) >> 16, (v + (1 << 15)) >> 16, &a, &b);
+    crs[0] = (int32_t)saturate(a, 20);
+    crs[1] = (int32_t)saturate(b, 20);
+    for (n = 0; n <= 2; n++) {
+        turn(q, (u + ((int64_t)1 << (15 + n))) >> (16 + n), (v + ((int64_t)1 << (15 + n))) >> (16 + n), &a, &b);
+        if (n == 2 || (saturate(a, 18) == a && saturate(b, 18) == b))
+            break;
+    }
+    data[0] = (int32_t)saturate(a, 18);
+    data[1] = (int32_t)saturate(b, 18);
+    *shift = n;
+}
+
 /* window, oscillator, fft and ramp removal of one symbol and antenna */
 static void front(int64_t subframe_index, int sym, int rx, int backoff)
 {
@@ -158,6 +234,10 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
     if (is_fixed(STAGE_FFT)) {
         e = mqr_model_fft(NSIZE, words, bin_re, bin_im);
         saturated_symbols += mqr_model_fft_saturated;
+        if (e < exp_low)
+            exp_low = e;
+        if (e > exp_high)
+            exp_high = e;
         for (p = 0; p < NFFT; p++) {
             x[p].re = scaled(bin_re[p], e - 2);
             x[p].im = scaled(bin_im[p], e - 2);
@@ -169,8 +249,24 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
     chain.re_exp[sym][rx] = e;
     for (sc = 0; sc < NSC; sc++) {
         int k = bin_of(sc);
+        double angle = 2.0 * M_PI * (double)k * backoff / NFFT;
+        cplx exact = {x[k].re * cos(angle) - x[k].im * sin(angle), x[k].re * sin(angle) + x[k].im * cos(angle)};
 
-        if (is_fixed(STAGE_RAMP)) {
+        chain.y_exp[sym][rx][sc] = (int8_t)e;
+        if (is_fixed(STAGE_RAMP) && chain_mode == MODE_WIDE) {
+            int32_t crs[2], data[2];
+            int shift;
+
+            ramp_wide(backoff, k, bin_re[k], bin_im[k], crs, data, &shift);
+            chain.crs_fix[sym][rx][sc][0] = crs[0];
+            chain.crs_fix[sym][rx][sc][1] = crs[1];
+            chain.re_fix[sym][rx][sc][0] = data[0];
+            chain.re_fix[sym][rx][sc][1] = data[1];
+            chain.y_exp[sym][rx][sc] = (int8_t)(e - 2 + shift);
+            chain.re[sym][rx][sc].re = scaled(data[0], e - 2 + shift);
+            chain.re[sym][rx][sc].im = scaled(data[1], e - 2 + shift);
+            shifted_res[shift]++;
+        } else if (is_fixed(STAGE_RAMP)) {
             int32_t re = bin_re[k], im = bin_im[k];
 
             mqr_model_rb_ramp(NSIZE, backoff, k, &re, &im);
@@ -178,11 +274,16 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
             chain.re_fix[sym][rx][sc][1] = im;
             chain.re[sym][rx][sc].re = scaled(re, e);
             chain.re[sym][rx][sc].im = scaled(im, e);
-        } else {
-            double angle = 2.0 * M_PI * (double)k * backoff / NFFT;
+        } else if (chain_mode == MODE_FRACTION) {
+            /* exact rotation of the fixed bins, rounded to the bin's LSB */
+            double u = floor(ldexp(exact.re, 2 - e) + 0.5), v = floor(ldexp(exact.im, 2 - e) + 0.5);
 
-            chain.re[sym][rx][sc].re = x[k].re * cos(angle) - x[k].im * sin(angle);
-            chain.re[sym][rx][sc].im = x[k].re * sin(angle) + x[k].im * cos(angle);
+            if (fabs(u) > 131071.0 || fabs(v) > 131071.0)
+                wide_res++;
+            chain.re[sym][rx][sc].re = ldexp(u, e - 2);
+            chain.re[sym][rx][sc].im = ldexp(v, e - 2);
+        } else {
+            chain.re[sym][rx][sc] = exact;
         }
     }
 }
@@ -190,30 +291,37 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
 /* least-squares estimates of the crs of one symbol */
 static void estimate(const plan_t *plan, int sf, int sym)
 {
-    int ports_code = plan->ports == 1 ? 0 : plan->ports == 2 ? 1 : 2;
     int rx, sc;
 
-    for (rx = 0; rx < RX; rx++) {
+    for (rx = 0; rx < antennas; rx++) {
+        chain.h_exp[sym][rx] = chain.re_exp[sym][rx] - (chain_mode == MODE_WIDE ? 2 : 0);
         for (sc = 0; sc < NSC; sc++) {
-            int port = mqr_model_crs_port(plan->cell_id, ports_code, 0, sf, sym, sc);
+            int port = mqr_model_crs_port(plan->cell_id, ports_code_of(plan), 0, sf, sym, sc);
             int m = sc / 6;
+            uint32_t cinit = mqr_model_crs_cinit(plan->cell_id, 0, sf, sym);
+            int mp = m + 110 - NRB;
+            int a = 1 - 2 * mqr_model_crs_gold(cinit, 2 * mp);
+            int b = 1 - 2 * mqr_model_crs_gold(cinit, 2 * mp + 1);
 
             if (port < 0)
                 continue;
             if (is_fixed(STAGE_CRS)) {
                 int32_t hr, hi;
 
-                mqr_model_crs_ls(plan->cell_id, 0, sf, sym, NRB, m, chain.re_fix[sym][rx][sc][0],
-                                 chain.re_fix[sym][rx][sc][1], &hr, &hi);
+                if (chain_mode == MODE_WIDE) {
+                    int64_t yr = chain.crs_fix[sym][rx][sc][0], yi = chain.crs_fix[sym][rx][sc][1];
+
+                    hr = (int32_t)saturate(yr * a + yi * b, 20);
+                    hi = (int32_t)saturate(yi * a - yr * b, 20);
+                } else {
+                    mqr_model_crs_ls(plan->cell_id, 0, sf, sym, NRB, m, chain.re_fix[sym][rx][sc][0],
+                                     chain.re_fix[sym][rx][sc][1], &hr, &hi);
+                }
                 chain.h_fix[sym][rx][port][m][0] = hr;
                 chain.h_fix[sym][rx][port][m][1] = hi;
-                chain.h[sym][rx][port][m].re = scaled(hr, chain.re_exp[sym][rx]);
-                chain.h[sym][rx][port][m].im = scaled(hi, chain.re_exp[sym][rx]);
+                chain.h[sym][rx][port][m].re = scaled(hr, chain.h_exp[sym][rx]);
+                chain.h[sym][rx][port][m].im = scaled(hi, chain.h_exp[sym][rx]);
             } else {
-                uint32_t cinit = mqr_model_crs_cinit(plan->cell_id, 0, sf, sym);
-                int mp = m + 110 - NRB;
-                double a = 1 - 2 * mqr_model_crs_gold(cinit, 2 * mp);
-                double b = 1 - 2 * mqr_model_crs_gold(cinit, 2 * mp + 1);
                 cplx y = chain.re[sym][rx][sc];
 
                 chain.h[sym][rx][port][m].re = y.re * a + y.im * b;
@@ -225,17 +333,30 @@ static void estimate(const plan_t *plan, int sf, int sym)
 
 typedef struct {
     mqr_eq_beat_t beat;
-    cplx y[RX];
-    cplx h[RX][MQR_MODEL_PORTS];
+    cplx y[ANTENNAS];
+    cplx h[ANTENNAS][MQR_MODEL_PORTS];
 } re_t;
+
+/* amplitude of a port's PDSCH against its CRS, 3GPP TS 36.213, section 5.2 */
+static double amplitude(const plan_t *plan, int sym)
+{
+    static const double pa_db[8] = {-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0};
+    static const double ratio_one[4] = {1.0, 0.8, 0.6, 0.4};
+    static const double ratio_more[4] = {1.25, 1.0, 0.75, 0.5};
+    int l = sym % 7;
+    double rho = pow(10.0, pa_db[plan->pa & 7] / 10.0);
+
+    if (plan->ports == 4 && plan->scheme == MQR_SCHEME_TXDIV)
+        rho *= 2.0;
+    if (l == 0 || l == 4 || (plan->ports == 4 && l == 1))
+        rho *= (plan->ports == 1 ? ratio_one : ratio_more)[plan->pb & 3];
+    return sqrt(rho);
+}
 
 /* channel of one data re from its crs symbols */
 static void channel(const plan_t *plan, int sym, int sc, re_t *out)
 {
-    int ports_code = plan->ports == 1 ? 0 : plan->ports == 2 ? 1 : 2;
-    int scheme = plan->ports == 1 ? MQR_SCHEME_SINGLE : MQR_SCHEME_TXDIV;
-    /* P_A 0 dB, and the P_B of each port count gives a ratio of one */
-    double alpha = plan->ports == 4 ? sqrt(2.0) : 1.0;
+    double alpha = amplitude(plan, sym);
     mqr_interp_in_t in;
     mqr_interp_out_t fix;
     int rx, p;
@@ -245,22 +366,22 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
     in.sym = sym;
     in.cell_id = plan->cell_id;
     in.bw = BW;
-    in.ports_code = ports_code;
-    in.scheme = scheme;
-    in.pa = 4;
-    in.pb = plan->ports == 1 ? 0 : 1;
-    for (rx = 0; rx < RX; rx++) {
+    in.ports_code = ports_code_of(plan);
+    in.scheme = plan->scheme;
+    in.pa = plan->pa;
+    in.pb = plan->pb;
+    for (rx = 0; rx < antennas; rx++) {
         out->y[rx] = chain.re[sym][rx][sc];
         out->beat.y_re[rx] = chain.re_fix[sym][rx][sc][0];
         out->beat.y_im[rx] = chain.re_fix[sym][rx][sc][1];
-        out->beat.y_exp[rx] = chain.re_exp[sym][rx];
+        out->beat.y_exp[rx] = chain.y_exp[sym][rx][sc];
     }
     for (p = 0; p < plan->ports; p++) {
         mqr_interp_taps_t *taps = &in.taps[p];
         int t;
 
         mqr_model_interp_taps(p / 2, 0, SYMBOLS, 0, sym, MQR_INTERP_EXTRAPOLATE, taps);
-        for (rx = 0; rx < RX; rx++) {
+        for (rx = 0; rx < antennas; rx++) {
             out->h[rx][p].re = 0.0;
             out->h[rx][p].im = 0.0;
         }
@@ -273,11 +394,11 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
             int m, tt, d;
 
             mqr_model_interp_bracket(NRB, k0, sc, &m, &tt, &d);
-            for (rx = 0; rx < RX; rx++) {
+            for (rx = 0; rx < antennas; rx++) {
                 cplx h0 = chain.h[source][rx][p][m], h1 = chain.h[source][rx][p][m + 1];
                 double w = (double)tt / d;
 
-                in.exp[rx][p][t] = chain.re_exp[source][rx];
+                in.exp[rx][p][t] = chain.h_exp[source][rx];
                 in.h0_re[rx][p][t] = chain.h_fix[source][rx][p][m][0];
                 in.h0_im[rx][p][t] = chain.h_fix[source][rx][p][m][1];
                 in.h1_re[rx][p][t] = chain.h_fix[source][rx][p][m + 1][0];
@@ -289,8 +410,8 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
         }
     }
     if (is_fixed(STAGE_INTERP)) {
-        mqr_model_interp(&in, RX, &fix);
-        for (rx = 0; rx < RX; rx++) {
+        mqr_model_interp(&in, antennas, &fix);
+        for (rx = 0; rx < antennas; rx++) {
             out->beat.h_exp[rx] = fix.h_exp[rx];
             for (p = 0; p < MQR_MODEL_PORTS; p++) {
                 out->beat.h_re[rx][p] = fix.h_re[rx][p];
@@ -301,6 +422,13 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
         }
     }
     out->beat.noise = 0;
+}
+
+static cplx cmul(cplx a, cplx b)
+{
+    cplx r = {a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
+
+    return r;
 }
 
 static cplx cmul_conj(cplx a, cplx b)
@@ -317,7 +445,7 @@ static void equalize_exact(const re_t *r0, const re_t *r1, int port_a, int port_
     double d = 0;
     int rx;
 
-    for (rx = 0; rx < RX; rx++) {
+    for (rx = 0; rx < antennas; rx++) {
         cplx c1 = cmul_conj(r0->h[rx][port_a], r0->y[rx]);
 
         n0.re += c1.re;
@@ -348,9 +476,88 @@ static void equalize_exact(const re_t *r0, const re_t *r1, int port_a, int port_
     }
 }
 
+/*
+ * zero forcing of the precoded channel, exact for a noiseless RE; the precoder is the
+ * transmitter's, times root N so that every port sends at unit power
+ */
+static void equalize_spatial_exact(const plan_t *plan, const re_t *r, int index, cplx *x)
+{
+    double w_re[4][4], w_im[4][4], gain = sqrt((double)plan->ports);
+    cplx heff[ANTENNAS][LAYERS], a[LAYERS][LAYERS + 1];
+    int n = plan->layers, rx, i, j, p;
+
+    mqr_tx_precoder(plan->ports, plan->scheme, plan->layers, plan->pmi, index, w_re, w_im);
+    for (rx = 0; rx < antennas; rx++)
+        for (j = 0; j < n; j++) {
+            heff[rx][j].re = heff[rx][j].im = 0.0;
+            for (p = 0; p < plan->ports; p++) {
+                cplx w = {gain * w_re[p][j], gain * w_im[p][j]};
+                cplx t = cmul(r->h[rx][p], w);
+
+                heff[rx][j].re += t.re;
+                heff[rx][j].im += t.im;
+            }
+        }
+
+    /* normal equations, heff^H heff x = heff^H y */
+    for (i = 0; i < n; i++)
+        for (j = 0; j <= n; j++) {
+            a[i][j].re = a[i][j].im = 0.0;
+            for (rx = 0; rx < antennas; rx++) {
+                cplx t = cmul_conj(heff[rx][i], j < n ? heff[rx][j] : r->y[rx]);
+
+                a[i][j].re += t.re;
+                a[i][j].im += t.im;
+            }
+        }
+
+    /* gaussian elimination with partial pivoting */
+    for (i = 0; i < n; i++) {
+        int best = i;
+
+        for (j = i + 1; j < n; j++)
+            if (hypot(a[j][i].re, a[j][i].im) > hypot(a[best][i].re, a[best][i].im))
+                best = j;
+        for (j = 0; j <= n; j++) {
+            cplx t = a[i][j];
+
+            a[i][j] = a[best][j];
+            a[best][j] = t;
+        }
+        for (j = i + 1; j < n; j++) {
+            double m2 = a[i][i].re * a[i][i].re + a[i][i].im * a[i][i].im;
+            cplx f = cmul_conj(a[i][i], a[j][i]);
+            int k;
+
+            f.re /= m2;
+            f.im /= m2;
+            for (k = i; k <= n; k++) {
+                cplx t = cmul(f, a[i][k]);
+
+                a[j][k].re -= t.re;
+                a[j][k].im -= t.im;
+            }
+        }
+    }
+    for (i = n - 1; i >= 0; i--) {
+        cplx s = a[i][n];
+        double m2 = a[i][i].re * a[i][i].re + a[i][i].im * a[i][i].im;
+
+        for (j = i + 1; j < n; j++) {
+            cplx t = cmul(a[i][j], x[j]);
+
+            s.re -= t.re;
+            s.im -= t.im;
+        }
+        x[i] = cmul_conj(a[i][i], s);
+        x[i].re /= m2;
+        x[i].im /= m2;
+    }
+}
+
 static double level(int bits, int q, int offset)
 {
-    int c[4], j;
+    int c[4] = {0}, j;
 
     for (j = 0; j < q; j++)
         c[j] = (bits >> (2 * j + offset)) & 1;
@@ -392,18 +599,44 @@ static void print_table(const char *title, const result_t *rows)
     }
 }
 
-/* every data re of one subframe on the current chain; previous holds the chain before it */
+/* one layer point against its transmitted point */
+static void judge(const mqr_tx_group *g, int layer, int index, cplx x, const cplx *previous, result_t *result,
+                  worst_t *worst)
+{
+    int q = g->nbits[layer] / 2;
+    double norm = sqrt(q == 1 ? 2.0 : q == 2 ? 10.0 : q == 3 ? 42.0 : 170.0);
+    double ei = (x.re - level(g->bits[layer], q, 0) / norm) * point_lsb;
+    double eq = (x.im - level(g->bits[layer], q, 1) / norm) * point_lsb;
+    double error = fabs(ei) > fabs(eq) ? fabs(ei) : fabs(eq);
+
+    stat_add(&result->total, ei);
+    stat_add(&result->total, eq);
+    if (error > worst->error) {
+        worst->error = error;
+        worst->sym = g->sym;
+        worst->sc = g->sc;
+        worst->layer = layer;
+    }
+    if (getenv("MQR_BUDGET_TRACE") && error > atof(getenv("MQR_BUDGET_TRACE")))
+        printf("trace chain %d sym %d sc %d layer %d: got (%.4f, %.4f) error (%.2f, %.2f) LSB\n", fixed_count, g->sym,
+               g->sc, layer, x.re, x.im, ei, eq);
+    if (previous) {
+        stat_add(&result->stage, (x.re - previous[LAYERS * index + layer].re) * point_lsb);
+        stat_add(&result->stage, (x.im - previous[LAYERS * index + layer].im) * point_lsb);
+    }
+}
+
+/* every data re of one subframe on the current chain; previous holds the chain it is compared with */
 static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, const cplx *previous,
-                         result_t *result, double *subframe_worst)
+                         result_t *result, worst_t *worst)
 {
     int sf = (plan->first_sf + seq) % 10;
     int groups = mqr_tx_record_groups(tx, seq);
-    int ports_code = plan->ports == 1 ? 0 : plan->ports == 2 ? 1 : 2;
-    double norm = sqrt(plan->mod == 0 ? 2.0 : plan->mod == 1 ? 10.0 : plan->mod == 2 ? 42.0 : 170.0);
+    int ports_code = ports_code_of(plan);
     int sym, rx, index;
 
     for (sym = 0; sym < SYMBOLS; sym++)
-        for (rx = 0; rx < RX; rx++)
+        for (rx = 0; rx < antennas; rx++)
             front(seq, sym, rx, plan->backoff);
     for (sym = 0; sym < SYMBOLS; sym++)
         if (mqr_model_crs_group(ports_code, 0, sym) >= 0)
@@ -411,24 +644,43 @@ static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, 
 
     for (index = 0; index < groups; index++) {
         const mqr_tx_group *group = mqr_tx_record_group(tx, seq, index);
-        int pair = plan->ports > 1;
         re_t r0, r1;
-        cplx x[2];
-        int n, count = 1;
+        cplx x[LAYERS];
+        int n;
 
         channel(plan, group->sym, group->sc, &r0);
-        if (pair) {
+        if (is_spatial(plan)) {
+            if (is_fixed(STAGE_EQ)) {
+                int32_t xr[LAYERS], xi[LAYERS];
+                uint32_t sinr[LAYERS];
+
+                mqr_model_eq_spatial(&r0.beat, antennas, plan->scheme, ports_code, plan->layers - 1, plan->pmi,
+                                     index, xr, xi, sinr);
+                for (n = 0; n < plan->layers; n++) {
+                    x[n].re = ldexp(xr[n], -MQR_MODEL_EQ_FRAC);
+                    x[n].im = ldexp(xi[n], -MQR_MODEL_EQ_FRAC);
+                }
+            } else {
+                equalize_spatial_exact(plan, &r0, index, x);
+            }
+            for (n = 0; n < plan->layers; n++) {
+                judge(group, n, index, x[n], previous, result, worst);
+                points[LAYERS * index + n] = x[n];
+            }
+            continue;
+        }
+
+        if (plan->ports > 1) {
             const mqr_tx_group *second = mqr_tx_record_group(tx, seq, index + 1);
             int port_a = plan->ports == 2 ? 0 : ((index / 2) & 1);
             int port_b = plan->ports == 2 ? 1 : port_a + 2;
 
             channel(plan, second->sym, second->sc, &r1);
-            count = 2;
             if (is_fixed(STAGE_EQ)) {
                 int32_t f0[2], f1[2];
                 uint32_t sinr;
 
-                mqr_model_eq_pair(&r0.beat, &r1.beat, RX, port_a, port_b, f0, f1, &sinr);
+                mqr_model_eq_pair(&r0.beat, &r1.beat, antennas, port_a, port_b, f0, f1, &sinr);
                 x[0].re = ldexp(f0[0], -MQR_MODEL_EQ_FRAC);
                 x[0].im = ldexp(f0[1], -MQR_MODEL_EQ_FRAC);
                 x[1].re = ldexp(f1[0], -MQR_MODEL_EQ_FRAC);
@@ -436,123 +688,204 @@ static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, 
             } else {
                 equalize_exact(&r0, &r1, port_a, port_b, &x[0], &x[1]);
             }
-        } else if (is_fixed(STAGE_EQ)) {
-            int32_t f0[2];
-            uint32_t sinr;
-
-            mqr_model_eq_mrc(&r0.beat, RX, f0, &sinr);
-            x[0].re = ldexp(f0[0], -MQR_MODEL_EQ_FRAC);
-            x[0].im = ldexp(f0[1], -MQR_MODEL_EQ_FRAC);
-        } else {
-            equalize_exact(&r0, NULL, 0, 0, &x[0], NULL);
-        }
-
-        for (n = 0; n < count; n++) {
-            const mqr_tx_group *g = mqr_tx_record_group(tx, seq, index + n);
-            int q = plan->mod + 1;
-            double ei = (x[n].re - level(g->bits[0], q, 0) / norm) * point_lsb;
-            double eq = (x[n].im - level(g->bits[0], q, 1) / norm) * point_lsb;
-            double worst = fabs(ei) > fabs(eq) ? fabs(ei) : fabs(eq);
-
-            stat_add(&result->total, ei);
-            stat_add(&result->total, eq);
-            if (worst > *subframe_worst)
-                *subframe_worst = worst;
-            if (getenv("MQR_BUDGET_TRACE") && worst > atof(getenv("MQR_BUDGET_TRACE")))
-                printf("trace chain %d sym %d sc %d: got (%.4f, %.4f) error (%.2f, %.2f) LSB\n", fixed_count, g->sym,
-                       g->sc, x[n].re, x[n].im, ei, eq);
-            if (previous) {
-                stat_add(&result->stage, (x[n].re - previous[index + n].re) * point_lsb);
-                stat_add(&result->stage, (x[n].im - previous[index + n].im) * point_lsb);
+            for (n = 0; n < 2; n++) {
+                judge(mqr_tx_record_group(tx, seq, index + n), 0, index + n, x[n], previous, result, worst);
+                points[LAYERS * (index + n)] = x[n];
             }
-            points[index + n] = x[n];
+            index++;
+        } else {
+            if (is_fixed(STAGE_EQ)) {
+                int32_t f0[2];
+                uint32_t sinr;
+
+                mqr_model_eq_mrc(&r0.beat, antennas, f0, &sinr);
+                x[0].re = ldexp(f0[0], -MQR_MODEL_EQ_FRAC);
+                x[0].im = ldexp(f0[1], -MQR_MODEL_EQ_FRAC);
+            } else {
+                equalize_exact(&r0, NULL, 0, 0, &x[0], NULL);
+            }
+            judge(group, 0, index, x[0], previous, result, worst);
+            points[LAYERS * index] = x[0];
         }
-        index += count - 1;
     }
 }
 
-#define MAX_PLANS 24
+/* the data subframe (seq 1) of a plan at a backoff from full scale; returns the input's rms */
+static mqr_tx *transmit(const plan_t *plan, int seed, double backoff_db, double *rms, int *peak)
+{
+    mqr_tx_channel channel_cfg = {0.0, 0.0, 0.0, MQR_TX_NO_NOISE, 12.0, MQR_TX_CHANNEL_FLAT};
+    mqr_tx_subframe sub;
+    mqr_tx *tx = mqr_tx_new(seed, BW, 0, plan->cell_id, antennas, plan->first_sf);
+    uint32_t samples[MQR_TX_MAX_RX];
+    double energy = 0.0;
+    int64_t n;
+    int c;
+
+    channel_cfg.cfo_hz = (double)(int32_t)freq_word * 30.72e6 / 4294967296.0;
+    channel_cfg.backoff_db = backoff_db;
+    channel_cfg.profile = plan->profile;
+    mqr_tx_set_channel(tx, &channel_cfg);
+    memset(&sub, 0, sizeof sub);
+    sub.ports = plan->ports;
+    sub.cfi = plan->cfi;
+    sub.scheme = plan->scheme;
+    sub.layers = plan->layers;
+    sub.mod[0] = sub.mod[1] = plan->mod;
+    sub.pmi = plan->pmi;
+    sub.pa = plan->pa;
+    sub.pb = plan->pb;
+    sub.rb[0] = sub.rb[1] = sub.rb[2] = 0xffffffffu;
+    sub.rb[3] = 0xfu;
+    /* one subframe ahead, so the data subframe is seq 1 */
+    mqr_tx_push(tx, &sub);
+    if (mqr_tx_push(tx, &sub) != 1) {
+        fprintf(stderr, "transmitter refused a subframe: %s\n", mqr_tx_error(tx));
+        exit(1);
+    }
+    *peak = 0;
+    for (n = 0; n < 2 * SAMPLES; n++) {
+        mqr_tx_step(tx, samples);
+        if (n < SAMPLES)
+            continue;
+        for (c = 0; c < antennas; c++) {
+            int16_t i = (int16_t)(samples[c] & 0xffff), q = (int16_t)(samples[c] >> 16);
+            int magnitude = abs(i) > abs(q) ? abs(i) : abs(q);
+
+            in_fix[c][n - SAMPLES][0] = i;
+            in_fix[c][n - SAMPLES][1] = q;
+            mqr_tx_exact(tx, c, &in_exact[c][n - SAMPLES][0], &in_exact[c][n - SAMPLES][1]);
+            energy += in_exact[c][n - SAMPLES][0] * in_exact[c][n - SAMPLES][0] +
+                      in_exact[c][n - SAMPLES][1] * in_exact[c][n - SAMPLES][1];
+            if (magnitude > *peak)
+                *peak = magnitude;
+        }
+    }
+    *rms = sqrt(energy / (2.0 * antennas * SAMPLES));
+    return tx;
+}
+
+#define MAX_PLANS 64
+
+static const char *scheme_name(int scheme)
+{
+    return scheme == MQR_SCHEME_SINGLE ? "single" : scheme == MQR_SCHEME_TXDIV ? "SFBC" :
+           scheme == MQR_SCHEME_CLSM   ? "closed loop" :
+                                         "open loop";
+}
 
 int main(int argc, char **argv)
 {
     static const int port_counts[3] = {1, 2, 4};
     static const int backoffs[2][4] = {{0, 16, 72, 144}, {72, 144, 0, 16}};
     static const int cells[2] = {0, 503};
-    double cfo_hz = argc > 1 ? atof(argv[1]) : 0.0;
-
-    word_error = argc > 2 ? atoi(argv[2]) : 0;
-    seed_base = argc > 3 ? atoi(argv[3]) : 1000;
+    /* scheme, layers, pmi, cfi, pa, pb */
+    static const int spatial_cases[8][6] = {
+        {MQR_SCHEME_CLSM, 3, 0, 1, 7, 2},  {MQR_SCHEME_OLSM, 4, 0, 1, 7, 2}, {MQR_SCHEME_OLSM, 2, 0, 1, 4, 3},
+        {MQR_SCHEME_OLSM, 2, 0, 2, 7, 1},  {MQR_SCHEME_CLSM, 2, 9, 1, 4, 1}, {MQR_SCHEME_CLSM, 2, 13, 2, 4, 2},
+        {MQR_SCHEME_CLSM, 3, 8, 1, 7, 1},  {MQR_SCHEME_OLSM, 4, 0, 1, 7, 1},
+    };
+    int spatial = 0;
+    double cfo_hz;
     plan_t plans[MAX_PLANS];
     int num_plans = 0;
-    result_t result[STAGES + 1], unclipped[STAGES + 1], subframe[STAGES + 1];
-    double worst[STAGES + 1][MAX_PLANS];
-    int saturated[MAX_PLANS];
+    result_t result[CHAINS], unclipped[CHAINS], subframe[CHAINS];
+    worst_t worst[CHAINS][MAX_PLANS];
+    int saturated[MAX_PLANS], exponents[MAX_PLANS][2], peaks[MAX_PLANS];
+    double levels[MAX_PLANS];
+    int64_t clipped = 0;
     int e, t, c, p, m, v;
 
+    if (argc > 1 && (strcmp(argv[1], "sfbc") == 0 || strcmp(argv[1], "spatial") == 0)) {
+        spatial = strcmp(argv[1], "spatial") == 0;
+        argc--;
+        argv++;
+    }
+    cfo_hz = argc > 1 ? atof(argv[1]) : 0.0;
+    word_error = argc > 2 ? atoi(argv[2]) : 0;
+    seed_base = argc > 3 ? atoi(argv[3]) : 1000;
     point_lsb = ldexp(1.0, MQR_MODEL_EQ_FRAC);
     freq_word = (uint32_t)(int32_t)floor(cfo_hz * 4294967296.0 / 30.72e6 + 0.5);
     memset(result, 0, sizeof result);
     memset(unclipped, 0, sizeof unclipped);
     memset(worst, 0, sizeof worst);
+    memset(plans, 0, sizeof plans);
 
-    /* the subframes of the two flat-channel tests */
-    for (c = 0; c < 2; c++)
-        for (p = 0; p < 3; p++)
-            for (m = 0; m < 4; m++) {
-                plans[num_plans].cell_id = cells[c];
-                plans[num_plans].ports = port_counts[p];
-                plans[num_plans].mod = m;
-                plans[num_plans].backoff = backoffs[c][(p + m) % 4];
-                plans[num_plans].first_sf = (9 + num_plans) % 10;
+    if (spatial) {
+        /* four-port spatial multiplexing of 256QAM over a unitary channel, every case at six levels */
+        antennas = 4;
+        for (c = 0; c < 8; c++)
+            for (m = 0; m < 6; m++) {
+                plan_t *plan = &plans[num_plans];
+
+                plan->scheme = spatial_cases[c][0];
+                plan->layers = spatial_cases[c][1];
+                plan->pmi = spatial_cases[c][2];
+                plan->cfi = spatial_cases[c][3];
+                plan->pa = spatial_cases[c][4];
+                plan->pb = spatial_cases[c][5];
+                plan->ports = 4;
+                plan->mod = 3;
+                plan->backoff = 4;
+                plan->cell_id = (85 * num_plans) % 504;
+                plan->first_sf = num_plans % 10;
+                plan->profile = MQR_TX_CHANNEL_UNITARY;
+                plan->level = 3400.0 * pow(10.0, -1.2 * m / 20.0);
                 num_plans++;
             }
+    } else {
+        /* the subframes of the two flat-channel tests */
+        for (c = 0; c < 2; c++)
+            for (p = 0; p < 3; p++)
+                for (m = 0; m < 4; m++) {
+                    plan_t *plan = &plans[num_plans];
+
+                    plan->cell_id = cells[c];
+                    plan->ports = port_counts[p];
+                    plan->scheme = plan->ports == 1 ? MQR_SCHEME_SINGLE : MQR_SCHEME_TXDIV;
+                    plan->layers = 1;
+                    plan->cfi = 2;
+                    plan->pa = 4;
+                    plan->pb = plan->ports == 1 ? 0 : 1;
+                    plan->mod = m;
+                    plan->backoff = backoffs[c][(p + m) % 4];
+                    plan->first_sf = (9 + num_plans) % 10;
+                    plan->profile = MQR_TX_CHANNEL_FLAT;
+                    num_plans++;
+                }
+    }
 
     for (t = 0; t < num_plans; t++) {
         const plan_t *plan = &plans[t];
-        mqr_tx_channel channel_cfg = {0.0, 0.0, 0.0, MQR_TX_NO_NOISE, 12.0, MQR_TX_CHANNEL_FLAT};
-        mqr_tx_subframe sub;
-        mqr_tx *tx = mqr_tx_new(seed_base + t, BW, 0, plan->cell_id, RX, plan->first_sf);
-        static cplx points[STAGES + 1][NSC * SYMBOLS];
-        uint32_t samples[MQR_TX_MAX_RX];
-        int64_t n;
+        static cplx points[CHAINS][NSC * SYMBOLS * LAYERS];
+        double backoff_db = 12.0;
+        mqr_tx *tx;
 
-        channel_cfg.cfo_hz = (double)(int32_t)freq_word * 30.72e6 / 4294967296.0;
-        mqr_tx_set_channel(tx, &channel_cfg);
-        memset(&sub, 0, sizeof sub);
-        sub.ports = plan->ports;
-        sub.cfi = 2;
-        sub.scheme = plan->ports == 1 ? MQR_TX_SCHEME_SINGLE : MQR_TX_SCHEME_TXDIV;
-        sub.layers = 1;
-        sub.mod[0] = plan->mod;
-        sub.pa = 4;
-        sub.pb = plan->ports == 1 ? 0 : 1;
-        sub.rb[0] = sub.rb[1] = sub.rb[2] = 0xffffffffu;
-        sub.rb[3] = 0xfu;
-        /* one subframe ahead, so the data subframe is seq 1 */
-        mqr_tx_push(tx, &sub);
-        if (mqr_tx_push(tx, &sub) != 1) {
-            fprintf(stderr, "transmitter refused a subframe: %s\n", mqr_tx_error(tx));
-            return 1;
+        tx = transmit(plan, seed_base + t, backoff_db, &levels[t], &peaks[t]);
+        if (plan->level > 0.0) {
+            /* a noiseless channel is linear, so one correction lands on the level */
+            backoff_db += 20.0 * log10(levels[t] / plan->level);
+            mqr_tx_free(tx);
+            tx = transmit(plan, seed_base + t, backoff_db, &levels[t], &peaks[t]);
         }
-        for (n = 0; n < 2 * SAMPLES; n++) {
-            mqr_tx_step(tx, samples);
-            if (n < SAMPLES)
-                continue;
-            for (c = 0; c < RX; c++) {
-                in_fix[c][n - SAMPLES][0] = (int16_t)(samples[c] & 0xffff);
-                in_fix[c][n - SAMPLES][1] = (int16_t)(samples[c] >> 16);
-                mqr_tx_exact(tx, c, &in_exact[c][n - SAMPLES][0], &in_exact[c][n - SAMPLES][1]);
-            }
-        }
+        clipped += mqr_tx_clipped(tx);
 
         memset(subframe, 0, sizeof subframe);
-        for (v = 0; v <= STAGES; v++) {
-            fixed_count = v;
+        for (v = 0; v < CHAINS; v++) {
+            const cplx *previous = v == 0 ? NULL : v <= STAGES ? points[v - 1] : points[STAGE_RAMP];
+
+            fixed_count = v <= STAGES ? v : v == CHAIN_FRACTION ? STAGE_RAMP : STAGES;
+            chain_mode = v <= STAGES ? MODE_PLAIN : v == CHAIN_FRACTION ? MODE_FRACTION : MODE_WIDE;
             saturated_symbols = 0;
-            run_subframe(tx, 1, plan, points[v], v ? points[v - 1] : NULL, &subframe[v], &worst[v][t]);
-            saturated[t] = saturated_symbols;
+            exp_low = 1000;
+            exp_high = -1000;
+            run_subframe(tx, 1, plan, points[v], previous, &subframe[v], &worst[v][t]);
+            if (v == STAGES) {
+                saturated[t] = saturated_symbols;
+                exponents[t][0] = exp_low;
+                exponents[t][1] = exp_high;
+            }
         }
-        for (v = 0; v <= STAGES; v++) {
+        for (v = 0; v < CHAINS; v++) {
             merge(&result[v], &subframe[v]);
             if (saturated[t] == 0)
                 merge(&unclipped[v], &subframe[v]);
@@ -561,12 +894,20 @@ int main(int argc, char **argv)
     }
 
     printf("equalized-point error of a noiseless flat channel, LSB of 2^-%d\n", MQR_MODEL_EQ_FRAC);
-    printf("20 MHz, normal CP, %d receive antennas, cells 0 and 503, 1, 2 and 4 ports, QPSK to 256QAM,\n", RX);
-    printf("backoffs 0, 16, 72 and 144, frequency offset %.1f Hz (word %d), receiver's word %d\n",
+    if (spatial) {
+        printf("20 MHz, normal CP, %d receive antennas, 4 ports over a unitary channel, 256QAM on every RB,\n",
+               antennas);
+        printf("NSYM 14, backoff 4, eight cases each at six input levels from 3400 to 1700 rms in 1.2 dB steps,\n");
+    } else {
+        printf("20 MHz, normal CP, %d receive antennas, cells 0 and 503, 1, 2 and 4 ports, QPSK to 256QAM,\n",
+               antennas);
+        printf("backoffs 0, 16, 72 and 144,\n");
+    }
+    printf("frequency offset %.1f Hz (word %d), receiver's word %d\n",
            (double)(int32_t)freq_word * 30.72e6 / 4294967296.0, (int32_t)freq_word,
            (int32_t)(freq_word + (uint32_t)word_error));
     printf("each row runs one more stage in fixed point, from the input on;\n");
-    printf("'added' compares each RE with the row above, 'total' with the transmitted point\n\n");
+    printf("'added' compares each point with the row above, 'total' with the transmitted point\n\n");
     print_table("every subframe", result);
     e = 0;
     for (t = 0; t < num_plans; t++)
@@ -574,20 +915,45 @@ int main(int argc, char **argv)
     printf("\n");
     print_table(e == num_plans ? "every subframe, none has a clipped FFT symbol" :
                                  "only the subframes without a clipped FFT symbol", unclipped);
-    printf("\nworst RE per subframe, every stage fixed\n");
-    for (t = 0; t < num_plans; t++)
-        printf("cell %3d, %d port%s, mod %d, backoff %3d: %6.3f LSB, %2d of %d FFT symbols saturated\n",
-               plans[t].cell_id, plans[t].ports, plans[t].ports == 1 ? " " : "s", plans[t].mod, plans[t].backoff,
-               worst[STAGES][t], saturated[t], SYMBOLS * RX);
+
+    printf("\nwider REs, 'added' against the chain with the input, oscillator and FFT fixed\n");
+    printf("%-28s %10.3f %10.3f %10.3f %10.3f\n", "ramp to 2^-2, rest exact", stat_rms(&result[CHAIN_FRACTION].stage),
+           result[CHAIN_FRACTION].stage.worst, stat_rms(&result[CHAIN_FRACTION].total),
+           result[CHAIN_FRACTION].total.worst);
+    printf("%-28s %10.3f %10.3f %10.3f %10.3f\n", "wide CRS and data, all fixed", stat_rms(&result[CHAIN_WIDE].stage),
+           result[CHAIN_WIDE].stage.worst, stat_rms(&result[CHAIN_WIDE].total), result[CHAIN_WIDE].total.worst);
+    printf("data REs at 2^-2 beyond 18 bits: %ld; wide chain data shifts 0, 1, 2: %ld, %ld, %ld\n", wide_res,
+           shifted_res[0], shifted_res[1], shifted_res[2]);
+
+    printf("\nworst RE per subframe (symbol, subcarrier, layer): every stage fixed, ramp to 2^-2, wide REs\n");
+    for (t = 0; t < num_plans; t++) {
+        const plan_t *plan = &plans[t];
+
+        if (spatial)
+            printf("%-11s %d layers PMI %2d CFI %d P_A %d P_B %d cell %3d rms %4.0f peak %5d exp %d..%d: ",
+                   scheme_name(plan->scheme), plan->layers, plan->pmi, plan->cfi, plan->pa, plan->pb, plan->cell_id,
+                   levels[t], peaks[t], exponents[t][0], exponents[t][1]);
+        else
+            printf("cell %3d, %d port%s, mod %d, backoff %3d: ", plan->cell_id, plan->ports,
+                   plan->ports == 1 ? " " : "s", plan->mod, plan->backoff);
+        printf("%6.3f (%2d, %4d, %d) %6.3f %6.3f LSB, %2d of %d FFT symbols saturated\n", worst[STAGES][t].error,
+               worst[STAGES][t].sym, worst[STAGES][t].sc, worst[STAGES][t].layer, worst[CHAIN_FRACTION][t].error,
+               worst[CHAIN_WIDE][t].error, saturated[t], SYMBOLS * antennas);
+    }
     e = 0;
     for (t = 0; t < num_plans; t++)
-        if (worst[STAGES][t] > 1.0)
+        if (worst[STAGES][t].error > 1.0)
             e++;
     printf("%d of %d subframes over 1 LSB\n", e, num_plans);
+    printf("input components clipped at 16 bits: %lld\n", (long long)clipped);
 
     /* the exact chain must give the transmitted points back, or the table measures the driver */
     if (result[0].total.worst > 1e-3 || result[STAGES].total.count == 0) {
         printf("exact chain off by %.2e LSB: the driver is wrong\n", result[0].total.worst);
+        return 1;
+    }
+    if (clipped) {
+        printf("the input clipped, so the channel is not the flat channel of the budget\n");
         return 1;
     }
     return 0;
