@@ -956,5 +956,11 @@ int main(int argc, char **argv)
         printf("the input clipped, so the channel is not the flat channel of the budget\n");
         return 1;
     }
+
+    /* the spatial set runs below the level that the invariant needs, so only its count is printed */
+    if (!spatial && e) {
+        printf("every stage fixed: %d subframes beyond 1 LSB\n", e);
+        return 1;
+    }
     return 0;
 }
