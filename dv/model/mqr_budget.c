@@ -19,12 +19,6 @@
 /* chain v runs its first v stages in fixed point and the rest exactly */
 enum { STAGE_INPUT, STAGE_OSC, STAGE_FFT, STAGE_RAMP, STAGE_CRS, STAGE_INTERP, STAGE_EQ, STAGES };
 
-/* two more chains: the ramp removal to the bin's own LSB with later stages exact,
-   and every stage fixed with the wider CRS and data REs */
-enum { CHAIN_FRACTION = STAGES + 1, CHAIN_WIDE, CHAINS };
-
-enum { MODE_PLAIN, MODE_FRACTION, MODE_WIDE };
-
 static const char *stage_name[STAGES] = {
     "16-bit input", "oscillator", "FFT", "ramp removal", "CRS estimate", "interpolator", "equalizer rounding",
 };
@@ -42,14 +36,15 @@ typedef struct {
     double level;
 } plan_t;
 
-/* one subframe on one chain: the REs of every symbol and antenna, fixed and exact */
+/* one subframe on one chain: the REs of every symbol and antenna, fixed and exact, in their data
+   and crs forms; re_exp is the symbol exponent and re_shift the data RE's shift */
 typedef struct {
     int32_t re_fix[SYMBOLS][ANTENNAS][NSC][2];
-    int8_t y_exp[SYMBOLS][ANTENNAS][NSC];
     int32_t crs_fix[SYMBOLS][ANTENNAS][NSC][2];
     int re_exp[SYMBOLS][ANTENNAS];
-    int h_exp[SYMBOLS][ANTENNAS];
+    int8_t re_shift[SYMBOLS][ANTENNAS][NSC];
     cplx re[SYMBOLS][ANTENNAS][NSC];
+    cplx crs[SYMBOLS][ANTENNAS][NSC];
     int32_t h_fix[SYMBOLS][ANTENNAS][MQR_MODEL_PORTS][2 * NRB][2];
     cplx h[SYMBOLS][ANTENNAS][MQR_MODEL_PORTS][2 * NRB];
 } chain_t;
@@ -70,11 +65,9 @@ static chain_t chain;
 
 static int antennas = 2;
 static int fixed_count;
-static int chain_mode;
 static int saturated_symbols;
 static int exp_low, exp_high;
 static long shifted_res[3];
-static long wide_res;
 static uint32_t freq_word;
 static int32_t word_error;
 static int seed_base;
@@ -100,13 +93,6 @@ static int is_fixed(int stage)
 static double scaled(int32_t v, int e)
 {
     return ldexp((double)v, e);
-}
-
-static int64_t saturate(int64_t v, int bits)
-{
-    int64_t high = ((int64_t)1 << (bits - 1)) - 1;
-
-    return v > high ? high : v < -high - 1 ? -high - 1 : v;
 }
 
 static int is_spatial(const plan_t *plan)
@@ -158,43 +144,6 @@ static void dft(cplx *x, int n)
 static int bin_of(int sc)
 {
     return sc < NSC / 2 ? NFFT - NSC / 2 + sc : sc - NSC / 2 + 1;
-}
-
-/* quadrant turn of the ramp removal */
-static void turn(int q, int64_t u, int64_t v, int64_t *out_u, int64_t *out_v)
-{
-    *out_u = q == 0 ? u : q == 1 ? -v : q == 2 ? -u : v;
-    *out_v = q == 0 ? v : q == 1 ? u : q == 2 ? -v : -u;
-}
-
-/*
- * ramp removal with the wider words: the products of the 16-bit rotation rounded once,
- * to a 20-bit CRS RE at 2^(e-2) and to an 18-bit data RE at 2^(e-2+s)
- */
-static void ramp_wide(int adv, int k, int32_t re, int32_t im, int32_t *crs, int32_t *data, int *shift)
-{
-    int adv11 = ((adv & 0x7ff) ^ 0x400) - 0x400;
-    int phase = ((int)(((unsigned)k * (unsigned)adv11) & 0x7ff) << (4 - NSIZE)) & 0x7ff;
-    int q = phase >> 9;
-    double angle = 2.0 * M_PI * (phase & 511) / 2048.0;
-    int64_t c = (int64_t)floor(65536.0 * cos(angle) + 0.5);
-    int64_t s = (int64_t)floor(65536.0 * sin(angle) + 0.5);
-    int64_t u = (int64_t)re * c - (int64_t)im * s;
-    int64_t v = (int64_t)re * s + (int64_t)im * c;
-    int64_t a, b;
-    int n;
-
-    turn(q, (u + (1 << 15)) >> 16, (v + (1 << 15)) >> 16, &a, &b);
-    crs[0] = (int32_t)saturate(a, 20);
-    crs[1] = (int32_t)saturate(b, 20);
-    for (n = 0; n <= 2; n++) {
-        turn(q, (u + ((int64_t)1 << (15 + n))) >> (16 + n), (v + ((int64_t)1 << (15 + n))) >> (16 + n), &a, &b);
-        if (n == 2 || (saturate(a, 18) == a && saturate(b, 18) == b))
-            break;
-    }
-    data[0] = (int32_t)saturate(a, 18);
-    data[1] = (int32_t)saturate(b, 18);
-    *shift = n;
 }
 
 /* window, oscillator, fft and ramp removal of one symbol and antenna */
@@ -249,41 +198,29 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
     chain.re_exp[sym][rx] = e;
     for (sc = 0; sc < NSC; sc++) {
         int k = bin_of(sc);
-        double angle = 2.0 * M_PI * (double)k * backoff / NFFT;
-        cplx exact = {x[k].re * cos(angle) - x[k].im * sin(angle), x[k].re * sin(angle) + x[k].im * cos(angle)};
 
-        chain.y_exp[sym][rx][sc] = (int8_t)e;
-        if (is_fixed(STAGE_RAMP) && chain_mode == MODE_WIDE) {
-            int32_t crs[2], data[2];
-            int shift;
+        if (is_fixed(STAGE_RAMP)) {
+            int32_t re = bin_re[k], im = bin_im[k], crs_re = bin_re[k], crs_im = bin_im[k];
+            int shift = mqr_model_rb_ramp_data(NSIZE, backoff, k, &re, &im);
 
-            ramp_wide(backoff, k, bin_re[k], bin_im[k], crs, data, &shift);
-            chain.crs_fix[sym][rx][sc][0] = crs[0];
-            chain.crs_fix[sym][rx][sc][1] = crs[1];
-            chain.re_fix[sym][rx][sc][0] = data[0];
-            chain.re_fix[sym][rx][sc][1] = data[1];
-            chain.y_exp[sym][rx][sc] = (int8_t)(e - 2 + shift);
-            chain.re[sym][rx][sc].re = scaled(data[0], e - 2 + shift);
-            chain.re[sym][rx][sc].im = scaled(data[1], e - 2 + shift);
-            shifted_res[shift]++;
-        } else if (is_fixed(STAGE_RAMP)) {
-            int32_t re = bin_re[k], im = bin_im[k];
-
-            mqr_model_rb_ramp(NSIZE, backoff, k, &re, &im);
+            mqr_model_rb_ramp_crs(NSIZE, backoff, k, &crs_re, &crs_im);
             chain.re_fix[sym][rx][sc][0] = re;
             chain.re_fix[sym][rx][sc][1] = im;
-            chain.re[sym][rx][sc].re = scaled(re, e);
-            chain.re[sym][rx][sc].im = scaled(im, e);
-        } else if (chain_mode == MODE_FRACTION) {
-            /* exact rotation of the fixed bins, rounded to the bin's LSB */
-            double u = floor(ldexp(exact.re, 2 - e) + 0.5), v = floor(ldexp(exact.im, 2 - e) + 0.5);
-
-            if (fabs(u) > 131071.0 || fabs(v) > 131071.0)
-                wide_res++;
-            chain.re[sym][rx][sc].re = ldexp(u, e - 2);
-            chain.re[sym][rx][sc].im = ldexp(v, e - 2);
+            chain.re_shift[sym][rx][sc] = (int8_t)shift;
+            chain.re[sym][rx][sc].re = scaled(re, e - 2 + shift);
+            chain.re[sym][rx][sc].im = scaled(im, e - 2 + shift);
+            chain.crs_fix[sym][rx][sc][0] = crs_re;
+            chain.crs_fix[sym][rx][sc][1] = crs_im;
+            chain.crs[sym][rx][sc].re = scaled(crs_re, e - 2);
+            chain.crs[sym][rx][sc].im = scaled(crs_im, e - 2);
+            if (fixed_count == STAGES)
+                shifted_res[shift]++;
         } else {
-            chain.re[sym][rx][sc] = exact;
+            double angle = 2.0 * M_PI * (double)k * backoff / NFFT;
+
+            chain.re[sym][rx][sc].re = x[k].re * cos(angle) - x[k].im * sin(angle);
+            chain.re[sym][rx][sc].im = x[k].re * sin(angle) + x[k].im * cos(angle);
+            chain.crs[sym][rx][sc] = chain.re[sym][rx][sc];
         }
     }
 }
@@ -294,7 +231,6 @@ static void estimate(const plan_t *plan, int sf, int sym)
     int rx, sc;
 
     for (rx = 0; rx < antennas; rx++) {
-        chain.h_exp[sym][rx] = chain.re_exp[sym][rx] - (chain_mode == MODE_WIDE ? 2 : 0);
         for (sc = 0; sc < NSC; sc++) {
             int port = mqr_model_crs_port(plan->cell_id, ports_code_of(plan), 0, sf, sym, sc);
             int m = sc / 6;
@@ -308,21 +244,14 @@ static void estimate(const plan_t *plan, int sf, int sym)
             if (is_fixed(STAGE_CRS)) {
                 int32_t hr, hi;
 
-                if (chain_mode == MODE_WIDE) {
-                    int64_t yr = chain.crs_fix[sym][rx][sc][0], yi = chain.crs_fix[sym][rx][sc][1];
-
-                    hr = (int32_t)saturate(yr * a + yi * b, 20);
-                    hi = (int32_t)saturate(yi * a - yr * b, 20);
-                } else {
-                    mqr_model_crs_ls(plan->cell_id, 0, sf, sym, NRB, m, chain.re_fix[sym][rx][sc][0],
-                                     chain.re_fix[sym][rx][sc][1], &hr, &hi);
-                }
+                mqr_model_crs_ls(plan->cell_id, 0, sf, sym, NRB, m, chain.crs_fix[sym][rx][sc][0],
+                                 chain.crs_fix[sym][rx][sc][1], &hr, &hi);
                 chain.h_fix[sym][rx][port][m][0] = hr;
                 chain.h_fix[sym][rx][port][m][1] = hi;
-                chain.h[sym][rx][port][m].re = scaled(hr, chain.h_exp[sym][rx]);
-                chain.h[sym][rx][port][m].im = scaled(hi, chain.h_exp[sym][rx]);
+                chain.h[sym][rx][port][m].re = scaled(hr, chain.re_exp[sym][rx] - 2);
+                chain.h[sym][rx][port][m].im = scaled(hi, chain.re_exp[sym][rx] - 2);
             } else {
-                cplx y = chain.re[sym][rx][sc];
+                cplx y = chain.crs[sym][rx][sc];
 
                 chain.h[sym][rx][port][m].re = y.re * a + y.im * b;
                 chain.h[sym][rx][port][m].im = y.im * a - y.re * b;
@@ -374,7 +303,7 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
         out->y[rx] = chain.re[sym][rx][sc];
         out->beat.y_re[rx] = chain.re_fix[sym][rx][sc][0];
         out->beat.y_im[rx] = chain.re_fix[sym][rx][sc][1];
-        out->beat.y_exp[rx] = chain.y_exp[sym][rx][sc];
+        out->beat.y_exp[rx] = chain.re_exp[sym][rx] - 2 + chain.re_shift[sym][rx][sc];
     }
     for (p = 0; p < plan->ports; p++) {
         mqr_interp_taps_t *taps = &in.taps[p];
@@ -398,7 +327,7 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
                 cplx h0 = chain.h[source][rx][p][m], h1 = chain.h[source][rx][p][m + 1];
                 double w = (double)tt / d;
 
-                in.exp[rx][p][t] = chain.h_exp[source][rx];
+                in.exp[rx][p][t] = chain.re_exp[source][rx] - 2;
                 in.h0_re[rx][p][t] = chain.h_fix[source][rx][p][m][0];
                 in.h0_im[rx][p][t] = chain.h_fix[source][rx][p][m][1];
                 in.h1_re[rx][p][t] = chain.h_fix[source][rx][p][m + 1][0];
@@ -788,8 +717,8 @@ int main(int argc, char **argv)
     double cfo_hz;
     plan_t plans[MAX_PLANS];
     int num_plans = 0;
-    result_t result[CHAINS], unclipped[CHAINS], subframe[CHAINS];
-    worst_t worst[CHAINS][MAX_PLANS];
+    result_t result[STAGES + 1], unclipped[STAGES + 1], subframe[STAGES + 1];
+    worst_t worst[STAGES + 1][MAX_PLANS];
     int saturated[MAX_PLANS], exponents[MAX_PLANS][2], peaks[MAX_PLANS];
     double levels[MAX_PLANS];
     int64_t clipped = 0;
@@ -856,7 +785,7 @@ int main(int argc, char **argv)
 
     for (t = 0; t < num_plans; t++) {
         const plan_t *plan = &plans[t];
-        static cplx points[CHAINS][NSC * SYMBOLS * LAYERS];
+        static cplx points[STAGES + 1][NSC * SYMBOLS * LAYERS];
         double backoff_db = 12.0;
         mqr_tx *tx;
 
@@ -870,22 +799,19 @@ int main(int argc, char **argv)
         clipped += mqr_tx_clipped(tx);
 
         memset(subframe, 0, sizeof subframe);
-        for (v = 0; v < CHAINS; v++) {
-            const cplx *previous = v == 0 ? NULL : v <= STAGES ? points[v - 1] : points[STAGE_RAMP];
-
-            fixed_count = v <= STAGES ? v : v == CHAIN_FRACTION ? STAGE_RAMP : STAGES;
-            chain_mode = v <= STAGES ? MODE_PLAIN : v == CHAIN_FRACTION ? MODE_FRACTION : MODE_WIDE;
+        for (v = 0; v <= STAGES; v++) {
+            fixed_count = v;
             saturated_symbols = 0;
             exp_low = 1000;
             exp_high = -1000;
-            run_subframe(tx, 1, plan, points[v], previous, &subframe[v], &worst[v][t]);
+            run_subframe(tx, 1, plan, points[v], v ? points[v - 1] : NULL, &subframe[v], &worst[v][t]);
             if (v == STAGES) {
                 saturated[t] = saturated_symbols;
                 exponents[t][0] = exp_low;
                 exponents[t][1] = exp_high;
             }
         }
-        for (v = 0; v < CHAINS; v++) {
+        for (v = 0; v <= STAGES; v++) {
             merge(&result[v], &subframe[v]);
             if (saturated[t] == 0)
                 merge(&unclipped[v], &subframe[v]);
@@ -916,16 +842,9 @@ int main(int argc, char **argv)
     print_table(e == num_plans ? "every subframe, none has a clipped FFT symbol" :
                                  "only the subframes without a clipped FFT symbol", unclipped);
 
-    printf("\nwider REs, 'added' against the chain with the input, oscillator and FFT fixed\n");
-    printf("%-28s %10.3f %10.3f %10.3f %10.3f\n", "ramp to 2^-2, rest exact", stat_rms(&result[CHAIN_FRACTION].stage),
-           result[CHAIN_FRACTION].stage.worst, stat_rms(&result[CHAIN_FRACTION].total),
-           result[CHAIN_FRACTION].total.worst);
-    printf("%-28s %10.3f %10.3f %10.3f %10.3f\n", "wide CRS and data, all fixed", stat_rms(&result[CHAIN_WIDE].stage),
-           result[CHAIN_WIDE].stage.worst, stat_rms(&result[CHAIN_WIDE].total), result[CHAIN_WIDE].total.worst);
-    printf("data REs at 2^-2 beyond 18 bits: %ld; wide chain data shifts 0, 1, 2: %ld, %ld, %ld\n", wide_res,
-           shifted_res[0], shifted_res[1], shifted_res[2]);
-
-    printf("\nworst RE per subframe (symbol, subcarrier, layer): every stage fixed, ramp to 2^-2, wide REs\n");
+    printf("\ndata REs with shift 0, 1 and 2, every stage fixed: %ld, %ld, %ld\n", shifted_res[0], shifted_res[1],
+           shifted_res[2]);
+    printf("\nworst point per subframe (symbol, subcarrier, layer): every stage fixed, and the 16-bit input alone\n");
     for (t = 0; t < num_plans; t++) {
         const plan_t *plan = &plans[t];
 
@@ -936,9 +855,9 @@ int main(int argc, char **argv)
         else
             printf("cell %3d, %d port%s, mod %d, backoff %3d: ", plan->cell_id, plan->ports,
                    plan->ports == 1 ? " " : "s", plan->mod, plan->backoff);
-        printf("%6.3f (%2d, %4d, %d) %6.3f %6.3f LSB, %2d of %d FFT symbols saturated\n", worst[STAGES][t].error,
-               worst[STAGES][t].sym, worst[STAGES][t].sc, worst[STAGES][t].layer, worst[CHAIN_FRACTION][t].error,
-               worst[CHAIN_WIDE][t].error, saturated[t], SYMBOLS * antennas);
+        printf("%6.3f (%2d, %4d, %d), %6.3f LSB, %2d of %d FFT symbols saturated\n", worst[STAGES][t].error,
+               worst[STAGES][t].sym, worst[STAGES][t].sc, worst[STAGES][t].layer, worst[STAGE_INPUT + 1][t].error,
+               saturated[t], SYMBOLS * antennas);
     }
     e = 0;
     for (t = 0; t < num_plans; t++)

@@ -1583,9 +1583,196 @@ static int check_interp_taps(void)
     return failures;
 }
 
+/*
+ * cell 77, normal CP, subframe 3, symbol 4, 1.4 MHz: the 3GPP TS 36.211 sequence gives (a, b) of
+ * (-1, -1), (1, 1), (1, -1) and (1, 1) for m = 0 to 3. The words below then reach 2^20 and
+ * 2^20 - 2, lie beyond 18 bits, and saturate in Q alone.
+ *
+ * the symbol of two antennas at the word exponents -13 and -15 (tag exponents -11 and -13), one
+ * port: antenna 0 holds (400000 (-1)^m, -300001), antenna 1 (1001 m^2, 3m). D = 2.56e13 and
+ * 40080040, which aligns to 2505002, so S = 25600002505002, L = 44, Ms = 47683, K = 120, q = 7,
+ * Rm = 34952, Pr = 1666616216: mant 794, e 1, 1588 against 1589.457 exactly. R = 3000007200012
+ * + floor(40053992528 / 16): L = 41, mant 11453668, e = -9, 22370.445 against 22370.447.
+ * T = (-769993399989, -240000800000) and (31831571728, -1321320), aligned by 4 and scaled by
+ * 2^21: (-366213, -114442).
+ */
+static int check_crs(void)
+{
+    static const int32_t y[4][2] = {{-524288, -524288}, {524287, 524287}, {200000, 100000}, {-300000, 250001}};
+    static const int32_t h[4][2] = {{524287, 0}, {524287, 0}, {100000, 300000}, {-49999, 524287}};
+    static mqr_crs_symbol_t symbol;
+    uint32_t noise, rsrp, rssi;
+    int32_t freq_re, freq_im, time_re, time_im;
+    int failures = 0, m;
+
+    for (m = 0; m < 4; m++) {
+        int32_t h_re, h_im;
+
+        mqr_model_crs_ls(77, 0, 3, 4, 6, m, y[m][0], y[m][1], &h_re, &h_im);
+        if (h_re != h[m][0] || h_im != h[m][1]) {
+            printf("crs ls: m %d, (%d, %d) gives (%d, %d), expected (%d, %d)\n", m, y[m][0], y[m][1], h_re, h_im,
+                   h[m][0], h[m][1]);
+            failures++;
+        }
+    }
+
+    memset(&symbol, 0, sizeof symbol);
+    symbol.nrb = 6;
+    symbol.ports_code = 0;
+    symbol.group = 0;
+    symbol.exp[0] = -13;
+    symbol.exp[1] = -15;
+    for (m = 0; m < 12; m++) {
+        symbol.h_re[0][0][m] = m % 2 ? -400000 : 400000;
+        symbol.h_im[0][0][m] = -300001;
+        symbol.h_re[1][0][m] = 1001 * m * m;
+        symbol.h_im[1][0][m] = 3 * m;
+    }
+    noise = mqr_model_crs_noise_word(&symbol, 2);
+    mqr_model_crs_power(&symbol, 2, &rsrp, &rssi);
+    mqr_model_crs_stats(&symbol, NULL, 2, &freq_re, &freq_im, &time_re, &time_im);
+    if (noise != ((1u << 10) | 794u) || rsrp != 0xf7aec4e4u || rssi != rsrp || freq_re != 0 || freq_im != 0 ||
+        time_re != -366213 || time_im != -114442) {
+        printf("crs words: noise %#x, rsrp %#x, rssi %#x, freq (%d, %d), time (%d, %d), expected 0x71a, 0xf7aec4e4 "
+               "twice, (0, 0), (-366213, -114442)\n",
+               noise, rsrp, rssi, freq_re, freq_im, time_re, time_im);
+        failures++;
+    }
+    printf("crs estimator: %d failures\n", failures);
+    return failures;
+}
+
+/*
+ * with adv 0 the products are 65536 x and 65536 y, so shift s rounds the bin by 2^s, half up.
+ * adv 512 and 1024 at k 1 and N 2048 leave r 0 and turn by one and two quadrants. The last two
+ * bins rotate by P = 111 (N 2048) and P = 1808 (N 512), against (418264.8, 17232.9) and
+ * (-124797.5, 234576.8) exactly.
+ */
+static int check_rb_ramp(void)
+{
+    static const struct {
+        int nsize, adv, k, x, y;
+        int crs_re, crs_im, shift, data_re, data_im;
+    } cases[] = {
+        {0, 0, 5, 131071, -131072, 131071, -131072, 0, 131071, -131072},
+        {0, 0, 5, 131072, 0, 131072, 0, 1, 65536, 0},
+        {0, 0, 5, -131073, 5, -131073, 5, 1, -65536, 3},
+        {0, 0, 5, 262142, -262144, 262142, -262144, 1, 131071, -131072},
+        /* 131071.5 rounds to 131072 at s = 1 */
+        {0, 0, 5, 262143, 0, 262143, 0, 2, 65536, 0},
+        {0, 0, 5, -262146, 0, -262146, 0, 2, -65536, 0},
+        {0, 0, 5, 524287, -524288, 524287, -524288, 2, 131071, -131072},
+        /* the turn makes -131072 into 131072, which takes s = 1 */
+        {4, 512, 1, 5, -131072, 131072, 5, 1, 65536, 3},
+        {4, 512, 1, -524288, -524288, 524287, -524288, 2, 131071, -131072},
+        {4, 1024, 1, -524288, -524288, 524287, 524287, 2, 131071, 131071},
+        {4, 37, 3, 400001, -123457, 418262, 17234, 2, 104565, 4308},
+        {2, -77, 300, -250001, 90001, -124798, 234576, 1, -62399, 117288},
+    };
+    int failures = 0;
+    unsigned i;
+
+    for (i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        int32_t crs_re = cases[i].x, crs_im = cases[i].y, data_re = cases[i].x, data_im = cases[i].y;
+        int shift;
+
+        mqr_model_rb_ramp_crs(cases[i].nsize, cases[i].adv, cases[i].k, &crs_re, &crs_im);
+        shift = mqr_model_rb_ramp_data(cases[i].nsize, cases[i].adv, cases[i].k, &data_re, &data_im);
+        if (crs_re != cases[i].crs_re || crs_im != cases[i].crs_im || shift != cases[i].shift ||
+            data_re != cases[i].data_re || data_im != cases[i].data_im) {
+            printf("ramp: bin (%d, %d) adv %d k %d: crs (%d, %d) data s %d (%d, %d), expected (%d, %d) s %d (%d, %d)\n",
+                   cases[i].x, cases[i].y, cases[i].adv, cases[i].k, crs_re, crs_im, shift, data_re, data_im,
+                   cases[i].crs_re, cases[i].crs_im, cases[i].shift, cases[i].data_re, cases[i].data_im);
+            failures++;
+        }
+    }
+    printf("ramp removal: %u bins, %d failures\n", i, failures);
+    return failures;
+}
+
+static int check_interp_wide(void)
+{
+    mqr_interp_in_t in;
+    mqr_interp_out_t out;
+    int failures = 0, p;
+
+    /*
+     * sym 0, one port, 1.4 MHz, cell 0, P_A +3 dB (alpha 23143), sc 3 midway between CRS 0 and 1:
+     * a = 46286 twice, a' = 130917 twice. H0 = (300000, -200000), H1 = (-100000, 262143) at e = -4:
+     * v = (26183400000, 8135575131), X = -4 + 18 + 1 = 15, so ch_h_exp = -1 (the bound E + 4 = 0
+     * does not act), k = 21 and h = (12485, 3879), against 6242.6 and 1939.7 for h / 2 exactly.
+     */
+    memset(&in, 0, sizeof in);
+    in.sc = 3;
+    in.sym = 0;
+    in.bw = 0;
+    in.ports_code = 0;
+    in.scheme = MQR_SCHEME_SINGLE;
+    in.pa = 7;
+    in.pb = 0;
+    mqr_model_interp_taps(0, 0, 14, 0, 0, MQR_INTERP_EXTRAPOLATE, &in.taps[0]);
+    in.exp[0][0][0] = -4;
+    in.h0_re[0][0][0] = 300000;
+    in.h0_im[0][0][0] = -200000;
+    in.h1_re[0][0][0] = -100000;
+    in.h1_im[0][0][0] = 262143;
+    mqr_model_interp(&in, 1, &out);
+    if (out.a0[0][0] != 130917 || out.a1[0][0] != 130917 || out.h_exp[0] != -1 || out.h_re[0][0] != 12485 ||
+        out.h_im[0][0] != 3879) {
+        printf("interp 20-bit one tap: a' (%d, %d), exponent %d, h (%d, %d), expected (130917, 130917), -1, "
+               "(12485, 3879)\n",
+               out.a0[0][0], out.a1[0][0], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
+        failures++;
+    }
+
+    /*
+     * sym 12, four-port transmit diversity, P_A +3 dB (alpha 32729), sc 71 above the last CRS:
+     * tap 7 (b -16384, alpha_t -8182, k0 0, t 11, w1 120149) gives a' = (77140, -169709), and
+     * tap 11 (b 81920, alpha_t 40911, k0 3, t 8, w1 87381) gives a' = (-154282, 617138).
+     * S = 360012, so g = 3, and L = 18, so X - 16 = 0 lies above E + 4 = -1 and the bound
+     * holds ch_h_exp at -1 (k 22). Ports 1 to 3 carry zero estimates at e = -32.
+     * v = (-49678680000 >>> 1) + 126513940000 = 101674600000 for I and
+     * (42736030000 >>> 1) + 145028180000 = 166396195000 for Q: h = (24241, 39672).
+     */
+    memset(&in, 0, sizeof in);
+    in.sc = 71;
+    in.sym = 12;
+    in.bw = 0;
+    in.ports_code = 2;
+    in.scheme = MQR_SCHEME_TXDIV;
+    in.pa = 7;
+    in.pb = 1;
+    for (p = 0; p < 4; p++) {
+        mqr_model_interp_taps(p / 2, 0, 14, 0, 12, MQR_INTERP_EXTRAPOLATE, &in.taps[p]);
+        in.exp[0][p][0] = -32;
+        in.exp[0][p][1] = -32;
+    }
+    in.exp[0][0][0] = -6;
+    in.h0_re[0][0][0] = 500000;
+    in.h0_im[0][0][0] = -480000;
+    in.h1_re[0][0][0] = 520000;
+    in.h1_im[0][0][0] = -470000;
+    in.exp[0][0][1] = -5;
+    in.h0_re[0][0][1] = 260000;
+    in.h0_im[0][0][1] = 300000;
+    in.h1_re[0][0][1] = 270000;
+    in.h1_im[0][0][1] = 310000;
+    mqr_model_interp(&in, 1, &out);
+    if (out.a0[0][0] != 77140 || out.a1[0][0] != -169709 || out.a0[0][1] != -154282 || out.a1[0][1] != 617138 ||
+        out.h_exp[0] != -1 || out.h_re[0][0] != 24241 || out.h_im[0][0] != 39672 || out.h_re[0][1] != 0 ||
+        out.h_im[0][3] != 0) {
+        printf("interp 20-bit bound: a' (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (77140, -169709) "
+               "(-154282, 617138), -1, (24241, 39672)\n",
+               out.a0[0][0], out.a1[0][0], out.a0[0][1], out.a1[0][1], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
+        failures++;
+    }
+    printf("interp 20-bit estimates: %d failures\n", failures);
+    return failures;
+}
+
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
