@@ -34,6 +34,7 @@ typedef struct {
     int cell_id, ports, scheme, layers, pmi, pa, pb, cfi, mod, backoff, first_sf, profile;
     /* rms per component of the input, or 0 for 12 dB below full scale */
     double level;
+    int step;
 } plan_t;
 
 /* one subframe on one chain: the REs of every symbol and antenna, fixed and exact, in their data
@@ -694,6 +695,7 @@ static mqr_tx *transmit(const plan_t *plan, int seed, double backoff_db, double 
 }
 
 #define MAX_PLANS 64
+#define LEVELS 8
 
 static const char *scheme_name(int scheme)
 {
@@ -740,10 +742,10 @@ int main(int argc, char **argv)
     memset(plans, 0, sizeof plans);
 
     if (spatial) {
-        /* four-port spatial multiplexing of 256QAM over a unitary channel, every case at six levels */
+        /* four-port spatial multiplexing of 256QAM over a unitary channel, every case at eight levels */
         antennas = 4;
         for (c = 0; c < 8; c++)
-            for (m = 0; m < 6; m++) {
+            for (m = 0; m < LEVELS; m++) {
                 plan_t *plan = &plans[num_plans];
 
                 plan->scheme = spatial_cases[c][0];
@@ -758,7 +760,8 @@ int main(int argc, char **argv)
                 plan->cell_id = (85 * num_plans) % 504;
                 plan->first_sf = num_plans % 10;
                 plan->profile = MQR_TX_CHANNEL_UNITARY;
-                plan->level = 3400.0 * pow(10.0, -1.2 * m / 20.0);
+                plan->level = 3400.0 * pow(10.0, -1.2 * (m - 2) / 20.0);
+                plan->step = m;
                 num_plans++;
             }
     } else {
@@ -823,7 +826,7 @@ int main(int argc, char **argv)
     if (spatial) {
         printf("20 MHz, normal CP, %d receive antennas, 4 ports over a unitary channel, 256QAM on every RB,\n",
                antennas);
-        printf("NSYM 14, backoff 4, eight cases each at six input levels from 3400 to 1700 rms in 1.2 dB steps,\n");
+        printf("NSYM 14, backoff 4, eight cases each at eight input levels from 4480 to 1700 rms in 1.2 dB steps,\n");
     } else {
         printf("20 MHz, normal CP, %d receive antennas, cells 0 and 503, 1, 2 and 4 ports, QPSK to 256QAM,\n",
                antennas);
@@ -864,6 +867,31 @@ int main(int argc, char **argv)
         if (worst[STAGES][t].error > 1.0)
             e++;
     printf("%d of %d subframes over 1 LSB\n", e, num_plans);
+
+    if (spatial) {
+        printf("\nper input level, over the eight cases: worst point with every stage fixed, with every stage\n");
+        printf("ahead of the equalizer fixed, and with the 16-bit input alone; subframes over 1 LSB\n");
+        for (m = 0; m < LEVELS; m++) {
+            double rms = 0.0, fixed = 0.0, upstream = 0.0, input = 0.0;
+            int over = 0, count = 0;
+
+            for (t = 0; t < num_plans; t++) {
+                if (plans[t].step != m)
+                    continue;
+                rms += levels[t];
+                count++;
+                if (worst[STAGES][t].error > fixed)
+                    fixed = worst[STAGES][t].error;
+                if (worst[STAGE_EQ][t].error > upstream)
+                    upstream = worst[STAGE_EQ][t].error;
+                if (worst[STAGE_INPUT + 1][t].error > input)
+                    input = worst[STAGE_INPUT + 1][t].error;
+                over += worst[STAGES][t].error > 1.0;
+            }
+            printf("rms %4.0f: %6.3f %6.3f %6.3f LSB, %d of %d over 1 LSB\n", rms / count, fixed, upstream, input, over,
+                   count);
+        }
+    }
     printf("input components clipped at 16 bits: %lld\n", (long long)clipped);
 
     /* the exact chain must give the transmitted points back, or the table measures the driver */
