@@ -858,9 +858,10 @@ int main(int argc, char **argv)
         else
             printf("cell %3d, %d port%s, mod %d, backoff %3d: ", plan->cell_id, plan->ports,
                    plan->ports == 1 ? " " : "s", plan->mod, plan->backoff);
-        printf("%6.3f (%2d, %4d, %d), %6.3f LSB, %2d of %d FFT symbols saturated\n", worst[STAGES][t].error,
-               worst[STAGES][t].sym, worst[STAGES][t].sc, worst[STAGES][t].layer, worst[STAGE_INPUT + 1][t].error,
-               saturated[t], SYMBOLS * antennas);
+        printf("%6.3f (%2d, %4d, %d), %6.3f (%2d, %4d, %d) LSB, %2d of %d FFT symbols saturated\n",
+               worst[STAGES][t].error, worst[STAGES][t].sym, worst[STAGES][t].sc, worst[STAGES][t].layer,
+               worst[STAGE_INPUT + 1][t].error, worst[STAGE_INPUT + 1][t].sym, worst[STAGE_INPUT + 1][t].sc,
+               worst[STAGE_INPUT + 1][t].layer, saturated[t], SYMBOLS * antennas);
     }
     e = 0;
     for (t = 0; t < num_plans; t++)
@@ -904,7 +905,8 @@ int main(int argc, char **argv)
         return 1;
     }
 
-    /* the spatial set runs below the level that the invariant needs, so only its count is printed */
+    /* the spatial set reaches levels at which the 16-bit input alone nears one LSB,
+       so its count is only printed */
     if (!spatial && e) {
         printf("every stage fixed: %d subframes beyond 1 LSB\n", e);
         return 1;
