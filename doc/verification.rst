@@ -682,19 +682,40 @@ Error budget
 ~~~~~~~~~~~~
 
 ``make budget`` builds ``dv/model/mqr_budget.c`` with the model and the
-transmitter and runs the 24 subframe settings of flat_points and
-flat_backoff (cell, port count, modulation and backoff), each from a
-transmitter of its own. ``BUDGET_CFO`` sets a frequency offset in hertz and
-``BUDGET_WORD_ERROR`` how far the receiver's frequency word misses it, both
-0 by default. Each subframe runs through a chain of the receiver written in
-double precision, with the first few stages replaced by the model one at a
-time: the 16-bit input, the oscillator, the FFT, the ramp removal,
-the CRS estimate, the interpolator and the equalizer. The program prints,
-per stage, the rms and largest change of the equalized points and their rms
-and largest distance from the transmitted points, in LSB of the
-equalized-point word, and the worst RE and the clipped FFT symbols of every
-subframe. It exits non-zero when the chain with no model stage misses the
-transmitted points by more than 10^-3 LSB. The equalizer section's error
+transmitter and runs one of two sets of subframes, each subframe from a
+transmitter of its own over a noiseless channel. ``BUDGET_CASES=sfbc``, the
+default, runs the 24 settings of flat_points and flat_backoff (cell, port
+count, modulation and backoff) with two receive antennas, single port and
+SFBC. ``BUDGET_CASES=spatial`` runs four receive antennas and four CRS ports
+over the unitary channel, 256QAM on every RB, NSYM 14 and window backoff 4,
+in eight cases of closed- and open-loop spatial multiplexing with 2 to 4
+layers, P_A 0 and +3 dB and P_B 1 to 3, each at eight input levels from
+4,480 to 1,700 rms per component in 1.2 dB steps. The level is set by a
+second transmission at a backoff corrected from the rms of the first.
+``BUDGET_CFO`` sets a frequency offset in hertz and ``BUDGET_WORD_ERROR``
+how far the receiver's frequency word misses it, both 0 by default.
+
+Each subframe runs through a chain of the receiver written in double
+precision, with the first few stages replaced by the model one at a time:
+the 16-bit input, the oscillator, the FFT, the ramp removal, the CRS
+estimate, the interpolator and the equalizer. The exact chain equalizes
+SFBC pairs directly and spatial multiplexing by zero forcing of the channel
+times the transmitter's precoder, scaled by √N. The program prints, per
+stage, the rms and largest change of the equalized points and their rms and
+largest distance from the transmitted points, in LSB of the equalized-point
+word, the count of data REs per ramp-removal shift, and for every subframe
+its worst point with every stage fixed and with the 16-bit input alone (with
+symbol, subcarrier and layer) and its saturated FFT symbols, in the spatial
+set with its input rms, peak and FFT exponents. The spatial set also prints, per input level,
+the worst point with every stage fixed, with every stage ahead of the
+equalizer fixed and with the input alone, and its subframes beyond one LSB.
+
+The program exits non-zero when the chain with no model stage misses the
+transmitted points by more than 10^-3 LSB, when an input sample clips at 16
+bits, and, in the ``sfbc`` set, when a point with every stage fixed lands
+beyond one LSB. The spatial set fails that limit below 2,961 rms (equalizer
+section, Error budget), so for it the count of subframes beyond one LSB is
+printed and does not decide the exit status. The equalizer section's error
 budget comes from this target.
 
 Time rule

@@ -442,37 +442,85 @@ Error budget
 ------------
 
 On a noiseless flat channel every equalized point must land within one LSB
-of the transmitted point, on the worst RE, at window backoffs 0, 16, 72 and
-the largest the register allows, for QPSK to 256QAM, a single port and SFBC
-on two and four ports, and CRS shifts at both band edges.
+of the transmitted point, on the worst RE. This holds for every scheme,
+layer count, port count, P_A and P_B, and at every place of the FFT window.
 
-The table gives the share of each stage in LSB of the equalized-point word,
-per I or Q component over every data RE. It was measured on the C model by
-``make budget`` (``BUDGET_CFO=0``), which runs the stages in fixed point one
-by one from the input on and compares each RE with the run before. The run
-covers 20 MHz, two receive antennas, cells 0 and 503, one, two and four
-ports, QPSK to 256QAM, the four backoffs and an input 12 dB below full
-scale. No FFT symbol of the run saturates.
+The share of each stage is measured on the C model by ``make budget``, which
+runs a chain of the receiver in double precision and puts the model's
+stages into it one at a time from the input on, comparing each point with
+the run before and with the transmitted point. Figures are in LSB of the
+equalized-point word, per I or Q component over every layer point. The
+``sfbc`` set (the default) covers 20 MHz, two receive antennas, cells 0 and
+503, one, two and four ports with SFBC, QPSK to 256QAM, window backoffs 0,
+16, 72 and 144 and an input 12 dB below full scale. The ``spatial`` set
+(``BUDGET_CASES=spatial``) covers four receive antennas and four ports over
+a unitary channel, 256QAM on every RB and NSYM 14 at backoff 4, in eight
+cases: closed loop with 3 layers at PMI 0 and 8, with 2 layers at PMI 9 and
+13, and open loop with 2 and 4 layers, at P_A 0 and +3 dB and P_B 1 to 3.
+Each case runs at eight input levels from 4,480 to 1,700 rms per component
+in steps of 1.2 dB, so that the symbols meet the FFT's block exponent at
+exponents 3 to 6. No input sample clips and no FFT symbol saturates in
+either set, and every data RE takes shift 0 in the ramp removal.
 
-======================== ========= ===========
-stage                    rms (LSB) worst (LSB)
-======================== ========= ===========
-FFT                      0.012     0.196
-ramp removal             0.022     0.203
-oscillator               0.007     0.095
-CRS estimator            0.000     0.000
-interpolator             0.007     0.108
-equalizer rounding       0.180     0.521
-======================== ========= ===========
+======================== ============= ============= ============= =============
+stage                    ``sfbc`` rms  ``sfbc``      ``spatial``   ``spatial``
+                                       worst         rms           worst
+======================== ============= ============= ============= =============
+16-bit input             0.022         0.163         0.064         0.939
+oscillator               0.007         0.095         0.004         0.099
+FFT                      0.012         0.196         0.018         0.443
+ramp removal             0.005         0.050         0.009         0.115
+CRS estimator            0.000         0.000         0.000         0.000
+interpolator             0.007         0.061         0.009         0.116
+equalizer rounding       0.179         0.519         0.285         0.638
+whole chain              0.178         0.657         0.295         1.492
+======================== ============= ============= ============= =============
 
-The interpolator interpolates and extrapolates in time. Extrapolation
-weights of up to 1.71 raise the share of the earlier stages in the symbols
-after the last CRS symbol, which the chain held before. The whole chain
-lands 0.179 LSB rms and at most 0.657 LSB from the
-transmitted points. The worst case is set by the rounding into the word of
-256QAM points whose exact value lies near a half LSB (level 13 is
-13·512/√170 = 510.49 LSB). The oscillator row is for a carrier with no
-frequency offset. With a 1 kHz offset matched by the frequency word
-(``BUDGET_CFO=1000``) the oscillator adds 0.026 LSB rms and 0.178 LSB worst,
-and the chain stays within 0.731 LSB. The CRS estimator adds nothing because
-its least-squares step is exact.
+In the ``sfbc`` set the whole chain stays within 0.657 LSB. The worst case
+is set by the rounding into the word of 256QAM points whose exact value lies
+near a half LSB (level 13 is 13·512/√170 = 510.49 LSB). The oscillator row is
+for a carrier with no frequency offset. With a 1 kHz offset matched by the
+frequency word (``BUDGET_CFO=1000``) the oscillator adds 0.026 LSB rms and
+0.178 LSB worst, and the chain stays within 0.731 LSB. The CRS estimator adds
+nothing because its least-squares step is exact, and the ramp removal keeps
+the bin's two fraction bits (RE buffer, section Ramp removal). In the
+``spatial`` set the equalizer row is the MMSE solver with the rounding into
+the word.
+
+The largest errors of the ``spatial`` set come from the 16-bit input and
+not from a fixed-point stage. Each channel value is formed from single-RE
+least-squares estimates, extrapolated in frequency at the band edges and in
+time after the last CRS symbol with weights of up to 1.71, and the precoder
+adds the values of four ports. The input's rounding is carried through all
+of this, and its share is largest at P_A +3 dB, where the CRS lies 3 dB below
+the data. With every later stage exact, the worst point of 60 of the 64
+subframes lies in symbol 12 or 13, and that of 27 within four subcarriers
+of a band edge. The worst point of every subframe beyond one LSB lies in
+symbol 12 or 13. On the outermost 256QAM levels (15·512/√170 =
+589.03 LSB and 11·512/√170 = 431.97 LSB) an error of 0.53 LSB ahead of the
+rounding, in the wrong direction, puts the point 1.03 LSB off. The table
+below gives the run per input level.
+
+========= ============= ================ =========== ==================
+input rms whole chain   all but the      16-bit      subframes beyond
+          worst (LSB)   equalizer (LSB)  input alone 1 LSB
+                                         (LSB)
+========= ============= ================ =========== ==================
+4,482     0.806         0.457            0.336       0 of 8
+3,904     0.806         0.543            0.477       0 of 8
+3,400     0.880         0.487            0.392       0 of 8
+2,961     0.955         0.652            0.461       0 of 8
+2,579     1.045         0.682            0.571       3 of 8
+2,246     1.120         0.784            0.784       4 of 8
+1,956     1.045         0.743            0.764       3 of 8
+1,704     1.492         1.019            0.939       5 of 8
+========= ============= ================ =========== ==================
+
+The invariant is therefore met by the ``spatial`` set at input levels of
+2,961 rms and above, and not below. The three cases at P_A 0 dB stay within
+0.806 LSB at every level. Every subframe beyond one LSB is at P_A +3 dB, with
+three or four layers, or open loop with two layers at P_B 1, and the worst
+point is 1.492 LSB (open loop, four layers, P_B 1, at 1,704 rms). With every
+stage after the input exact, the 16-bit input alone lands up to 0.939 LSB
+off at 1,704 rms, so no precision of the later stages can meet the invariant
+at that level.

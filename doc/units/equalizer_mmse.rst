@@ -414,9 +414,14 @@ rounding into the word                       0.5
 ============================================ =====================
 
 For κ up to 4 the solver lands within 0.63 LSB of the exact quotient
-``x̃_l/β_l``, and for larger κ within ``0.546 + 0.0195·κ`` LSB. With the
-upstream stages (about 0.06 LSB worst, from the equalizer section, Error
-budget) a point of a noiseless channel with κ up to 4 lands within 0.7 LSB.
+``x̃_l/β_l``, and for larger κ within ``0.546 + 0.0195·κ`` LSB. The stages
+ahead of the equalizer add to this. Over a unitary channel (κ = 1) with four
+ports and 256QAM they leave up to 0.652 LSB at input levels of 2,961 rms per
+component and above, and up to 1.019 LSB at 1,704 rms, where most of it comes
+from the 16-bit input (``make budget`` with ``BUDGET_CASES=spatial``,
+equalizer section, Error budget). The whole chain then
+lands within 0.955 LSB at 2,961 rms and above and up to 1.492 LSB at 1,704
+rms.
 With no noise word (nm = 0) ``q_l`` is 0 and the bias term is exact. The
 leakage ``σ²·P_lk·x_k`` from the other layers, which the bias removal
 leaves, is not in the table.
