@@ -442,25 +442,26 @@ Error budget
 ------------
 
 On a noiseless flat channel every equalized point must land within one LSB
-of the transmitted point, on the worst RE. This holds for every scheme,
+of the transmitted point, on the worst RE. The rule applies to every scheme,
 layer count, port count, P_A and P_B, and at every place of the FFT window.
 
 The share of each stage is measured on the C model by ``make budget``, which
-runs a chain of the receiver in double precision and puts the model's
-stages into it one at a time from the input on, comparing each point with
-the run before and with the transmitted point. Figures are in LSB of the
+runs a chain of the receiver in double precision and puts the model's stages
+into it one at a time from the input on, comparing each point with the run
+before and with the transmitted point. Figures are in LSB of the
 equalized-point word, per I or Q component over every layer point. The
 ``sfbc`` set (the default) covers 20 MHz, two receive antennas, cells 0 and
-503, one, two and four ports with SFBC, QPSK to 256QAM, window backoffs 0,
-16, 72 and 144 and an input 12 dB below full scale. The ``spatial`` set
-(``BUDGET_CASES=spatial``) covers four receive antennas and four ports over
-a unitary channel, 256QAM on every RB and NSYM 14 at backoff 4, in eight
-cases: closed loop with 3 layers at PMI 0 and 8, with 2 layers at PMI 9 and
-13, and open loop with 2 and 4 layers, at P_A 0 and +3 dB and P_B 1 to 3.
-Each case runs at eight input levels from 4,480 to 1,700 rms per component
-in steps of 1.2 dB, so that the symbols meet the FFT's block exponent at
-exponents 3 to 6. No input sample clips and no FFT symbol saturates in
-either set, and every data RE takes shift 0 in the ramp removal.
+503, a single port and SFBC on two and four ports, QPSK to 256QAM, window
+backoffs 0, 16, 72 and 144 and an input 12 dB below full scale. The
+``spatial`` set (``BUDGET_CASES=spatial``) covers four receive antennas and
+four ports over a unitary channel, 256QAM on every RB and NSYM 14 at backoff
+4, in eight cases: closed loop with 3 layers at PMI 0 and 8, with 2 layers
+at PMI 9 and 13, and open loop with 2 and 4 layers, at P_A 0 and +3 dB and
+P_B 1 to 3. Each case runs at eight input levels from 4,480 to 1,700 rms per
+component in steps of 1.2 dB, so that the symbols meet the FFT's block
+exponent at exponents 3 to 6. No input sample clips and no FFT symbol
+saturates in either set, and every data RE takes shift 0 in the ramp
+removal.
 
 ======================== ============= ============= ============= =============
 stage                    ``sfbc`` rms  ``sfbc``      ``spatial``   ``spatial``
@@ -516,7 +517,7 @@ input rms whole chain   all but the      16-bit      subframes beyond
 1,704     1.492         1.019            0.939       5 of 8
 ========= ============= ================ =========== ==================
 
-The invariant is therefore met by the ``spatial`` set at input levels of
+In this run the invariant is met by the ``spatial`` set at input levels of
 2,961 rms and above, and not below. The three cases at P_A 0 dB stay within
 0.806 LSB at every level. Every subframe beyond one LSB is at P_A +3 dB, with
 three or four layers, or open loop with two layers at P_B 1, and the worst
