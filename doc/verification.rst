@@ -303,6 +303,18 @@ power_*           both    power_schemes (small) and large_power_schemes (large):
                           power_layers and large_power_layers: the same over one to four
                           layers, closed and open loop and P_A up to +3 dB (large_power_schemes
                           is a listed known issue)
+large_power_ramp  large   carrier 0, four receive antennas, a noiseless unitary channel, 256QAM
+                          on every RB, NSYM 14, BACKOFF 4 and LLR_SCALE 1: six four-port
+                          subframes whose input falls by 1.2 dB per subframe from 3,400 rms per
+                          component (closed loop with 3 layers at P_A +3 dB, open loop with 4
+                          and 2 layers, closed loop at PMI 9 and 13 at P_A 0 dB), then, at
+                          levels between those, open loop with 2 layers at P_A +3 dB and P_B 0
+                          on two and then four ports, open loop with 4 layers of 64QAM and
+                          256QAM at P_B 1 while the sink drops ready on 25 % of its cycles, and
+                          closed loop with 3 layers at PMI 8; every subframe's input within
+                          0.25 dB of its level and below a peak of 30,000, every equalized point
+                          within one LSB, no sign error, no transmitted part clipped, no input
+                          overflow, and the worst point of every subframe printed
 zero_channel      small   GAIN 0 with two- and four-port cells, transmit diversity, closed- and
                           open-loop spatial multiplexing, 16QAM to 256QAM on every RB: every
                           LLR and SINR 0 and MEAS_SINR 0; large_zero_channel, the same on the
@@ -682,19 +694,40 @@ Error budget
 ~~~~~~~~~~~~
 
 ``make budget`` builds ``dv/model/mqr_budget.c`` with the model and the
-transmitter and runs the 24 subframe settings of flat_points and
-flat_backoff (cell, port count, modulation and backoff), each from a
-transmitter of its own. ``BUDGET_CFO`` sets a frequency offset in hertz and
-``BUDGET_WORD_ERROR`` how far the receiver's frequency word misses it, both
-0 by default. Each subframe runs through a chain of the receiver written in
-double precision, with the first few stages replaced by the model one at a
-time: the 16-bit input, the oscillator, the FFT, the ramp removal,
-the CRS estimate, the interpolator and the equalizer. The program prints,
-per stage, the rms and largest change of the equalized points and their rms
-and largest distance from the transmitted points, in LSB of the
-equalized-point word, and the worst RE and the clipped FFT symbols of every
-subframe. It exits non-zero when the chain with no model stage misses the
-transmitted points by more than 10^-3 LSB. The equalizer section's error
+transmitter and runs one of two sets of subframes, each subframe from a
+transmitter of its own over a noiseless channel. ``BUDGET_CASES=sfbc``, the
+default, runs the 24 settings of flat_points and flat_backoff (cell, port
+count, modulation and backoff) with two receive antennas, single port and
+SFBC. ``BUDGET_CASES=spatial`` runs four receive antennas and four CRS ports
+over the unitary channel, 256QAM on every RB, NSYM 14 and window backoff 4,
+in eight cases of closed- and open-loop spatial multiplexing with 2 to 4
+layers, P_A 0 and +3 dB and P_B 1 to 3, each at eight input levels from
+4,480 to 1,700 rms per component in 1.2 dB steps. The level is set by a
+second transmission at a backoff corrected from the rms of the first.
+``BUDGET_CFO`` sets a frequency offset in hertz and ``BUDGET_WORD_ERROR``
+how far the receiver's frequency word misses it, both 0 by default.
+
+Each subframe runs through a chain of the receiver written in double
+precision, with the first few stages replaced by the model one at a time:
+the 16-bit input, the oscillator, the FFT, the ramp removal, the CRS
+estimate, the interpolator and the equalizer. The exact chain equalizes
+SFBC pairs directly and spatial multiplexing by zero forcing of the channel
+times the transmitter's precoder, scaled by √N. The program prints, per
+stage, the rms and largest change of the equalized points and their rms and
+largest distance from the transmitted points, in LSB of the equalized-point
+word, the count of data REs per ramp-removal shift, and for every subframe
+its worst point with every stage fixed and with the 16-bit input alone (with
+symbol, subcarrier and layer) and its saturated FFT symbols, in the spatial
+set with its input rms, peak and FFT exponents. The spatial set also prints, per input level,
+the worst point with every stage fixed, with every stage ahead of the
+equalizer fixed and with the input alone, and its subframes beyond one LSB.
+
+The program exits non-zero when the chain with no model stage misses the
+transmitted points by more than 10^-3 LSB, when an input sample clips at 16
+bits, and, in the ``sfbc`` set, when a point with every stage fixed lands
+beyond one LSB. The spatial set fails that limit below 2,961 rms (equalizer
+section, Error budget), so for it the count of subframes beyond one LSB is
+printed and does not decide the exit status. The equalizer section's error
 budget comes from this target.
 
 Time rule
@@ -1011,7 +1044,19 @@ groups and every context with the weights printed in the Interpolator
 section, and checks a shorter downlink part of nine and of eleven symbols.
 One two-tap channel value (an extrapolation with two exponents and a
 weight sum that gives g = 2) is checked against its intermediate values
-worked out by hand from that section. It compares the weight and amplitude
+worked out by hand from that section. Two values from 20-bit estimates
+with a leading one at bit 18 are checked against intermediate values worked
+out from the same section: one tap with g = 1, and a four-port
+extrapolation with g = 3 whose exponent is held at E + 4. The
+ramp removal of twelve bins is compared with CRS REs, data REs and shifts
+worked out from the RE buffer section: the shift edges of a bin without
+rotation, including a component that rounds up out of 18 bits, components
+that a quadrant turn negates out of range, the corners of the 20-bit word
+and two rotated bins. Four least-squares estimates at the 20-bit limits
+are compared with values from a Gold sequence generated apart from the
+model, and the noise word, the power words and the time statistic of a
+two-antenna symbol at word exponents of −13 and −15 with values worked out
+from the CRS estimator section. It compares the weight and amplitude
 tables with the values
 printed in the Interpolator section and the reciprocal with its error bound
 of 1.07, and it runs a whole PSS search and a whole SSS detection on

@@ -90,7 +90,10 @@ extern int mqr_model_fft_saturated;
 
 /* re buffer */
 int mqr_model_rb_sc(int nsize, int nrb, int k);
-void mqr_model_rb_ramp(int nsize, int adv, int k, int32_t *re, int32_t *im);
+/* ramp removal of bin k in place: the 20-bit crs re at the tag exponent less 2, and the
+   18-bit data re, which returns its shift s for an exponent of the tag's less 2 plus s */
+void mqr_model_rb_ramp_crs(int nsize, int adv, int k, int32_t *re, int32_t *im);
+int mqr_model_rb_ramp_data(int nsize, int adv, int k, int32_t *re, int32_t *im);
 int mqr_model_crs_group(int ports_code, int cpext, int sym);
 int mqr_model_crs_shift(int port, int cpext, int sf, int sym);
 int mqr_model_crs_port(int cell_id, int ports_code, int cpext, int sf, int sym, int sc);
@@ -99,7 +102,7 @@ int mqr_model_rb_data_symbol(int cfi, int sym);
 int mqr_model_rb_is_data(const mqr_ctx_t *ctx, int cell_id, int cpext, int tdd, int sym, int sc);
 int mqr_model_est_slot(int port, int ctx_number, int cpext, int sym);
 
-/* crs estimator */
+/* crs estimator; exp is the exponent of the estimate word, the symbol's less 2 */
 typedef struct {
     int nrb;
     int ports_code;
@@ -136,7 +139,7 @@ typedef struct {
 typedef struct {
     int sc, sym, cpext, cell_id, bw, ports_code, scheme, pa, pb;
     mqr_interp_taps_t taps[MQR_MODEL_PORTS];
-    /* per antenna, port and tap: exponent, estimates of crs m and m + 1 of the tap's bracket */
+    /* per antenna, port and tap: estimate word exponent, 20-bit estimates of crs m and m + 1 of the tap's bracket */
     int exp[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
     int32_t h0_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h0_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
     int32_t h1_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h1_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
