@@ -107,8 +107,13 @@ module mqr_rb_ramp_checker #(
   m_sums_bounded :
   assume property (@(posedge clk) sums_bounded);
 `else
+  // the sums follow the inputs once the four stages up to them have been loaded, and a two-state
+  // run starts those stages from random values
+  logic [2:0] filled = 3'd0;
+  always_ff @(posedge clk) if (filled != 3'd4) filled <= filled + 3'd1;
+
   sums_in_range :
-  assert property (@(posedge clk) $isunknown({sum_u_reg, sum_v_reg}) || sums_bounded);
+  assert property (@(posedge clk) filled != 3'd4 || $isunknown({sum_u_reg, sum_v_reg}) || sums_bounded);
 `endif
 
   wire [1:0] stored_shift = m_store_data_reg[`MQR_RE_W+:`MQR_RE_SHIFT_W];
