@@ -518,11 +518,27 @@ RTL before its fix.
        removal and the CRS estimate (up to 6 sign errors on a noiseless flat
        channel, 1,952 over five equal paths).
      - high
-     - The FFT leaves 20-bit bins with two fraction bits, and the ramp
-       removal rounds them once into the 18-bit RE, which now stands 20.5 to
-       28.6 dB below full scale.
+     - The FFT leaves 20-bit bins with two fraction bits, whose
+       full-allocation rms lies 20.5 to 28.6 dB below full scale.
      - ``headroom_sfbc4``, ``large_headroom_sfbc4``, ``headroom_multipath``,
        ``sparse_control``, ``fft_unit``
+   * - Four-port spatial multiplexing of 256QAM on a noiseless flat channel,
+       with the input falling from 3,400 to 1,700 rms per component. The
+       ramp removal rounded the 20-bit bins to an integer 18-bit RE, two bits
+       coarser than the bins, and points landed up to 1.12 LSB from the
+       transmitted points (1.508 over the spatial set of ``make budget``).
+     - medium
+     - The ramp removal keeps the bin's two fraction bits. CRS REs and
+       estimates are 20 bits, and a data RE is stored with the smallest shift
+       of 0 to 2 that fits it into 18 bits, which its exponent carries. Below
+       about 2,961 rms, three and four layers at P_A +3 dB still miss one LSB
+       on some points, because the 16-bit input's own rounding, carried by
+       single-RE estimates that are extrapolated in time and at the band
+       edges, takes up the margin (Equalizer, section Error budget). This
+       remains a known issue.
+     - ``large_power_ramp`` and ``large_power_layers`` (known issues),
+       ``large_power_schemes``, ``rb_gate_unit``, the proof ``re_ramp``,
+       ``crs_unit``, ``interp_unit``, ``make budget BUDGET_CASES=spatial``
    * - The PSS searcher's checker fired ``a_cand_then_done`` when a search
        was aborted in the cycle of its eighth candidate, which the
        specification allows.
