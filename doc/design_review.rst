@@ -392,13 +392,13 @@ found by the equalizer's own testbench.
        −131,072) instead of (0, 131,071). The comment on the saturation
        claimed that a bin never reaches it.
      - medium
-     - The sums are 20 bits wide before the saturation, and the comment
-       gives the case that reaches it. The three pipeline stages are
-       unchanged.
+     - The sums are one bit wider than the CRS RE before the saturation
+       (22 bits for today's 20-bit CRS RE), and the comment gives the case
+       that reaches it. The three pipeline stages are unchanged.
      - ``crs_unit`` and ``crs_unit_large`` (``least squares at full
-       scale``, every RE at a corner of the bin word and antenna 0 at
-       −131,072 in both parts), which failed before the fix with 207 wrong
-       values in the small build's parameters
+       scale``, every RE at a corner of the CRS RE word and antenna 0 at
+       its most negative value in both parts), which failed before the fix
+       with 207 wrong values in the small build's parameters
    * - With ``rst_n`` low and ``cfg_input_en`` high, the equalizer's
        ``s_ch_ready`` was high in every cycle of reset (``eq_rate_unit``,
        four cycles), because the ready was not gated by the reset. A ``ch``
