@@ -94,41 +94,40 @@ module mqr_rb_ramp (
     mult_qc_reg       <= join_parts(part_qc_high_reg, part_qc_low_reg);
   end
 
-  // sums
-  reg [1:0] sum_quadrant_reg;
-  reg signed [SUM_W-1:0] sum_u_reg;
-  reg signed [SUM_W-1:0] sum_v_reg;
-
-  always @(posedge clk) begin
-    sum_quadrant_reg <= mult_quadrant_reg;
-    sum_u_reg <= {mult_ic_reg[PROD_W-1], mult_ic_reg} - {mult_qs_reg[PROD_W-1], mult_qs_reg};
-    sum_v_reg <= {mult_is_reg[PROD_W-1], mult_is_reg} + {mult_qc_reg[PROD_W-1], mult_qc_reg};
-  end
-
-  // quarter turns
-  // a turn negates by inverting the bits, because the rounding of ~t is exactly the negated rounding of t
-  reg signed [SUM_W-1:0] turn_i;
-  reg signed [SUM_W-1:0] turn_q;
+  // sums and quarter turns
+  // a turn negates by inverting the bits, because the rounding of ~t is exactly the negated rounding of t.
+  // the turn is registered with the sums, because its select fans out to every bit of the three roundings
+  wire signed [SUM_W-1:0] sum_u = {mult_ic_reg[PROD_W-1], mult_ic_reg} - {mult_qs_reg[PROD_W-1], mult_qs_reg};
+  wire signed [SUM_W-1:0] sum_v = {mult_is_reg[PROD_W-1], mult_is_reg} + {mult_qc_reg[PROD_W-1], mult_qc_reg};
+  reg signed [SUM_W-1:0] turn_i_next;
+  reg signed [SUM_W-1:0] turn_q_next;
+  reg signed [SUM_W-1:0] turn_i_reg;
+  reg signed [SUM_W-1:0] turn_q_reg;
 
   always @(*) begin
-    case (sum_quadrant_reg)
+    case (mult_quadrant_reg)
       2'd0: begin
-        turn_i = sum_u_reg;
-        turn_q = sum_v_reg;
+        turn_i_next = sum_u;
+        turn_q_next = sum_v;
       end
       2'd1: begin
-        turn_i = ~sum_v_reg;
-        turn_q = sum_u_reg;
+        turn_i_next = ~sum_v;
+        turn_q_next = sum_u;
       end
       2'd2: begin
-        turn_i = ~sum_u_reg;
-        turn_q = ~sum_v_reg;
+        turn_i_next = ~sum_u;
+        turn_q_next = ~sum_v;
       end
       default: begin
-        turn_i = sum_v_reg;
-        turn_q = ~sum_u_reg;
+        turn_i_next = sum_v;
+        turn_q_next = ~sum_u;
       end
     endcase
+  end
+
+  always @(posedge clk) begin
+    turn_i_reg <= turn_i_next;
+    turn_q_reg <= turn_q_next;
   end
 
   // rounding at shifts 0, 1 and 2
@@ -142,12 +141,12 @@ module mqr_rb_ramp (
   localparam signed [SUM_W-1:0] HALF1 = 1 <<< (FRAC1 - 1);
   localparam signed [SUM_W-1:0] HALF2 = 1 <<< (FRAC2 - 1);
 
-  wire signed [SUM_W-1:0] round0_i_sum = turn_i + HALF0;
-  wire signed [SUM_W-1:0] round0_q_sum = turn_q + HALF0;
-  wire signed [SUM_W-1:0] round1_i_sum = turn_i + HALF1;
-  wire signed [SUM_W-1:0] round1_q_sum = turn_q + HALF1;
-  wire signed [SUM_W-1:0] round2_i_sum = turn_i + HALF2;
-  wire signed [SUM_W-1:0] round2_q_sum = turn_q + HALF2;
+  wire signed [SUM_W-1:0] round0_i_sum = turn_i_reg + HALF0;
+  wire signed [SUM_W-1:0] round0_q_sum = turn_q_reg + HALF0;
+  wire signed [SUM_W-1:0] round1_i_sum = turn_i_reg + HALF1;
+  wire signed [SUM_W-1:0] round1_q_sum = turn_q_reg + HALF1;
+  wire signed [SUM_W-1:0] round2_i_sum = turn_i_reg + HALF2;
+  wire signed [SUM_W-1:0] round2_q_sum = turn_q_reg + HALF2;
   wire signed [CAND0_W-1:0] cand0_i = round0_i_sum[SUM_W-1:FRAC0];
   wire signed [CAND0_W-1:0] cand0_q = round0_q_sum[SUM_W-1:FRAC0];
   wire signed [CAND1_W-1:0] cand1_i = round1_i_sum[SUM_W-1:FRAC1];

@@ -1,15 +1,17 @@
 `include "mqr_defs.vh"
 
-// rounding, quarter turn, shift choice and saturation of the ramp removal
-// (RE buffer, section Ramp removal, steps 2 to 5), formed from the exact sums
-// in the order the specification gives them
+// sums, rounding, quarter turn, shift choice and saturation of the ramp
+// removal (RE buffer, section Ramp removal, steps 1 to 5), formed from the
+// exact products in the order the specification gives them
 module mqr_rb_ramp_checker #(
     parameter int SUM_W = 39
 ) (
     input logic                              clk,
-    input logic        [                1:0] sum_quadrant_reg,
-    input logic signed [          SUM_W-1:0] sum_u_reg,
-    input logic signed [          SUM_W-1:0] sum_v_reg,
+    input logic        [                1:0] mult_quadrant_reg,
+    input logic signed [        SUM_W-2:0] mult_ic_reg,
+    input logic signed [        SUM_W-2:0] mult_qs_reg,
+    input logic signed [        SUM_W-2:0] mult_is_reg,
+    input logic signed [        SUM_W-2:0] mult_qc_reg,
     input logic        [  `MQR_EST_RE_W-1:0] m_crs_data_reg,
     input logic        [`MQR_RE_STORE_W-1:0] m_store_data_reg
 );
@@ -32,6 +34,17 @@ module mqr_rb_ramp_checker #(
       input logic signed [WIDE-1:0] value, input logic signed [WIDE-1:0] low, input logic signed [WIDE-1:0] high);
     return (value > high) ? high : (value < low) ? low : value;
   endfunction
+
+  // step 1, one cycle behind the products as in the unit
+  logic [1:0] sum_quadrant_reg;
+  logic signed [SUM_W-1:0] sum_u_reg;
+  logic signed [SUM_W-1:0] sum_v_reg;
+
+  always_ff @(posedge clk) begin
+    sum_quadrant_reg <= mult_quadrant_reg;
+    sum_u_reg <= SUM_W'(mult_ic_reg) - SUM_W'(mult_qs_reg);
+    sum_v_reg <= SUM_W'(mult_is_reg) + SUM_W'(mult_qc_reg);
+  end
 
   logic signed [WIDE-1:0] turn_i[3];
   logic signed [WIDE-1:0] turn_q[3];
@@ -80,21 +93,22 @@ module mqr_rb_ramp_checker #(
   end
 
   // the outputs of one cycle against the sums of the cycle before
-  logic primed = 1'b0;
+  logic [1:0] primed_count = 2'd0;
+  wire primed = primed_count == 2'd2;
   logic [`MQR_EST_RE_W-1:0] want_crs_reg;
   logic [`MQR_RE_STORE_W-1:0] want_store_reg;
   logic [1:0] smaller_fit_reg;
   logic known_reg;
 
   always_ff @(posedge clk) begin
-    primed <= 1'b1;
+    if (!primed) primed_count <= primed_count + 2'd1;
     want_crs_reg <= want_crs;
     want_store_reg <= want_store;
     smaller_fit_reg <= fit[1:0];
 `ifdef FORMAL
     known_reg <= 1'b1;
 `else
-    known_reg <= !$isunknown({sum_quadrant_reg, sum_u_reg, sum_v_reg});
+    known_reg <= !$isunknown({sum_quadrant_reg, sum_u_reg, sum_v_reg}) && primed_count != 2'd0;
 `endif
   end
 
@@ -135,9 +149,11 @@ bind mqr_rb_ramp mqr_rb_ramp_checker #(
     .SUM_W(SUM_W)
 ) u_ramp_checker (
     .clk             (clk),
-    .sum_quadrant_reg(sum_quadrant_reg),
-    .sum_u_reg       (sum_u_reg),
-    .sum_v_reg       (sum_v_reg),
+    .mult_quadrant_reg(mult_quadrant_reg),
+    .mult_ic_reg      (mult_ic_reg),
+    .mult_qs_reg      (mult_qs_reg),
+    .mult_is_reg      (mult_is_reg),
+    .mult_qc_reg      (mult_qc_reg),
     .m_crs_data_reg  (m_crs_data_reg),
     .m_store_data_reg(m_store_data_reg)
 );

@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 2
+depth 3
 timeout 1200
 
 [engines]
@@ -10,7 +10,7 @@ smtbmc bitwuzla
 read_slang -DFORMAL -I. mqr_rb_ramp_table.v mqr_rb_ramp.v mqr_rb_ramp_checker.sv --top mqr_rb_ramp
 prep -top mqr_rb_ramp
 flatten
-# the output word depends only on the sums of the cycle before, which the
+# the output word depends only on the products two cycles before, whose sums the
 # checker bounds as a 20-bit bin and the table allow, so the
 # products are cut free and every such sum and quadrant is reached
 cutpoint w:mult_ic_reg w:mult_qs_reg w:mult_is_reg w:mult_qc_reg w:mult_quadrant_reg
