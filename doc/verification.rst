@@ -189,7 +189,8 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists two, ``large_power_schemes`` and ``drift_pos_multipath``.
+lists three, ``large_power_ramp``, ``large_power_layers`` and
+``drift_pos_multipath``.
 
 ================= ======= ======================================================================
 test              build   content
@@ -301,7 +302,7 @@ power_*           both    power_schemes (small) and large_power_schemes (large):
                           diversity at the same P_A and P_B, NSYM 6, CFI 1; every equalized
                           point within one LSB, no sign error, no transmitted part clipped.
                           power_layers and large_power_layers: the same over one to four
-                          layers, closed and open loop and P_A up to +3 dB (large_power_schemes
+                          layers, closed and open loop and P_A up to +3 dB (large_power_layers
                           is a listed known issue)
 large_power_ramp  large   carrier 0, four receive antennas, a noiseless unitary channel, 256QAM
                           on every RB, NSYM 14, BACKOFF 4 and LLR_SCALE 1: six four-port
@@ -314,7 +315,8 @@ large_power_ramp  large   carrier 0, four receive antennas, a noiseless unitary 
                           closed loop with 3 layers at PMI 8; every subframe's input within
                           0.25 dB of its level and below a peak of 30,000, every equalized point
                           within one LSB, no sign error, no transmitted part clipped, no input
-                          overflow, and the worst point of every subframe printed
+                          overflow, and the worst point of every subframe printed; a listed
+                          known issue
 zero_channel      small   GAIN 0 with two- and four-port cells, transmit diversity, closed- and
                           open-loop spatial multiplexing, 16QAM to 256QAM on every RB: every
                           LLR and SINR 0 and MEAS_SINR 0; large_zero_channel, the same on the
