@@ -122,7 +122,6 @@ module mqr_crs_pass #(
   reg a_valid_reg;
   reg a_last_reg;
   reg a_diff_reg;
-  reg a_time_reg;
   reg signed [D_W-1:0] a_d_even_i_reg;
   reg signed [D_W-1:0] a_d_even_q_reg;
   reg signed [D_W-1:0] a_d_odd_i_reg;
@@ -151,7 +150,6 @@ module mqr_crs_pass #(
 
   always @(posedge clk) begin
     a_diff_reg <= (in_m_reg >= 8'd2);
-    a_time_reg <= (in_m_reg >= 8'd1);
     a_d_even_i_reg <= second_diff(even_m2_reg[0+:W], even_m1_reg[0+:W], rd_even[0+:W]);
     a_d_even_q_reg <= second_diff(even_m2_reg[W+:W], even_m1_reg[W+:W], rd_even[W+:W]);
     a_d_odd_i_reg <= two_ports_reg ? odd_diff_i : {D_W{1'b0}};
@@ -160,8 +158,8 @@ module mqr_crs_pass #(
     a_cur_q_reg <= rd_even[W+:W];
     a_prev_i_reg <= prev_ok_reg ? rd_prev[0+:W] : {W{1'b0}};
     a_prev_q_reg <= prev_ok_reg ? rd_prev[W+:W] : {W{1'b0}};
-    a_before_i_reg <= even_m1_reg[0+:W];
-    a_before_q_reg <= even_m1_reg[W+:W];
+    a_before_i_reg <= (in_m_reg >= 8'd1) ? even_m1_reg[0+:W] : {W{1'b0}};
+    a_before_q_reg <= (in_m_reg >= 8'd1) ? even_m1_reg[W+:W] : {W{1'b0}};
     a_odd_i_reg <= two_ports_reg ? rd_odd[0+:W] : {W{1'b0}};
     a_odd_q_reg <= two_ports_reg ? rd_odd[W+:W] : {W{1'b0}};
   end
@@ -186,8 +184,6 @@ module mqr_crs_pass #(
   wire signed [D_W-1:0] diff_gate_even_q = a_diff_reg ? a_d_even_q_reg : {D_W{1'b0}};
   wire signed [D_W-1:0] diff_gate_odd_i = a_diff_reg ? a_d_odd_i_reg : {D_W{1'b0}};
   wire signed [D_W-1:0] diff_gate_odd_q = a_diff_reg ? a_d_odd_q_reg : {D_W{1'b0}};
-  wire signed [W-1:0] before_i = a_time_reg ? a_before_i_reg : {W{1'b0}};
-  wire signed [W-1:0] before_q = a_time_reg ? a_before_q_reg : {W{1'b0}};
 
   wire signed [SQ_W-1:0] b_sq_even_i;
   wire signed [SQ_W-1:0] b_sq_even_q;
@@ -254,10 +250,10 @@ module mqr_crs_pass #(
     a_odd_i_reg,
     a_cur_q_reg,
     a_cur_i_reg,
-    before_q,
-    before_i,
-    before_q,
-    before_i,
+    a_before_q_reg,
+    a_before_i_reg,
+    a_before_q_reg,
+    a_before_i_reg,
     a_prev_q_reg,
     a_prev_i_reg,
     a_prev_q_reg,
