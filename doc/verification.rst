@@ -1517,10 +1517,10 @@ task                  unit, size and method          properties
                       covers to 24 cycles            watched word, reached in step 23
                       (``smtbmc``)
 ``re_ramp``           ``mqr_rb_ramp``, unbounded     the CRS RE and the stored word of every bin
-                      (k-induction of depth 2,       equal steps 2 to 5 of the ramp removal (RE
+                      (k-induction of depth 3,       equal steps 1 to 5 of the ramp removal (RE
                       ``smtbmc`` on bitwuzla)        buffer, section Ramp removal) as
                                                      ``mqr_rb_ramp_checker`` forms them from the
-                                                     exact sums, and the stored shift is the
+                                                     exact products, and the stored shift is the
                                                      smallest that fits both parts
 ===================== ============================== ===============================================
 
@@ -1568,8 +1568,8 @@ one bank, and a new symbol could restart the RE count of the one before.
 The output of the ramp removal is cut free, because ``re_ramp`` proves its
 last stage and the model checks its arithmetic in simulation, and the proof
 follows the stored word from the write stage to the beat. ``re_ramp`` cuts the
-products free and bounds each sum of the checker's input below 2^36 in
-magnitude, as a 20-bit bin and table entries of at most 2^16 give, and the
+products free and bounds each sum that the checker forms from them below
+2^36 in magnitude, as a 20-bit bin and table entries of at most 2^16 give, and the
 checker asserts that bound in simulation. Each RAM of the slot stores is replaced by a model
 (``dv/formal/mqr_ram_sp_watch.sv``) that keeps the word of one freely chosen
 address and returns a free value for every other read, and the proof ties

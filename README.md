@@ -39,7 +39,9 @@ Two builds ship from the parameterized top `mqr_rx`:
   per symbol chosen from its power and from the subcarriers its context
   marks as used, saturation instead of wrap-around, and a per-carrier count
   of saturated symbols (`FFT_SAT`).
-- RE buffer with window-ramp removal, CRS extraction for 1, 2 and 4 ports,
+- RE buffer with window-ramp removal that keeps the bins' two fraction bits
+  (20-bit CRS REs, and data REs stored with a shift of 0 to 2 into 18 bits
+  that their exponent carries), CRS extraction for 1, 2 and 4 ports,
   data-RE selection around CRS, PSS, SSS, PBCH and the control region, and
   read gating that holds a data symbol until the later CRS symbol it is
   interpolated from has its estimates, and an estimate guard that keeps a
@@ -153,7 +155,8 @@ the specification's limit.
 | 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.24·10^-4 (77 of 619,872) with a zero LLR counted as an error; on the RTL before the PDSCH power per port and the 20-bit bins it was 1.74·10^-4 against 1.69·10^-4 for the NumPy model on the same samples (`make stage-swap`, not run since) | `make test` (`large_mmse_multipath`), `make stage-swap` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
-| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`, `flat_backoff`), 0.726 (`sparse_control`), 0.657 (`headroom_sfbc4`, `large_headroom_sfbc4`, `power_schemes`), 0.731 over one and two layers (`mmse_flat_points`), 0.880 (`power_layers`, `large_mmse_flat_points` with three and four layers), 0.955 (`large_power_layers`), 1.029 in one point of `large_power_schemes` (a known issue) | `make test` |
+| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`, `flat_backoff`), 0.726 (`sparse_control`), 0.657 (`headroom_sfbc4`, `large_headroom_sfbc4`, `power_schemes`), 0.731 over one and two layers (`mmse_flat_points`), 0.806 (`power_layers`), 0.971 (`large_power_schemes`); beyond 1 LSB at P_A +3 dB with three and four layers: 1.039 in one point of `large_power_layers` and 1.343 worst in `large_power_ramp` (both known issues) | `make test` |
+| equalized points of a noiseless flat channel on the C model, worst RE, LSB of 2^-9, four ports and receive antennas, eight spatial-multiplexing cases at eight input levels from 4,482 to 1,704 rms per component | 1 LSB | 0.657 over the transmit-diversity set; spatial set within 1 LSB at 2,961 rms and above, 15 of 64 subframes beyond it below that level, 1.492 worst at 1,704 rms, where the 16-bit input alone (every later stage exact) lands 0.939 LSB off (see Known issues) | `make budget`, `make budget BUDGET_CASES=spatial` |
 | 16QAM sign errors at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | 1·10^-4 | 0 in every one of the 8 drift tests | `make test` |
 | window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in 7 of the 8 drift tests; `drift_pos_multipath` ends 1.17 samples from the drift (a known issue) | `make test` |
 | channel estimate at 300 Hz Doppler, 4 ports, error against the transmitter's channel, interpolated (most recent CRS symbol alone in brackets) | | ports 0 and 1: −25.1 to −26.1 dB (−12.8 to −14.5 dB); ports 2 and 3: −16.0 to −16.6 dB (−8.9 to −9.6 dB) | `make test` (`large_doppler_flat`, `large_doppler_multipath`) |
@@ -163,12 +166,12 @@ the specification's limit.
 | cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) on the search path before this release's SSS detector and front-end changes; after the SSS detector's level change, 39 of seeds 1 to 40 (97.5 %, seed 37 without a PSS candidate as before) on commit 0e0af68, and 20 of seeds 1 to 20 on commit 02887a2, whose search path is that of this README | `make search` |
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
-| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
+| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles); the ramp removal's rounding, shift choice and saturation against a checker formed from the exact products (unbounded, 3-induction) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit, on commit 227df3b; the equalizer at 97.6 % of lines and 99.4 % of branches over its eight unit benches on commit f9c4f7e, with its constant functions excluded | `make coverage`, `make coverage COVERAGE_TESTS=...` |
 | deliberate one-line RTL faults (52 rows, three draws) caught | all, at most two waived | 46 caught, 3 proved equivalent by eqy and two (m04, m50) by 2-induction from reset, one waived (m52); the six caught rows of the third draw were run by `dv/mutants/run.sh` with their ids, m50 and m04 were proved by `dv/mutants/prove.sh` after its rule for a macro's write data, the scripts of the two targets, and the proofs of m01, m02 and m22 were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 1,659,449 cells and 230 macros, on commit cb6a15d, whose RTL is that of this README | `make synth` |
-| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +145.6 ps by the timing report (the SFBC sequencer's accumulator), 372,247 cells on commit cb6a15d, timed at the equalizer's port budgets of the layout; the MMSE solver was 196,834 of 371,211 cells (53 %; 358,140 and 71 % before it was folded) in an earlier run | `make synth-equalizer` |
-| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +32.9 ps by the timing report (CRS estimator noise sum), 593,093 cells and 77 macros, on commit cb6a15d; on c97bc74 the SSS detector's transform missed by 221.1 ps from the capture store's macro select to its multipliers, which the capture word's register in cb6a15d fixed | `make gl` (its synthesis step) |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +69.3 ps by the timing report (the interpolator's alignment shifter), 1,690,100 cells and 230 macros, on commit 87397c6, whose RTL is that of this README | `make synth` |
+| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +145.6 ps by the timing report (the SFBC sequencer's accumulator), 372,247 cells on commit cb6a15d, whose equalizer RTL is that of this README, timed at the equalizer's port budgets of the layout; the MMSE solver was 196,834 of 371,211 cells (53 %; 358,140 and 71 % before it was folded) in an earlier run | `make synth-equalizer` |
+| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +103.3 ps by the timing report (the tracking unit's CP correlator), 603,286 cells and 77 macros, on commit 87397c6; on 7a0585b it missed by 83.7 ps at the select of the ramp removal's quarter turn, which 3ba0ceb registered with the sums, and on 3ba0ceb by 51.6 ps at the CRS estimator's gate ahead of the time statistic's multipliers, which 87397c6 moved into the register before them | `make gl` (its synthesis step) |
 | layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL, with port budgets between units that fit one period (see the table) | `make pnr` |
 | gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 1,455 s and 1,465 s of wall time side by side beside a CI run, on commit cb6a15d, whose RTL is that of this README | `make gl` |
 
@@ -210,16 +213,16 @@ one period.
 | `mqr_frontend` | c97bc74 | 38,652 | 0 | 469.1 | 46.1 | 764.4 | 16.3 | 0 | equivalent |
 | `mqr_sss_detect` | cb6a15d | 55,719 | 2 | 633.8 | 45.1 | 1,051.7 | 11.0 | 0 | equivalent |
 | `mqr_pss_search` | 59115dd | 61,191 | 15 | 783.8 | 50.6 | 1,026.2 | 22.0 | 0 | equivalent |
-| `mqr_re_buffer` | 497f4e1 | 17,415 | 12 | 94.5 | 44.8 | 726.5 | 22.3 | 0 | equivalent |
-| `mqr_crs_est` | 59115dd | 44,905 | 37 | 370.2 | 50.1 | 808.6 | 7.7 | 0 | equivalent |
+| `mqr_re_buffer` | 3ba0ceb | 17,864 | 12 | 332.4 | 46.6 | 812.7 | 17.7 | 0 | equivalent |
+| `mqr_crs_est` | 87397c6 | 49,620 | 37 | 507.2 | 47.9 | 875.1 | 4.6 | 0 | equivalent |
 | `mqr_fft` | 497f4e1 | 69,945 | 9 | 202.8 | 37.9 | 506.6 | 10.8 | 0 | equivalent |
-| `mqr_interp` | 59115dd | 113,011 | 0 | 256.8 | 39.4 | 560.2 | 16.5 | 0 | equivalent |
+| `mqr_interp` | 0079412 | 117,788 | 0 | 252.7 | 42.5 | 558.5 | 14.9 | 0 | equivalent |
 | `mqr_equalizer` | 497f4e1 | 143,615 | 0 | 163.3 | 33.5 | 501.9 | 10.9 | 0 | equivalent |
 
 Every run read the SDC of this README. The RTL column names the commit laid
-out, whose RTL of that unit is the RTL here. The units laid out at 59115dd
-read the shared include `rtl/mqr_defs.vh` without the one define added to
-it since, which they do not use. Every unit routed with no unrouted net. The RE
+out, whose RTL of that unit is the RTL here. The units laid out before
+0079412 read the shared include `rtl/mqr_defs.vh` without the defines added
+to it since, which they do not use. Every unit routed with no unrouted net. The RE
 buffer's hold repair runs a second time after clock tree synthesis with a
 larger buffer budget (`syn/pnr_cts_post.tcl`), because its wide context
 inputs have left hundreds of hold endpoints failing at the default budget.
@@ -413,16 +416,21 @@ without failing it.
   and reads none of these registers, and no top-level or search run uses
   10 MHz or below, where a hold of the front-end stream can lose an instant
   without an input overflow.
-- `large_power_schemes` (a listed known issue): one 256QAM point lands
-  1.029 LSB off, against the limit of 1 LSB, in symbol 5 of the four-port
-  closed-loop subframe with PMI 2 at P_A 0 dB, which the test sends 3 dB
-  lower to keep the input unclipped. Every unit agrees bit for bit with the
-  model. The ramp removal now rounds the 20-bit bins into an RE word that
-  stands 12 dB lower in its range than before, and the precoder adds the
-  rounding of four port estimates, so four-port spatial multiplexing keeps
-  less margin to the one-LSB invariant than transmit diversity (0.657 LSB).
-  `large_power_layers` lands at 0.955 LSB and `large_mmse_flat_points` at
-  0.880 LSB.
+- `large_power_ramp` and `large_power_layers` (listed known issues): on a
+  noiseless flat channel, spatial multiplexing with three and four layers at
+  P_A +3 dB lands points beyond the one-LSB limit in symbols 10 to 13, up to
+  1.343 LSB in the four-layer open-loop subframe of `large_power_ramp` at
+  2,407 rms per component, and 1.039 LSB in one point of
+  `large_power_layers`, which passed at 0.955 LSB before the ramp removal
+  kept the bins' fraction bits. Every unit agrees bit for bit with the
+  model. `make budget BUDGET_CASES=spatial` shows the cause: with every stage
+  after the input exact, the 16-bit input's own rounding, carried by the
+  single-RE CRS estimates that are extrapolated in time after the last CRS
+  symbol and in frequency at the band edges and summed over four ports,
+  lands up to 0.939 LSB off at 1,704 rms, and the rounding into the point
+  word adds up to half an LSB. In that run the invariant holds at 2,961 rms
+  and above. No precision of the later stages can meet it below, and an
+  estimate that averages over REs is not built.
 - `drift_pos_multipath` (a listed known issue): the window slips of the
   small build sum to -3 for a drift of -4.17 samples, 1.17 samples apart
   against the one sample allowed, because the timing loop now takes its
