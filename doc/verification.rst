@@ -617,7 +617,7 @@ REs with one port and 416 with two, and the levels of 4.30 dB and 1.45 dB
 above that of the flat tests put it 0.10 dB below the top of the window on
 both antennas. For every subframe the test prints that position, the
 ``fft_sat`` marks of each symbol and the number of CRS estimates whose
-least-squares products leave 18 bits, with the reference symbols taken from
+least-squares products leave 20 bits, with the reference symbols taken from
 the C model, and it prints the sign-error rates of each level apart.
 
 On this RTL no symbol saturated in the FFT, ``FFT_SAT`` read 0, and no CRS
@@ -1977,7 +1977,7 @@ time rules.
 The FFT_SAT registers read at the end of a run must equal the number of
 ``fft_sat`` marks on the bin stream, or the script fails. A CRS estimate is
 counted as saturated when the CRS estimator's least-squares rule, applied to
-the design's CRS RE, leaves 18 bits. A run fails when its simulation fails,
+the design's CRS RE, leaves 20 bits. A run fails when its simulation fails,
 when a file is missing or cannot be parsed, or when the beats of a subframe
 differ from its records in number or order.
 
