@@ -155,7 +155,7 @@ the specification's limit.
 | 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.24·10^-4 (77 of 619,872) with a zero LLR counted as an error; on the RTL before the PDSCH power per port and the 20-bit bins it was 1.74·10^-4 against 1.69·10^-4 for the NumPy model on the same samples (`make stage-swap`, not run since) | `make test` (`large_mmse_multipath`), `make stage-swap` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
-| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`, `flat_backoff`), 0.726 (`sparse_control`), 0.657 (`headroom_sfbc4`, `large_headroom_sfbc4`, `power_schemes`), 0.731 over one and two layers (`mmse_flat_points`), 0.806 (`power_layers`), 0.971 (`large_power_schemes`); beyond 1 LSB at P_A +3 dB with three and four layers: 1.039 in one point of `large_power_layers` and 1.343 worst in `large_power_ramp` (both known issues) | `make test` |
+| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`), 0.726 (`flat_backoff`, `sparse_control`), 0.583 (`headroom_sfbc4`), 0.657 (`large_headroom_sfbc4`, `power_schemes`), 0.731 over one and two layers (`mmse_flat_points`), 0.806 (`power_layers`, `large_mmse_flat_points` with three and four layers), 0.971 (`large_power_schemes`), on commit fcd915c; beyond 1 LSB at P_A +3 dB with three and four layers: 1.039 in one point of `large_power_layers` and 1.343 worst in `large_power_ramp` (both known issues) | `make test` |
 | equalized points of a noiseless flat channel on the C model, worst RE, LSB of 2^-9, four ports and receive antennas, eight spatial-multiplexing cases at eight input levels from 4,482 to 1,704 rms per component | 1 LSB | 0.657 over the transmit-diversity set; spatial set within 1 LSB at 2,961 rms and above, 15 of 64 subframes beyond it below that level, 1.492 worst at 1,704 rms, where the 16-bit input alone (every later stage exact) lands 0.939 LSB off (see Known issues) | `make budget`, `make budget BUDGET_CASES=spatial` |
 | 16QAM sign errors at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | 1·10^-4 | 0 in every one of the 8 drift tests | `make test` |
 | window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in 7 of the 8 drift tests; `drift_pos_multipath` ends 1.17 samples from the drift (a known issue) | `make test` |
