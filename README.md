@@ -173,7 +173,7 @@ the specification's limit.
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +145.6 ps by the timing report (the SFBC sequencer's accumulator), 372,247 cells on commit cb6a15d, whose equalizer RTL is that of this README, timed at the equalizer's port budgets of the layout; the MMSE solver was 196,834 of 371,211 cells (53 %; 358,140 and 71 % before it was folded) in an earlier run | `make synth-equalizer` |
 | setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +103.3 ps by the timing report (the tracking unit's CP correlator), 603,286 cells and 77 macros, on commit 87397c6; on 7a0585b it missed by 83.7 ps at the select of the ramp removal's quarter turn, which 3ba0ceb registered with the sums, and on 3ba0ceb by 51.6 ps at the CRS estimator's gate ahead of the time statistic's multipliers, which 87397c6 moved into the register before them | `make gl` (its synthesis step) |
 | layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL, with port budgets between units that fit one period (see the table) | `make pnr` |
-| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 1,455 s and 1,465 s of wall time side by side beside a CI run, on commit cb6a15d, whose RTL is that of this README | `make gl` |
+| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 2,703 s and 3,453 s of wall time side by side beside a CI run, on commit 87397c6, whose RTL is that of this README | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
 come from runs outside the per-landing CI, on the commits they name. The
