@@ -1995,8 +1995,8 @@ and their unit power, and three amplitude ratios.
 Results
 ~~~~~~~
 
-The figures below come from ``make accuracy`` on commit f5e65ef, whose RTL
-is described here, with the FFT's 20-bit bins and the RE rounded once in the ramp removal. SINRs
+The figures below come from ``make accuracy`` on commit f3c151f, whose RTL
+is described here. SINRs
 are in dB, one value per layer. Every unit monitor compared its unit with
 the C model throughout the runs and found no mismatch.
 
@@ -2033,7 +2033,7 @@ sfbc4  bottom 8, one tap                   27.93        27.93        0.00       
 sfbc4  bottom 9 to 13, extrapolated        19.27        19.27        0.00         16.76
 mmse4  top    2 to 7, interpolated         12.37        12.37        0.00         0.19
 mmse4  top    8, one tap                   12.44        12.44        0.00         9.16
-mmse4  top    9 to 13, extrapolated        7.63         7.63         0.00         0.63
+mmse4  top    9 to 13, extrapolated        7.64         7.63         0.00         0.63
 mmse4  bottom 2 to 7, interpolated         12.37        12.37        0.00         0.19
 mmse4  bottom 8, one tap                   12.44        12.44        0.00         9.16
 mmse4  bottom 9 to 13, extrapolated        7.63         7.63         0.00         0.63
@@ -2045,8 +2045,8 @@ over all symbols and at most 0.001 dB in a class of symbols. The SINRs
 themselves vary by 0.13 to 0.22 dB (standard error) with the fading of these
 16 subframes. The mixtures agree with the design to 0.01 dB, so neither the
 FFT, the estimates nor the equalizer's arithmetic loses a measurable share.
-The difference between the design's channel and the model's lies 79 to
-85 dB below the channel power.
+The difference between the design's channel and the model's lies 84 to
+89 dB below the channel power.
 
 The reported SINR exceeds the measured one by 3 dB (sfbc2, mmse2) to 12 dB (mmse4)
 in the model as in the design, because it takes the channel estimate as
