@@ -150,7 +150,7 @@ the specification's limit.
 | latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 11,007 cycles worst over the top-level tests (`mmse_flat_points`), 9,489 without spatial multiplexing (`flat_points`); the gating and long-stall tests stall the sink past the limit on purpose and are not judged on it | `make test` |
 | latency, large build, two aligned carriers | 30,720 cycles | 23,254 cycles worst over the large-build tests without spatial multiplexing (`large_drift_neg_flat`, `large_drift_neg_multipath`) | `make test` |
 | latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 28,180 cycles worst subframe (`large_mmse_latency`), with its tail printed per FFT item, lane and output, and 28,183 over every large-build test with spatial multiplexing (`large_power_layers`) | `make test` |
-| sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,182 cycles worst, on commit c97bc74 | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
+| sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,182 cycles worst, on commit f3c151f | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
 | post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.00 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart, no FFT symbol or CRS estimate saturated, on commit f3c151f (see `doc/verification.rst`, section Accuracy measurement) | `make accuracy` |
 | 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.24·10^-4 (77 of 619,872) with a zero LLR counted as an error; on the RTL before the PDSCH power per port and the 20-bit bins it was 1.74·10^-4 against 1.69·10^-4 for the NumPy model on the same samples (`make stage-swap`, not run since) | `make test` (`large_mmse_multipath`), `make stage-swap` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
