@@ -96,10 +96,18 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-On a clean clone of commit f5e65ef held to two cores, `.ci/run` passed in
-72.9 minutes of wall time and 8,675 s (144.6 minutes) of processor time,
-with 110 runs of the test list passed and its two known issues reported,
-which leaves about 5 minutes of the 150 aimed at. On commit 4b9bd4f it had
+On a clean clone of commit f3c151f held to two cores, `.ci/run` passed in
+152.4 minutes of wall time and 18,200 s (303 minutes) of processor time,
+with 110 runs of the test list passed and its three known issues reported.
+On a clean clone of commit fcd915c and all 8 cores, beside a gate-level
+run, it passed in 39.3 minutes and 15,971 s. On commit f5e65ef, held to two
+cores on the same kind of machine earlier, it had taken 72.9 minutes and
+8,675 s (144.6 minutes). The difference is the machine's speed on the day
+more than the change: `large_basic` and `basic_single`, run one at a time
+on otherwise idle cores beside the two-core run, took 108 s and 33 s of
+processor time on commit 36bf0ac and 104 s and 33 s on f93786b, and this
+change adds one test (`large_power_ramp`, 222 to 273 s) and one proof of
+3 s. On commit 4b9bd4f it had
 taken 51.1 minutes and 6,074 s (101.2 minutes). On
 commit bb5bd72 and all 8 cores it took 16.6 minutes and 7,048 s, with a
 gate-level run beside it at low priority. The processor time grows when
@@ -471,9 +479,13 @@ without failing it.
   with +5.3 ps at the front end (`trk_rate` to the search timer) and
   +46.8 ps at the FFT (`rb_slot_free`), on the RTL before this release's
   front-end change.
-- The CI run is near its processor budget: 144.6 of the 150 minutes aimed
-  at on two cores (commit f5e65ef), after this release's 20 new tests, so
-  the next tests added need time taken from others.
+- The CI run misses its processor budget: held to two cores, `.ci/run`
+  took 303 processor-minutes and 152.4 minutes of wall time on commit
+  f3c151f, against the 150 minutes aimed at and a two-hour limit of a
+  two-core runner, on a machine that ran the same tests about twice as slow
+  as when commit f5e65ef took 144.6 minutes. Even at that earlier speed the
+  suite sits at the budget, so tests added next need time taken from
+  others.
 
 Not built yet, and so not claimed above: reception at bandwidths other than
 20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
