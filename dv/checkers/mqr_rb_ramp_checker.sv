@@ -92,23 +92,26 @@ module mqr_rb_ramp_checker #(
     want_crs = {crs_q[CRS_W-1:0], crs_i[CRS_W-1:0]};
   end
 
+  // cycles since the start, up to the four stages that lead to the sums, because a
+  // two-state run starts the stages from random values
+  logic [2:0] loaded = 3'd0;
+  always_ff @(posedge clk) if (loaded != 3'd4) loaded <= loaded + 3'd1;
+
   // the outputs of one cycle against the sums of the cycle before
-  logic [1:0] primed_count = 2'd0;
-  wire primed = primed_count == 2'd2;
+  wire primed = loaded >= 3'd2;
   logic [`MQR_EST_RE_W-1:0] want_crs_reg;
   logic [`MQR_RE_STORE_W-1:0] want_store_reg;
   logic [1:0] smaller_fit_reg;
   logic known_reg;
 
   always_ff @(posedge clk) begin
-    if (!primed) primed_count <= primed_count + 2'd1;
     want_crs_reg <= want_crs;
     want_store_reg <= want_store;
     smaller_fit_reg <= fit[1:0];
 `ifdef FORMAL
     known_reg <= 1'b1;
 `else
-    known_reg <= !$isunknown({sum_quadrant_reg, sum_u_reg, sum_v_reg}) && primed_count != 2'd0;
+    known_reg <= !$isunknown({sum_quadrant_reg, sum_u_reg, sum_v_reg});
 `endif
   end
 
@@ -121,13 +124,8 @@ module mqr_rb_ramp_checker #(
   m_sums_bounded :
   assume property (@(posedge clk) sums_bounded);
 `else
-  // the sums follow the inputs once the four stages up to them have been loaded, and a two-state
-  // run starts those stages from random values
-  logic [2:0] filled = 3'd0;
-  always_ff @(posedge clk) if (filled != 3'd4) filled <= filled + 3'd1;
-
   sums_in_range :
-  assert property (@(posedge clk) filled != 3'd4 || $isunknown({sum_u_reg, sum_v_reg}) || sums_bounded);
+  assert property (@(posedge clk) loaded != 3'd4 || $isunknown({sum_u_reg, sum_v_reg}) || sums_bounded);
 `endif
 
   wire [1:0] stored_shift = m_store_data_reg[`MQR_RE_W+:`MQR_RE_SHIFT_W];
