@@ -69,8 +69,11 @@ stream           from          to                     beat
 ================ ============= ====================== ==============================================
 
 fe
-   ``lane`` is carrier × antennas + antenna. ``data`` holds I in bits 15:0 and
-   Q in bits 31:16, two's complement. ``time`` is the carrier's free-running
+   ``lane`` is carrier × antennas + antenna. ``data`` holds I in bits 18:0 and
+   Q in bits 37:19 (``MQR_COND_W`` each), two's complement with three
+   fraction bits (``MQR_COND_FRAC``) below the LSB of the 16-bit input, so
+   that the gain and the DC removal round only once into a word finer than
+   the input. ``time`` is the carrier's free-running
    sample counter value of this sample. ``fill`` marks a zero sample inserted
    in place of one dropped on input overflow.
 
@@ -81,6 +84,8 @@ srch
    subtracting the chain's group delay.
 
 td
+   ``data`` has the format of ``fe`` (19-bit I in bits 18:0 and Q in bits
+   37:19, three fraction bits), after the derotation.
    ``first`` and ``last`` mark the first and last useful sample of a symbol
    (N samples, the CP already dropped). ``tag`` holds with every beat of the
    symbol. A token beat has ``eos`` high, ``first`` and ``last`` low, and
@@ -89,8 +94,9 @@ td
 bin
    One bin per cycle for N cycles per symbol. ``index`` is the natural bin
    number k, 0 to N - 1, where k ≥ N/2 are the negative frequencies. ``data``
-   holds I in bits 19:0 and Q in bits 39:20, two's complement with two
-   fraction bits, so the bin is ``data`` · 2^(exp − 2). Bins leave in
+   holds I in bits 23:0 and Q in bits 47:24 (``MQR_FFT_BIN_W`` each), two's
+   complement with six fraction bits (``MQR_FFT_BIN_FRAC``), so the bin is
+   ``data`` · 2^(exp − 6) in units of the 16-bit input. Bins leave in
    bit-reversed order. ``first`` and ``last`` mark the first and last
    bin of the symbol. ``tag`` carries the symbol's exponent. Before it starts
    a symbol on a lane the FFT needs ``rb_slot_free`` of the lane and pulses
@@ -100,15 +106,15 @@ crs
    One CRS RE per cycle at most, with its port and its index m (0 to 2·NRB - 1)
    in the symbol. ``last`` marks the last CRS RE of the symbol and antenna.
    The RE buffer has already removed the window ramp. ``data`` holds I in
-   bits 19:0 and Q in bits 39:20 (``MQR_EST_W`` each), two's complement with
-   the two fraction bits of the bin, so the RE is ``data`` · 2^(exp − 2)
+   bits 23:0 and Q in bits 47:24 (``MQR_EST_W`` each), two's complement with
+   the six fraction bits of the bin, so the RE is ``data`` · 2^(exp − 6)
    with the exponent of the tag.
 
 re
    One beat per data RE in output order, all antennas in one beat. Each
    antenna's RE is an 18-bit I (bits 17:0) and Q (bits 35:18) with an
    exponent of its own in ``exp``, so the RE is ``data`` · 2^exp. The
-   exponent is that of the symbol less 2, plus the shift of 0 to 2 that the
+   exponent is that of the symbol less 6, plus the shift of 0 to 6 that the
    RE buffer chose for this RE to fit it into 18 bits (RE buffer, section
    Ramp removal). ``sc`` is the subcarrier number, 0 to 12·NRB - 1,
    counted from the lowest used subcarrier. ``est_slot`` gives, per port, the
@@ -138,7 +144,7 @@ Estimate read port
 
 Each carrier lane reads the CRS estimator's store through ``est_rd_en`` and
 ``est_rd_addr`` = {port, slot, m}. ``est_rd_data`` (all antennas, antenna 0
-low, 20-bit I and Q per antenna), ``est_rd_exp`` and ``est_rd_noise`` are
+low, 24-bit I and Q per antenna), ``est_rd_exp`` and ``est_rd_noise`` are
 valid three cycles after
 ``est_rd_en`` (the read latency, fixed), and hold until the next read
 returns. A read can be issued every cycle. ``est_done`` pulses when the

@@ -4,13 +4,17 @@
 // samples and bins
 `define MQR_IQ_W 16
 `define MQR_SAMPLE_W 32
+`define MQR_COND_W 19
+`define MQR_COND_FRAC 3
+`define MQR_COND_SAMPLE_W 38
 `define MQR_BIN_W 18
-`define MQR_FFT_BIN_W 20
+`define MQR_FFT_BIN_W 24
+`define MQR_FFT_BIN_FRAC 6
 `define MQR_RE_W 36
-`define MQR_RE_SHIFT_W 2
-`define MQR_RE_STORE_W 38
-`define MQR_EST_W 20
-`define MQR_EST_RE_W 40
+`define MQR_RE_SHIFT_W 3
+`define MQR_RE_STORE_W 39
+`define MQR_EST_W 24
+`define MQR_EST_RE_W 48
 `define MQR_EXP_W 6
 `define MQR_BEAT_EXP_W 7
 `define MQR_EQ_W 16

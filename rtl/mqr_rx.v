@@ -115,7 +115,7 @@ module mqr_rx #(
   wire                        fe_valid;
   wire                        fe_ready;
   wire [   `MQR_LANE_W-1:0] fe_lane;
-  wire [ `MQR_SAMPLE_W-1:0] fe_data;
+  wire [ `MQR_COND_SAMPLE_W-1:0] fe_data;
   wire [  `MQR_COUNT_W-1:0] fe_time;
   wire                        fe_fill;
   wire [                NC-1:0] fe_tick;
@@ -131,7 +131,7 @@ module mqr_rx #(
   wire                      td_valid;
   wire                      td_ready;
   wire [ `MQR_LANE_W-1:0] td_lane;
-  wire [`MQR_SAMPLE_W-1:0] td_data;
+  wire [`MQR_COND_SAMPLE_W-1:0] td_data;
   wire                      td_first;
   wire                      td_last;
   wire                      td_eos;
