@@ -10,9 +10,11 @@ once it is whole in its buffer and the RE buffer has a slot for it, oldest
 first, so the pipeline never stalls and its output needs no ready.
 
 Each symbol is normalized from its power, measured while it is written, and
-is transformed in 24-bit fixed point with a fixed scaling of one half on
+is transformed in 28-bit fixed point with a fixed scaling of one half on
 every second radix-2 stage, which matches the growth of noise-like input.
-The bins leave as 20-bit signed values with two fraction bits and one
+Every halving and the rounding to the bin word round half to even, so the
+rounding adds no bias that the later stages could gather into the bins next
+to DC. The bins leave as 24-bit signed values with six fraction bits and one
 exponent per symbol, in the ``exp`` field of the tag. A value that would
 overflow saturates, and the symbols in which this happens are counted per
 carrier.
@@ -41,13 +43,16 @@ port                  dir   width         description
                                           carrier leaves
 ===================== ===== ============= ==================================================
 
-``m_bin_data`` holds the real part of the bin in bits 19:0 and the imaginary
-part in bits 39:20, both 20-bit two's complement (``MQR_FFT_BIN_W``).
+``s_td_data`` holds I in bits 18:0 and Q in bits 37:19, 19-bit two's
+complement with three fraction bits below the LSB of the 16-bit input
+(``MQR_COND_W``, ``MQR_COND_FRAC``). ``m_bin_data`` holds the real part of
+the bin in bits 23:0 and the imaginary part in bits 47:24, both 24-bit two's
+complement (``MQR_FFT_BIN_W``).
 
 Sample buffers
 --------------
 
-Each lane has a buffer of 4096 samples of 32 bits, split into two halves of
+Each lane has a buffer of 4096 samples of 38 bits, split into two halves of
 2048 samples, one symbol per half. A symbol of N samples fills addresses 0 to
 N − 1 of its half. Each half is free, being written, complete, or being read.
 The first sample of a symbol (``s_td_first``) goes to the half after the one
@@ -75,45 +80,53 @@ Scan and normalization
 ~~~~~~~~~~~~~~~~~~~~~~
 
 While a symbol of N = 2^n points (n = nsize + 7) is written, the buffer keeps
-two figures for its lane, over the samples accepted for the symbol:
+two figures for its lane, over the 19-bit components I[p] and Q[p] of the
+samples accepted for the symbol:
 
     P = Σ (I[p]² + Q[p]²)
     m = max over p of max(u(I[p]), u(Q[p])),   u(v) = v for v ≥ 0, −v − 1 for v < 0
 
-P is exact and unsigned (0 to 2^42, 43 bits). m has the same bit length as
-the OR of ``v XOR (v >>> 15)`` over all 16-bit components, as the hardware
+P is exact and unsigned (0 to 2^48, 49 bits). m has the same bit length as
+the OR of ``v XOR (v >>> 18)`` over all 19-bit components, as the hardware
 forms it. With ``bl(x)`` the bit length of x (0 for x = 0, otherwise
 floor(log2 x) + 1), the normalization shift of the symbol is
 
-    s = min(max((K − bl(P) − c) >> 1, 0), 23 − bl(m))
+    s = min(max((K − bl(P) − c) >> 1, 0), 26 − bl(m), (K − 6) >> 1)
 
 with the size constant K of the table below, the occupancy term c of section
 Occupancy (0 for a full allocation) and ``>>`` an arithmetic shift right
 (floor). The first term places the power of the bins in a window of 6 dB,
-and the second keeps every input sample within the 24-bit pipeline word.
-s lies between 0 and 22 for every input. The shift is stored with the symbol
+the second keeps every input sample within the 28-bit pipeline word, and
+the third, which only a symbol of P below 32 can reach, holds the exponent
+of section Arithmetic between −13 and 9. s lies between 0 and 22 for every
+input. The shift is stored with the symbol
 and applied when the symbol is read into the pipeline.
 
 ===== ======= ===== ======================================
 N     nsize   K     mean bin power, log2 (all N bins)
 ===== ======= ===== ======================================
-128   0       40    28 to 30
-256   1       42    28 to 30
-512   2       42    28 to 30
-1024  3       44    28 to 30
-2048  4       44    28 to 30
+128   0       46    36 to 38
+256   1       48    36 to 38
+512   2       48    36 to 38
+1024  3       50    36 to 38
+2048  4       50    36 to 38
 ===== ======= ===== ======================================
 
+Components that are multiples of 8, as a 16-bit sample gives them, have a P
+of exactly 64 times and an m of 3 bits more than their 16-bit values. Such a
+symbol, unless all its components are zero, therefore gets the shift that
+its 16-bit values would get from K 6 lower and a peak term of 23 − bl(m).
+
 The mean power of the bin values b[k] over all N bins (section Arithmetic)
-equals P · 2^(2s − 2h − 4), where h = floor(n/2) is the number of halving
-stages, and the first term of s holds it between 2^28 and 2^30. At the top
-of this window the bin components have an RMS of 2^14.5, 22.6 times below
-the full scale of 2^19. White noise of full-scale uniform components (P near
-N · 2^31 / 3) lands at a mean bin power of 2^29.4 for even n and 2^28.4 for
+equals P · 2^(2s − 2h − 2), where h = floor(n/2) is the number of halving
+stages, and the first term of s holds it between 2^36 and 2^38. At the top
+of this window the bin components have an RMS of 2^18.5, 22.6 times below
+the full scale of 2^23. White noise of full-scale uniform components (P near
+N · 2^37 / 3) lands at a mean bin power of 2^37.4 for even n and 2^36.4 for
 odd n, with s = 2 and 1. The used subcarriers of an OFDM symbol carry N/N_used
 times the mean power over all bins, so the bins of a full-allocation symbol
-leave with an RMS magnitude between the figures below, relative to the 20-bit
-full scale of 2^19:
+leave with an RMS magnitude between the figures below, relative to the 24-bit
+full scale of 2^23:
 
 ============ ======= ================
 bandwidth    N       bin RMS (dB)
@@ -136,10 +149,10 @@ section, Least-squares estimate), which leaves 11.5 dB for the channel.
 256QAM corners that add coherently stand at most 9 dB above the RMS of
 their symbol with SFBC-FSTD and at most 12 dB with four layers, which
 leaves 11.5 dB and 8.5 dB. The RE buffer keeps this full scale, because
-it shifts a data RE that does not fit its 18-bit word by one or two bits
+it shifts a data RE that does not fit its 18-bit word by up to six bits
 (RE buffer section, Ramp removal). A
 full-scale tone saturates at N = 1024 and 2048 and fits at the smaller
-sizes. At N = 128 a constant of −32768 gives a DC bin of −2^17, a quarter of
+sizes. At N = 128 a constant of −32768 gives a DC bin of −2^21, a quarter of
 full scale.
 
 Occupancy
@@ -329,21 +342,25 @@ Arithmetic
 ----------
 
 Every step below is exact integer arithmetic on two's complement values.
-``>>`` is an arithmetic shift right (floor), and
+``>>`` is an arithmetic shift right (floor),
 
     sat_w(v) = min(max(v, −2^(w−1)), 2^(w−1) − 1)
 
-saturates to a w-bit word. A value is clipped when a saturation changes it.
-For a symbol of N = 2^n points (n = nsize + 7) with input samples I[p] and
-Q[p], p = 0 to N − 1, in the order of arrival, the pipeline computes the
-following on an array y of complex values, real part and imaginary part each
-held in 24 bits.
+saturates to a w-bit word, and
+
+    rnd_k(v) = (v + 2^(k−1) − 1 + ((v >> k) mod 2)) >> k
+
+divides by 2^k and rounds half to even (k ≥ 1). A value is clipped when a
+saturation changes it. For a symbol of N = 2^n points (n = nsize + 7) with
+19-bit input components I[p] and Q[p], p = 0 to N − 1, in the order of
+arrival, the pipeline computes the following on an array y of complex
+values, real part and imaginary part each held in 28 bits.
 
 Input. With s the normalization shift of the symbol,
 
-    y[p] = (I[p] · 2^s, Q[p] · 2^s)
+    y[p] = (I[p] · 2^(s+1), Q[p] · 2^(s+1))
 
-which always fits 24 bits.
+which always fits 28 bits.
 
 Stages. One stage is run for each D = N/2, N/4, ... 1, in that order. Let
 d = log2(D). A stage whose d is odd (D = 512, 128, 32, 8 or 2) is the second
@@ -352,23 +369,23 @@ Every other stage (D = 1024, 256, 64, 16, 4 or 1) has step 2 only and does
 not halve.
 
 1. Trivial rotation. For every p whose bits d and d + 1 are both 1,
-   y[p] is multiplied by −j: ``(re, im) ← (im, sat_24(−re))``.
+   y[p] is multiplied by −j: ``(re, im) ← (im, sat_28(−re))``.
 2. Butterfly. For every p whose bit d is 0, with a = y[p] and c = y[p + D],
    each of the real and imaginary parts is formed as follows. In a stage
    with d odd,
 
-       y[p]     = sat_24((a + c + 1) >> 1)
-       y[p + D] = sat_24((a − c + 1) >> 1)
+       y[p]     = sat_28(rnd_1(a + c))
+       y[p + D] = sat_28(rnd_1(a − c))
 
    in a stage with d even and D > 1,
 
-       y[p]     = sat_24(a + c)
-       y[p + D] = sat_24(a − c)
+       y[p]     = sat_28(a + c)
+       y[p + D] = sat_28(a − c)
 
    and in the last stage (D = 1), which rounds to the bin word,
 
-       y[p]     = sat_20((a + c + 2) >> 2)
-       y[p + 1] = sat_20((a − c + 2) >> 2)
+       y[p]     = sat_24(rnd_2(a + c))
+       y[p + 1] = sat_24(rnd_2(a − c))
 
 3. Twiddle. For every p, with k1 = bit d + 1 of p, k2 = bit d of p and
    n3 = p mod D, the twiddle index is
@@ -377,8 +394,8 @@ not halve.
 
    and y[p] is multiplied by the table twiddle W(m) of the next section:
 
-       re' = sat_24((re · wr − im · wi + 2^15) >> 16)
-       im' = sat_24((re · wi + im · wr + 2^15) >> 16)
+       re' = sat_28(rnd_20(re · wr − im · wi))
+       im' = sat_28(rnd_20(re · wi + im · wr))
 
 In the first stage of a size with n even (D = N/2), bit d + 1 of p is always
 0, so the rotation is never applied and k1 is 0. A 2048-point symbol runs all
@@ -399,8 +416,10 @@ A symbol of N points is therefore halved h = floor(n/2) times in its stages
 (3, 4, 4, 5 and 5 times from N = 128 to 2048) and divided by 4 at the output,
 so noise-like input keeps its RMS within a factor of √2 from stage to stage.
 The pipeline word carries two bits below the LSB of the bin word and two
-bits above the 20 bits that reach it, so a partial sum can grow 4 times
-beyond the bin range before it clips.
+bits above the 24 bits that reach it, so a partial sum can grow 4 times
+beyond the bin range before it clips. Half-to-even rounding makes the error
+of every rounding step zero on average, so the rounding noise spreads over
+all bins like the noise of the input.
 
 Output. The bin of natural number k is
 
@@ -410,10 +429,11 @@ where r(k) reverses the n bits of k. The exponent of the symbol is
 
     e = h + 4 − s    (−13 to 9)
 
-and X[k] ≈ b[k] · 2^(e − 2), where X[k] = Σ x[p] · e^(−j2πpk/N) and
-x[p] = I[p] + j · Q[p]. The ramp removal of the RE buffer keeps the two
-fraction bits of b in its CRS REs and in every data RE that fits its 18-bit
-word with them.
+and X[k] ≈ b[k] · 2^(e − 6), where X[k] = Σ x[p] · e^(−j2πpk/N) and
+x[p] = (I[p] + j · Q[p]) / 8 is the sample in units of the 16-bit input.
+The ramp removal of the RE buffer keeps the six fraction bits of b in its
+CRS REs, and rounds a data RE into its 18-bit word with the smallest shift
+that fits.
 
 Saturation count
 ~~~~~~~~~~~~~~~~
@@ -434,12 +454,14 @@ Twiddle table
 
 The table holds a quarter wave of 512 entries, r = 0 to 511:
 
-    C[r] = floor(65536 · cos(2πr / 2048) + 0.5)
-    S[r] = floor(65536 · sin(2πr / 2048) + 0.5)
+    C[r] = floor(2^20 · cos(2πr / 2048) + 0.5)
+    S[r] = floor(2^20 · sin(2πr / 2048) + 0.5)
 
-C[0] is 65536, so the twiddle parts are 18-bit signed. No entry lies within
-10^−6 of a rounding tie, so any double-precision cosine gives the same table.
-For m = 512 · q + r, the twiddle W(m) = (wr, wi) ≈ e^(−j2πm/2048) is:
+C[0] is 2^20, so the twiddle parts are 22-bit signed with 20 fraction bits.
+No entry lies within 10^−6 of a rounding tie (the nearest lies 5 · 10^−4
+from one), so any double-precision cosine gives the same table, and the
+generator refuses to write a table that breaks this margin. For
+m = 512 · q + r, the twiddle W(m) = (wr, wi) ≈ e^(−j2πm/2048) is:
 
 === ============== ==============
 q   wr             wi
@@ -475,19 +497,21 @@ and bank select, and the normalization shift. The pipeline then has one
 butterfly stage per value of D, and a complex multiplier after each stage
 with d odd. A butterfly stage keeps its D values in a delay line (section
 Memories). The stream position and size of each sample travel with it
-through the delay lines, so each stage chooses fill, butterfly or bypass
-from the sample at its input and no global counter is needed. A stage with
+from stage to stage, so each stage chooses fill, butterfly or bypass from
+the sample at its input and no global counter is needed. The delay lines
+do not store them (section Memories). A stage with
 D ≥ N is bypassed and adds one register. The stage that feeds a stage with
 trivial rotation decodes the rotation from the stream position one cycle
 early and passes it on in a register. A multiplier takes seven register
 stages: twiddle index, table, quadrant, products, partial sums, sum and
 saturation. The table output is registered, and each product is registered
-as two partial products, of the upper 9 and the lower 9 bits of the twiddle,
-so the products stage holds 24 × 9 bit multiplies only. The partial-sum
-stage forms the real and imaginary sums of the upper and of the lower
-halves, with the rounding constant in the lower one. The sum stage joins
-them and scales the result, and the saturation stage clips it to the
-pipeline word. The quadrant stage registers the twiddle once for each of
+as two partial products, of the upper 11 and the lower 11 bits of the
+twiddle, so the products stage holds 28 × 12 bit multiplies only. The
+partial-sum stage forms the real and imaginary sums of the upper and of the
+lower halves. The sum stage joins them, keeps the result shifted down by 20
+bits and forms the rounding increment from the 21 bits below, and the
+saturation stage adds the increment and clips the result to the pipeline
+word. The quadrant stage registers the twiddle once for each of
 the four products and the data word once for each of the eight partial
 products, so that every operand register of the products stage drives a
 single multiplier.
@@ -497,8 +521,8 @@ samples per 0.5 ms slot, 75% of the pipeline. The scheduler adds no idle
 cycle between symbols of one size.
 
 The power of a symbol is summed in three register stages beside the sample
-write: the two squares of the 16-bit components, the sum into the lane's
-43-bit accumulator, and the bit length with the shift. The accumulator of
+write: the two squares of the 19-bit components, the sum into the lane's
+49-bit accumulator, and the bit length with the shift. The accumulator of
 the lane is selected in the squares stage, beside the squares, and a sum that
 is being written to the same lane is forwarded to it, so back-to-back samples
 of one lane add up without a stall and the lane select stays off the adder.
@@ -549,13 +573,13 @@ holds it.
 ====================== =========== ============ ================== ==========================
 memory                 words       word bits    macro              count per build
 ====================== =========== ============ ================== ==========================
-sample bank            2048        32           2048 × 39          2 per lane (4 small,
+sample bank            2048        38           2048 × 39          2 per lane (4 small,
                                                                    16 large)
-delay line, D = 1024   512         128          256 × 128          2 (two rows)
-delay line, D = 512    256         128          256 × 128          1
-delay line, D = 256    128         128          256 × 128          1 (half used)
-delay line, D = 128    64          128          256 × 128          1 (a quarter used)
-delay line, D = 32, 64 D           64           flops              2
+delay line, D = 1024   512         118          256 × 128          2 (two rows)
+delay line, D = 512    256         118          256 × 128          1
+delay line, D = 256    128         118          256 × 128          1 (half used)
+delay line, D = 128    64          118          256 × 128          1 (a quarter used)
+delay line, D = 32, 64 D           59           flops              2
 ====================== =========== ============ ================== ==========================
 
 The small build therefore holds 9 macros and the large build 21, all behind
@@ -563,12 +587,22 @@ The small build therefore holds 9 macros and the large build 21, all behind
 ``MACRO`` parameter, and the sample banks take the 2048 × 39 macro that the
 wrapper picks by size.
 
-A delay-line entry holds the real and imaginary parts (2 × 24 bits), the
-saturation flag, the stream position, the size code and a valid bit, 64 bits
-in all. A token is written into the line of every stage with D < Na under
-the size code 7, which no symbol uses, and counts as active in every later
-stage. After reset, a delay line counts its output as empty until it has
-been written D times, because its RAM holds no reset.
+A delay-line entry holds the real and imaginary parts (2 × 28 bits), the
+saturation flag, a token flag and a valid bit, 59 bits in all. The stream
+position and size of an entry are restored at the output of the line
+instead of being stored. In a butterfly the entry that leaves is the
+partner of the input sample, so its position is that of the input with bit
+d cleared and its size is that of the input. Any other entry that leaves
+with its valid bit set is either a difference or a token. A difference
+leaves right after the sum or the difference before it in the same symbol,
+because a stage passes the N positions of a symbol to its output in order
+on N consecutive cycles. Its position is therefore that of the previous
+output of the stage plus one, and its size is that of the previous output.
+A token leaves under the size code 7, which no symbol uses and which makes
+it active in every later stage, and its position is of no use. A token is
+written into the line of every stage with D < Na. After reset, a delay line
+counts its output as empty until it has been written D times, because its
+RAM holds no reset.
 
 Checks
 ------
