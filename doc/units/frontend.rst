@@ -6,9 +6,10 @@ into a FIFO of its own, removes DC, applies the gain word, stamps each sample
 with the carrier's sample counter and hands it to the tracking unit on the
 ``fe`` stream. One datapath serves every lane. It takes one sample per cycle,
 which covers the 0.8 samples per cycle of eight lanes at 30.72 Msps. The
-conditioned samples of the search carrier also feed a chain of half-band
-decimators per antenna, which delivers the 1.92 Msps ``srch`` stream to the
-PSS searcher and the SSS detector.
+conditioned samples leave with three fraction bits. A 16-bit copy of the
+search carrier's samples, rounded from the same gain product, feeds a chain
+of half-band decimators per antenna, which delivers the 1.92 Msps ``srch``
+stream to the PSS searcher and the SSS detector.
 
 The lanes of one carrier move in lock step. A carrier's samples are issued as
 groups of ``NUM_ANTENNAS`` consecutive beats that share one time stamp,
@@ -113,28 +114,40 @@ sample ``x`` (16-bit signed) with DC shift ``s`` and gain word ``g``:
 3. If ``s`` is not 0, ``acc = acc + ((x × 2^16 - acc) >>> s)``, with the
    difference taken in 33 bits. If ``s`` is 0, ``dc`` is taken as 0, so
    ``y = x``, and the accumulator is cleared, fill samples included.
-4. ``p = y × g``, with ``g`` unsigned; the product is 34-bit signed.
-5. ``out = sat16((p + 2^11) >>> 12)``, round half up, saturated to
-   -32768 .. 32767.
+4. ``p = y × g``, with ``g`` unsigned; the product is 34-bit signed and
+   exact, in units of 2^-12 of the input LSB.
+5. The conditioned sample is ``out = sat19((p + 2^8) >>> 9)``, rounded half
+   up and saturated to -262,144 .. 262,143. It has three fraction bits, so
+   its full scale is that of the 16-bit input and the gain product is
+   rounded once, into a word eight times finer than the input.
+6. The search sample is ``srch_in = sat16((p + 2^11) >>> 12)``, rounded half
+   up from the same product and saturated to -32,768 .. 32,767. It feeds the
+   half-band chain only.
 
-``>>>`` is an arithmetic shift right, which rounds toward minus infinity. A
-fill sample leaves as 0 and does not change the accumulator. ``cfg_gain`` and
+``>>>`` is an arithmetic shift right, which rounds toward minus infinity, and
+``satW`` saturates to the range of a ``W``-bit signed number. With
+``g`` = 4096 (unit gain) both words are exact, ``out = 8 × y`` and
+``srch_in = sat16(y)``. Any other gain rounds ``out`` half up. The rounding
+bias of 2^-10 of an output LSB on average is a constant that the FFT places
+in the DC bin, which carries no data. A fill sample leaves as 0 on both
+paths and does not change the accumulator. ``cfg_gain`` and
 ``cfg_dc_shift`` are read when the sample enters the datapath.
 
 ``fe`` stream
 -------------
 
-``m_fe_data`` holds the conditioned I in bits 15:0 and Q in bits 31:16,
-``m_fe_time`` the group's time stamp, ``m_fe_lane`` the lane and
-``m_fe_fill`` whether the beat is a fill sample. The stream follows the
-rules of the internal streams. The beats of a group are consecutive on the
-stream, antenna 0 first. Nothing is specified about the interleaving of the
-two carriers' groups.
+``m_fe_data`` holds the conditioned I (``out`` of the I part) in bits 18:0
+and Q in bits 37:19, each ``MQR_COND_W`` = 19 bits, two's complement with
+``MQR_COND_FRAC`` = 3 fraction bits. ``m_fe_time`` holds the group's time
+stamp, ``m_fe_lane`` the lane and ``m_fe_fill`` whether the beat is a fill
+sample. The stream follows the rules of the internal streams. The beats of a
+group are consecutive on the stream, antenna 0 first. Nothing is specified
+about the interleaving of the two carriers' groups.
 
 Half-band chain
 ---------------
 
-The conditioned samples of every antenna of the search carrier
+The search samples ``srch_in`` of every antenna of the search carrier
 (``cfg_search_carrier``) pass through ``K`` half-band decimators in series,
 each halving the rate, where ``K`` follows from the carrier's ``trk_rate``:
 
@@ -182,7 +195,7 @@ the frame.
 ``m_srch_ant`` is the antenna and ``m_srch_data`` the 16-bit I and Q. The
 antennas of one output time leave in consecutive cycles in ascending order,
 one output per antenna per 1.92 Msps period (160 cycles). With ``K`` = 0 the
-conditioned samples themselves leave, stamped with their own time.
+search samples themselves leave, stamped with their own time.
 
 The chain is fed from the datapath output, ahead of the output FIFO, so it
 keeps the datapath's real-time order. It takes the groups of the search
