@@ -75,11 +75,18 @@ int mqr_model_trk_stat_taken(int corrected, uint32_t fill_windows, int sym);
 int mqr_model_trk_loop_update(mqr_trk_loop_t *loop, int ef, int et, int slip, int gains);
 int mqr_model_trk_freq_word(int freq_init, int cfo, int cf);
 
-/* fft */
+/* conditioned sample word of the fe and td streams: 19-bit I in bits 18:0, Q in bits 37:19 */
+int32_t mqr_model_cond_i(uint64_t word);
+int32_t mqr_model_cond_q(uint64_t word);
+uint64_t mqr_model_cond_pack(int32_t i_part, int32_t q_part);
+
+/* fft; in holds td words, the bins leave with six fraction bits */
 /* mqr_model_fft is mqr_model_fft_sparse with an occupancy term of 0 */
-int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_im);
-int mqr_model_fft_sparse(int nsize, int occupancy, const uint32_t *in, int32_t *out_re, int32_t *out_im);
-int mqr_model_fft_shift(int n, int occupancy, const uint32_t *in);
+int mqr_model_fft(int nsize, const uint64_t *in, int32_t *out_re, int32_t *out_im);
+int mqr_model_fft_sparse(int nsize, int occupancy, const uint64_t *in, int32_t *out_re, int32_t *out_im);
+int mqr_model_fft_shift(int n, int occupancy, const uint64_t *in);
+/* v / 2^k rounded half to even */
+int64_t mqr_model_fft_round(int64_t v, int k);
 int mqr_model_fft_rb_count(const uint32_t *rb);
 int mqr_model_fft_occupancy(int bw, int ports_code, int cfi, int rb_count, int tdd, int cpext, int sf,
                             int sym);

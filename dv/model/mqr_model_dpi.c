@@ -114,9 +114,9 @@ int mqr_dpi_trk_freq_word(int freq_init, int cfo, int cf)
     return mqr_model_trk_freq_word(freq_init, cfo, cf);
 }
 
-int mqr_dpi_fft_sparse(int nsize, int occupancy, const int *in, int *out_re, int *out_im)
+int mqr_dpi_fft_sparse(int nsize, int occupancy, const long long *in, int *out_re, int *out_im)
 {
-    return mqr_model_fft_sparse(nsize, occupancy, (const uint32_t *)in, (int32_t *)out_re,
+    return mqr_model_fft_sparse(nsize, occupancy, (const uint64_t *)in, (int32_t *)out_re,
                                 (int32_t *)out_im);
 }
 

@@ -23,7 +23,7 @@ import "DPI-C" function int mqr_dpi_trk_rotate(
 import "DPI-C" function int mqr_dpi_fft_sparse(
   input int nsize,
   input int occupancy,
-  input int in_words[2048],
+  input longint in_words[2048],
   output int out_re[2048],
   output int out_im[2048]
 );

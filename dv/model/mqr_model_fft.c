@@ -2,8 +2,9 @@
 
 #include "mqr_model.h"
 
-#define FFT_WORD_BITS 24
-#define FFT_OUT_BITS 20
+#define FFT_WORD_BITS 28
+#define FFT_OUT_BITS 24
+#define FFT_TWIDDLE_FRAC 20
 
 static int32_t table_cos[512];
 static int32_t table_sin[512];
@@ -19,8 +20,8 @@ static void build_table(void)
     for (r = 0; r < 512; r++) {
         double angle = 2.0 * M_PI * r / 2048.0;
 
-        table_cos[r] = (int32_t)floor(65536.0 * cos(angle) + 0.5);
-        table_sin[r] = (int32_t)floor(65536.0 * sin(angle) + 0.5);
+        table_cos[r] = (int32_t)floor(1048576.0 * cos(angle) + 0.5);
+        table_sin[r] = (int32_t)floor(1048576.0 * sin(angle) + 0.5);
     }
     table_ready = 1;
 }
@@ -62,6 +63,34 @@ static int64_t sat(int64_t v, int bits)
         return v > hi ? hi : -hi - 1;
     }
     return v;
+}
+
+/* divide by 2^k, half to even */
+int64_t mqr_model_fft_round(int64_t v, int k)
+{
+    return (v + ((int64_t)1 << (k - 1)) - 1 + ((v >> k) & 1)) >> k;
+}
+
+static int32_t component(uint64_t word, int lsb)
+{
+    int32_t v = (int32_t)((word >> lsb) & 0x7ffff);
+
+    return v >= 0x40000 ? v - 0x80000 : v;
+}
+
+int32_t mqr_model_cond_i(uint64_t word)
+{
+    return component(word, 0);
+}
+
+int32_t mqr_model_cond_q(uint64_t word)
+{
+    return component(word, 19);
+}
+
+uint64_t mqr_model_cond_pack(int32_t i_part, int32_t q_part)
+{
+    return ((uint64_t)(q_part & 0x7ffff) << 19) | (uint64_t)(i_part & 0x7ffff);
 }
 
 static int component_magnitude(int v)
@@ -134,17 +163,17 @@ int mqr_model_fft_occupancy(int bw, int ports_code, int cfi, int rb_count, int t
     return c;
 }
 
-int mqr_model_fft_shift(int n, int occupancy, const uint32_t *in)
+int mqr_model_fft_shift(int n, int occupancy, const uint64_t *in)
 {
-    static const int size_constant[5] = {40, 42, 42, 44, 44};
+    static const int size_constant[5] = {46, 48, 48, 50, 50};
     int m = 0;
     uint64_t power = 0;
     int nsize = bit_length((uint64_t)n) - 8;
-    int p, by_power, by_peak;
+    int p, by_power, by_peak, by_exponent, s;
 
     for (p = 0; p < n; p++) {
-        int64_t i_part = (int16_t)(in[p] & 0xffff);
-        int64_t q_part = (int16_t)(in[p] >> 16);
+        int64_t i_part = mqr_model_cond_i(in[p]);
+        int64_t q_part = mqr_model_cond_q(in[p]);
 
         m |= component_magnitude((int)i_part) | component_magnitude((int)q_part);
         power += (uint64_t)(i_part * i_part + q_part * q_part);
@@ -152,8 +181,10 @@ int mqr_model_fft_shift(int n, int occupancy, const uint32_t *in)
     /* a negative difference is clamped to 0 before the halving, which then needs no floor */
     by_power = size_constant[nsize] - bit_length(power) - occupancy;
     by_power = by_power > 0 ? by_power >> 1 : 0;
-    by_peak = 23 - bit_length((uint64_t)m);
-    return by_power < by_peak ? by_power : by_peak;
+    by_peak = 26 - bit_length((uint64_t)m);
+    by_exponent = (size_constant[nsize] - 6) >> 1;
+    s = by_power < by_peak ? by_power : by_peak;
+    return s < by_exponent ? s : by_exponent;
 }
 
 static unsigned reverse_bits(unsigned k, int n)
@@ -166,12 +197,12 @@ static unsigned reverse_bits(unsigned k, int n)
     return r;
 }
 
-int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_im)
+int mqr_model_fft(int nsize, const uint64_t *in, int32_t *out_re, int32_t *out_im)
 {
     return mqr_model_fft_sparse(nsize, 0, in, out_re, out_im);
 }
 
-int mqr_model_fft_sparse(int nsize, int occupancy, const uint32_t *in, int32_t *out_re, int32_t *out_im)
+int mqr_model_fft_sparse(int nsize, int occupancy, const uint64_t *in, int32_t *out_re, int32_t *out_im)
 {
     int n = nsize + 7;
     int size = 1 << n;
@@ -183,8 +214,8 @@ int mqr_model_fft_sparse(int nsize, int occupancy, const uint32_t *in, int32_t *
 
     /* input */
     for (p = 0; p < size; p++) {
-        re[p] = sat((int64_t)(int16_t)(in[p] & 0xffff) * ((int64_t)1 << shift), FFT_WORD_BITS);
-        im[p] = sat((int64_t)(int16_t)(in[p] >> 16) * ((int64_t)1 << shift), FFT_WORD_BITS);
+        re[p] = sat((int64_t)mqr_model_cond_i(in[p]) * ((int64_t)1 << (shift + 1)), FFT_WORD_BITS);
+        im[p] = sat((int64_t)mqr_model_cond_q(in[p]) * ((int64_t)1 << (shift + 1)), FFT_WORD_BITS);
     }
 
     for (d = n - 1; d >= 0; d--) {
@@ -214,15 +245,15 @@ int mqr_model_fft_sparse(int nsize, int occupancy, const uint32_t *in, int32_t *
             cr = re[p + span];
             ci = im[p + span];
             if (d == 0) {
-                re[p] = sat((ar + cr + 2) >> 2, FFT_OUT_BITS);
-                im[p] = sat((ai + ci + 2) >> 2, FFT_OUT_BITS);
-                re[p + 1] = sat((ar - cr + 2) >> 2, FFT_OUT_BITS);
-                im[p + 1] = sat((ai - ci + 2) >> 2, FFT_OUT_BITS);
+                re[p] = sat(mqr_model_fft_round(ar + cr, 2), FFT_OUT_BITS);
+                im[p] = sat(mqr_model_fft_round(ai + ci, 2), FFT_OUT_BITS);
+                re[p + 1] = sat(mqr_model_fft_round(ar - cr, 2), FFT_OUT_BITS);
+                im[p + 1] = sat(mqr_model_fft_round(ai - ci, 2), FFT_OUT_BITS);
             } else if (second) {
-                re[p] = sat((ar + cr + 1) >> 1, FFT_WORD_BITS);
-                im[p] = sat((ai + ci + 1) >> 1, FFT_WORD_BITS);
-                re[p + span] = sat((ar - cr + 1) >> 1, FFT_WORD_BITS);
-                im[p + span] = sat((ai - ci + 1) >> 1, FFT_WORD_BITS);
+                re[p] = sat(mqr_model_fft_round(ar + cr, 1), FFT_WORD_BITS);
+                im[p] = sat(mqr_model_fft_round(ai + ci, 1), FFT_WORD_BITS);
+                re[p + span] = sat(mqr_model_fft_round(ar - cr, 1), FFT_WORD_BITS);
+                im[p + span] = sat(mqr_model_fft_round(ai - ci, 1), FFT_WORD_BITS);
             } else {
                 re[p] = sat(ar + cr, FFT_WORD_BITS);
                 im[p] = sat(ai + ci, FFT_WORD_BITS);
@@ -242,8 +273,8 @@ int mqr_model_fft_sparse(int nsize, int occupancy, const uint32_t *in, int32_t *
                 int64_t r0 = re[p], i0 = im[p];
 
                 mqr_model_fft_twiddle(m, &wr, &wi);
-                re[p] = sat((r0 * wr - i0 * wi + (1 << 15)) >> 16, FFT_WORD_BITS);
-                im[p] = sat((r0 * wi + i0 * wr + (1 << 15)) >> 16, FFT_WORD_BITS);
+                re[p] = sat(mqr_model_fft_round(r0 * wr - i0 * wi, FFT_TWIDDLE_FRAC), FFT_WORD_BITS);
+                im[p] = sat(mqr_model_fft_round(r0 * wi + i0 * wr, FFT_TWIDDLE_FRAC), FFT_WORD_BITS);
             }
         }
     }

@@ -15,13 +15,20 @@ static uint32_t rng(void)
     return (uint32_t)(rng_state >> 16);
 }
 
-/* sqnr of the model against a double-precision dft, in db */
-static double fft_sqnr(int nsize, const uint32_t *in)
+static uint64_t cond_word(int i_part, int q_part)
 {
-    int n = 1 << (nsize + 7);
-    static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
-    double signal = 0.0, noise = 0.0;
-    int e = mqr_model_fft(nsize, in, out_re, out_im);
+    return mqr_model_cond_pack(i_part, q_part);
+}
+
+/* a random 19-bit component with its low bits cleared */
+static int cond_random(int dropped)
+{
+    return (((int)(rng() & 0x7ffff) ^ 0x40000) - 0x40000) & ~((1 << dropped) - 1);
+}
+
+/* exact dft of 19-bit samples in units of the 16-bit input */
+static void exact_dft(int n, const uint64_t *in, double *x_re, double *x_im)
+{
     int k, p;
 
     for (k = 0; k < n; k++) {
@@ -29,21 +36,39 @@ static double fft_sqnr(int nsize, const uint32_t *in)
 
         for (p = 0; p < n; p++) {
             double angle = -2.0 * M_PI * (double)((long)p * k % n) / n;
-            double ir = (int16_t)(in[p] & 0xffff);
-            double iq = (int16_t)(in[p] >> 16);
+            double ir = mqr_model_cond_i(in[p]) / 8.0;
+            double iq = mqr_model_cond_q(in[p]) / 8.0;
 
             xr += ir * cos(angle) - iq * sin(angle);
             xi += ir * sin(angle) + iq * cos(angle);
         }
-        signal += xr * xr + xi * xi;
-        xr -= ldexp(out_re[k], e - 2);
-        xi -= ldexp(out_im[k], e - 2);
-        noise += xr * xr + xi * xi;
+        x_re[k] = xr;
+        x_im[k] = xi;
+    }
+}
+
+/* sqnr of the model against a double-precision dft, in db; the bin lsb is 2^(e - 6) */
+static double fft_sqnr(int nsize, const uint64_t *in)
+{
+    int n = 1 << (nsize + 7);
+    static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
+    static double x_re[MQR_FFT_MAX], x_im[MQR_FFT_MAX];
+    double signal = 0.0, noise = 0.0;
+    int e = mqr_model_fft(nsize, in, out_re, out_im);
+    int k;
+
+    exact_dft(n, in, x_re, x_im);
+    for (k = 0; k < n; k++) {
+        double dr = x_re[k] - ldexp(out_re[k], e - 6);
+        double di = x_im[k] - ldexp(out_im[k], e - 6);
+
+        signal += x_re[k] * x_re[k] + x_im[k] * x_im[k];
+        noise += dr * dr + di * di;
     }
     return 10.0 * log10(signal / (noise > 0.0 ? noise : 1e-300));
 }
 
-static int fft_marked(int nsize, const uint32_t *in, const char *what)
+static int fft_marked(int nsize, const uint64_t *in, const char *what)
 {
     double sqnr = fft_sqnr(nsize, in);
 
@@ -52,9 +77,40 @@ static int fft_marked(int nsize, const uint32_t *in, const char *what)
     return sqnr < 60.0 && !mqr_model_fft_saturated;
 }
 
+/* random qam on the used subcarriers of a bandwidth, at a complex rms in db of 32767,
+   rounded to 19 bits as the front end gives it */
+static void ofdm_symbol(int n, int nused, int order, double level_db, uint64_t *in)
+{
+    static double x_re[MQR_FFT_MAX], x_im[MQR_FFT_MAX];
+    double norm = sqrt(2.0 * (order * order - 1) / 3.0);
+    double scale = 8.0 * 32767.0 * pow(10.0, level_db / 20.0) / sqrt((double)nused);
+    int j, k, p;
+
+    for (k = 0; k < n; k++)
+        x_re[k] = x_im[k] = 0.0;
+    for (j = 0; j < nused; j++) {
+        k = j < nused / 2 ? n - nused / 2 + j : j - nused / 2 + 1;
+        x_re[k] = (2.0 * (rng() % order) - order + 1) / norm;
+        x_im[k] = (2.0 * (rng() % order) - order + 1) / norm;
+    }
+    for (p = 0; p < n; p++) {
+        double s_re = 0.0, s_im = 0.0;
+
+        for (k = 0; k < n; k++) {
+            double angle = 2.0 * M_PI * (double)((long)p * k % n) / n;
+
+            if (x_re[k] == 0.0 && x_im[k] == 0.0)
+                continue;
+            s_re += x_re[k] * cos(angle) - x_im[k] * sin(angle);
+            s_im += x_re[k] * sin(angle) + x_im[k] * cos(angle);
+        }
+        in[p] = cond_word((int)floor(s_re * scale + 0.5), (int)floor(s_im * scale + 0.5));
+    }
+}
+
 static int check_fft(void)
 {
-    static uint32_t in[MQR_FFT_MAX];
+    static uint64_t in[MQR_FFT_MAX];
     int failures = 0;
     int nsize, trial, p;
 
@@ -67,7 +123,7 @@ static int check_fft(void)
             double sqnr;
 
             for (p = 0; p < n; p++)
-                in[p] = rng();
+                in[p] = cond_word(cond_random(0), cond_random(0));
             sqnr = fft_sqnr(nsize, in);
             if (sqnr < worst)
                 worst = sqnr;
@@ -83,21 +139,148 @@ static int check_fft(void)
         /* full-scale tone and small input */
         for (p = 0; p < n; p++) {
             double angle = 2.0 * M_PI * 37.0 * p / n;
-            int i_part = (int)lrint(32767.0 * cos(angle));
-            int q_part = (int)lrint(32767.0 * sin(angle));
 
-            in[p] = (uint32_t)(i_part & 0xffff) | ((uint32_t)(q_part & 0xffff) << 16);
+            in[p] = cond_word((int)lrint(262143.0 * cos(angle)), (int)lrint(262143.0 * sin(angle)));
         }
         /* a tone, a small input and a constant may clip, but never without the mark */
         failures += fft_marked(nsize, in, "full-scale tone");
         for (p = 0; p < n; p++)
-            in[p] = (rng() & 0x001f001f) ^ 0xfff0fff0;
+            in[p] = cond_word((int)(rng() & 0x1f) ^ -16, (int)(rng() & 0x1f) ^ -16);
         failures += fft_marked(nsize, in, "5-bit random");
         for (p = 0; p < n; p++)
-            in[p] = 0x80008000u;
-        failures += fft_marked(nsize, in, "dc at -32768");
+            in[p] = cond_word(-262144, -262144);
+        failures += fft_marked(nsize, in, "dc at -262144");
     }
     printf("fft saturated symbols: %ld\n", mqr_model_fft_overflows);
+    return failures;
+}
+
+/* exact dft of 19-bit samples at one bin, in units of the 16-bit input */
+static void exact_bin(int n, const uint64_t *in, int k, double *x_re, double *x_im)
+{
+    double xr = 0.0, xi = 0.0;
+    int p;
+
+    for (p = 0; p < n; p++) {
+        double angle = -2.0 * M_PI * (double)((long)p * k % n) / n;
+        double ir = mqr_model_cond_i(in[p]) / 8.0;
+        double iq = mqr_model_cond_q(in[p]) / 8.0;
+
+        xr += ir * cos(angle) - iq * sin(angle);
+        xi += ir * sin(angle) + iq * cos(angle);
+    }
+    *x_re = xr;
+    *x_im = xi;
+}
+
+/*
+ * ofdm symbols of every bandwidth 24 to 12 dB below full scale, against the aim of 110 dB.
+ * The mean error of the 48 used bins next to dc over many symbols shows the bias that a
+ * rounding half up gathers there; with half to even it must stay within four standard errors
+ * of zero.
+ */
+static int check_fft_ofdm(void)
+{
+    static const int nused_of_size[5] = {72, 180, 300, 600, 1200};
+    static const int orders[3] = {2, 4, 16};
+    static uint64_t in[MQR_FFT_MAX];
+    static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
+    int failures = 0;
+    int nsize, trial, k;
+
+    for (nsize = 0; nsize <= 4; nsize++) {
+        int n = 1 << (nsize + 7);
+        double worst = 1e9;
+        double sum = 0.0, square = 0.0, mean, error;
+        long count = 0;
+
+        for (trial = 0; trial < 60; trial++) {
+            double level = -24.0 + 12.0 * (trial % 12) / 11.0;
+            int e;
+
+            ofdm_symbol(n, nused_of_size[nsize], orders[trial % 3], level, in);
+            if (trial < 12) {
+                double sqnr = fft_sqnr(nsize, in);
+
+                if (sqnr < worst)
+                    worst = sqnr;
+            }
+            e = mqr_model_fft(nsize, in, out_re, out_im);
+            if (mqr_model_fft_saturated) {
+                printf("fft n=%-4d ofdm at %.1f dB: saturated\n", n, level);
+                failures++;
+            }
+            for (k = 1; k <= 24; k++) {
+                int bin;
+
+                for (bin = k; bin <= n - k; bin += n - 2 * k) {
+                    double x_re, x_im, d_re, d_im;
+
+                    exact_bin(n, in, bin, &x_re, &x_im);
+                    d_re = out_re[bin] - ldexp(x_re, 6 - e);
+                    d_im = out_im[bin] - ldexp(x_im, 6 - e);
+                    sum += d_re + d_im;
+                    square += d_re * d_re + d_im * d_im;
+                    count += 2;
+                }
+            }
+        }
+        mean = sum / count;
+        error = sqrt((square / count - mean * mean) / count);
+        printf("fft n=%-4d ofdm -24 to -12 dB: worst sqnr %.2f dB, mean error of the bins next to dc "
+               "%+.4f lsb, standard error %.4f\n",
+               n, worst, mean, error);
+        if (worst < 110.0)
+            failures++;
+        if (fabs(mean) > 4.0 * error)
+            failures++;
+    }
+    return failures;
+}
+
+/*
+ * rnd_k of the FFT section by hand: 0.5 and -0.5 go to 0, 1.5 to 2, -1.5 to -2, 2.5 to 2,
+ * at k = 1, 2 and 20, and the values just off a tie go to the nearer integer.
+ * Twiddle entries: C[0] = 2^20, S[256] = C[256] = floor(2^20 / sqrt(2) + 0.5) = 741455,
+ * S[1] = floor(2^20 sin(2 pi / 2048) + 0.5) = floor(3216.99 + 0.5) = 3217, and W(768), the
+ * quadrant q = 1 at r = 256, is (-S[256], -C[256]). W(1535) is (-C[511], S[511]) with C[511] = S[1].
+ */
+static int check_fft_rounding(void)
+{
+    static const int64_t cases[][3] = {
+        {1, 1, 0},         {-1, 1, 0},        {3, 1, 2},        {-3, 1, -2},       {5, 1, 2},
+        {-5, 1, -2},       {4, 1, 2},         {2, 2, 0},        {-2, 2, 0},        {6, 2, 2},
+        {-6, 2, -2},       {10, 2, 2},        {5, 2, 1},        {7, 2, 2},         {-7, 2, -2},
+        {-5, 2, -1},       {524288, 20, 0},   {-524288, 20, 0}, {1572864, 20, 2},  {-1572864, 20, -2},
+        {524289, 20, 1},   {524287, 20, 0},   {-524289, 20, -1},
+    };
+    static const int twiddles[][3] = {
+        {0, 1048576, 0}, {256, 741455, -741455}, {1, 1048571, -3217}, {768, -741455, -741455},
+        {512, 0, -1048576}, {1024, -1048576, 0}, {1535, -3217, 1048571},
+    };
+    int failures = 0;
+    unsigned i;
+
+    for (i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        int64_t r = mqr_model_fft_round(cases[i][0], (int)cases[i][1]);
+
+        if (r != cases[i][2]) {
+            printf("fft rounding of %lld by 2^%lld: %lld, expected %lld\n", (long long)cases[i][0],
+                   (long long)cases[i][1], (long long)r, (long long)cases[i][2]);
+            failures++;
+        }
+    }
+    for (i = 0; i < sizeof twiddles / sizeof twiddles[0]; i++) {
+        int32_t wr, wi;
+
+        mqr_model_fft_twiddle(twiddles[i][0], &wr, &wi);
+        if (wr != twiddles[i][1] || wi != twiddles[i][2]) {
+            printf("fft twiddle W(%d) = (%d, %d), expected (%d, %d)\n", twiddles[i][0], wr, wi, twiddles[i][1],
+                   twiddles[i][2]);
+            failures++;
+        }
+    }
+    printf("fft rounding and twiddles: %d failures\n", failures);
     return failures;
 }
 
@@ -112,13 +295,20 @@ static int check_fft_sparse(void)
         {1, 0, 3, 9, 0, 1, 0, 5, 1},     {1, 0, 1, 4, 0, 1, 0, 6, 2},     {0, 0, 2, 100, 0, 0, 5, 5, 0},
         {6, 1, 1, 1, 0, 0, 9, 3, 7},     {3, 1, 1, 56, 0, 0, 2, 2, 0},
     };
+    /*
+     * nsize, samples, I, Q (19 bits), c, shift, exponent. (512, 512) on 2048 points: P = 2^30,
+     * (50 - 31 - c) >> 1. One (8000, 0) at N = 128: P = 6.4e7 of 26 bits. (-262144, -262144) on
+     * 512 points: P = 2^46 and s = 0. Nothing at N = 1024: (50 - 0 - c) >> 1, capped at 22.
+     * (24, -32) on 256 points: P = 409600 of 19 bits, m = 31. One LSB at N = 128 and (1, 1) at
+     * N = 2048 reach the cap of (K - 6) >> 1, 20 and 22, below the peak term 25.
+     */
     static const int shift_cases[][7] = {
-        {4, 2048, 64, 64, 5, 7, 2},        {4, 2048, 64, 64, 0, 9, 0},         {0, 1, 1000, 0, 11, 4, 3},
-        {0, 1, 1000, 0, 0, 10, -3},        {2, 512, -32768, -32768, 3, 0, 8},  {2, 512, -32768, -32768, 2, 0, 8},
-        {3, 0, 0, 0, 11, 16, -7},          {3, 0, 0, 0, 0, 22, -13},           {1, 256, 3, -4, 1, 14, -6},
-        {1, 256, 3, -4, 6, 11, -3},
+        {4, 2048, 512, 512, 5, 7, 2},         {4, 2048, 512, 512, 0, 9, 0},         {0, 1, 8000, 0, 11, 4, 3},
+        {0, 1, 8000, 0, 0, 10, -3},           {2, 512, -262144, -262144, 3, 0, 8},  {2, 512, -262144, -262144, 2, 0, 8},
+        {3, 0, 0, 0, 11, 19, -10},            {3, 0, 0, 0, 0, 22, -13},             {1, 256, 24, -32, 1, 14, -6},
+        {1, 256, 24, -32, 6, 11, -3},         {0, 1, 1, 0, 0, 20, -13},             {4, 1, 1, 1, 0, 22, -13},
     };
-    static uint32_t in[MQR_FFT_MAX];
+    static uint64_t in[MQR_FFT_MAX];
     static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
     int failures = 0;
     unsigned i;
@@ -140,7 +330,7 @@ static int check_fft_sparse(void)
         int s, e;
 
         for (p = 0; p < n; p++)
-            in[p] = p < t[1] ? (uint32_t)(t[2] & 0xffff) | ((uint32_t)(t[3] & 0xffff) << 16) : 0;
+            in[p] = p < t[1] ? cond_word(t[2], t[3]) : 0;
         s = mqr_model_fft_shift(n, t[4], in);
         e = mqr_model_fft_sparse(t[0], t[4], in, out_re, out_im);
         if (s != t[5] || e != t[6]) {
@@ -148,6 +338,24 @@ static int check_fft_sparse(void)
             failures++;
         }
     }
+
+    /*
+     * an impulse of one LSB at p = 0 of 128 points: s = 20, y[0] = 2^21, every twiddle on its path
+     * has index 0, and three halvings and the output's 4 leave 2^16 in every bin, real, at e = -13,
+     * which is 1/8 of the 16-bit LSB
+     */
+    for (p = 0; p < 128; p++)
+        in[p] = p == 0 ? cond_word(1, 0) : 0;
+    if (mqr_model_fft_sparse(0, 0, in, out_re, out_im) != -13) {
+        printf("fft impulse: exponent\n");
+        failures++;
+    }
+    for (p = 0; p < 128; p++)
+        if (out_re[p] != 65536 || out_im[p] != 0) {
+            printf("fft impulse: bin %d (%d, %d), expected (65536, 0)\n", p, out_re[p], out_im[p]);
+            failures++;
+            break;
+        }
     printf("fft sparse symbols: %d failures\n", failures);
     return failures;
 }
@@ -1772,7 +1980,7 @@ static int check_interp_wide(void)
 
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_ofdm() + check_fft_rounding() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +

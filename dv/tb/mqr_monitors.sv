@@ -21,7 +21,7 @@ package mqr_monitors_pkg;
     logic [`MQR_TAG_W-1:0] tag;
     int seq;
     int occupancy;
-    int words[$];
+    longint words[$];
   endclass
 
   class mon_token;
@@ -1123,13 +1123,13 @@ module mqr_monitors
 
   mon_fft_symbol fft_pending[8][$];
   mon_token fft_tokens[NC][$];
-  int fft_words[8][$];
+  longint fft_words[8][$];
   bit fft_writing[8];
   logic [`MQR_TAG_W-1:0] fft_write_tag[8];
   int fft_write_occupancy[8];
   int fft_seq;
 
-  int fft_in[2048];
+  longint fft_in[2048];
   int fft_out_re[2048];
   int fft_out_im[2048];
   bit fft_active;
@@ -1170,7 +1170,7 @@ module mqr_monitors
                                                         tag_sym(td_tag));
     end
     if (!fft_writing[lane]) return;
-    fft_words[lane].push_back(int'(td_data));
+    fft_words[lane].push_back(longint'(td_data));
     if (td_last) begin
       mon_fft_symbol symbol = new;
       symbol.tag = fft_write_tag[lane];
