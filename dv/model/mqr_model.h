@@ -97,8 +97,8 @@ extern int mqr_model_fft_saturated;
 
 /* re buffer */
 int mqr_model_rb_sc(int nsize, int nrb, int k);
-/* ramp removal of bin k in place: the 20-bit crs re at the tag exponent less 2, and the
-   18-bit data re, which returns its shift s for an exponent of the tag's less 2 plus s */
+/* ramp removal of 24-bit bin k in place: the 24-bit crs re at the tag exponent less 6, and the
+   18-bit data re, which returns its shift s of 0 to 6 for an exponent of the tag's less 6 plus s */
 void mqr_model_rb_ramp_crs(int nsize, int adv, int k, int32_t *re, int32_t *im);
 int mqr_model_rb_ramp_data(int nsize, int adv, int k, int32_t *re, int32_t *im);
 int mqr_model_crs_group(int ports_code, int cpext, int sym);

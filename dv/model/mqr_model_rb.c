@@ -2,6 +2,10 @@
 
 #include "mqr_model.h"
 
+#define RAMP_FRAC 26
+/* shifts 0 to 6 of a data re */
+#define RAMP_SHIFTS 7
+
 static const int nrb_of_bw[8] = {6, 15, 25, 50, 75, 100, 100, 100};
 
 int mqr_model_nrb(int bw)
@@ -54,8 +58,8 @@ static int ramp_products(int nsize, int adv, int k, int32_t x, int32_t y, int64_
     int phase = ((int)(((unsigned)k * (unsigned)adv11) & 0x7ff) << (4 - nsize)) & 0x7ff;
     int r = phase & 511;
     double angle = 2.0 * M_PI * r / 2048.0;
-    int64_t c = (int64_t)floor(65536.0 * cos(angle) + 0.5);
-    int64_t s = (int64_t)floor(65536.0 * sin(angle) + 0.5);
+    int64_t c = (int64_t)floor(67108864.0 * cos(angle) + 0.5);
+    int64_t s = (int64_t)floor(67108864.0 * sin(angle) + 0.5);
 
     *u = (int64_t)x * c - (int64_t)y * s;
     *v = (int64_t)x * s + (int64_t)y * c;
@@ -89,9 +93,9 @@ void mqr_model_rb_ramp_crs(int nsize, int adv, int k, int32_t *re, int32_t *im)
     int64_t u, v, i_part, q_part;
     int q = ramp_products(nsize, adv, k, *re, *im, &u, &v);
 
-    ramp_turn(q, round_shift(u, 16), round_shift(v, 16), &i_part, &q_part);
-    *re = (int32_t)saturate(i_part, 20);
-    *im = (int32_t)saturate(q_part, 20);
+    ramp_turn(q, round_shift(u, RAMP_FRAC), round_shift(v, RAMP_FRAC), &i_part, &q_part);
+    *re = (int32_t)saturate(i_part, 24);
+    *im = (int32_t)saturate(q_part, 24);
 }
 
 int mqr_model_rb_ramp_data(int nsize, int adv, int k, int32_t *re, int32_t *im)
@@ -100,13 +104,13 @@ int mqr_model_rb_ramp_data(int nsize, int adv, int k, int32_t *re, int32_t *im)
     int q = ramp_products(nsize, adv, k, *re, *im, &u, &v);
     int s;
 
-    for (s = 0; s < 2; s++) {
-        ramp_turn(q, round_shift(u, 16 + s), round_shift(v, 16 + s), &i_part, &q_part);
+    for (s = 0; s < RAMP_SHIFTS - 1; s++) {
+        ramp_turn(q, round_shift(u, RAMP_FRAC + s), round_shift(v, RAMP_FRAC + s), &i_part, &q_part);
         if (fits(i_part, 18) && fits(q_part, 18))
             break;
     }
-    if (s == 2)
-        ramp_turn(q, round_shift(u, 18), round_shift(v, 18), &i_part, &q_part);
+    if (s == RAMP_SHIFTS - 1)
+        ramp_turn(q, round_shift(u, RAMP_FRAC + s), round_shift(v, RAMP_FRAC + s), &i_part, &q_part);
     *re = (int32_t)saturate(i_part, 18);
     *im = (int32_t)saturate(q_part, 18);
     return s;

@@ -12,6 +12,9 @@ HALF = NSC // 2
 NUM_CRS = 2 * NRB
 SYMBOLS = 14
 SLOT_SYMBOLS = 7
+# fraction bits of the windowed samples and of the bins and CRS REs, below the 16-bit input's LSB
+COND_FRAC = 3
+BIN_FRAC = 6
 
 PA_DB = (-6.0, -10.0 * np.log10(3.0), -3.0, -10.0 * np.log10(1.5), 0.0, 1.0, 2.0, 3.0)
 RATIO_ONE_PORT = (1.0, 4.0 / 5.0, 3.0 / 5.0, 2.0 / 5.0)

@@ -238,12 +238,13 @@ def analyze(directory):
             guard.append(guard_noise(window))
         guard = float(np.mean(guard))
 
-        # CRS REs of the design in the units of the bins, whose two fraction bits they keep
+        # CRS REs of the design in the units of the bins, whose fraction bits they keep
         design_bins = {sym: bins[sym].copy() for sym in bins}
         for row in crs_rows[(crs_rows[:, 0] == c) & (crs_rows[:, 2] == sf)]:
             _, ant, _, sym, port, m, i_value, q_value = (int(v) for v in row)
             k0 = model.crs_offset(cell, port, sf, sym)
-            design_bins[sym][ant, 6 * m + k0] = (i_value + 1j * q_value) * 2.0 ** (exponent[(c, ant, sf, sym)] - 2)
+            scale = 2.0 ** (exponent[(c, ant, sf, sym)] - model.BIN_FRAC)
+            design_bins[sym][ant, 6 * m + k0] = (i_value + 1j * q_value) * scale
 
         estimates = {"model": {}, "bins": {}, "design": {}}
         noise = {"model": {}, "bins": {}, "estimates": {}, "design": {}, "guard": {}}

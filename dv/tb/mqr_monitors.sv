@@ -1492,7 +1492,7 @@ module mqr_monitors
                  re_sc[c*`MQR_SC_W+:`MQR_SC_W]);
       for (int a = 0; a < NA; a++) begin
         int exp;
-        exp = symbol.exp[a] - 2 + int'(symbol.shift[a][sc]);
+        exp = symbol.exp[a] - `MQR_FFT_BIN_FRAC + int'(symbol.shift[a][sc]);
         `MON_CHECK(U_RB, transactions[U_RB], $sformatf("sym %0d sc %0d antenna %0d data",
                                                        tag_sym(symbol.tag), sc, a),
                    symbol.re[a][sc], re_data[(c*NA+a)*`MQR_RE_W+:`MQR_RE_W]);
