@@ -109,7 +109,7 @@ int mqr_model_rb_data_symbol(int cfi, int sym);
 int mqr_model_rb_is_data(const mqr_ctx_t *ctx, int cell_id, int cpext, int tdd, int sym, int sc);
 int mqr_model_est_slot(int port, int ctx_number, int cpext, int sym);
 
-/* crs estimator; exp is the exponent of the estimate word, the symbol's less 2 */
+/* crs estimator; 24-bit estimates, exp is the exponent of the estimate word, the symbol's less 6 */
 typedef struct {
     int nrb;
     int ports_code;

@@ -45,12 +45,12 @@ int mqr_model_crs_gold(uint32_t cinit, int n)
     return gold_bits[n];
 }
 
-static int32_t sat20(int64_t v)
+static int32_t sat24(int64_t v)
 {
-    if (v > 524287)
-        return 524287;
-    if (v < -524288)
-        return -524288;
+    if (v > 8388607)
+        return 8388607;
+    if (v < -8388608)
+        return -8388608;
     return (int32_t)v;
 }
 
@@ -65,8 +65,8 @@ void mqr_model_crs_ls(int cell_id, int cpext, int sf, int sym, int nrb, int m, i
     int64_t tq = (int64_t)y_im * a - (int64_t)y_re * b;
 
     /* exact: the estimate is root two times the channel */
-    *h_re = sat20(ti);
-    *h_im = sat20(tq);
+    *h_re = sat24(ti);
+    *h_im = sat24(tq);
 }
 
 static int floor_log2(uint64_t v)

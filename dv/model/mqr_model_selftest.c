@@ -1793,8 +1793,8 @@ static int check_interp_taps(void)
 
 /*
  * cell 77, normal CP, subframe 3, symbol 4, 1.4 MHz: the 3GPP TS 36.211 sequence gives (a, b) of
- * (-1, -1), (1, 1), (1, -1) and (1, 1) for m = 0 to 3. The words below then reach 2^20 and
- * 2^20 - 2, lie beyond 18 bits, and saturate in Q alone.
+ * (-1, -1), (1, 1), (1, -1) and (1, 1) for m = 0 to 3. The words below then reach 2^24 and
+ * 2^24 - 2, lie beyond 20 bits, and saturate in Q alone.
  *
  * the symbol of two antennas at the word exponents -13 and -15 (tag exponents -11 and -13), one
  * port: antenna 0 holds (400000 (-1)^m, -300001), antenna 1 (1001 m^2, 3m). D = 2.56e13 and
@@ -1803,15 +1803,20 @@ static int check_interp_taps(void)
  * + floor(40053992528 / 16): L = 41, mant 11453668, e = -9, 22370.445 against 22370.447.
  * T = (-769993399989, -240000800000) and (31831571728, -1321320), aligned by 4 and scaled by
  * 2^21: (-366213, -114442).
+ *
+ * The same symbol with every estimate 16 times larger at word exponents 4 lower, as the four
+ * more fraction bits of the 24-bit estimates give it, multiplies every exact sum by 256 and
+ * lowers 2E by 8, so every floor and every word stays the same.
  */
 static int check_crs(void)
 {
-    static const int32_t y[4][2] = {{-524288, -524288}, {524287, 524287}, {200000, 100000}, {-300000, 250001}};
-    static const int32_t h[4][2] = {{524287, 0}, {524287, 0}, {100000, 300000}, {-49999, 524287}};
+    static const int32_t y[4][2] = {
+        {-8388608, -8388608}, {8388607, 8388607}, {3200000, 1600000}, {-4800000, 4000016}};
+    static const int32_t h[4][2] = {{8388607, 0}, {8388607, 0}, {1600000, 4800000}, {-799984, 8388607}};
     static mqr_crs_symbol_t symbol;
     uint32_t noise, rsrp, rssi;
     int32_t freq_re, freq_im, time_re, time_im;
-    int failures = 0, m;
+    int failures = 0, m, scale;
 
     for (m = 0; m < 4; m++) {
         int32_t h_re, h_im;
@@ -1824,27 +1829,31 @@ static int check_crs(void)
         }
     }
 
-    memset(&symbol, 0, sizeof symbol);
-    symbol.nrb = 6;
-    symbol.ports_code = 0;
-    symbol.group = 0;
-    symbol.exp[0] = -13;
-    symbol.exp[1] = -15;
-    for (m = 0; m < 12; m++) {
-        symbol.h_re[0][0][m] = m % 2 ? -400000 : 400000;
-        symbol.h_im[0][0][m] = -300001;
-        symbol.h_re[1][0][m] = 1001 * m * m;
-        symbol.h_im[1][0][m] = 3 * m;
-    }
-    noise = mqr_model_crs_noise_word(&symbol, 2);
-    mqr_model_crs_power(&symbol, 2, &rsrp, &rssi);
-    mqr_model_crs_stats(&symbol, NULL, 2, &freq_re, &freq_im, &time_re, &time_im);
-    if (noise != ((1u << 10) | 794u) || rsrp != 0xf7aec4e4u || rssi != rsrp || freq_re != 0 || freq_im != 0 ||
-        time_re != -366213 || time_im != -114442) {
-        printf("crs words: noise %#x, rsrp %#x, rssi %#x, freq (%d, %d), time (%d, %d), expected 0x71a, 0xf7aec4e4 "
-               "twice, (0, 0), (-366213, -114442)\n",
-               noise, rsrp, rssi, freq_re, freq_im, time_re, time_im);
-        failures++;
+    for (scale = 1; scale <= 16; scale += 15) {
+        int shift = scale == 1 ? 0 : 4;
+
+        memset(&symbol, 0, sizeof symbol);
+        symbol.nrb = 6;
+        symbol.ports_code = 0;
+        symbol.group = 0;
+        symbol.exp[0] = -13 - shift;
+        symbol.exp[1] = -15 - shift;
+        for (m = 0; m < 12; m++) {
+            symbol.h_re[0][0][m] = scale * (m % 2 ? -400000 : 400000);
+            symbol.h_im[0][0][m] = scale * -300001;
+            symbol.h_re[1][0][m] = scale * 1001 * m * m;
+            symbol.h_im[1][0][m] = scale * 3 * m;
+        }
+        noise = mqr_model_crs_noise_word(&symbol, 2);
+        mqr_model_crs_power(&symbol, 2, &rsrp, &rssi);
+        mqr_model_crs_stats(&symbol, NULL, 2, &freq_re, &freq_im, &time_re, &time_im);
+        if (noise != ((1u << 10) | 794u) || rsrp != 0xf7aec4e4u || rssi != rsrp || freq_re != 0 || freq_im != 0 ||
+            time_re != -366213 || time_im != -114442) {
+            printf("crs words at scale %d: noise %#x, rsrp %#x, rssi %#x, freq (%d, %d), time (%d, %d), expected "
+                   "0x71a, 0xf7aec4e4 twice, (0, 0), (-366213, -114442)\n",
+                   scale, noise, rsrp, rssi, freq_re, freq_im, time_re, time_im);
+            failures++;
+        }
     }
     printf("crs estimator: %d failures\n", failures);
     return failures;

@@ -1617,8 +1617,8 @@ module mqr_monitors
       for (int p = 2 * group; p < 2 * group + 2; p++) est_model_valid[carrier][p][slot] = 0;
     end
     if (ant == 0) symbol.tag = tag_without_ant(crs_tag);
-    // the estimate word carries the two fraction bits of the CRS RE in its exponent
-    symbol.exp[ant] = tag_exp(crs_tag) - 2;
+    // the estimate word carries the six fraction bits of the CRS RE in its exponent
+    symbol.exp[ant] = tag_exp(crs_tag) - `MQR_FFT_BIN_FRAC;
     mqr_dpi_crs_ls(int'(cfg_cell_id[carrier*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]), tag_cpext(crs_tag),
                    tag_sf(crs_tag), tag_sym(crs_tag), nrb, m, est_i(crs_data), est_q(crs_data),
                    h_re, h_im);
