@@ -40,17 +40,22 @@ void mqr_model_ctx_unpack(const uint32_t *words, mqr_ctx_t *ctx);
 int mqr_model_nrb(int bw);
 int mqr_model_ports(int ports_code);
 
-/* front end */
-int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc);
+/* front end: the 19-bit conditioned component, and the 16-bit one of the half-band chain in search */
+int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc, int *search);
 int mqr_model_fe_halfband_stages(int rate);
 int mqr_model_fe_halfband_delay(int rate);
 int mqr_model_fe_halfband(const int *w);
 uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta);
 
-/* tracking */
+/* tracking; the derotator takes and gives 19-bit components */
 void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq);
-/* correction D[m] of the fine phase index m, angle scaled by 2^23 */
-int mqr_model_trk_fine(int m);
+/* cosine and sine of the derotator at a phase, 27-bit, in units of 2^-25 */
+void mqr_model_trk_cos_sin(uint32_t phase, int32_t *cos_theta, int32_t *sin_theta);
+/* eighth-wave pair Tc[k], Ts[k], and the fine tables F[m], E[m] */
+void mqr_model_trk_coarse(int k, int *tc, int *ts);
+void mqr_model_trk_fine(int m, int *f, int *e);
+/* the correlator's 16-bit sample of a td word, bits 18:3 of each part, I low */
+uint32_t mqr_model_trk_corr_sample(uint64_t word);
 /* vectoring cordic of (x, y), 24-bit signed inputs, angle in 2^-16 turn */
 int mqr_model_trk_angle(int32_t x, int32_t y);
 

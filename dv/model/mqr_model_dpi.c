@@ -19,10 +19,10 @@ typedef struct {
 
 static crs_state_t crs_state[CARRIERS];
 
-int mqr_dpi_fe_condition(int x, int fill, int shift, int gain, int *acc)
+int mqr_dpi_fe_condition(int x, int fill, int shift, int gain, int *acc, int *search)
 {
     int32_t a = *acc;
-    int out = mqr_model_fe_condition(x, fill, shift, gain, &a);
+    int out = mqr_model_fe_condition(x, fill, shift, gain, &a, search);
 
     *acc = a;
     return out;
@@ -48,13 +48,18 @@ int mqr_dpi_fe_time_add(int stamp, int delta)
     return (int)mqr_model_fe_time_add((uint32_t)stamp, delta);
 }
 
-int mqr_dpi_trk_rotate(int phase, int word)
+long long mqr_dpi_trk_rotate(int phase, long long word)
 {
     int yi, yq;
 
-    mqr_model_trk_rotate((uint32_t)phase, (int16_t)(word & 0xffff), (int16_t)((unsigned)word >> 16),
-                         &yi, &yq);
-    return (int)(((unsigned)yq & 0xffff) << 16 | ((unsigned)yi & 0xffff));
+    mqr_model_trk_rotate((uint32_t)phase, mqr_model_cond_i((uint64_t)word), mqr_model_cond_q((uint64_t)word), &yi,
+                         &yq);
+    return (long long)mqr_model_cond_pack(yi, yq);
+}
+
+int mqr_dpi_trk_corr_sample(long long word)
+{
+    return (int)mqr_model_trk_corr_sample((uint64_t)word);
 }
 
 void mqr_dpi_trk_corr(long long *sum_re, long long *sum_im, int y, int s)

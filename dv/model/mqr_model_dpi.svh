@@ -7,7 +7,8 @@ import "DPI-C" function int mqr_dpi_fe_condition(
   input int fill,
   input int shift,
   input int gain,
-  inout int acc
+  inout int acc,
+  output int search
 );
 import "DPI-C" function int mqr_dpi_fe_halfband(input int w[11]);
 import "DPI-C" function int mqr_dpi_fe_halfband_stages(input int rate);
@@ -16,10 +17,11 @@ import "DPI-C" function int mqr_dpi_fe_time_add(
   input int stamp,
   input int delta
 );
-import "DPI-C" function int mqr_dpi_trk_rotate(
+import "DPI-C" function longint mqr_dpi_trk_rotate(
   input int phase,
-  input int word
+  input longint word
 );
+import "DPI-C" function int mqr_dpi_trk_corr_sample(input longint word);
 import "DPI-C" function int mqr_dpi_fft_sparse(
   input int nsize,
   input int occupancy,

@@ -14,7 +14,16 @@ static int sat16(int64_t v)
     return (int)v;
 }
 
-int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc)
+static int sat19(int64_t v)
+{
+    if (v > 262143)
+        return 262143;
+    if (v < -262144)
+        return -262144;
+    return (int)v;
+}
+
+int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc, int *search)
 {
     int64_t dc, y, p;
 
@@ -24,13 +33,15 @@ int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc)
     } else {
         dc = ((int64_t)*acc + (1 << 15)) >> 16;
     }
+    *search = 0;
     if (fill)
         return 0;
     y = (int64_t)x - dc;
     if (shift != 0)
         *acc = (int32_t)((int64_t)*acc + ((((int64_t)x << 16) - *acc) >> shift));
     p = y * (gain & 0xffff);
-    return sat16((p + (1 << 11)) >> 12);
+    *search = sat16((p + (1 << 11)) >> 12);
+    return sat19((p + (1 << 8)) >> 9);
 }
 
 int mqr_model_fe_halfband_stages(int rate)
@@ -63,63 +74,102 @@ uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta)
     return (uint32_t)(((total / 307200) << 19) | (total % 307200));
 }
 
-static int trk_table[1024];
-static int trk_fine[16];
+static int64_t trk_cos[512];
+static int64_t trk_sin[512];
+static int64_t trk_fine_sin[16];
+static int64_t trk_fine_cos[16];
 static int trk_table_ready;
 
 static void trk_build_tables(void)
 {
     int k;
 
-    for (k = 0; k < 1024; k++)
-        trk_table[k] = (int)floor(32767.0 * cos(2.0 * M_PI * (k + 0.5) / 4096.0) + 0.5);
-    for (k = 0; k < 16; k++)
-        trk_fine[k] = (int)floor(8388608.0 * 2.0 * M_PI * (2 * k - 15) / 131072.0 + 0.5);
+    for (k = 0; k < 512; k++) {
+        double a = 2.0 * M_PI * (k + 0.5) / 4096.0;
+
+        trk_cos[k] = (int64_t)floor(16777216.0 * cos(a) + 0.5);
+        trk_sin[k] = (int64_t)floor(16777216.0 * sin(a) + 0.5);
+    }
+    for (k = 0; k < 16; k++) {
+        double d = 2.0 * M_PI * (2 * k - 15) / 131072.0;
+
+        trk_fine_sin[k] = (int64_t)floor(1073741824.0 * sin(d) + 0.5);
+        trk_fine_cos[k] = (int64_t)floor(1073741824.0 * (1.0 - cos(d)) + 0.5);
+    }
     trk_table_ready = 1;
 }
 
-int mqr_model_trk_fine(int m)
+void mqr_model_trk_coarse(int k, int *tc, int *ts)
 {
     if (!trk_table_ready)
         trk_build_tables();
-    return trk_fine[m & 15];
+    *tc = (int)trk_cos[k & 511];
+    *ts = (int)trk_sin[k & 511];
 }
 
-void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq)
+void mqr_model_trk_fine(int m, int *f, int *e)
+{
+    if (!trk_table_ready)
+        trk_build_tables();
+    *f = (int)trk_fine_sin[m & 15];
+    *e = (int)trk_fine_cos[m & 15];
+}
+
+void mqr_model_trk_cos_sin(uint32_t phase, int32_t *cos_theta, int32_t *sin_theta)
 {
     int p = (int)(phase >> 16);
     int coarse = p >> 4;
     int q = (coarse >> 10) & 3;
     int i = coarse & 1023;
-    int64_t fine, c, s, cos_theta, sin_theta;
+    int m = p & 15;
+    int64_t a, b, c, s, ch, sh;
 
     if (!trk_table_ready)
         trk_build_tables();
-    fine = trk_fine[p & 15];
+
+    /* eighth wave to quarter wave */
+    if (i < 512) {
+        a = trk_cos[i];
+        b = trk_sin[i];
+    } else {
+        a = trk_sin[511 - (i & 511)];
+        b = trk_cos[511 - (i & 511)];
+    }
+
+    /* quadrant */
     switch (q) {
     case 0:
-        c = trk_table[i];
-        s = trk_table[1023 - i];
+        c = a;
+        s = b;
         break;
     case 1:
-        c = -trk_table[1023 - i];
-        s = trk_table[i];
+        c = -b;
+        s = a;
         break;
     case 2:
-        c = -trk_table[i];
-        s = -trk_table[1023 - i];
+        c = -a;
+        s = -b;
         break;
     default:
-        c = trk_table[1023 - i];
-        s = -trk_table[i];
+        c = b;
+        s = -a;
         break;
     }
 
-    /* first-order move from the coarse angle to the fine one */
-    cos_theta = c - ((s * fine + (1 << 22)) >> 23);
-    sin_theta = s + ((c * fine + (1 << 22)) >> 23);
-    *yi = sat16(((int64_t)xi * cos_theta + (int64_t)xq * sin_theta + (1 << 14)) >> 15);
-    *yq = sat16(((int64_t)xq * cos_theta - (int64_t)xi * sin_theta + (1 << 14)) >> 15);
+    /* fine rotation */
+    ch = c >> 6;
+    sh = s >> 6;
+    *cos_theta = (int32_t)(2 * c - ((ch * trk_fine_cos[m] + sh * trk_fine_sin[m] + (1 << 22)) >> 23));
+    *sin_theta = (int32_t)(2 * s - ((sh * trk_fine_cos[m] - ch * trk_fine_sin[m] + (1 << 22)) >> 23));
+}
+
+void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq)
+{
+    int32_t cos_theta, sin_theta;
+
+    mqr_model_trk_cos_sin(phase, &cos_theta, &sin_theta);
+    *yi = sat19(((int64_t)xi * cos_theta + (int64_t)xq * sin_theta + (1 << 24)) >> 25);
+    *yq = sat19(((int64_t)xq * cos_theta - (int64_t)xi * sin_theta + (1 << 24)) >> 25);
 }
 
 int mqr_model_trk_angle(int32_t x_in, int32_t y_in)

@@ -590,35 +590,143 @@ static int check_cordic(void)
     return failures;
 }
 
-/* oscillator: the printed correction table, and rotations against the exact phase */
-static int check_oscillator(void)
+/*
+ * front end by hand: at unit gain (4096) the product is y 2^12, so the conditioned word is 8y and
+ * the search word y. A gain of 1792 on y = 1 and -1 gives 3.5 and -3.5 conditioned LSB, which
+ * round half up to 4 and -3, and 0.4375 search LSB. -32768 at gain 65535 and 32767 at gain 8192
+ * clip both words. DC shift 4 with acc = 100 2^16: dc = 100, y = 900 and acc moves by
+ * (1000 2^16 - acc) >> 4 = 3686400. A fill sample leaves 0 and keeps acc.
+ */
+static int check_frontend(void)
 {
-    static const int printed[16] = {-6032, -5228, -4423, -3619, -2815, -2011, -1206, -402,
-                                    402,   1206,  2011,  2815,  3619,  4423,  5228,  6032};
+    static const struct {
+        int x, fill, shift, gain, acc;
+        int out, search, acc_after;
+    } cases[] = {
+        {1000, 0, 0, 4096, 0, 8000, 1000, 0},
+        {-32768, 0, 0, 4096, 0, -262144, -32768, 0},
+        {1, 0, 0, 1792, 0, 4, 0, 0},
+        {-1, 0, 0, 1792, 0, -3, 0, 0},
+        {-32768, 0, 0, 65535, 0, -262144, -32768, 0},
+        {32767, 0, 0, 8192, 0, 262143, 32767, 0},
+        {1000, 0, 4, 4096, 6553600, 7200, 900, 10240000},
+        {1000, 1, 4, 4096, 6553600, 0, 0, 6553600},
+        {1000, 0, 0, 4096, 6553600, 8000, 1000, 0},
+    };
     int failures = 0;
-    double sum = 0.0;
-    double rms;
-    int trial, m;
+    unsigned i;
 
-    for (m = 0; m < 16; m++)
-        if (mqr_model_trk_fine(m) != printed[m]) {
-            printf("oscillator correction D[%d] = %d, printed %d\n", m, mqr_model_trk_fine(m), printed[m]);
+    for (i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        int32_t acc = cases[i].acc;
+        int search;
+        int out = mqr_model_fe_condition(cases[i].x, cases[i].fill, cases[i].shift, cases[i].gain, &acc, &search);
+
+        if (out != cases[i].out || search != cases[i].search || acc != cases[i].acc_after) {
+            printf("front end case %u: out %d, search %d, acc %d, expected %d, %d, %d\n", i, out, search, acc,
+                   cases[i].out, cases[i].search, cases[i].acc_after);
             failures++;
         }
-    for (trial = 0; trial < 200000; trial++) {
-        uint32_t phase = rng();
-        double angle = 2.0 * M_PI * phase / 4294967296.0;
+    }
+    printf("front end: %d failures\n", failures);
+    return failures;
+}
+
+/*
+ * derotator tables by hand: F[m] = 2^30 sin(2 pi (2m - 15) / 2^17) is -772077.74, -51471.85,
+ * 51471.85 and 772077.74 for m = 0, 7, 8 and 15, and E[m] = 2^30 (1 - cos) is 277.58 and 1.23.
+ * Tc[0], Ts[0] are 2^24 cos and sin of 2 pi 0.5 / 4096, 16777211.07 and 12867.96, and Tc[511],
+ * Ts[511] those of 2 pi 511.5 / 4096, 11872378.74 and 11854180.69.
+ *
+ * rotations at the angle 2 pi (p + 0.5) / 65536 of p = phase[31:16], against the exact
+ * (262142.9997, -12.5663) at p = 0, (-262156.57, -262130.43) at a quarter turn, which clips in I,
+ * (68577.59, -88301.27), (-3.0003, -6.9999) at three quarters, (-199991.41, -200008.59) and
+ * (367638.17, 47761.16), which clips in I.
+ */
+static int check_oscillator(void)
+{
+    static const int fine[4][3] = {{0, -772078, 278}, {7, -51472, 1}, {8, 51472, 1}, {15, 772078, 278}};
+    static const int coarse[2][3] = {{0, 16777211, 12868}, {511, 11872379, 11854181}};
+    static const struct {
+        uint32_t phase;
+        int xi, xq, yi, yq;
+    } rotations[] = {
+        {0x00000000u, 262143, 0, 262143, -13},
+        {0x40000000u, 262143, -262144, -262144, -262130},
+        {0x12345678u, 100000, -50000, 68578, -88301},
+        {0xc0008000u, -7, 3, -3, -7},
+        {0x7fff0000u, 200001, 199999, -199991, -200009},
+        {0x9abcdef0u, -262144, -262144, 262143, 47761},
+    };
+    int failures = 0;
+    double worst = 0.0, sum = 0.0, worst_sample = 0.0;
+    unsigned i;
+    int trial;
+
+    for (i = 0; i < 4; i++) {
+        int f, e;
+
+        mqr_model_trk_fine(fine[i][0], &f, &e);
+        if (f != fine[i][1] || e != fine[i][2]) {
+            printf("derotator F[%d], E[%d] = %d, %d, expected %d, %d\n", fine[i][0], fine[i][0], f, e, fine[i][1],
+                   fine[i][2]);
+            failures++;
+        }
+    }
+    for (i = 0; i < 2; i++) {
+        int tc, ts;
+
+        mqr_model_trk_coarse(coarse[i][0], &tc, &ts);
+        if (tc != coarse[i][1] || ts != coarse[i][2]) {
+            printf("derotator Tc[%d], Ts[%d] = %d, %d, expected %d, %d\n", coarse[i][0], coarse[i][0], tc, ts,
+                   coarse[i][1], coarse[i][2]);
+            failures++;
+        }
+    }
+    for (i = 0; i < sizeof rotations / sizeof rotations[0]; i++) {
         int yi, yq;
 
-        /* the table's 32767 against the 2^15 of the shift is a gain, not an error */
-        mqr_model_trk_rotate(phase, 32767, 0, &yi, &yq);
-        sum += pow(yi - 32767.0 * 32767.0 / 32768.0 * cos(angle), 2) +
-               pow(yq + 32767.0 * 32767.0 / 32768.0 * sin(angle), 2);
+        mqr_model_trk_rotate(rotations[i].phase, rotations[i].xi, rotations[i].xq, &yi, &yq);
+        if (yi != rotations[i].yi || yq != rotations[i].yq) {
+            printf("derotator phase %08x (%d, %d): (%d, %d), expected (%d, %d)\n", rotations[i].phase,
+                   rotations[i].xi, rotations[i].xq, yi, yq, rotations[i].yi, rotations[i].yq);
+            failures++;
+        }
     }
-    rms = sqrt(sum / 200000) / 32767.0;
-    printf("oscillator rotation error %.2e rms of full scale\n", rms);
-    /* the pair's 3.3e-5 of the tracking specification and the output rounding */
-    if (rms > 4.0e-5)
+
+    /* the cosine and sine of every phase step against the exact ones */
+    for (trial = 0; trial < 65536; trial++) {
+        double angle = 2.0 * M_PI * (trial + 0.5) / 65536.0;
+        int32_t c, s;
+        double error;
+
+        mqr_model_trk_cos_sin((uint32_t)trial << 16, &c, &s);
+        error = hypot(c / 33554432.0 - cos(angle), s / 33554432.0 - sin(angle));
+        if (error > worst)
+            worst = error;
+        sum += error * error;
+    }
+
+    /* full-scale samples at random phases, rounded once */
+    for (trial = 0; trial < 200000; trial++) {
+        uint32_t phase = rng();
+        double angle = 2.0 * M_PI * ((phase >> 16) + 0.5) / 65536.0;
+        int xi = cond_random(0), xq = cond_random(0);
+        double ei = xi * cos(angle) + xq * sin(angle), eq = xq * cos(angle) - xi * sin(angle);
+        int yi, yq;
+
+        if (fabs(ei) > 262143.0 || fabs(eq) > 262143.0)
+            continue;
+        mqr_model_trk_rotate(phase, xi, xq, &yi, &yq);
+        if (fabs(yi - ei) > worst_sample)
+            worst_sample = fabs(yi - ei);
+        if (fabs(yq - eq) > worst_sample)
+            worst_sample = fabs(yq - eq);
+    }
+    printf("derotator cosine and sine %.2e worst, %.2e rms from the exact values; rotated samples %.3f lsb "
+           "worst from the exact rotation\n",
+           worst, sqrt(sum / 65536.0), worst_sample);
+    /* the tracking specification's 6.0e-8 and 2.7e-8, and half an lsb with its 0.022 */
+    if (worst > 6.05e-8 || sqrt(sum / 65536.0) > 2.75e-8 || worst_sample > 0.522)
         failures++;
     return failures;
 }
@@ -2001,7 +2109,7 @@ static int check_interp_wide(void)
 
 int main(void)
 {
-    int failures = check_fft() + check_fft_ofdm() + check_fft_rounding() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_ofdm() + check_fft_rounding() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_frontend() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +

@@ -26,6 +26,14 @@ static int32_t sext(uint64_t value, int bits)
 
 /* cp correlation */
 
+uint32_t mqr_model_trk_corr_sample(uint64_t word)
+{
+    uint32_t yi = (uint32_t)(mqr_model_cond_i(word) >> 3) & 0xffffu;
+    uint32_t yq = (uint32_t)(mqr_model_cond_q(word) >> 3) & 0xffffu;
+
+    return yq << 16 | yi;
+}
+
 void mqr_model_trk_corr(int64_t *sum_re, int64_t *sum_im, uint32_t y, uint32_t s)
 {
     int64_t yi = (int16_t)(y & 0xffff), yq = (int16_t)(y >> 16);

@@ -82,7 +82,7 @@ def read_windows(path, antennas):
                 lane, i_value, q_value = map(int, words)
                 entry, ant = open_symbol[lane]
                 n = entry["filled"][ant]
-                entry["samples"][ant, n] = i_value + 1j * q_value
+                entry["samples"][ant, n] = (i_value + 1j * q_value) / 2 ** model.COND_FRAC
                 entry["filled"][ant] = n + 1
     for key, entry in windows.items():
         if np.any(entry["filled"] != model.FFT_SIZE):
@@ -91,12 +91,12 @@ def read_windows(path, antennas):
 
 
 def window_position_db(samples):
-    """Mean bin power of a symbol in its 6 dB FFT window, in dB above 2^28 (FFT section)."""
-    power = int(np.sum(np.round(samples.real) ** 2 + np.round(samples.imag) ** 2))
-    length = power.bit_length()
-    shift = max((44 - length) >> 1, 0)
-    shift = min(shift, 23 - int(np.max(np.abs(np.concatenate((samples.real, samples.imag))))).bit_length())
-    return 10.0 * np.log10(power * 2.0 ** (2 * shift - 14) / 2.0 ** 28)
+    """Mean bin power of a 2048-point symbol in its 6 dB FFT window, in dB above 2^36 (FFT section)."""
+    words = np.round(np.concatenate((samples.real, samples.imag)) * 2 ** model.COND_FRAC).astype(np.int64)
+    power = int(np.sum(words ** 2))
+    peak = int(np.max(np.where(words < 0, -words - 1, words)))
+    shift = min(max((50 - power.bit_length()) >> 1, 0), 26 - peak.bit_length(), 22)
+    return 10.0 * np.log10(power * 2.0 ** (2 * shift - 12) / 2.0 ** 36)
 
 
 def points_of_records(records):

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 """Checks of the NumPy model against direct formulas on small cases."""
 
+import os
 import sys
+import tempfile
 
 import numpy as np
 
+import accuracy
 import mqr_np_model as model
 
 failures = []
@@ -163,6 +166,24 @@ for nbits in (2, 4, 6, 8):
 check(abs(model.amplitude(2, 1, 4, 1, 0) - 1.0) < 1e-12, "amplitude of P_A 0 dB")
 check(abs(model.amplitude(4, 1, 4, 1, 2) - np.sqrt(2.0)) < 1e-12, "four-port diversity amplitude")
 check(abs(model.amplitude(1, 0, 4, 2, 0) - np.sqrt(0.6)) < 1e-12, "one-port P_B 2 in a CRS symbol")
+
+# windowed samples as the design dumps them, 19-bit parts with three fraction bits: 8 is one
+# input LSB. Components (8192, 0) on 2048 points give P = 2^37 of 38 bits, so the FFT shift is
+# (50 - 38) >> 1 = 6 and the mean bin power 2^(37 + 12 - 12) = 2^37, 3 dB above the bottom of
+# the window
+with tempfile.TemporaryDirectory() as folder:
+    path = os.path.join(folder, "td.txt")
+    with open(path, "w") as handle:
+        for lane in range(2):
+            handle.write(f"S {lane} 0 {lane} 5 3 -40 2 123\n")
+            for n in range(model.FFT_SIZE):
+                handle.write(f"{lane} {8192 if n else 12} {0 if n else -4096}\n")
+    windows = accuracy.read_windows(path, 2)
+    samples = windows[(0, 5, 3)]["samples"][1]
+    check(windows[(0, 5, 3)]["adv"] == -40 and close(samples[0], 1.5 - 512j) and close(samples[1], 1024),
+          "windowed samples in units of the 16-bit input")
+    samples[0] = 1024
+    check(abs(accuracy.window_position_db(samples) - 10 * np.log10(2.0)) < 1e-9, "place in the FFT window")
 
 print(f"{'FAILED' if failures else 'PASSED'}: {len(failures)} failures")
 sys.exit(1 if failures else 0)

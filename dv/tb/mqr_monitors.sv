@@ -3,7 +3,8 @@
 package mqr_monitors_pkg;
 
   class mon_fe_sample;
-    int data;
+    longint data;
+    int search;
     bit fill;
     int gain;
     int shift;
@@ -163,12 +164,12 @@ module mqr_monitors
     input wire [NUM_CARRIERS*`MQR_LLR_SCALE_W-1:0] cfg_llr_scale,
     input wire [NUM_CARRIERS*`MQR_NUM_CTX*`MQR_CTX_FIELD_W-1:0] ctx_table,
 
-    input wire                     fe_valid,
-    input wire                     fe_ready,
-    input wire [  `MQR_LANE_W-1:0] fe_lane,
-    input wire [`MQR_SAMPLE_W-1:0] fe_data,
-    input wire [ `MQR_COUNT_W-1:0] fe_time,
-    input wire                     fe_fill,
+    input wire                                 fe_valid,
+    input wire                                 fe_ready,
+    input wire [              `MQR_LANE_W-1:0] fe_lane,
+    input wire [       `MQR_COND_SAMPLE_W-1:0] fe_data,
+    input wire [             `MQR_COUNT_W-1:0] fe_time,
+    input wire                                 fe_fill,
     input wire [NUM_CARRIERS*NUM_ANTENNAS-1:0] fe_overflow,
 
     input wire                     srch_valid,
@@ -189,14 +190,14 @@ module mqr_monitors
     input wire [NUM_CARRIERS*16-1:0] trk_timing,
     input wire [NUM_CARRIERS-1:0] trk_slip,
 
-    input wire                     td_valid,
-    input wire                     td_ready,
-    input wire [  `MQR_LANE_W-1:0] td_lane,
-    input wire [`MQR_SAMPLE_W-1:0] td_data,
-    input wire                     td_first,
-    input wire                     td_last,
-    input wire                     td_eos,
-    input wire [   `MQR_TAG_W-1:0] td_tag,
+    input wire                          td_valid,
+    input wire                          td_ready,
+    input wire [       `MQR_LANE_W-1:0] td_lane,
+    input wire [`MQR_COND_SAMPLE_W-1:0] td_data,
+    input wire                          td_first,
+    input wire                          td_last,
+    input wire                          td_eos,
+    input wire [        `MQR_TAG_W-1:0] td_tag,
 
     input wire                      bin_valid,
     input wire [`MQR_FFT_BIN_W*2-1:0] bin_data,
@@ -680,6 +681,8 @@ module mqr_monitors
     int c;
     int value_i;
     int value_q;
+    int search_i;
+    int search_q;
     int acc_i;
     int acc_q;
     sample = fe_arrived[lane];
@@ -688,18 +691,19 @@ module mqr_monitors
     acc_i = fe_acc_i[lane];
     acc_q = fe_acc_q[lane];
     value_i = mqr_dpi_fe_condition(sext(64'(sample.data[15:0]), 16), int'(sample.fill),
-                                   sample.shift, sample.gain, acc_i);
+                                   sample.shift, sample.gain, acc_i, search_i);
     value_q = mqr_dpi_fe_condition(sext(64'(sample.data[31:16]), 16), int'(sample.fill),
-                                   sample.shift, sample.gain, acc_q);
+                                   sample.shift, sample.gain, acc_q, search_q);
     fe_acc_i[lane] = acc_i;
     fe_acc_q[lane] = acc_q;
-    sample.data = {value_q[15:0], value_i[15:0]};
+    sample.data = longint'({value_q[`MQR_COND_W-1:0], value_i[`MQR_COND_W-1:0]});
+    sample.search = {search_q[15:0], search_i[15:0]};
     fe_expect[lane].push_back(sample);
     begin
       int slot;
       slot = int'(hb_lane_groups[lane] % HB_DEPTH);
       sample.group = hb_lane_groups[lane];
-      hb_hist[c][lane%NA][slot] = sample.data;
+      hb_hist[c][lane%NA][slot] = sample.search;
       if (lane % NA == 0) begin
         hb_hist_stamp[c][slot] = sample.stamp;
         hb_hist_cycle[c][slot] = cycle_count;
@@ -735,7 +739,8 @@ module mqr_monitors
     sample = fe_expect[lane].pop_front();
     if (lane % NA == 0) hb_hist_fe[c][sample.group%HB_DEPTH] = cycle_count;
     `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d fill", lane), sample.fill, fe_fill);
-    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d data", lane), sample.data[31:0], fe_data);
+    `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d data", lane),
+               sample.data[`MQR_COND_SAMPLE_W-1:0], fe_data);
     `MON_CHECK(U_FE, transactions[U_FE], $sformatf("lane %0d time", lane), sample.stamp[`MQR_COUNT_W-1:0],
                fe_time);
   endtask
@@ -956,7 +961,7 @@ module mqr_monitors
   bit trk_receiving[NC];
   int unsigned trk_phase[NC];
   int unsigned trk_head_phase[NC];
-  int trk_value[LANES][TRK_DEPTH];
+  longint trk_value[LANES][TRK_DEPTH];
   int trk_stamp[LANES][TRK_DEPTH];
   int trk_count[LANES];
   int trk_pos[LANES];
@@ -1009,10 +1014,10 @@ module mqr_monitors
       end
     end
     slot = trk_count[lane] % TRK_DEPTH;
-    trk_value[lane][slot] = mqr_dpi_trk_rotate(int'(trk_head_phase[c]), int'(fe_data));
+    trk_value[lane][slot] = mqr_dpi_trk_rotate(int'(trk_head_phase[c]), longint'(fe_data));
     if (trk_receiving[c]) begin
       ref_fill_beat(lane, fe_fill);
-      ref_correlate_beat(lane, trk_value[lane][slot]);
+      ref_correlate_beat(lane, mqr_dpi_trk_corr_sample(trk_value[lane][slot]));
     end
     trk_stamp[lane][slot] = int'(fe_time);
     trk_count[lane]++;
@@ -1039,7 +1044,7 @@ module mqr_monitors
       if (td_data == 0) return;
       found = -1;
       for (int back = 1; back <= TRK_DEPTH && back <= trk_count[lane] && found < 0; back++)
-        if (trk_value[lane][(trk_count[lane] - back) % TRK_DEPTH] == int'(td_data))
+        if (trk_value[lane][(trk_count[lane] - back) % TRK_DEPTH] == longint'(td_data))
           found = trk_count[lane] - back;
       checks[U_TRK]++;
       if (found < 0) begin
@@ -1087,7 +1092,7 @@ module mqr_monitors
     end
     `MON_CHECK(U_TRK, transactions[U_TRK], $sformatf("lane %0d sf %0d sym %0d sample %0d", lane,
                                                      tag_sf(td_tag), tag_sym(td_tag), trk_n[lane]),
-               trk_value[lane][index % TRK_DEPTH][31:0], td_data);
+               trk_value[lane][index % TRK_DEPTH][`MQR_COND_SAMPLE_W-1:0], td_data);
   endtask
 
   always @(posedge clk) begin
@@ -2440,7 +2445,7 @@ module mqr_monitors
   // stream rules: a stalled beat holds its payload
 
   logic td_hold;
-  logic [`MQR_LANE_W+`MQR_SAMPLE_W+3+`MQR_TAG_W-1:0] td_payload;
+  logic [`MQR_LANE_W+`MQR_COND_SAMPLE_W+3+`MQR_TAG_W-1:0] td_payload;
   logic [NC-1:0] re_hold;
   logic [NC-1:0] ch_hold;
   logic [NC-1:0] eq_hold;

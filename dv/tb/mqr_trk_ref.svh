@@ -244,6 +244,7 @@
     if (fill && ref_head_key[c] >= 0) ref_window_fill[c][ref_head_key[c]] = 1;
   endfunction
 
+  // value is the correlator's 16-bit sample, bits 18:3 of each rotated part
   function automatic void ref_correlate_beat(input int lane, input int value);
     int c;
     c = lane / NA;
