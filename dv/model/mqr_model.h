@@ -129,8 +129,11 @@ void mqr_model_crs_stats(const mqr_crs_symbol_t *symbol, const mqr_crs_symbol_t 
 /* one tap after the last crs symbol of a group, for the comparison of the two rules only */
 #define MQR_INTERP_HOLD 1
 
-/* time taps of a port group for one data symbol: crs symbol, weight b (65536 is one),
-   ordinal among the group's crs symbols and estimate slot */
+/* one in the weights of the interpolator: time, frequency and amplitude */
+#define MQR_INTERP_ONE (1 << 24)
+
+/* time taps of a port group for one data symbol: crs symbol, weight b (MQR_INTERP_ONE is
+   one; b[1] is 0 with one tap), ordinal among the group's crs symbols and estimate slot */
 typedef struct {
     int count;
     int sym[2], b[2], ordinal[2], slot[2];
@@ -139,16 +142,20 @@ typedef struct {
 typedef struct {
     int sc, sym, cpext, cell_id, bw, ports_code, scheme, pa, pb;
     mqr_interp_taps_t taps[MQR_MODEL_PORTS];
-    /* per antenna, port and tap: estimate word exponent, 20-bit estimates of crs m and m + 1 of the tap's bracket */
+    /* per antenna, port and tap: estimate word exponent, 24-bit estimates of crs m and m + 1 of the tap's bracket */
     int exp[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
     int32_t h0_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h0_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
     int32_t h1_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h1_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
 } mqr_interp_in_t;
 
+/* weights a0 and a1 of each port and tap with 24 fraction bits; v the exact tap sum of each
+   antenna and port in units of 2^(E_ap - 24); h_exp the channel exponent c, at least c_min */
 typedef struct {
     int m[MQR_MODEL_PORTS][2];
     int w1[MQR_MODEL_PORTS][2];
     int32_t a0[MQR_MODEL_PORTS][2], a1[MQR_MODEL_PORTS][2];
+    int64_t v_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], v_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
+    int c_min[MQR_MODEL_ANTENNAS];
     int h_exp[MQR_MODEL_ANTENNAS];
     int32_t h_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
 } mqr_interp_out_t;
@@ -156,7 +163,9 @@ typedef struct {
 int mqr_model_interp_crs_symbol(int port, int cpext, int sym);
 int mqr_model_interp_k0(int port, int cell_id, int cpext, int sym);
 void mqr_model_interp_bracket(int nrb, int k0, int sc, int *m_out, int *t_out, int *d_out);
+/* round(2^24 t / d) */
 int mqr_model_interp_weight(int t, int d);
+/* gamma, the amplitude over root two with 24 fraction bits */
 int mqr_model_interp_amplitude(int pa, int pb, int ports_code, int scheme, int crs_symbol);
 int mqr_model_interp_is_crs_symbol(int ports_code, int cpext, int sym);
 /* nsym is the context's number of downlink symbols; returns the tap count */

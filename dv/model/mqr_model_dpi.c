@@ -338,7 +338,7 @@ void mqr_dpi_interp_recent(int num_antennas, int sc, int sym, int cpext, int cel
         recent = taps.count == 2 && taps.sym[1] <= sym;
         in.taps[p].count = 1;
         in.taps[p].sym[0] = taps.sym[recent];
-        in.taps[p].b[0] = 65536;
+        in.taps[p].b[0] = MQR_INTERP_ONE;
         for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
             int i = a * 8 + p * 2 + recent;
 

@@ -3,29 +3,12 @@
 
 #include "mqr_model.h"
 
-static int32_t sat18(int64_t v)
-{
-    if (v > 131071)
-        return 131071;
-    if (v < -131072)
-        return -131072;
-    return (int32_t)v;
-}
-
-/* one's complement magnitude, below 2^19 for a 20-bit estimate */
-static int64_t magnitude(int32_t v)
-{
-    return v >= 0 ? v : -(int64_t)v - 1;
-}
-
-/* sat18((v + 2^(k-1)) >>> k), v exact and below 2^62, k from 0; 0 from k = 63 on */
-static int32_t round_shift(int64_t v, int k)
+/* (v + 2^(k-1)) >>> k for k of 1 and up and |v| below 2^62 */
+static int64_t round_shift(int64_t v, int k)
 {
     if (k >= 63)
         return 0;
-    if (k == 0)
-        return sat18(v);
-    return sat18((v + ((int64_t)1 << (k - 1))) >> k);
+    return (v + ((int64_t)1 << (k - 1))) >> k;
 }
 
 static int64_t floor_div(int64_t num, int64_t den)
@@ -110,7 +93,7 @@ void mqr_model_interp_bracket(int nrb, int k0, int sc, int *m_out, int *t_out, i
 
 int mqr_model_interp_weight(int t, int d)
 {
-    return (int)floor_div(2 * 65536 * (int64_t)t + d, 2 * (int64_t)d);
+    return (int)floor_div(2 * MQR_INTERP_ONE * (int64_t)t + d, 2 * (int64_t)d);
 }
 
 int mqr_model_interp_amplitude(int pa, int pb, int ports_code, int scheme, int crs_symbol)
@@ -124,7 +107,8 @@ int mqr_model_interp_amplitude(int pa, int pb, int ports_code, int scheme, int c
 
     if (crs_symbol)
         ratio = ports == 1 ? ratio_one_port[pb & 3] : ratio_more_ports[pb & 3];
-    return (int)floor(16384.0 * sqrt(pow(10.0, pa_db[pa & 7] / 10.0) * g * ratio) + 0.5);
+    /* alpha / sqrt(2), because the estimates are root two times the channel */
+    return (int)floor(MQR_INTERP_ONE * sqrt(pow(10.0, pa_db[pa & 7] / 10.0) * g * ratio / 2.0) + 0.5);
 }
 
 int mqr_model_interp_is_crs_symbol(int ports_code, int cpext, int sym)
@@ -151,10 +135,10 @@ static int group_positions(int group, int cpext, int nsym, int *positions)
     return n;
 }
 
-/* round(65536 * num / den) for num >= 0 or below, den > 0; no value falls on a half */
+/* round(2^24 * num / den) for den > 0; no value falls on a half */
 static int time_weight(int num, int den)
 {
-    return (int)floor_div(2 * 65536 * (int64_t)num + den, 2 * (int64_t)den);
+    return (int)floor_div(2 * MQR_INTERP_ONE * (int64_t)num + den, 2 * (int64_t)den);
 }
 
 int mqr_model_interp_taps(int group, int cpext, int nsym, int ctx_number, int sym, int rule,
@@ -166,7 +150,7 @@ int mqr_model_interp_taps(int group, int cpext, int nsym, int ctx_number, int sy
 
     taps->count = 1;
     taps->sym[0] = n > 0 ? positions[0] : (group ? 1 : 0);
-    taps->b[0] = 65536;
+    taps->b[0] = MQR_INTERP_ONE;
     taps->ordinal[0] = 0;
     taps->sym[1] = 0;
     taps->b[1] = 0;
@@ -199,7 +183,7 @@ int mqr_model_interp_taps(int group, int cpext, int nsym, int ctx_number, int sy
             taps->ordinal[0] = first;
             taps->ordinal[1] = first + 1;
             taps->b[1] = time_weight(sym - positions[first], span);
-            taps->b[0] = 65536 - taps->b[1];
+            taps->b[0] = MQR_INTERP_ONE - taps->b[1];
         }
     }
     for (i = 0; i < 2; i++)
@@ -218,11 +202,13 @@ void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_ou
     int nrb = mqr_model_nrb(in->bw);
     int ports = mqr_model_ports(in->ports_code);
     int crs_symbol = mqr_model_interp_is_crs_symbol(in->ports_code, in->cpext, in->sym);
-    int alpha = mqr_model_interp_amplitude(in->pa, in->pb, in->ports_code, in->scheme, crs_symbol);
-    int64_t weight_sum[MQR_MODEL_PORTS] = {0};
+    int64_t gamma = mqr_model_interp_amplitude(in->pa, in->pb, in->ports_code, in->scheme, crs_symbol);
     int a, p, t;
 
+    /* weights with 24 fraction bits; each partner is the complement of a rounded product */
     for (p = 0; p < MQR_MODEL_PORTS; p++) {
+        int64_t gamma_t[2];
+
         for (t = 0; t < 2; t++) {
             out->m[p][t] = -1;
             out->w1[p][t] = 0;
@@ -231,72 +217,66 @@ void mqr_model_interp(const mqr_interp_in_t *in, int num_antennas, mqr_interp_ou
         }
         if (p >= ports)
             continue;
+        gamma_t[1] = in->taps[p].count == 2 ? (gamma * in->taps[p].b[1] + ((int64_t)1 << 23)) >> 24 : 0;
+        gamma_t[0] = gamma - gamma_t[1];
         for (t = 0; t < in->taps[p].count; t++) {
             int k0 = mqr_model_interp_k0(p, in->cell_id, in->cpext, in->taps[p].sym[t]);
-            int32_t alpha_t = (int32_t)(((int64_t)alpha * in->taps[p].b[t] + 32768) >> 16);
-            int32_t a0, a1;
             int tt, d;
 
             mqr_model_interp_bracket(nrb, k0, in->sc, &out->m[p][t], &tt, &d);
             out->w1[p][t] = mqr_model_interp_weight(tt, d);
-            a0 = (int32_t)(((int64_t)alpha_t * (65536 - out->w1[p][t]) + 8192) >> 14);
-            a1 = (int32_t)(((int64_t)alpha_t * out->w1[p][t] + 8192) >> 14);
-            weight_sum[p] += llabs((long long)a0) + llabs((long long)a1);
-            /* the estimates are root two times the channel; 18 fraction bits */
-            out->a0[p][t] = (int32_t)(((int64_t)a0 * 92682 + 16384) >> 15);
-            out->a1[p][t] = (int32_t)(((int64_t)a1 * 92682 + 16384) >> 15);
+            out->a1[p][t] = (int32_t)((gamma_t[t] * out->w1[p][t] + ((int64_t)1 << 23)) >> 24);
+            out->a0[p][t] = (int32_t)(gamma_t[t] - out->a1[p][t]);
         }
     }
 
     for (a = 0; a < num_antennas; a++) {
+        int64_t v_re[MQR_MODEL_PORTS] = {0}, v_im[MQR_MODEL_PORTS] = {0};
         int e_port[MQR_MODEL_PORTS] = {0};
-        int e_max = -1000, x_max = -1000, e_out;
+        int e_max = -1000, c_min, c;
 
-        /* exponent of the antenna from the estimate magnitudes and the weight sizes */
+        /* exact sum of the taps, the smaller exponent aligned to the larger */
         for (p = 0; p < ports; p++) {
-            int64_t sum = weight_sum[p];
-            int64_t bits = 0;
-            int g = sum <= 65536 ? 0 : sum <= 131072 ? 1 : sum <= 262144 ? 2 : sum <= 524288 ? 3 : 4;
-            int l = 0;
-
             e_port[p] = -1000;
-            for (t = 0; t < in->taps[p].count; t++) {
-                bits |= magnitude(in->h0_re[a][p][t]) | magnitude(in->h0_im[a][p][t]) |
-                        magnitude(in->h1_re[a][p][t]) | magnitude(in->h1_im[a][p][t]);
+            for (t = 0; t < in->taps[p].count; t++)
                 if (in->exp[a][p][t] > e_port[p])
                     e_port[p] = in->exp[a][p][t];
-            }
-            while (bits >> (l + 1))
-                l++;
-            if (e_port[p] > e_max)
-                e_max = e_port[p];
-            if (e_port[p] + l + g > x_max)
-                x_max = e_port[p] + l + g;
-        }
-        e_out = x_max - 16 < -32 ? -32 : x_max - 16;
-        if (e_out > e_max + 4)
-            e_out = e_max + 4;
-        out->h_exp[a] = e_out;
-        for (p = 0; p < MQR_MODEL_PORTS; p++) {
-            int64_t vr = 0, vi = 0;
-            int k;
-
-            if (p >= ports) {
-                out->h_re[a][p] = 0;
-                out->h_im[a][p] = 0;
-                continue;
-            }
             for (t = 0; t < in->taps[p].count; t++) {
                 int s = e_port[p] - in->exp[a][p][t];
                 int64_t tr = (int64_t)out->a0[p][t] * in->h0_re[a][p][t] + (int64_t)out->a1[p][t] * in->h1_re[a][p][t];
                 int64_t ti = (int64_t)out->a0[p][t] * in->h0_im[a][p][t] + (int64_t)out->a1[p][t] * in->h1_im[a][p][t];
 
-                vr += align(tr, s);
-                vi += align(ti, s);
+                v_re[p] += align(tr, s);
+                v_im[p] += align(ti, s);
             }
-            k = e_out + 18 - e_port[p];
-            out->h_re[a][p] = round_shift(vr, k);
-            out->h_im[a][p] = round_shift(vi, k);
+            if (e_port[p] > e_max)
+                e_max = e_port[p];
+        }
+
+        /* the smallest exponent from c_min up at which every rounded component lies inside 2^17 */
+        c_min = e_max - 23 < -32 ? -32 : e_max - 23;
+        for (c = c_min;; c++) {
+            int fits = 1;
+
+            for (p = 0; p < ports; p++) {
+                int k = c + 24 - e_port[p];
+                int64_t hr = round_shift(v_re[p], k), hi = round_shift(v_im[p], k);
+
+                if (hr >= 131072 || hr <= -131072 || hi >= 131072 || hi <= -131072)
+                    fits = 0;
+            }
+            if (fits)
+                break;
+        }
+        out->c_min[a] = c_min;
+        out->h_exp[a] = c;
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            int k = c + 24 - e_port[p];
+
+            out->v_re[a][p] = p < ports ? v_re[p] : 0;
+            out->v_im[a][p] = p < ports ? v_im[p] : 0;
+            out->h_re[a][p] = p < ports ? (int32_t)round_shift(v_re[p], k) : 0;
+            out->h_im[a][p] = p < ports ? (int32_t)round_shift(v_im[p], k) : 0;
         }
     }
 }

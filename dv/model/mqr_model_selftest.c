@@ -6,13 +6,25 @@
 #include "mqr_model.h"
 
 static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
+/* a stream of its own, so that the draws of the other checks do not depend on these */
+static uint64_t interp_rng_state = 0x2545f4914f6cdd1dull;
+
+static uint32_t rng_next(uint64_t *state)
+{
+    *state ^= *state << 13;
+    *state ^= *state >> 7;
+    *state ^= *state << 17;
+    return (uint32_t)(*state >> 16);
+}
 
 static uint32_t rng(void)
 {
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return (uint32_t)(rng_state >> 16);
+    return rng_next(&rng_state);
+}
+
+static uint32_t interp_rng(void)
+{
+    return rng_next(&interp_rng_state);
 }
 
 /* sqnr of the model against a double-precision dft, in db */
@@ -274,42 +286,52 @@ static int check_pss(void)
 /* interpolator and equalizer constants against their tabulated values */
 static int check_tables(void)
 {
-    static const int w1_six[17] = {-54613, -43691, -32768, -21845, -10923, 0,      10923,  21845, 32768,
-                                   43691,  54613,  65536,  76459,  87381,  98304, 109227, 120149};
-    static const int w1_seven[7] = {0, 9362, 18725, 28087, 37449, 46811, 56174};
+    /* gamma = round(2^24 alpha / sqrt(2)) as the interpolator's specification tabulates it */
     static const int alpha[16][8] = {
-        {8211, 7345, 6361, 5193, 9181, 8211, 7111, 5806},
-        {9461, 8462, 7328, 5983, 10577, 9461, 8193, 6690},
-        {11599, 10374, 8985, 7336, 12968, 11599, 10045, 8202},
-        {13363, 11953, 10351, 8452, 14941, 13363, 11573, 9449},
-        {16384, 14654, 12691, 10362, 18318, 16384, 14189, 11585},
-        {18383, 16442, 14240, 11627, 20553, 18383, 15920, 12999},
-        {20626, 18449, 15977, 13045, 23061, 20626, 17863, 14585},
-        {23143, 20700, 17927, 14637, 25875, 23143, 20042, 16365},
-        {11613, 10387, 8995, 7345, 12983, 11613, 10057, 8211},
-        {13379, 11967, 10364, 8462, 14959, 13379, 11587, 9461},
-        {16403, 14672, 12706, 10374, 18340, 16403, 14206, 11599},
-        {18899, 16904, 14639, 11953, 21130, 18899, 16367, 13363},
-        {23170, 20724, 17948, 14654, 25905, 23170, 20066, 16384},
-        {25998, 23253, 20138, 16442, 29066, 25998, 22515, 18383},
-        {29170, 26090, 22595, 18449, 32613, 29170, 25262, 20626},
-        {32729, 29274, 25352, 20700, 36592, 32729, 28344, 23143}};
+        {5945726, 5318019, 4605540, 3760407, 6647524, 5945726, 5149150, 4204263},
+        {6850226, 6127028, 5306162, 4332463, 7658785, 6850226, 5932470, 4843841},
+        {8398561, 7511902, 6505498, 5311717, 9389877, 8398561, 7273367, 5938680},
+        {9676201, 8654658, 7495153, 6119767, 10818322, 9676201, 8379836, 6842108},
+        {11863283, 10610843, 9189260, 7502999, 13263554, 11863283, 10273905, 8388608},
+        {13310823, 11905562, 10310519, 8418503, 14881952, 13310823, 11527511, 9412173},
+        {14934989, 13358260, 11568592, 9445716, 16697825, 14934989, 12934080, 10560632},
+        {16757333, 14988214, 12980174, 10598268, 18735268, 16757333, 14512276, 11849224},
+        {8408526, 7520815, 6513217, 5318019, 9401018, 8408526, 7281998, 5945726},
+        {9687682, 8664927, 7504047, 6127028, 10831158, 9687682, 8389779, 6850226},
+        {11877359, 10623433, 9200163, 7511902, 13279291, 11877359, 10286095, 8398561},
+        {13684215, 12239534, 10599748, 8654658, 15299418, 13684215, 11850878, 9676201},
+        {16777216, 15005998, 12995576, 10610843, 18757498, 16777216, 14529495, 11863283},
+        {18824346, 16837007, 14581276, 11905562, 21046259, 18824346, 16302362, 13310823},
+        {21121264, 18891432, 16360460, 13358260, 23614291, 21121264, 18291551, 14934989},
+        {23698447, 21196536, 18356738, 14988214, 26495670, 23698447, 20523458, 16757333}};
     static const double pa_db[8] = {-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0};
     static const double one_port[4] = {1.0, 0.8, 0.6, 0.4};
     int failures = 0;
     int t, row, col, x;
     double worst = 0.0;
 
-    for (t = -5; t <= 11; t++)
-        if (mqr_model_interp_weight(t, 6) != w1_six[t + 5]) {
-            printf("w1(t=%d, d=6) = %d, table %d\n", t, mqr_model_interp_weight(t, 6), w1_six[t + 5]);
+    /* w1 = round(2^24 t / d), none of them near a half */
+    for (t = -5; t <= 11; t++) {
+        int want = (int)floor(16777216.0 * t / 6.0 + 0.5);
+
+        if (mqr_model_interp_weight(t, 6) != want) {
+            printf("w1(t=%d, d=6) = %d, expected %d\n", t, mqr_model_interp_weight(t, 6), want);
             failures++;
         }
-    for (t = 0; t <= 6; t++)
-        if (mqr_model_interp_weight(t, 7) != w1_seven[t]) {
-            printf("w1(t=%d, d=7) = %d, table %d\n", t, mqr_model_interp_weight(t, 7), w1_seven[t]);
+    }
+    for (t = 0; t <= 6; t++) {
+        int want = (int)floor(16777216.0 * t / 7.0 + 0.5);
+
+        if (mqr_model_interp_weight(t, 7) != want) {
+            printf("w1(t=%d, d=7) = %d, expected %d\n", t, mqr_model_interp_weight(t, 7), want);
             failures++;
         }
+    }
+    if (mqr_model_interp_weight(11, 6) != 30758229 || mqr_model_interp_weight(-5, 6) != -13981013) {
+        printf("w1 ends %d %d, expected 30758229 -13981013\n", mqr_model_interp_weight(11, 6),
+               mqr_model_interp_weight(-5, 6));
+        failures++;
+    }
 
     /* columns: ratio 1, one port pb 1..3, two or four ports pb 0..3 */
     for (row = 0; row < 16; row++) {
@@ -325,13 +347,13 @@ static int check_tables(void)
             if (four_port_txdiv)
                 ports_code = col < 4 && col != 0 ? -1 : 2;
             if (ports_code < 0)
-                value = (int)floor(16384.0 * sqrt(pow(10.0, pa_db[pa] / 10.0) * 2.0 * one_port[pb]) + 0.5);
+                value = (int)floor(16777216.0 * sqrt(pow(10.0, pa_db[pa] / 10.0) * one_port[pb]) + 0.5);
             else
                 value = mqr_model_interp_amplitude(pa, pb, ports_code,
                                                    four_port_txdiv ? MQR_SCHEME_TXDIV : MQR_SCHEME_SINGLE,
                                                    crs_symbol);
             if (value != alpha[row][col]) {
-                printf("alpha(pa=%d, g=%d, column %d) = %d, table %d\n", pa, four_port_txdiv + 1, col,
+                printf("gamma(pa=%d, g=%d, column %d) = %d, table %d\n", pa, four_port_txdiv + 1, col,
                        value, alpha[row][col]);
                 failures++;
             }
@@ -1478,37 +1500,38 @@ static int check_mmse_chain(void)
 /* time taps of every data symbol against the tabulated weights, and one two-tap value worked out by hand */
 static int check_interp_taps(void)
 {
-    /* b1 of the later tap per symbol, 0 where the symbol has one tap */
-    static const int normal0[14] = {0, 16384, 32768, 49152, 0, 21845, 43691, 0, 16384, 32768, 49152, 0, 81920, 98304};
-    static const int normal1[14] = {0, 0, 9362, 18725, 28087, 37449, 46811, 56174, 0, 74898, 84261, 93623, 102985, 112347};
-    static const int extended0[12] = {0, 21845, 43691, 0, 21845, 43691, 0, 21845, 43691, 0, 87381, 109227};
-    static const int extended1[12] = {0, 0, 10923, 21845, 32768, 43691, 54613, 0, 76459, 87381, 98304, 109227};
+    /* tau of the later tap per symbol over a denominator per table, 0 where the symbol has one tap */
+    static const int normal0[14] = {0, 3, 6, 9, 0, 4, 8, 0, 3, 6, 9, 0, 15, 18};
+    static const int normal1[14] = {0, 0, 1, 2, 3, 4, 5, 6, 0, 8, 9, 10, 11, 12};
+    static const int extended0[12] = {0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 4, 5};
+    static const int extended1[12] = {0, 0, 1, 2, 3, 4, 5, 0, 7, 8, 9, 10};
+    static const int denominator[2][2] = {{12, 7}, {3, 6}};
     const int *tables[2][2] = {{normal0, normal1}, {extended0, extended1}};
     mqr_interp_taps_t taps;
-    mqr_interp_in_t in;
-    mqr_interp_out_t out;
     int failures = 0, cpext, group, sym, ctx;
 
     for (cpext = 0; cpext < 2; cpext++)
         for (group = 0; group < 2; group++)
             for (ctx = 0; ctx < 4; ctx++)
                 for (sym = 1; sym < (cpext ? 12 : 14); sym++) {
-                    int want = tables[cpext][group][sym];
+                    int tau = tables[cpext][group][sym], den = denominator[cpext][group];
+                    int want = (int)floor(16777216.0 * tau / den + 0.5);
                     int count = mqr_model_interp_taps(group, cpext, cpext ? 12 : 14, ctx, sym, MQR_INTERP_EXTRAPOLATE,
                                                       &taps);
                     int base = group ? 2 * (ctx % 2) : 0;
-                    int bad = count != (want ? 2 : 1);
+                    int bad = count != (tau ? 2 : 1);
 
-                    if (want) {
+                    if (tau) {
                         /* the taps bracket the symbol, or are the last two crs symbols */
-                        bad |= taps.b[1] != want || taps.b[0] != 65536 - want || taps.sym[0] >= taps.sym[1] ||
+                        bad |= taps.b[1] != want || taps.b[0] != MQR_INTERP_ONE - want || taps.sym[0] >= taps.sym[1] ||
                                taps.slot[0] != base + taps.ordinal[0] || taps.slot[1] != base + taps.ordinal[1] ||
                                taps.ordinal[1] != taps.ordinal[0] + 1;
-                        bad |= want < 65536 ? !(taps.sym[0] < sym && sym < taps.sym[1]) : sym <= taps.sym[1];
+                        bad |= tau < den ? !(taps.sym[0] < sym && sym < taps.sym[1]) : sym <= taps.sym[1];
                     } else {
                         int is_crs = group ? (sym == 1 || sym == (cpext ? 7 : 8)) : sym % (cpext ? 6 : 7) == 0 ||
                                      sym % (cpext ? 6 : 7) == (cpext ? 3 : 4);
-                        bad |= taps.b[0] != 65536 || (is_crs ? taps.sym[0] != sym : taps.sym[0] != 1);
+                        bad |= taps.b[0] != MQR_INTERP_ONE || taps.b[1] != 0 ||
+                               (is_crs ? taps.sym[0] != sym : taps.sym[0] != 1);
                         bad |= taps.slot[0] != base + taps.ordinal[0];
                     }
                     if (bad) {
@@ -1521,64 +1544,27 @@ static int check_interp_taps(void)
 
     /* a shorter downlink part: group 0 has 0, 4 and 7, and symbol 8 extrapolates from 4 and 7 */
     mqr_model_interp_taps(0, 0, 9, 1, 8, MQR_INTERP_EXTRAPOLATE, &taps);
-    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 87381 || taps.slot[1] != 2) {
+    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 22369621 || taps.slot[1] != 2) {
         printf("interp taps: nsym 9, sym 8: %d taps, sym %d %d, b1 %d\n", taps.count, taps.sym[0], taps.sym[1],
                taps.b[1]);
         failures++;
     }
     /* eleven symbols leave 0, 4 and 7 to group 0, so symbol 10 extrapolates to twice the span */
     mqr_model_interp_taps(0, 0, 11, 0, 10, MQR_INTERP_EXTRAPOLATE, &taps);
-    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 131072 || taps.b[0] != -65536) {
+    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 33554432 ||
+        taps.b[0] != -16777216) {
         printf("interp taps: nsym 11, sym 10: %d taps, sym %d %d, b %d %d\n", taps.count, taps.sym[0], taps.sym[1],
                taps.b[0], taps.b[1]);
         failures++;
     }
     /* the hold rule keeps the last crs symbol alone */
     mqr_model_interp_taps(1, 0, 14, 3, 12, MQR_INTERP_HOLD, &taps);
-    if (taps.count != 1 || taps.sym[0] != 8 || taps.b[0] != 65536 || taps.slot[0] != 3) {
+    if (taps.count != 1 || taps.sym[0] != 8 || taps.b[0] != MQR_INTERP_ONE || taps.b[1] != 0 || taps.slot[0] != 3) {
         printf("interp taps: hold, group 1 sym 12: %d taps, sym %d, slot %d\n", taps.count, taps.sym[0],
                taps.slot[0]);
         failures++;
     }
 
-    /*
-     * sym 12, one port, 1.4 MHz, cell 0, P_A 1 dB (alpha 18383): taps 7 and 11 with b = -16384
-     * and 81920, alpha_t = round(-4595.75) = -4596 and round(22978.75) = 22979. sc 2 lies at
-     * t = 2 above CRS 0 of symbol 7 (k0 0, w1 21845) and at t = -1 below CRS 0 of symbol 11
-     * (k0 3, w1 -10923): a = (-12256, -6128) and (107236, -15320), S = 140940, so g = 2;
-     * a' = (-34665, -17333) and (303310, -43332). With E = -2 the first tap is shifted by one:
-     * v = (-55464600 >>> 1) + 788600400 = 760868100 for I and (100529400 >>> 1) + 121322600 =
-     * 171587300 for Q. L = 11 (3000), X = 11, ch_h_exp = -5, k = 15: h = (23220, 5236),
-     * against 725.612 and 163.635 exactly.
-     */
-    memset(&in, 0, sizeof in);
-    in.sc = 2;
-    in.sym = 12;
-    in.bw = 0;
-    in.ports_code = 0;
-    in.scheme = MQR_SCHEME_SINGLE;
-    in.pa = 5;
-    in.pb = 0;
-    mqr_model_interp_taps(0, 0, 14, 0, 12, MQR_INTERP_EXTRAPOLATE, &in.taps[0]);
-    in.exp[0][0][0] = -3;
-    in.h0_re[0][0][0] = 1000;
-    in.h0_im[0][0][0] = -2000;
-    in.h1_re[0][0][0] = 1200;
-    in.h1_im[0][0][0] = -1800;
-    in.exp[0][0][1] = -2;
-    in.h0_re[0][0][1] = 3000;
-    in.h0_im[0][0][1] = 500;
-    in.h1_re[0][0][1] = 2800;
-    in.h1_im[0][0][1] = 700;
-    mqr_model_interp(&in, 1, &out);
-    if (out.a0[0][0] != -34665 || out.a1[0][0] != -17333 || out.a0[0][1] != 303310 || out.a1[0][1] != -43332 ||
-        out.m[0][0] != 0 || out.m[0][1] != 0 || out.h_exp[0] != -5 || out.h_re[0][0] != 23220 ||
-        out.h_im[0][0] != 5236) {
-        printf("interp two taps: a' (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (-34665, -17333) "
-               "(303310, -43332), -5, (23220, 5236)\n",
-               out.a0[0][0], out.a1[0][0], out.a0[0][1], out.a1[0][1], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
-        failures++;
-    }
     printf("interp taps: %d failures\n", failures);
     return failures;
 }
@@ -1690,89 +1676,426 @@ static int check_rb_ramp(void)
     return failures;
 }
 
-static int check_interp_wide(void)
+static void interp_setup(mqr_interp_in_t *in, int sc, int sym, int bw, int ports_code, int scheme, int pa, int pb)
 {
+    int p;
+
+    memset(in, 0, sizeof *in);
+    in->sc = sc;
+    in->sym = sym;
+    in->bw = bw;
+    in->ports_code = ports_code;
+    in->scheme = scheme;
+    in->pa = pa;
+    in->pb = pb;
+    for (p = 0; p < MQR_MODEL_PORTS; p++)
+        mqr_model_interp_taps(p / 2, 0, 14, 0, sym, MQR_INTERP_EXTRAPOLATE, &in->taps[p]);
+}
+
+static void interp_estimates(mqr_interp_in_t *in, int a, int p, int t, int e, int h0_re, int h0_im, int h1_re,
+                             int h1_im)
+{
+    in->exp[a][p][t] = e;
+    in->h0_re[a][p][t] = h0_re;
+    in->h0_im[a][p][t] = h0_im;
+    in->h1_re[a][p][t] = h1_re;
+    in->h1_im[a][p][t] = h1_im;
+}
+
+static int check_interp_values(void)
+{
+    static const int flat_h[4][2] = {{1234567, -7654321}, {-3000000, 2500000}, {8000000, -8388608}, {5, -6}};
+    static const int flat_want[4][2] = {{13624, -84469}, {-33106, 27589}, {11035, -11572}, {0, 0}};
     mqr_interp_in_t in;
     mqr_interp_out_t out;
-    int failures = 0, p;
+    int failures = 0, p, t;
 
     /*
-     * sym 0, one port, 1.4 MHz, cell 0, P_A +3 dB (alpha 23143), sc 3 midway between CRS 0 and 1:
-     * a = 46286 twice, a' = 130917 twice. H0 = (300000, -200000), H1 = (-100000, 262143) at e = -4:
-     * v = (26183400000, 8135575131), X = -4 + 18 + 1 = 15, so ch_h_exp = -1 (the bound E + 4 = 0
-     * does not act), k = 21 and h = (12485, 3879), against 6242.6 and 1939.7 for h / 2 exactly.
+     * sym 12, one port, 1.4 MHz, cell 0, P_A 1 dB: gamma 13310823, taps 7 and 11 with tau 5/4,
+     * b1 = 20971520, gamma_1 = round(16638528.75) = 16638529 and gamma_0 = -3327706. sc 2 lies
+     * at t = 2 above CRS 0 of symbol 7 (k0 0, w1 5592405) and at t = -1 below CRS 0 of symbol
+     * 11 (k0 3, w1 -2796203): a = (-2218471, -1109235) and (19411617, -2773088). At e = -3 and
+     * -2 the taps give v_t = (-3549553000000, 6433565000000) and (50470204600000,
+     * 7764646900000), so v = (48695428100000, 10981429400000) after the shift of the first by
+     * one. lambda = 46, X = 44, c_0 = 3, s = v >>> 28 = (181404, 40909) carries nowhere, so
+     * c = 3 and h = (90702, 20455), against 90702.300 and 20454.505 exactly.
      */
-    memset(&in, 0, sizeof in);
-    in.sc = 3;
-    in.sym = 0;
-    in.bw = 0;
-    in.ports_code = 0;
-    in.scheme = MQR_SCHEME_SINGLE;
-    in.pa = 7;
-    in.pb = 0;
-    mqr_model_interp_taps(0, 0, 14, 0, 0, MQR_INTERP_EXTRAPOLATE, &in.taps[0]);
-    in.exp[0][0][0] = -4;
-    in.h0_re[0][0][0] = 300000;
-    in.h0_im[0][0][0] = -200000;
-    in.h1_re[0][0][0] = -100000;
-    in.h1_im[0][0][0] = 262143;
+    interp_setup(&in, 2, 12, 0, 0, MQR_SCHEME_SINGLE, 5, 0);
+    interp_estimates(&in, 0, 0, 0, -3, 1000000, -2000000, 1200000, -1800000);
+    interp_estimates(&in, 0, 0, 1, -2, 3000000, 500000, 2800000, 700000);
     mqr_model_interp(&in, 1, &out);
-    if (out.a0[0][0] != 130917 || out.a1[0][0] != 130917 || out.h_exp[0] != -1 || out.h_re[0][0] != 12485 ||
-        out.h_im[0][0] != 3879) {
-        printf("interp 20-bit one tap: a' (%d, %d), exponent %d, h (%d, %d), expected (130917, 130917), -1, "
-               "(12485, 3879)\n",
-               out.a0[0][0], out.a1[0][0], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
-        failures++;
-    }
-
-    /*
-     * sym 12, four-port transmit diversity, P_A +3 dB (alpha 32729), sc 71 above the last CRS:
-     * tap 7 (b -16384, alpha_t -8182, k0 0, t 11, w1 120149) gives a' = (77140, -169709), and
-     * tap 11 (b 81920, alpha_t 40911, k0 3, t 8, w1 87381) gives a' = (-154282, 617138).
-     * S = 360012, so g = 3, and L = 18, so X - 16 = 0 lies above E + 4 = -1 and the bound
-     * holds ch_h_exp at -1 (k 22). Ports 1 to 3 carry zero estimates at e = -32.
-     * v = (-49678680000 >>> 1) + 126513940000 = 101674600000 for I and
-     * (42736030000 >>> 1) + 145028180000 = 166396195000 for Q: h = (24241, 39672).
-     */
-    memset(&in, 0, sizeof in);
-    in.sc = 71;
-    in.sym = 12;
-    in.bw = 0;
-    in.ports_code = 2;
-    in.scheme = MQR_SCHEME_TXDIV;
-    in.pa = 7;
-    in.pb = 1;
-    for (p = 0; p < 4; p++) {
-        mqr_model_interp_taps(p / 2, 0, 14, 0, 12, MQR_INTERP_EXTRAPOLATE, &in.taps[p]);
-        in.exp[0][p][0] = -32;
-        in.exp[0][p][1] = -32;
-    }
-    in.exp[0][0][0] = -6;
-    in.h0_re[0][0][0] = 500000;
-    in.h0_im[0][0][0] = -480000;
-    in.h1_re[0][0][0] = 520000;
-    in.h1_im[0][0][0] = -470000;
-    in.exp[0][0][1] = -5;
-    in.h0_re[0][0][1] = 260000;
-    in.h0_im[0][0][1] = 300000;
-    in.h1_re[0][0][1] = 270000;
-    in.h1_im[0][0][1] = 310000;
-    mqr_model_interp(&in, 1, &out);
-    if (out.a0[0][0] != 77140 || out.a1[0][0] != -169709 || out.a0[0][1] != -154282 || out.a1[0][1] != 617138 ||
-        out.h_exp[0] != -1 || out.h_re[0][0] != 24241 || out.h_im[0][0] != 39672 || out.h_re[0][1] != 0 ||
-        out.h_im[0][3] != 0) {
-        printf("interp 20-bit bound: a' (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (77140, -169709) "
-               "(-154282, 617138), -1, (24241, 39672)\n",
+    if (out.a0[0][0] != -2218471 || out.a1[0][0] != -1109235 || out.a0[0][1] != 19411617 ||
+        out.a1[0][1] != -2773088 || out.m[0][0] != 0 || out.m[0][1] != 0 || out.v_re[0][0] != 48695428100000LL ||
+        out.v_im[0][0] != 10981429400000LL || out.h_exp[0] != 3 || out.h_re[0][0] != 90702 ||
+        out.h_im[0][0] != 20455) {
+        printf("interp two taps: a (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (-2218471, -1109235) "
+               "(19411617, -2773088), 3, (90702, 20455)\n",
                out.a0[0][0], out.a1[0][0], out.a0[0][1], out.a1[0][1], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
         failures++;
     }
-    printf("interp 20-bit estimates: %d failures\n", failures);
+
+    /*
+     * sym 0, one port, P_A 0 dB (gamma 11863283), sc 3 midway between CRS 0 and 1: w1 = 2^23,
+     * a = (5931641, 5931642). Antenna 0 holds (5931620, 1000) in both estimates at e = 0, so
+     * v = (70368486708460, 11863283000), lambda = 46 and c_0 = 5, where the top 18 bits of I
+     * are all ones (s = 2^18 - 1): at c_0 I would round to 131072, so c = 6 and h = (65536, 11),
+     * against 65535.96 and 11.05. Antenna 1 holds (0, -2965810): v_Q = -35184243354230,
+     * lambda = 45, c_0 = 4, s = -2^18, so c = 5 and h = (0, -65536), against -65535.96.
+     */
+    interp_setup(&in, 3, 0, 0, 0, MQR_SCHEME_SINGLE, 4, 0);
+    interp_estimates(&in, 0, 0, 0, 0, 5931620, 1000, 5931620, 1000);
+    interp_estimates(&in, 1, 0, 0, 0, 0, -2965810, 0, -2965810);
+    mqr_model_interp(&in, 2, &out);
+    if (out.a0[0][0] != 5931641 || out.a1[0][0] != 5931642 || out.h_exp[0] != 6 || out.h_re[0][0] != 65536 ||
+        out.h_im[0][0] != 11 || out.h_exp[1] != 5 || out.h_re[1][0] != 0 || out.h_im[1][0] != -65536) {
+        printf("interp carry: a (%d, %d), antenna 0 exponent %d h (%d, %d), antenna 1 exponent %d h (%d, %d), "
+               "expected 6 (65536, 11) and 5 (0, -65536)\n",
+               out.a0[0][0], out.a1[0][0], out.h_exp[0], out.h_re[0][0], out.h_im[0][0], out.h_exp[1],
+               out.h_re[1][0], out.h_im[1][0]);
+        failures++;
+    }
+
+    /*
+     * a flat channel, four-port transmit diversity at P_A +3 dB (gamma 23698447), sym 12 with
+     * both groups extrapolating: each port's estimates are one H at one exponent (-4 for ports
+     * 0 and 1, -7 for 2 and 3), so v = gamma H exactly. Port 2 sets X = 47 - 3 = 44, c = 3:
+     * h = (13624, -84469), (-33106, 27589), (11035, -11572) and (0, 0), against (13624.002,
+     * -84468.872), (-33106.348, 27588.623), (11035.449, -11571.507) and (0.007, -0.008).
+     */
+    interp_setup(&in, 40, 12, 0, 2, MQR_SCHEME_TXDIV, 7, 0);
+    for (p = 0; p < 4; p++)
+        for (t = 0; t < 2; t++)
+            interp_estimates(&in, 0, p, t, p < 2 ? -4 : -7, flat_h[p][0], flat_h[p][1], flat_h[p][0], flat_h[p][1]);
+    mqr_model_interp(&in, 1, &out);
+    if (out.h_exp[0] != 3) {
+        printf("interp flat four ports: exponent %d, expected 3\n", out.h_exp[0]);
+        failures++;
+    }
+    for (p = 0; p < 4; p++)
+        if (out.v_re[0][p] != 23698447LL * flat_h[p][0] || out.v_im[0][p] != 23698447LL * flat_h[p][1] ||
+            out.h_re[0][p] != flat_want[p][0] || out.h_im[0][p] != flat_want[p][1]) {
+            printf("interp flat four ports: port %d h (%d, %d), expected (%d, %d)\n", p, out.h_re[0][p],
+                   out.h_im[0][p], flat_want[p][0], flat_want[p][1]);
+            failures++;
+        }
+
+    /*
+     * the floors of the exponent, sym 0, one port, P_A 0 dB, sc 3 (a = 5931641 and 5931642).
+     * Zero estimates at e = 5 leave c at c_min = -18. Estimates (1001, -3) and (-1001, 3) at
+     * e = 0 cancel to v = (-1001, 3), lambda = 10, c_0 = -31 below c_min = -23, so c = -23,
+     * k = 1 and the ties -500.5 and 1.5 round up to (-500, 2). Estimates (1, -1) at e = -20
+     * give v = (11863283, -11863283) and c_0 = -37, below the field's -32: k = 12 and
+     * h = (2896, -2896), against 2896.31 and -2896.31.
+     */
+    interp_setup(&in, 3, 0, 0, 0, MQR_SCHEME_SINGLE, 4, 0);
+    interp_estimates(&in, 0, 0, 0, 5, 0, 0, 0, 0);
+    interp_estimates(&in, 1, 0, 0, 0, 1001, -3, -1001, 3);
+    interp_estimates(&in, 2, 0, 0, -20, 1, -1, 1, -1);
+    mqr_model_interp(&in, 3, &out);
+    if (out.h_exp[0] != -18 || out.h_re[0][0] != 0 || out.h_im[0][0] != 0 || out.h_exp[1] != -23 ||
+        out.h_re[1][0] != -500 || out.h_im[1][0] != 2 || out.h_exp[2] != -32 || out.h_re[2][0] != 2896 ||
+        out.h_im[2][0] != -2896) {
+        printf("interp exponent floors: %d (%d, %d), %d (%d, %d), %d (%d, %d), expected -18 (0, 0), "
+               "-23 (-500, 2), -32 (2896, -2896)\n",
+               out.h_exp[0], out.h_re[0][0], out.h_im[0][0], out.h_exp[1], out.h_re[1][0], out.h_im[1][0],
+               out.h_exp[2], out.h_re[2][0], out.h_im[2][0]);
+        failures++;
+    }
+    printf("interp hand-worked values: %d failures\n", failures);
+    return failures;
+}
+
+typedef struct {
+    long trials, carries, floors, ties;
+    double worst_weight;
+} interp_stats_t;
+
+static int bit_length(int64_t v)
+{
+    uint64_t m = (uint64_t)(v >= 0 ? v : -v - 1);
+    int n = 0;
+
+    while (m) {
+        m >>= 1;
+        n++;
+    }
+    return n;
+}
+
+/* (x + 2^(k-1)) >>> k on 128 bits, 0 for a shift beyond the value */
+static int64_t round128(__int128 x, int k)
+{
+    if (k >= 120)
+        return 0;
+    return (int64_t)((x + ((__int128)1 << (k - 1))) >> k);
+}
+
+/*
+ * one RE of the model against the rules worked out independently: the weights against the
+ * exact amplitude, time and frequency weights, every h against the exact sum rounded once,
+ * and the exponent against the three steps that the unit uses in place of a search
+ */
+static int interp_judge(const mqr_interp_in_t *in, int num_antennas, const mqr_interp_out_t *out,
+                        interp_stats_t *stats)
+{
+    static const double pa_db[8] = {-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0};
+    static const double ratio_one_port[4] = {1.0, 0.8, 0.6, 0.4};
+    static const double ratio_more_ports[4] = {1.25, 1.0, 0.75, 0.5};
+    int ports = mqr_model_ports(in->ports_code);
+    int crs_symbol = mqr_model_interp_is_crs_symbol(in->ports_code, in->cpext, in->sym);
+    double ratio = crs_symbol ? (ports == 1 ? ratio_one_port[in->pb & 3] : ratio_more_ports[in->pb & 3]) : 1.0;
+    double g = ports == 4 && in->scheme == MQR_SCHEME_TXDIV ? 2.0 : 1.0;
+    double big_gamma = 16777216.0 * sqrt(pow(10.0, pa_db[in->pa & 7] / 10.0) * g * ratio / 2.0);
+    int gamma = mqr_model_interp_amplitude(in->pa, in->pb, in->ports_code, in->scheme, crs_symbol);
+    int failures = 0, a, p, t;
+
+    stats->trials++;
+    for (p = 0; p < ports; p++) {
+        const mqr_interp_taps_t *taps = &in->taps[p];
+        int64_t sum = 0;
+
+        for (t = 0; t < taps->count; t++) {
+            int k0 = mqr_model_interp_k0(p, in->cell_id, in->cpext, taps->sym[t]);
+            double tau = taps->count == 1 ? 1.0 : (double)(in->sym - taps->sym[0]) / (taps->sym[1] - taps->sym[0]);
+            double time = t ? tau : taps->count == 1 ? 1.0 : 1.0 - tau;
+            int m, tt, d;
+            double e0, e1;
+
+            mqr_model_interp_bracket(mqr_model_nrb(in->bw), k0, in->sc, &m, &tt, &d);
+            e0 = fabs(out->a0[p][t] - big_gamma * time * (1.0 - (double)tt / d));
+            e1 = fabs(out->a1[p][t] - big_gamma * time * (double)tt / d);
+            if (e0 > stats->worst_weight)
+                stats->worst_weight = e0;
+            if (e1 > stats->worst_weight)
+                stats->worst_weight = e1;
+            sum += (int64_t)out->a0[p][t] + out->a1[p][t];
+        }
+        if (sum != gamma) {
+            printf("interp judge: port %d weights sum to %lld, gamma %d\n", p, (long long)sum, gamma);
+            failures++;
+        }
+    }
+
+    for (a = 0; a < num_antennas; a++) {
+        int64_t v[MQR_MODEL_PORTS][2];
+        int e_port[MQR_MODEL_PORTS];
+        int e_max = -1000, x = -1000, c_min, c, c0, carry = 0, largest = 0;
+        int64_t h_short[MQR_MODEL_PORTS][2];
+
+        for (p = 0; p < ports; p++) {
+            const mqr_interp_taps_t *taps = &in->taps[p];
+            int e_low = 1000, part;
+
+            e_port[p] = -1000;
+            for (t = 0; t < taps->count; t++) {
+                if (in->exp[a][p][t] > e_port[p])
+                    e_port[p] = in->exp[a][p][t];
+                if (in->exp[a][p][t] < e_low)
+                    e_low = in->exp[a][p][t];
+            }
+            if (e_port[p] > e_max)
+                e_max = e_port[p];
+            for (part = 0; part < 2; part++) {
+                __int128 exact = 0;
+
+                for (t = 0; t < taps->count; t++) {
+                    int64_t h0 = part ? in->h0_im[a][p][t] : in->h0_re[a][p][t];
+                    int64_t h1 = part ? in->h1_im[a][p][t] : in->h1_re[a][p][t];
+
+                    exact += ((__int128)out->a0[p][t] * h0 + (__int128)out->a1[p][t] * h1)
+                             << (in->exp[a][p][t] - e_low);
+                }
+                /* the exact sum rounded once, at the model's exponent */
+                if (round128(exact, out->h_exp[a] + 24 - e_low) != (part ? out->h_im[a][p] : out->h_re[a][p])) {
+                    printf("interp judge: antenna %d port %d part %d h %d, exact sum rounds to %lld\n", a, p,
+                           part, part ? out->h_im[a][p] : out->h_re[a][p],
+                           (long long)round128(exact, out->h_exp[a] + 24 - e_low));
+                    failures++;
+                }
+                if (out->h_exp[a] + 24 - e_low >= 1 && out->h_exp[a] + 24 - e_low < 120) {
+                    __int128 half = (__int128)1 << (out->h_exp[a] + 23 - e_low);
+                    __int128 rest = (exact + half) % (2 * half);
+
+                    if (rest == 0)
+                        stats->ties++;
+                }
+                v[p][part] = (int64_t)(exact >> (e_port[p] - e_low));
+                if (v[p][part] != (part ? out->v_im[a][p] : out->v_re[a][p])) {
+                    printf("interp judge: antenna %d port %d part %d v %lld, expected %lld\n", a, p, part,
+                           (long long)(part ? out->v_im[a][p] : out->v_re[a][p]), (long long)v[p][part]);
+                    failures++;
+                }
+            }
+            part = bit_length(v[p][0]) > bit_length(v[p][1]) ? bit_length(v[p][0]) : bit_length(v[p][1]);
+            if (part > 0 && part + e_port[p] > x)
+                x = part + e_port[p];
+        }
+
+        /* steps 1 to 3 of the unit */
+        c_min = e_max - 23 < -32 ? -32 : e_max - 23;
+        c0 = x - 41;
+        if (x == -1000 || c0 < c_min) {
+            c = c_min;
+            for (p = 0; p < ports; p++) {
+                h_short[p][0] = round128(v[p][0], c + 24 - e_port[p]);
+                h_short[p][1] = round128(v[p][1], c + 24 - e_port[p]);
+            }
+        } else {
+            for (p = 0; p < ports; p++) {
+                int part;
+
+                for (part = 0; part < 2; part++) {
+                    int shift = c0 + 23 - e_port[p];
+                    int64_t s = shift >= 63 ? (v[p][part] < 0 ? -1 : 0) : v[p][part] >> shift;
+
+                    if (s < -262144 || s > 262143) {
+                        printf("interp judge: antenna %d port %d shifted component %lld beyond 19 bits\n", a, p,
+                               (long long)s);
+                        failures++;
+                    }
+                    if (s == 262143 || s == -262144)
+                        carry = 1;
+                    h_short[p][part] = s;
+                }
+            }
+            c = c0 + carry;
+            for (p = 0; p < ports; p++) {
+                int part;
+
+                for (part = 0; part < 2; part++)
+                    h_short[p][part] = carry ? ((h_short[p][part] >> 1) + 1) >> 1 : (h_short[p][part] + 1) >> 1;
+            }
+        }
+        stats->carries += carry;
+        stats->floors += c == c_min;
+        if (c != out->h_exp[a] || c_min != out->c_min[a]) {
+            printf("interp judge: antenna %d exponent %d (c_min %d), the unit's steps give %d (c_min %d)\n", a,
+                   out->h_exp[a], out->c_min[a], c, c_min);
+            failures++;
+        }
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            int64_t hr = p < ports ? h_short[p][0] : 0, hi = p < ports ? h_short[p][1] : 0;
+
+            if (hr != out->h_re[a][p] || hi != out->h_im[a][p]) {
+                printf("interp judge: antenna %d port %d h (%d, %d), the unit's steps give (%lld, %lld)\n", a, p,
+                       out->h_re[a][p], out->h_im[a][p], (long long)hr, (long long)hi);
+                failures++;
+            }
+            if (llabs(hr) > largest)
+                largest = (int)llabs(hr);
+            if (llabs(hi) > largest)
+                largest = (int)llabs(hi);
+        }
+        if (largest >= 131072 || (c != c_min && largest < 65536)) {
+            printf("interp judge: antenna %d largest component %d at exponent %d (c_min %d)\n", a, largest, c,
+                   c_min);
+            failures++;
+        }
+    }
+    return failures;
+}
+
+static int random_estimate(void)
+{
+    int bits = (int)(interp_rng() % 25);
+    int value = bits ? (int)(interp_rng() % (1u << bits)) - (int)(1u << (bits - 1)) : 0;
+
+    if (interp_rng() % 16 == 0)
+        value = interp_rng() & 1 ? 8388607 : -8388608;
+    return value;
+}
+
+static int check_interp_exponent(void)
+{
+    static const int schemes[4] = {MQR_SCHEME_SINGLE, MQR_SCHEME_TXDIV, MQR_SCHEME_CLSM, MQR_SCHEME_OLSM};
+    interp_stats_t stats = {0, 0, 0, 0, 0.0};
+    mqr_interp_in_t in;
+    mqr_interp_out_t out;
+    int failures = 0, trial, a, p, t;
+    long planted = 0, planted_carries = 0;
+
+    /* random REs: every port, tap and bandwidth, exponents -32 to 20, flat and arbitrary estimates */
+    for (trial = 0; trial < 100000 && failures < 10; trial++) {
+        int cpext = (int)(interp_rng() % 2), nsym = (cpext ? 12 : 14) - (int)(interp_rng() % 4);
+        int flat = interp_rng() % 4 == 0, shared = interp_rng() % 2, ctx = (int)(interp_rng() % 4);
+
+        memset(&in, 0, sizeof in);
+        in.bw = (int)(interp_rng() % 6);
+        in.cpext = cpext;
+        in.sym = (int)(interp_rng() % (cpext ? 12 : 14));
+        in.sc = (int)(interp_rng() % (12 * mqr_model_nrb(in.bw)));
+        in.cell_id = (int)(interp_rng() % 504);
+        in.ports_code = (int)(interp_rng() % 4);
+        in.scheme = schemes[interp_rng() % 4];
+        in.pa = (int)(interp_rng() % 8);
+        in.pb = (int)(interp_rng() % 4);
+        for (p = 0; p < MQR_MODEL_PORTS; p++)
+            mqr_model_interp_taps(p / 2, cpext, nsym, ctx, in.sym, MQR_INTERP_EXTRAPOLATE, &in.taps[p]);
+        for (a = 0; a < 4; a++)
+            for (p = 0; p < MQR_MODEL_PORTS; p++) {
+                int e = (int)(interp_rng() % 53) - 32, hr = random_estimate(), hi = random_estimate();
+
+                for (t = 0; t < 2; t++) {
+                    if (!shared)
+                        e = (int)(interp_rng() % 53) - 32;
+                    if (flat)
+                        interp_estimates(&in, a, p, t, e, hr, hi, hr, hi);
+                    else
+                        interp_estimates(&in, a, p, t, e, random_estimate(), random_estimate(), random_estimate(),
+                                         random_estimate());
+                }
+            }
+        mqr_model_interp(&in, 4, &out);
+        failures += interp_judge(&in, 4, &out, &stats);
+    }
+
+    /*
+     * planted carries: one tap at a CRS of the port (w1 = 0, so v = gamma H), with H chosen so
+     * that the top 18 bits of v are all ones, or v at the bottom of its bit length
+     */
+    for (trial = 0; trial < 4000 && failures < 10; trial++) {
+        int gamma, lambda, negative = (int)(interp_rng() % 2), e = (int)(interp_rng() % 53) - 32;
+        int64_t h;
+
+        interp_setup(&in, 0, 0, (int)(interp_rng() % 6), 0, MQR_SCHEME_SINGLE, (int)(interp_rng() % 8), (int)(interp_rng() % 4));
+        in.sc = 6 * (int)(interp_rng() % (2 * mqr_model_nrb(in.bw) - 1));
+        gamma = mqr_model_interp_amplitude(in.pa, in.pb, 0, MQR_SCHEME_SINGLE, 1);
+        lambda = bit_length(gamma) + 18 + (int)(interp_rng() % 5);
+        if (negative)
+            h = ((int64_t)1 << lambda) / gamma;
+        else
+            h = (((int64_t)1 << lambda) - ((int64_t)1 << (lambda - 18)) + gamma - 1) / gamma;
+        if (h > 8388607)
+            continue;
+        if (negative)
+            h = -h;
+        if (interp_rng() % 2)
+            interp_estimates(&in, 0, 0, 0, e, (int)h, random_estimate() >> 8, 0, 0);
+        else
+            interp_estimates(&in, 0, 0, 0, e, random_estimate() >> 8, (int)h, 0, 0);
+        mqr_model_interp(&in, 1, &out);
+        failures += interp_judge(&in, 1, &out, &stats);
+        planted++;
+        planted_carries += out.h_exp[0] == bit_length(negative ? -h * gamma : h * gamma) + e - 41 + 1;
+    }
+    printf("interp exponent: %ld REs, %ld carries (%ld of %ld planted), %ld held at c_min, %ld ties, weights "
+           "within %.2f of exact in units of 2^-24\n",
+           stats.trials, stats.carries, planted_carries, planted, stats.floors, stats.ties, stats.worst_weight);
+    if (planted_carries != planted || planted < 1000 || stats.floors == 0) {
+        printf("interp exponent: the planted carries or the c_min hold were not reached\n");
+        failures++;
+    }
+    if (stats.worst_weight > 7.3) {
+        printf("interp exponent: a weight %.2f from exact, beyond 7.3\n", stats.worst_weight);
+        failures++;
+    }
+    printf("interp exponent: %d failures\n", failures);
     return failures;
 }
 
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_values() + check_interp_exponent() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +

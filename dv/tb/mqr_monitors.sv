@@ -1963,7 +1963,7 @@ module mqr_monitors
         int taps;
         taps = mqr_dpi_interp_taps(p / 2, tag_cpext(beat.tag), nsym, tag_ctx(beat.tag), tag_sym(beat.tag),
                                    tap_sym, tap_slot, b0, b1);
-        record.kind[p] = taps == 1 ? 0 : b1 < 65536 ? 1 : 2;
+        record.kind[p] = taps == 1 ? 0 : b1 < (1 << 24) ? 1 : 2;
       end
       for (int a = 0; a < 4; a++) begin
         record.got_exp[a] = a < NA ? sext(64'(ch_h_exp[(c*NA+a)*`MQR_EXP_W+:`MQR_EXP_W]), `MQR_EXP_W) : 0;
