@@ -17,11 +17,12 @@ module mqr_fe_datapath #(
     input wire [  `MQR_GAIN_W-1:0] s_gain,
     input wire [ `MQR_SHIFT_W-1:0] s_shift,
 
-    output wire                     m_valid,
-    output wire [  `MQR_LANE_W-1:0] m_lane,
-    output wire [`MQR_SAMPLE_W-1:0] m_data,
-    output wire [ `MQR_COUNT_W-1:0] m_time,
-    output wire                     m_fill
+    output wire                          m_valid,
+    output wire [       `MQR_LANE_W-1:0] m_lane,
+    output wire [`MQR_COND_SAMPLE_W-1:0] m_data,
+    output wire [     `MQR_SAMPLE_W-1:0] m_search_data,
+    output wire [      `MQR_COUNT_W-1:0] m_time,
+    output wire                          m_fill
 );
 
   localparam integer LANES = NUM_CARRIERS * NUM_ANTENNAS;
@@ -30,57 +31,60 @@ module mqr_fe_datapath #(
   localparam integer Y_W = `MQR_IQ_W + 1;
   localparam integer PROD_W = Y_W + `MQR_GAIN_W + 1;
   localparam integer IQ_W = `MQR_IQ_W;
+  localparam integer COND_W = `MQR_COND_W;
+  localparam integer COND_SHIFT = 12 - `MQR_COND_FRAC;
   localparam integer INDEX_W = $clog2(LANES);
 
   // dc accumulators, one per lane and part
-  reg signed  [        ACC_W-1:0] acc_i_reg                                   [0:LANES-1];
-  reg signed  [        ACC_W-1:0] acc_q_reg                                   [0:LANES-1];
+  reg signed  [             ACC_W-1:0] acc_i_reg                                   [0:LANES-1];
+  reg signed  [             ACC_W-1:0] acc_q_reg                                   [0:LANES-1];
 
   // stage 1: dc estimate and difference
-  reg                             v1_reg;
-  reg         [  `MQR_LANE_W-1:0] lane1_reg;
-  reg         [ `MQR_COUNT_W-1:0] time1_reg;
-  reg                             fill1_reg;
-  reg         [  `MQR_GAIN_W-1:0] gain1_reg;
-  reg         [ `MQR_SHIFT_W-1:0] shift1_reg;
-  reg signed  [         IQ_W-1:0] x_i1_reg;
-  reg signed  [         IQ_W-1:0] x_q1_reg;
-  reg signed  [          Y_W-1:0] dc_i1_reg;
-  reg signed  [          Y_W-1:0] dc_q1_reg;
-  reg signed  [       DIFF_W-1:0] diff_i1_reg;
-  reg signed  [       DIFF_W-1:0] diff_q1_reg;
-  reg signed  [        ACC_W-1:0] acc_i1_reg;
-  reg signed  [        ACC_W-1:0] acc_q1_reg;
+  reg                                  v1_reg;
+  reg         [       `MQR_LANE_W-1:0] lane1_reg;
+  reg         [      `MQR_COUNT_W-1:0] time1_reg;
+  reg                                  fill1_reg;
+  reg         [       `MQR_GAIN_W-1:0] gain1_reg;
+  reg         [      `MQR_SHIFT_W-1:0] shift1_reg;
+  reg signed  [              IQ_W-1:0] x_i1_reg;
+  reg signed  [              IQ_W-1:0] x_q1_reg;
+  reg signed  [               Y_W-1:0] dc_i1_reg;
+  reg signed  [               Y_W-1:0] dc_q1_reg;
+  reg signed  [            DIFF_W-1:0] diff_i1_reg;
+  reg signed  [            DIFF_W-1:0] diff_q1_reg;
+  reg signed  [             ACC_W-1:0] acc_i1_reg;
+  reg signed  [             ACC_W-1:0] acc_q1_reg;
 
   // stage 2: dc removed
-  reg                             v2_reg;
-  reg         [  `MQR_LANE_W-1:0] lane2_reg;
-  reg         [ `MQR_COUNT_W-1:0] time2_reg;
-  reg                             fill2_reg;
-  reg         [  `MQR_GAIN_W-1:0] gain2_reg;
-  reg signed  [          Y_W-1:0] y_i2_reg;
-  reg signed  [          Y_W-1:0] y_q2_reg;
+  reg                                  v2_reg;
+  reg         [       `MQR_LANE_W-1:0] lane2_reg;
+  reg         [      `MQR_COUNT_W-1:0] time2_reg;
+  reg                                  fill2_reg;
+  reg         [       `MQR_GAIN_W-1:0] gain2_reg;
+  reg signed  [               Y_W-1:0] y_i2_reg;
+  reg signed  [               Y_W-1:0] y_q2_reg;
 
   // stage 3: gain product
-  reg                             v3_reg;
-  reg         [  `MQR_LANE_W-1:0] lane3_reg;
-  reg         [ `MQR_COUNT_W-1:0] time3_reg;
-  reg                             fill3_reg;
-  reg signed  [       PROD_W-1:0] p_i3_reg;
-  reg signed  [       PROD_W-1:0] p_q3_reg;
+  reg                                  v3_reg;
+  reg         [       `MQR_LANE_W-1:0] lane3_reg;
+  reg         [      `MQR_COUNT_W-1:0] time3_reg;
+  reg                                  fill3_reg;
+  reg signed  [            PROD_W-1:0] p_i3_reg;
+  reg signed  [            PROD_W-1:0] p_q3_reg;
 
   // stage 4: rounded and saturated
-  reg                             v4_reg;
-  reg         [  `MQR_LANE_W-1:0] lane4_reg;
-  reg         [ `MQR_COUNT_W-1:0] time4_reg;
-  reg                             fill4_reg;
-  reg         [`MQR_SAMPLE_W-1:0] data4_reg;
+  reg                                  v4_reg;
+  reg         [       `MQR_LANE_W-1:0] lane4_reg;
+  reg         [      `MQR_COUNT_W-1:0] time4_reg;
+  reg                                  fill4_reg;
+  reg         [`MQR_COND_SAMPLE_W-1:0] data4_reg;
+  reg         [     `MQR_SAMPLE_W-1:0] search4_reg;
 
-  wire signed [         IQ_W-1:0] x_i = s_data[0+:IQ_W];
-  wire signed [         IQ_W-1:0] x_q = s_data[IQ_W+:IQ_W];
+  wire signed [              IQ_W-1:0] x_i = s_data[0+:IQ_W];
+  wire signed [              IQ_W-1:0] x_q = s_data[IQ_W+:IQ_W];
 
-  wire signed [        ACC_W-1:0] acc_i_read = acc_i_reg[s_lane[INDEX_W-1:0]];
-  wire signed [        ACC_W-1:0] acc_q_read = acc_q_reg[s_lane[INDEX_W-1:0]];
+  wire signed [             ACC_W-1:0] acc_i_read = acc_i_reg[s_lane[INDEX_W-1:0]];
+  wire signed [             ACC_W-1:0] acc_q_read = acc_q_reg[s_lane[INDEX_W-1:0]];
 
   // the fraction bits drop out of each rounding
   /* verilator lint_off UNUSEDSIGNAL */
@@ -104,7 +108,7 @@ module mqr_fe_datapath #(
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function signed [IQ_W-1:0] round_sat;
+  function signed [IQ_W-1:0] round_search;
     input signed [PROD_W-1:0] p;
     reg signed [ PROD_W-1:0] sum;
     reg signed [PROD_W-13:0] shifted;
@@ -112,11 +116,30 @@ module mqr_fe_datapath #(
       sum = p + 2048;
       shifted = sum[PROD_W-1:12];
       if (shifted > 32767) begin
-        round_sat = 16'sh7fff;
+        round_search = 16'sh7fff;
       end else if (shifted < -32768) begin
-        round_sat = 16'sh8000;
+        round_search = 16'sh8000;
       end else begin
-        round_sat = shifted[IQ_W-1:0];
+        round_search = shifted[IQ_W-1:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function signed [COND_W-1:0] round_cond;
+    input signed [PROD_W-1:0] p;
+    reg signed [PROD_W-1:0] sum;
+    reg signed [PROD_W-COND_SHIFT-1:0] shifted;
+    begin
+      sum = p + (1 <<< (COND_SHIFT - 1));
+      shifted = sum[PROD_W-1:COND_SHIFT];
+      if (shifted > (1 <<< (COND_W - 1)) - 1) begin
+        round_cond = {1'b0, {(COND_W - 1) {1'b1}}};
+      end else if (shifted < -(1 <<< (COND_W - 1))) begin
+        round_cond = {1'b1, {(COND_W - 1) {1'b0}}};
+      end else begin
+        round_cond = shifted[COND_W-1:0];
       end
     end
   endfunction
@@ -225,13 +248,20 @@ module mqr_fe_datapath #(
     lane4_reg <= lane3_reg;
     time4_reg <= time3_reg;
     fill4_reg <= fill3_reg;
-    data4_reg <= fill3_reg ? {`MQR_SAMPLE_W{1'b0}} : {round_sat(p_q3_reg), round_sat(p_i3_reg)};
+    if (fill3_reg) begin
+      data4_reg   <= {`MQR_COND_SAMPLE_W{1'b0}};
+      search4_reg <= {`MQR_SAMPLE_W{1'b0}};
+    end else begin
+      data4_reg   <= {round_cond(p_q3_reg), round_cond(p_i3_reg)};
+      search4_reg <= {round_search(p_q3_reg), round_search(p_i3_reg)};
+    end
   end
 
   assign m_valid = v4_reg;
-  assign m_lane  = lane4_reg;
-  assign m_data  = data4_reg;
-  assign m_time  = time4_reg;
-  assign m_fill  = fill4_reg;
+  assign m_lane = lane4_reg;
+  assign m_data = data4_reg;
+  assign m_search_data = search4_reg;
+  assign m_time = time4_reg;
+  assign m_fill = fill4_reg;
 
 endmodule

@@ -20,7 +20,7 @@ module mqr_frontend #(
     output wire m_fe_valid,
     input wire m_fe_ready,
     output wire [`MQR_LANE_W-1:0] m_fe_lane,
-    output wire [`MQR_SAMPLE_W-1:0] m_fe_data,
+    output wire [`MQR_COND_SAMPLE_W-1:0] m_fe_data,
     output wire [`MQR_COUNT_W-1:0] m_fe_time,
     output wire m_fe_fill,
     output wire [NUM_CARRIERS-1:0] fe_tick,
@@ -44,7 +44,7 @@ module mqr_frontend #(
   localparam integer ENTRY_W = INDEX_W + `MQR_SAMPLE_W;
   localparam integer OUT_DEPTH = 16;
   localparam integer OUT_LEVEL_W = 5;
-  localparam integer OUT_W = `MQR_LANE_W + `MQR_SAMPLE_W + `MQR_COUNT_W + 1;
+  localparam integer OUT_W = `MQR_LANE_W + `MQR_COND_SAMPLE_W + `MQR_COUNT_W + 1;
   localparam integer FLIGHT_W = 5;
   localparam integer HELD_W = 6;
   localparam integer TIME_W = `MQR_TIME_W;
@@ -329,31 +329,33 @@ module mqr_frontend #(
   end
 
   // conditioning datapath
-  wire                     dp_valid;
-  wire [  `MQR_LANE_W-1:0] dp_lane;
-  wire [`MQR_SAMPLE_W-1:0] dp_data;
-  wire [ `MQR_COUNT_W-1:0] dp_time;
-  wire                     dp_fill;
+  wire                          dp_valid;
+  wire [       `MQR_LANE_W-1:0] dp_lane;
+  wire [`MQR_COND_SAMPLE_W-1:0] dp_data;
+  wire [     `MQR_SAMPLE_W-1:0] dp_search_data;
+  wire [      `MQR_COUNT_W-1:0] dp_time;
+  wire                          dp_fill;
 
   mqr_fe_datapath #(
       .NUM_CARRIERS(NC),
       .NUM_ANTENNAS(NA)
   ) u_datapath (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_input_en(cfg_input_en),
-      .s_valid     (iss_valid_reg),
-      .s_lane      (iss_lane_reg),
-      .s_data      (iss_data_reg),
-      .s_time      (iss_time_reg),
-      .s_fill      (iss_fill_reg),
-      .s_gain      (iss_gain_reg),
-      .s_shift     (iss_shift_reg),
-      .m_valid     (dp_valid),
-      .m_lane      (dp_lane),
-      .m_data      (dp_data),
-      .m_time      (dp_time),
-      .m_fill      (dp_fill)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_input_en (cfg_input_en),
+      .s_valid      (iss_valid_reg),
+      .s_lane       (iss_lane_reg),
+      .s_data       (iss_data_reg),
+      .s_time       (iss_time_reg),
+      .s_fill       (iss_fill_reg),
+      .s_gain       (iss_gain_reg),
+      .s_shift      (iss_shift_reg),
+      .m_valid      (dp_valid),
+      .m_lane       (dp_lane),
+      .m_data       (dp_data),
+      .m_search_data(dp_search_data),
+      .m_time       (dp_time),
+      .m_fill       (dp_fill)
   );
 
   always @(posedge clk) begin
@@ -387,8 +389,8 @@ module mqr_frontend #(
   );
 
   assign m_fe_lane = out_entry[0+:`MQR_LANE_W];
-  assign m_fe_data = out_entry[`MQR_LANE_W+:`MQR_SAMPLE_W];
-  assign m_fe_time = out_entry[`MQR_LANE_W+`MQR_SAMPLE_W+:`MQR_COUNT_W];
+  assign m_fe_data = out_entry[`MQR_LANE_W+:`MQR_COND_SAMPLE_W];
+  assign m_fe_time = out_entry[`MQR_LANE_W+`MQR_COND_SAMPLE_W+:`MQR_COUNT_W];
   assign m_fe_fill = out_entry[OUT_W-1];
 
   // carrier occupancy for the drain
@@ -472,7 +474,7 @@ module mqr_frontend #(
       .rate   (chain_rate_reg),
       .s_valid(search_input),
       .s_ant  (dp_lane_ant),
-      .s_data (dp_data),
+      .s_data (dp_search_data),
       .s_time (dp_time),
       .idle   (chain_idle),
       .m_valid(m_srch_valid),
