@@ -27,7 +27,7 @@ module mqr_tracking #(
     input wire s_fe_valid,
     output wire s_fe_ready,
     input wire [`MQR_LANE_W-1:0] s_fe_lane,
-    input wire [`MQR_SAMPLE_W-1:0] s_fe_data,
+    input wire [`MQR_COND_SAMPLE_W-1:0] s_fe_data,
     // the frame count is not needed for timing
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MQR_COUNT_W-1:0] s_fe_time,
@@ -39,7 +39,7 @@ module mqr_tracking #(
     output wire m_td_valid,
     input wire m_td_ready,
     output wire [`MQR_LANE_W-1:0] m_td_lane,
-    output wire [`MQR_SAMPLE_W-1:0] m_td_data,
+    output wire [`MQR_COND_SAMPLE_W-1:0] m_td_data,
     output wire m_td_first,
     output wire m_td_last,
     output wire m_td_eos,
@@ -72,7 +72,7 @@ module mqr_tracking #(
   localparam integer CP_SUM_W = 48;
   localparam integer OUT_DEPTH = 16;
   localparam integer OUT_LEVEL_W = 5;
-  localparam integer OUT_W = `MQR_LANE_W + `MQR_SAMPLE_W + 3 + `MQR_TAG_W;
+  localparam integer OUT_W = `MQR_LANE_W + `MQR_COND_SAMPLE_W + 3 + `MQR_TAG_W;
   localparam integer SIDE_W = `MQR_LANE_W + 4 + `MQR_TAG_W + 3 + 7;
   localparam integer FLIGHT_W = 4;
   localparam integer HELD_W = 6;
@@ -96,46 +96,46 @@ module mqr_tracking #(
   `include "mqr_slot.vh"
 
   // per-carrier walker and loop outputs
-  wire [           NC-1:0] walk_hold;
-  wire [           NC-1:0] walk_receiving;
-  wire [    NC*TIME_W-1:0] walk_target;
-  wire [    NC*TIME_W-1:0] walk_base_cur;
-  wire [    NC*TIME_W-1:0] walk_base_prev;
-  wire [        NC*10-1:0] walk_cp_cur;
-  wire [        NC*10-1:0] walk_cp_prev;
-  wire [           NC-1:0] walk_store_ok;
-  wire [           NC-1:0] walk_tail_ok_cur;
-  wire [           NC-1:0] walk_tail_ok_prev;
-  wire [         NC*3-1:0] walk_shift;
-  wire [           NC-1:0] walk_emit;
-  wire [           NC-1:0] walk_first;
-  wire [           NC-1:0] walk_last;
-  wire [           NC-1:0] walk_token;
-  wire [           NC-1:0] walk_freeze;
-  wire [           NC-1:0] walk_window;
-  wire [           NC-1:0] walk_acquired;
-  wire [           NC-1:0] walk_sf_start;
-  wire [NC*`MQR_TAG_W-1:0] walk_tag;
-  wire [NC*`MQR_SYM_W-1:0] walk_nsym;
-  wire [        NC*16-1:0] walk_phase;
-  wire [           NC-1:0] walk_start;
-  wire [           NC-1:0] walk_close;
-  wire [           NC-1:0] walk_apply_loop;
-  wire [           NC-1:0] walk_apply_cfo;
-  wire [           NC-1:0] cp_done;
-  wire [  NC*CP_SUM_W-1:0] cp_sum_i;
-  wire [  NC*CP_SUM_W-1:0] cp_sum_q;
+  wire [                NC-1:0] walk_hold;
+  wire [                NC-1:0] walk_receiving;
+  wire [         NC*TIME_W-1:0] walk_target;
+  wire [         NC*TIME_W-1:0] walk_base_cur;
+  wire [         NC*TIME_W-1:0] walk_base_prev;
+  wire [             NC*10-1:0] walk_cp_cur;
+  wire [             NC*10-1:0] walk_cp_prev;
+  wire [                NC-1:0] walk_store_ok;
+  wire [                NC-1:0] walk_tail_ok_cur;
+  wire [                NC-1:0] walk_tail_ok_prev;
+  wire [              NC*3-1:0] walk_shift;
+  wire [                NC-1:0] walk_emit;
+  wire [                NC-1:0] walk_first;
+  wire [                NC-1:0] walk_last;
+  wire [                NC-1:0] walk_token;
+  wire [                NC-1:0] walk_freeze;
+  wire [                NC-1:0] walk_window;
+  wire [                NC-1:0] walk_acquired;
+  wire [                NC-1:0] walk_sf_start;
+  wire [     NC*`MQR_TAG_W-1:0] walk_tag;
+  wire [     NC*`MQR_SYM_W-1:0] walk_nsym;
+  wire [             NC*16-1:0] walk_phase;
+  wire [                NC-1:0] walk_start;
+  wire [                NC-1:0] walk_close;
+  wire [                NC-1:0] walk_apply_loop;
+  wire [                NC-1:0] walk_apply_cfo;
+  wire [                NC-1:0] cp_done;
+  wire [       NC*CP_SUM_W-1:0] cp_sum_i;
+  wire [       NC*CP_SUM_W-1:0] cp_sum_q;
 
-  wire                     hold_any;
-  wire                     advance;
+  wire                          hold_any;
+  wire                          advance;
 
   // input stage
-  reg                      s1_valid_reg;
-  reg  [  `MQR_LANE_W-1:0] s1_lane_reg;
-  reg  [`MQR_SAMPLE_W-1:0] s1_data_reg;
-  reg  [       TIME_W-1:0] s1_time_reg;
-  reg                      s1_fill_reg;
-  reg                      s1_rx_en_reg;
+  reg                           s1_valid_reg;
+  reg  [       `MQR_LANE_W-1:0] s1_lane_reg;
+  reg  [`MQR_COND_SAMPLE_W-1:0] s1_data_reg;
+  reg  [            TIME_W-1:0] s1_time_reg;
+  reg                           s1_fill_reg;
+  reg                           s1_rx_en_reg;
 
   assign s_fe_ready = advance && rst_n;
 
@@ -179,7 +179,7 @@ module mqr_tracking #(
   // decision stage
   reg s2_valid_reg;
   reg [`MQR_LANE_W-1:0] s2_lane_reg;
-  reg [`MQR_SAMPLE_W-1:0] s2_data_reg;
+  reg [`MQR_COND_SAMPLE_W-1:0] s2_data_reg;
   reg [TIME_W-1:0] s2_time_reg;
   reg s2_fill_reg;
   reg s2_near_reg;
@@ -345,7 +345,7 @@ module mqr_tracking #(
       : {s2_lane_reg, g_emit, g_first && g_emit, g_last && g_emit, 1'b0, beat_tag, g_store, g_tail, g_freeze, g_index};
 
   wire rot_out_valid;
-  wire [`MQR_SAMPLE_W-1:0] rot_out_data;
+  wire [`MQR_COND_SAMPLE_W-1:0] rot_out_data;
   wire [SIDE_W-1:0] rot_out_side;
 
   mqr_trk_rotator #(
@@ -354,7 +354,7 @@ module mqr_tracking #(
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(rot_valid),
-      .s_data (token_pend_reg ? {`MQR_SAMPLE_W{1'b0}} : s2_data_reg),
+      .s_data (token_pend_reg ? {`MQR_COND_SAMPLE_W{1'b0}} : s2_data_reg),
       .s_phase(token_pend_reg ? 16'd0 : g_phase),
       .s_side (rot_side_in),
       .m_valid(rot_out_valid),
@@ -399,10 +399,10 @@ module mqr_tracking #(
   );
 
   assign m_td_lane  = out_entry[0+:`MQR_LANE_W];
-  assign m_td_data  = out_entry[`MQR_LANE_W+:`MQR_SAMPLE_W];
-  assign m_td_first = out_entry[`MQR_LANE_W+`MQR_SAMPLE_W];
-  assign m_td_last  = out_entry[`MQR_LANE_W+`MQR_SAMPLE_W+1];
-  assign m_td_eos   = out_entry[`MQR_LANE_W+`MQR_SAMPLE_W+2];
+  assign m_td_data  = out_entry[`MQR_LANE_W+:`MQR_COND_SAMPLE_W];
+  assign m_td_first = out_entry[`MQR_LANE_W+`MQR_COND_SAMPLE_W];
+  assign m_td_last  = out_entry[`MQR_LANE_W+`MQR_COND_SAMPLE_W+1];
+  assign m_td_eos   = out_entry[`MQR_LANE_W+`MQR_COND_SAMPLE_W+2];
   assign m_td_tag   = out_entry[OUT_W-1-:`MQR_TAG_W];
 
   always @(posedge clk) begin
@@ -416,7 +416,11 @@ module mqr_tracking #(
   assign hold_any = (|walk_hold) || token_pend_reg;
   assign advance  = !hold_any && (({1'b0, out_level} + {2'b00, in_flight_reg} + 6'd2) <= 6'd16);
 
-  // acquisition correlator
+  // acquisition correlator, on the rotated sample at the input scale
+  wire [`MQR_SAMPLE_W-1:0] cp_data = {
+    rot_out_data[`MQR_COND_W+`MQR_COND_FRAC+:`MQR_IQ_W], rot_out_data[`MQR_COND_FRAC+:`MQR_IQ_W]
+  };
+
   mqr_trk_cpcorr #(
       .NUM_CARRIERS(NC),
       .NUM_ANTENNAS(NA),
@@ -427,7 +431,7 @@ module mqr_tracking #(
       .clear   (walk_start | ~cfg_input_en),
       .s_valid (rot_out_valid && !out_eos),
       .s_lane  (out_lane),
-      .s_data  (rot_out_data),
+      .s_data  (cp_data),
       .s_store (out_store),
       .s_tail  (out_tail),
       .s_index (out_index),

@@ -6,33 +6,42 @@ module mqr_trk_rotator #(
     input wire clk,
     input wire rst_n,
 
-    input wire                     s_valid,
-    input wire [`MQR_SAMPLE_W-1:0] s_data,
-    input wire [             15:0] s_phase,
-    input wire [       SIDE_W-1:0] s_side,
+    input wire                          s_valid,
+    input wire [`MQR_COND_SAMPLE_W-1:0] s_data,
+    input wire [                  15:0] s_phase,
+    input wire [            SIDE_W-1:0] s_side,
 
-    output wire                     m_valid,
-    output wire [`MQR_SAMPLE_W-1:0] m_data,
-    output wire [       SIDE_W-1:0] m_side
+    output wire                          m_valid,
+    output wire [`MQR_COND_SAMPLE_W-1:0] m_data,
+    output wire [            SIDE_W-1:0] m_side
 );
 
-  localparam integer IQ_W = `MQR_IQ_W;
-  localparam integer PROD_W = 2 * IQ_W;
-  localparam integer SUM_W = PROD_W + 1;
-  localparam integer FINE_W = 14;
-  localparam integer FINE_PROD_W = IQ_W + 1 + FINE_W;
+  localparam integer SAMPLE_W = `MQR_COND_SAMPLE_W;
+  localparam integer COND_W = `MQR_COND_W;
+  localparam integer TABLE_W = 24;
+  localparam integer COARSE_W = TABLE_W + 1;
+  localparam integer TRUNCATE = 6;
+  localparam integer SHORT_W = COARSE_W - TRUNCATE;
+  localparam integer FINE_W = 21;
+  localparam integer VERSINE_W = 10;
+  localparam integer CORR_W = SHORT_W + FINE_W + 1;
   localparam integer FINE_SHIFT = 23;
-  localparam integer STEP_W = FINE_PROD_W - FINE_SHIFT;
+  localparam integer STEP_W = CORR_W - FINE_SHIFT;
+  localparam integer PAIR_W = COARSE_W + 2;
+  localparam integer PAIR_FRAC = 25;
+  localparam integer PROD_W = COND_W + PAIR_W;
+  localparam integer SUM_W = PROD_W + 1;
+  localparam integer ROUND_W = SUM_W - PAIR_FRAC;
 
-  function signed [IQ_W-1:0] cos_table;
-    input [9:0] index;
-    reg signed [IQ_W-1:0] value;
+  function [2*TABLE_W-1:0] octant_table;
+    input [8:0] index;
+    reg [2*TABLE_W-1:0] value;
     begin
       case (index)
-        `include "mqr_trk_cos_table.vh"
-        default: value = {IQ_W{1'b0}};
+        `include "mqr_trk_octant_table.vh"
+        default: value = {2 * TABLE_W{1'b0}};
       endcase
-      cos_table = value;
+      octant_table = value;
     end
   endfunction
 
@@ -48,38 +57,55 @@ module mqr_trk_rotator #(
     end
   endfunction
 
+  function signed [VERSINE_W-1:0] versine_table;
+    input [3:0] index;
+    reg signed [VERSINE_W-1:0] value;
+    begin
+      case (index)
+        `include "mqr_trk_versine_table.vh"
+        default: value = {VERSINE_W{1'b0}};
+      endcase
+      versine_table = value;
+    end
+  endfunction
+
   // the fraction bits of the rounded sum are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  function signed [IQ_W-1:0] round_sat;
+  function signed [COND_W-1:0] round_sat;
     input signed [SUM_W-1:0] sum;
-    reg signed [SUM_W:0] rounded;
-    reg signed [SUM_W-15:0] shifted;
+    reg signed [  SUM_W:0] rounded;
+    reg signed [ROUND_W:0] shifted;
     begin
-      rounded = {sum[SUM_W-1], sum} + 34'sd16384;
-      shifted = rounded[SUM_W:15];
-      if (shifted > 32767) begin
-        round_sat = 16'sh7fff;
-      end else if (shifted < -32768) begin
-        round_sat = 16'sh8000;
+      rounded = {sum[SUM_W-1], sum} + (1 <<< (PAIR_FRAC - 1));
+      shifted = rounded[SUM_W:PAIR_FRAC];
+      if (shifted > (1 <<< (COND_W - 1)) - 1) begin
+        round_sat = {1'b0, {(COND_W - 1) {1'b1}}};
+      end else if (shifted < -(1 <<< (COND_W - 1))) begin
+        round_sat = {1'b1, {(COND_W - 1) {1'b0}}};
       end else begin
-        round_sat = shifted[IQ_W-1:0];
+        round_sat = shifted[COND_W-1:0];
       end
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // quarter-wave lookup
-  wire        [              1:0] quadrant = s_phase[15:14];
-  wire        [              9:0] index = s_phase[13:4];
-  wire signed [         IQ_W-1:0] direct = cos_table(index);
-  wire signed [         IQ_W-1:0] mirror = cos_table(~index);
+  // eighth-wave lookup
+  wire        [          1:0] quadrant = s_phase[15:14];
+  wire                        upper = s_phase[13];
+  wire        [          8:0] index = upper ? ~s_phase[12:4] : s_phase[12:4];
+  wire        [2*TABLE_W-1:0] entry = octant_table(index);
+  wire        [  TABLE_W-1:0] entry_cos = entry[TABLE_W+:TABLE_W];
+  wire        [  TABLE_W-1:0] entry_sin = entry[0+:TABLE_W];
+  wire signed [ COARSE_W-1:0] near = {1'b0, upper ? entry_sin : entry_cos};
+  wire signed [ COARSE_W-1:0] far = {1'b0, upper ? entry_cos : entry_sin};
 
-  reg                             v1_reg;
-  reg         [`MQR_SAMPLE_W-1:0] data1_reg;
-  reg         [       SIDE_W-1:0] side1_reg;
-  reg signed  [           IQ_W:0] cos1_reg;
-  reg signed  [           IQ_W:0] sin1_reg;
-  reg signed  [       FINE_W-1:0] fine1_reg;
+  reg                         v1_reg;
+  reg         [ SAMPLE_W-1:0] data1_reg;
+  reg         [   SIDE_W-1:0] side1_reg;
+  reg signed  [ COARSE_W-1:0] cos1_reg;
+  reg signed  [ COARSE_W-1:0] sin1_reg;
+  reg signed  [   FINE_W-1:0] fine1_reg;
+  reg signed  [VERSINE_W-1:0] versine1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -90,37 +116,43 @@ module mqr_trk_rotator #(
   end
 
   always @(posedge clk) begin
-    data1_reg <= s_data;
-    side1_reg <= s_side;
-    fine1_reg <= fine_table(s_phase[3:0]);
+    data1_reg    <= s_data;
+    side1_reg    <= s_side;
+    fine1_reg    <= fine_table(s_phase[3:0]);
+    versine1_reg <= versine_table(s_phase[3:0]);
     case (quadrant)
       2'd0: begin
-        cos1_reg <= {direct[IQ_W-1], direct};
-        sin1_reg <= {mirror[IQ_W-1], mirror};
+        cos1_reg <= near;
+        sin1_reg <= far;
       end
       2'd1: begin
-        cos1_reg <= -{mirror[IQ_W-1], mirror};
-        sin1_reg <= {direct[IQ_W-1], direct};
+        cos1_reg <= -far;
+        sin1_reg <= near;
       end
       2'd2: begin
-        cos1_reg <= -{direct[IQ_W-1], direct};
-        sin1_reg <= -{mirror[IQ_W-1], mirror};
+        cos1_reg <= -near;
+        sin1_reg <= -far;
       end
       default: begin
-        cos1_reg <= {mirror[IQ_W-1], mirror};
-        sin1_reg <= -{direct[IQ_W-1], direct};
+        cos1_reg <= far;
+        sin1_reg <= -near;
       end
     endcase
   end
 
-  // fine correction products
-  reg                            vf1_reg;
-  reg        [`MQR_SAMPLE_W-1:0] dataf1_reg;
-  reg        [       SIDE_W-1:0] sidef1_reg;
-  reg signed [           IQ_W:0] cosf1_reg;
-  reg signed [           IQ_W:0] sinf1_reg;
-  reg signed [  FINE_PROD_W-1:0] cos_fine_reg;
-  reg signed [  FINE_PROD_W-1:0] sin_fine_reg;
+  // fine rotation products
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ SHORT_W-1:0] cos_short = cos1_reg[COARSE_W-1:TRUNCATE];
+  wire signed [ SHORT_W-1:0] sin_short = sin1_reg[COARSE_W-1:TRUNCATE];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                        vf1_reg;
+  reg         [SAMPLE_W-1:0] dataf1_reg;
+  reg         [  SIDE_W-1:0] sidef1_reg;
+  reg signed  [COARSE_W-1:0] cosf1_reg;
+  reg signed  [COARSE_W-1:0] sinf1_reg;
+  reg signed  [  CORR_W-1:0] cos_corr_reg;
+  reg signed  [  CORR_W-1:0] sin_corr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -135,23 +167,23 @@ module mqr_trk_rotator #(
     sidef1_reg   <= side1_reg;
     cosf1_reg    <= cos1_reg;
     sinf1_reg    <= sin1_reg;
-    cos_fine_reg <= cos1_reg * fine1_reg;
-    sin_fine_reg <= sin1_reg * fine1_reg;
+    cos_corr_reg <= cos_short * versine1_reg + sin_short * fine1_reg;
+    sin_corr_reg <= sin_short * versine1_reg - cos_short * fine1_reg;
   end
 
-  // corrected cosine and sine, the fraction bits of the rounded products are dropped
+  // corrected cosine and sine, the fraction bits of the rounded corrections are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  FINE_PROD_W-1:0] cos_fine_round = cos_fine_reg + 31'sd4194304;
-  wire signed [  FINE_PROD_W-1:0] sin_fine_round = sin_fine_reg + 31'sd4194304;
+  wire signed [  CORR_W-1:0] cos_corr_round = cos_corr_reg + (1 <<< (FINE_SHIFT - 1));
+  wire signed [  CORR_W-1:0] sin_corr_round = sin_corr_reg + (1 <<< (FINE_SHIFT - 1));
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [       STEP_W-1:0] cos_step = cos_fine_round[FINE_PROD_W-1:FINE_SHIFT];
-  wire signed [       STEP_W-1:0] sin_step = sin_fine_round[FINE_PROD_W-1:FINE_SHIFT];
+  wire signed [  STEP_W-1:0] cos_step = cos_corr_round[CORR_W-1:FINE_SHIFT];
+  wire signed [  STEP_W-1:0] sin_step = sin_corr_round[CORR_W-1:FINE_SHIFT];
 
-  reg                             vf2_reg;
-  reg         [`MQR_SAMPLE_W-1:0] dataf2_reg;
-  reg         [       SIDE_W-1:0] sidef2_reg;
-  reg signed  [           IQ_W:0] cosf2_reg;
-  reg signed  [           IQ_W:0] sinf2_reg;
+  reg                        vf2_reg;
+  reg         [SAMPLE_W-1:0] dataf2_reg;
+  reg         [  SIDE_W-1:0] sidef2_reg;
+  reg signed  [  PAIR_W-1:0] cosf2_reg;
+  reg signed  [  PAIR_W-1:0] sinf2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -164,20 +196,20 @@ module mqr_trk_rotator #(
   always @(posedge clk) begin
     dataf2_reg <= dataf1_reg;
     sidef2_reg <= sidef1_reg;
-    cosf2_reg  <= cosf1_reg - {{(IQ_W + 1 - STEP_W) {sin_step[STEP_W-1]}}, sin_step};
-    sinf2_reg  <= sinf1_reg + {{(IQ_W + 1 - STEP_W) {cos_step[STEP_W-1]}}, cos_step};
+    cosf2_reg  <= {cosf1_reg[COARSE_W-1], cosf1_reg, 1'b0} - {{(PAIR_W - STEP_W) {cos_step[STEP_W-1]}}, cos_step};
+    sinf2_reg  <= {sinf1_reg[COARSE_W-1], sinf1_reg, 1'b0} - {{(PAIR_W - STEP_W) {sin_step[STEP_W-1]}}, sin_step};
   end
 
   // products
-  wire signed [  IQ_W-1:0] x_i = dataf2_reg[0+:IQ_W];
-  wire signed [  IQ_W-1:0] x_q = dataf2_reg[IQ_W+:IQ_W];
+  wire signed [COND_W-1:0] x_i = dataf2_reg[0+:COND_W];
+  wire signed [COND_W-1:0] x_q = dataf2_reg[COND_W+:COND_W];
 
   reg                      v2_reg;
   reg         [SIDE_W-1:0] side2_reg;
-  reg signed  [  PROD_W:0] ic2_reg;
-  reg signed  [  PROD_W:0] qs2_reg;
-  reg signed  [  PROD_W:0] qc2_reg;
-  reg signed  [  PROD_W:0] is2_reg;
+  reg signed  [PROD_W-1:0] ic2_reg;
+  reg signed  [PROD_W-1:0] qs2_reg;
+  reg signed  [PROD_W-1:0] qc2_reg;
+  reg signed  [PROD_W-1:0] is2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,14 +243,14 @@ module mqr_trk_rotator #(
 
   always @(posedge clk) begin
     side3_reg <= side2_reg;
-    yi3_reg   <= ic2_reg + qs2_reg;
-    yq3_reg   <= qc2_reg - is2_reg;
+    yi3_reg   <= {ic2_reg[PROD_W-1], ic2_reg} + {qs2_reg[PROD_W-1], qs2_reg};
+    yq3_reg   <= {qc2_reg[PROD_W-1], qc2_reg} - {is2_reg[PROD_W-1], is2_reg};
   end
 
   // rounding
-  reg                     v4_reg;
-  reg [       SIDE_W-1:0] side4_reg;
-  reg [`MQR_SAMPLE_W-1:0] data4_reg;
+  reg                v4_reg;
+  reg [  SIDE_W-1:0] side4_reg;
+  reg [SAMPLE_W-1:0] data4_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
