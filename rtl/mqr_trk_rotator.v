@@ -21,7 +21,7 @@ module mqr_trk_rotator #(
   localparam integer TABLE_W = 24;
   localparam integer COARSE_W = TABLE_W + 1;
   localparam integer TRUNCATE = 6;
-  localparam integer SHORT_W = COARSE_W - TRUNCATE;
+  localparam integer SHORT_W = TABLE_W - TRUNCATE + 1;
   localparam integer FINE_W = 21;
   localparam integer VERSINE_W = 10;
   localparam integer CORR_W = SHORT_W + FINE_W + 1;
@@ -29,8 +29,7 @@ module mqr_trk_rotator #(
   localparam integer STEP_W = CORR_W - FINE_SHIFT;
   localparam integer PAIR_W = COARSE_W + 2;
   localparam integer PAIR_FRAC = 25;
-  localparam integer PROD_W = COND_W + PAIR_W;
-  localparam integer SUM_W = PROD_W + 1;
+  localparam integer SUM_W = COND_W + PAIR_W + 1;
   localparam integer ROUND_W = SUM_W - PAIR_FRAC;
 
   function [2*TABLE_W-1:0] octant_table;
@@ -89,23 +88,43 @@ module mqr_trk_rotator #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // eighth-wave lookup
+  // eighth-wave lookup. The pair leaves stage 1 as magnitudes with their
+  // signs, because a negation after the table does not fit the cycle. The
+  // later stages fold the signs in exactly: for a negative C, C >>> 6 is
+  // -(|C| >> 6) less 1 when |C| has bits below bit 6.
   wire        [          1:0] quadrant = s_phase[15:14];
   wire                        upper = s_phase[13];
   wire        [          8:0] index = upper ? ~s_phase[12:4] : s_phase[12:4];
   wire        [2*TABLE_W-1:0] entry = octant_table(index);
   wire        [  TABLE_W-1:0] entry_cos = entry[TABLE_W+:TABLE_W];
   wire        [  TABLE_W-1:0] entry_sin = entry[0+:TABLE_W];
-  wire signed [ COARSE_W-1:0] near = {1'b0, upper ? entry_sin : entry_cos};
-  wire signed [ COARSE_W-1:0] far = {1'b0, upper ? entry_cos : entry_sin};
+  wire                        swap = quadrant[0] ^ upper;
+  wire        [  TABLE_W-1:0] cos_mag = swap ? entry_sin : entry_cos;
+  wire        [  TABLE_W-1:0] sin_mag = swap ? entry_cos : entry_sin;
+  wire                        cos_neg = quadrant[1] ^ quadrant[0];
+  wire                        sin_neg = quadrant[1];
+  wire                        cos_low = |cos_mag[TRUNCATE-1:0];
+  wire                        sin_low = |sin_mag[TRUNCATE-1:0];
+  wire signed [VERSINE_W-1:0] versine_word = versine_table(s_phase[3:0]);
+  wire signed [   FINE_W-1:0] fine_word = fine_table(s_phase[3:0]);
+  wire signed [  VERSINE_W:0] versine = {versine_word[VERSINE_W-1], versine_word};
+  wire signed [     FINE_W:0] fine = {fine_word[FINE_W-1], fine_word};
 
   reg                         v1_reg;
   reg         [ SAMPLE_W-1:0] data1_reg;
   reg         [   SIDE_W-1:0] side1_reg;
-  reg signed  [ COARSE_W-1:0] cos1_reg;
-  reg signed  [ COARSE_W-1:0] sin1_reg;
-  reg signed  [   FINE_W-1:0] fine1_reg;
-  reg signed  [VERSINE_W-1:0] versine1_reg;
+  reg         [  TABLE_W-1:0] cos_mag1_reg;
+  reg         [  TABLE_W-1:0] sin_mag1_reg;
+  reg                         cos_neg1_reg;
+  reg                         sin_neg1_reg;
+  reg signed  [  VERSINE_W:0] cos_versine1_reg;
+  reg signed  [  VERSINE_W:0] sin_versine1_reg;
+  reg signed  [     FINE_W:0] cos_fine1_reg;
+  reg signed  [     FINE_W:0] sin_fine1_reg;
+  reg signed  [  VERSINE_W:0] cos_versine_low1_reg;
+  reg signed  [  VERSINE_W:0] sin_versine_low1_reg;
+  reg signed  [     FINE_W:0] cos_fine_low1_reg;
+  reg signed  [     FINE_W:0] sin_fine_low1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -115,42 +134,48 @@ module mqr_trk_rotator #(
     end
   end
 
+  // signed fine values, and the terms of the truncation of a negative pair
   always @(posedge clk) begin
-    data1_reg    <= s_data;
-    side1_reg    <= s_side;
-    fine1_reg    <= fine_table(s_phase[3:0]);
-    versine1_reg <= versine_table(s_phase[3:0]);
-    case (quadrant)
-      2'd0: begin
-        cos1_reg <= near;
-        sin1_reg <= far;
-      end
-      2'd1: begin
-        cos1_reg <= -far;
-        sin1_reg <= near;
-      end
-      2'd2: begin
-        cos1_reg <= -near;
-        sin1_reg <= -far;
-      end
-      default: begin
-        cos1_reg <= far;
-        sin1_reg <= -near;
-      end
-    endcase
+    data1_reg            <= s_data;
+    side1_reg            <= s_side;
+    cos_mag1_reg         <= cos_mag;
+    sin_mag1_reg         <= sin_mag;
+    cos_neg1_reg         <= cos_neg;
+    sin_neg1_reg         <= sin_neg;
+    cos_versine1_reg     <= cos_neg ? -versine : versine;
+    sin_versine1_reg     <= sin_neg ? -versine : versine;
+    cos_fine1_reg        <= cos_neg ? fine : -fine;
+    sin_fine1_reg        <= sin_neg ? -fine : fine;
+    cos_versine_low1_reg <= (cos_neg && cos_low) ? -versine : $signed({(VERSINE_W + 1) {1'b0}});
+    sin_versine_low1_reg <= (sin_neg && sin_low) ? -versine : $signed({(VERSINE_W + 1) {1'b0}});
+    cos_fine_low1_reg    <= (cos_neg && cos_low) ? fine : $signed({(FINE_W + 1) {1'b0}});
+    sin_fine_low1_reg    <= (sin_neg && sin_low) ? -fine : $signed({(FINE_W + 1) {1'b0}});
   end
 
-  // fine rotation products
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ SHORT_W-1:0] cos_short = cos1_reg[COARSE_W-1:TRUNCATE];
-  wire signed [ SHORT_W-1:0] sin_short = sin1_reg[COARSE_W-1:TRUNCATE];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // fine rotation, with the rounding constant of the correction
+  wire signed [CORR_W-1:0] cos_versine_low = {
+    {(CORR_W - VERSINE_W - 1) {cos_versine_low1_reg[VERSINE_W]}}, cos_versine_low1_reg
+  };
+  wire signed [CORR_W-1:0] sin_versine_low = {
+    {(CORR_W - VERSINE_W - 1) {sin_versine_low1_reg[VERSINE_W]}}, sin_versine_low1_reg
+  };
+  wire signed [CORR_W-1:0] cos_fine_low = {
+    {(CORR_W - FINE_W - 1) {cos_fine_low1_reg[FINE_W]}}, cos_fine_low1_reg
+  };
+  wire signed [CORR_W-1:0] sin_fine_low = {
+    {(CORR_W - FINE_W - 1) {sin_fine_low1_reg[FINE_W]}}, sin_fine_low1_reg
+  };
+  localparam signed [CORR_W-1:0] CORR_HALF = 1 <<< (FINE_SHIFT - 1);
+  wire signed [ SHORT_W-1:0] cos_short = {1'b0, cos_mag1_reg[TABLE_W-1:TRUNCATE]};
+  wire signed [ SHORT_W-1:0] sin_short = {1'b0, sin_mag1_reg[TABLE_W-1:TRUNCATE]};
 
   reg                        vf1_reg;
   reg         [SAMPLE_W-1:0] dataf1_reg;
   reg         [  SIDE_W-1:0] sidef1_reg;
-  reg signed  [COARSE_W-1:0] cosf1_reg;
-  reg signed  [COARSE_W-1:0] sinf1_reg;
+  reg         [ TABLE_W-1:0] cos_magf1_reg;
+  reg         [ TABLE_W-1:0] sin_magf1_reg;
+  reg                        cos_negf1_reg;
+  reg                        sin_negf1_reg;
   reg signed  [  CORR_W-1:0] cos_corr_reg;
   reg signed  [  CORR_W-1:0] sin_corr_reg;
 
@@ -163,21 +188,27 @@ module mqr_trk_rotator #(
   end
 
   always @(posedge clk) begin
-    dataf1_reg   <= data1_reg;
-    sidef1_reg   <= side1_reg;
-    cosf1_reg    <= cos1_reg;
-    sinf1_reg    <= sin1_reg;
-    cos_corr_reg <= cos_short * versine1_reg + sin_short * fine1_reg;
-    sin_corr_reg <= sin_short * versine1_reg - cos_short * fine1_reg;
+    dataf1_reg <= data1_reg;
+    sidef1_reg <= side1_reg;
+    cos_magf1_reg <= cos_mag1_reg;
+    sin_magf1_reg <= sin_mag1_reg;
+    cos_negf1_reg <= cos_neg1_reg;
+    sin_negf1_reg <= sin_neg1_reg;
+    cos_corr_reg  <= cos_short * cos_versine1_reg + sin_short * sin_fine1_reg
+        + cos_versine_low + sin_fine_low + CORR_HALF;
+    sin_corr_reg  <= sin_short * sin_versine1_reg + cos_short * cos_fine1_reg
+        + sin_versine_low + cos_fine_low + CORR_HALF;
   end
 
-  // corrected cosine and sine, the fraction bits of the rounded corrections are dropped
+  // corrected cosine and sine: -2|C| - step is ~(2|C|) + ~step + 2
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  CORR_W-1:0] cos_corr_round = cos_corr_reg + (1 <<< (FINE_SHIFT - 1));
-  wire signed [  CORR_W-1:0] sin_corr_round = sin_corr_reg + (1 <<< (FINE_SHIFT - 1));
+  wire signed [  STEP_W-1:0] cos_step = cos_corr_reg[CORR_W-1:FINE_SHIFT];
+  wire signed [  STEP_W-1:0] sin_step = sin_corr_reg[CORR_W-1:FINE_SHIFT];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [  STEP_W-1:0] cos_step = cos_corr_round[CORR_W-1:FINE_SHIFT];
-  wire signed [  STEP_W-1:0] sin_step = sin_corr_round[CORR_W-1:FINE_SHIFT];
+  wire        [  PAIR_W-1:0] cos_twice = {2'b00, cos_magf1_reg, 1'b0} ^ {PAIR_W{cos_negf1_reg}};
+  wire        [  PAIR_W-1:0] sin_twice = {2'b00, sin_magf1_reg, 1'b0} ^ {PAIR_W{sin_negf1_reg}};
+  wire        [  PAIR_W-1:0] cos_step_not = ~{{(PAIR_W - STEP_W) {cos_step[STEP_W-1]}}, cos_step};
+  wire        [  PAIR_W-1:0] sin_step_not = ~{{(PAIR_W - STEP_W) {sin_step[STEP_W-1]}}, sin_step};
 
   reg                        vf2_reg;
   reg         [SAMPLE_W-1:0] dataf2_reg;
@@ -196,20 +227,31 @@ module mqr_trk_rotator #(
   always @(posedge clk) begin
     dataf2_reg <= dataf1_reg;
     sidef2_reg <= sidef1_reg;
-    cosf2_reg  <= {cosf1_reg[COARSE_W-1], cosf1_reg, 1'b0} - {{(PAIR_W - STEP_W) {cos_step[STEP_W-1]}}, cos_step};
-    sinf2_reg  <= {sinf1_reg[COARSE_W-1], sinf1_reg, 1'b0} - {{(PAIR_W - STEP_W) {sin_step[STEP_W-1]}}, sin_step};
+    cosf2_reg  <= cos_twice + cos_step_not + {{(PAIR_W - 2) {1'b0}}, cos_negf1_reg, !cos_negf1_reg};
+    sinf2_reg  <= sin_twice + sin_step_not + {{(PAIR_W - 2) {1'b0}}, sin_negf1_reg, !sin_negf1_reg};
   end
 
-  // products
+  // partial products, the pair split at bit 13 so that each multiplier is 19 x 14
+  localparam integer SPLIT = 13;
+  localparam integer PART_W = COND_W + PAIR_W - SPLIT + 1;
+  localparam integer MUL_X_W = COND_W;
+  localparam integer MUL_Z_W = PAIR_W;
+
+  `include "mqr_split_mul.vh"
+
   wire signed [COND_W-1:0] x_i = dataf2_reg[0+:COND_W];
   wire signed [COND_W-1:0] x_q = dataf2_reg[COND_W+:COND_W];
 
   reg                      v2_reg;
   reg         [SIDE_W-1:0] side2_reg;
-  reg signed  [PROD_W-1:0] ic2_reg;
-  reg signed  [PROD_W-1:0] qs2_reg;
-  reg signed  [PROD_W-1:0] qc2_reg;
-  reg signed  [PROD_W-1:0] is2_reg;
+  reg signed  [PART_W-1:0] ic_high2_reg;
+  reg signed  [PART_W-1:0] ic_low2_reg;
+  reg signed  [PART_W-1:0] qs_high2_reg;
+  reg signed  [PART_W-1:0] qs_low2_reg;
+  reg signed  [PART_W-1:0] qc_high2_reg;
+  reg signed  [PART_W-1:0] qc_low2_reg;
+  reg signed  [PART_W-1:0] is_high2_reg;
+  reg signed  [PART_W-1:0] is_low2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -220,14 +262,25 @@ module mqr_trk_rotator #(
   end
 
   always @(posedge clk) begin
-    side2_reg <= sidef2_reg;
-    ic2_reg   <= x_i * cosf2_reg;
-    qs2_reg   <= x_q * sinf2_reg;
-    qc2_reg   <= x_q * cosf2_reg;
-    is2_reg   <= x_i * sinf2_reg;
+    side2_reg    <= sidef2_reg;
+    ic_high2_reg <= part_high(x_i, cosf2_reg);
+    ic_low2_reg  <= part_low(x_i, cosf2_reg);
+    qs_high2_reg <= part_high(x_q, sinf2_reg);
+    qs_low2_reg  <= part_low(x_q, sinf2_reg);
+    qc_high2_reg <= part_high(x_q, cosf2_reg);
+    qc_low2_reg  <= part_low(x_q, cosf2_reg);
+    is_high2_reg <= part_high(x_i, sinf2_reg);
+    is_low2_reg  <= part_low(x_i, sinf2_reg);
   end
 
   // sums
+  function signed [SUM_W-1:0] widen;
+    input signed [PART_W-1:0] part;
+    begin
+      widen = {{(SUM_W - PART_W) {part[PART_W-1]}}, part};
+    end
+  endfunction
+
   reg                     v3_reg;
   reg        [SIDE_W-1:0] side3_reg;
   reg signed [ SUM_W-1:0] yi3_reg;
@@ -243,8 +296,24 @@ module mqr_trk_rotator #(
 
   always @(posedge clk) begin
     side3_reg <= side2_reg;
-    yi3_reg   <= {ic2_reg[PROD_W-1], ic2_reg} + {qs2_reg[PROD_W-1], qs2_reg};
-    yq3_reg   <= {qc2_reg[PROD_W-1], qc2_reg} - {is2_reg[PROD_W-1], is2_reg};
+    yi3_reg <= ((widen(
+        ic_high2_reg
+    ) + widen(
+        qs_high2_reg
+    )) <<< SPLIT) + widen(
+        ic_low2_reg
+    ) + widen(
+        qs_low2_reg
+    );
+    yq3_reg <= ((widen(
+        qc_high2_reg
+    ) - widen(
+        is_high2_reg
+    )) <<< SPLIT) + widen(
+        qc_low2_reg
+    ) - widen(
+        is_low2_reg
+    );
   end
 
   // rounding
