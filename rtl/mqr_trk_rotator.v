@@ -6,33 +6,41 @@ module mqr_trk_rotator #(
     input wire clk,
     input wire rst_n,
 
-    input wire                     s_valid,
-    input wire [`MQR_SAMPLE_W-1:0] s_data,
-    input wire [             15:0] s_phase,
-    input wire [       SIDE_W-1:0] s_side,
+    input wire                          s_valid,
+    input wire [`MQR_COND_SAMPLE_W-1:0] s_data,
+    input wire [                  15:0] s_phase,
+    input wire [            SIDE_W-1:0] s_side,
 
-    output wire                     m_valid,
-    output wire [`MQR_SAMPLE_W-1:0] m_data,
-    output wire [       SIDE_W-1:0] m_side
+    output wire                          m_valid,
+    output wire [`MQR_COND_SAMPLE_W-1:0] m_data,
+    output wire [            SIDE_W-1:0] m_side
 );
 
-  localparam integer IQ_W = `MQR_IQ_W;
-  localparam integer PROD_W = 2 * IQ_W;
-  localparam integer SUM_W = PROD_W + 1;
-  localparam integer FINE_W = 14;
-  localparam integer FINE_PROD_W = IQ_W + 1 + FINE_W;
+  localparam integer SAMPLE_W = `MQR_COND_SAMPLE_W;
+  localparam integer COND_W = `MQR_COND_W;
+  localparam integer TABLE_W = 24;
+  localparam integer COARSE_W = TABLE_W + 1;
+  localparam integer TRUNCATE = 6;
+  localparam integer SHORT_W = TABLE_W - TRUNCATE + 1;
+  localparam integer FINE_W = 21;
+  localparam integer VERSINE_W = 10;
+  localparam integer CORR_W = SHORT_W + FINE_W + 1;
   localparam integer FINE_SHIFT = 23;
-  localparam integer STEP_W = FINE_PROD_W - FINE_SHIFT;
+  localparam integer STEP_W = CORR_W - FINE_SHIFT;
+  localparam integer PAIR_W = COARSE_W + 2;
+  localparam integer PAIR_FRAC = 25;
+  localparam integer SUM_W = COND_W + PAIR_W + 1;
+  localparam integer ROUND_W = SUM_W - PAIR_FRAC;
 
-  function signed [IQ_W-1:0] cos_table;
-    input [9:0] index;
-    reg signed [IQ_W-1:0] value;
+  function [2*TABLE_W-1:0] octant_table;
+    input [8:0] index;
+    reg [2*TABLE_W-1:0] value;
     begin
       case (index)
-        `include "mqr_trk_cos_table.vh"
-        default: value = {IQ_W{1'b0}};
+        `include "mqr_trk_octant_table.vh"
+        default: value = {2 * TABLE_W{1'b0}};
       endcase
-      cos_table = value;
+      octant_table = value;
     end
   endfunction
 
@@ -48,38 +56,75 @@ module mqr_trk_rotator #(
     end
   endfunction
 
+  function signed [VERSINE_W-1:0] versine_table;
+    input [3:0] index;
+    reg signed [VERSINE_W-1:0] value;
+    begin
+      case (index)
+        `include "mqr_trk_versine_table.vh"
+        default: value = {VERSINE_W{1'b0}};
+      endcase
+      versine_table = value;
+    end
+  endfunction
+
   // the fraction bits of the rounded sum are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  function signed [IQ_W-1:0] round_sat;
+  function signed [COND_W-1:0] round_sat;
     input signed [SUM_W-1:0] sum;
-    reg signed [SUM_W:0] rounded;
-    reg signed [SUM_W-15:0] shifted;
+    reg signed [  SUM_W:0] rounded;
+    reg signed [ROUND_W:0] shifted;
     begin
-      rounded = {sum[SUM_W-1], sum} + 34'sd16384;
-      shifted = rounded[SUM_W:15];
-      if (shifted > 32767) begin
-        round_sat = 16'sh7fff;
-      end else if (shifted < -32768) begin
-        round_sat = 16'sh8000;
+      rounded = {sum[SUM_W-1], sum} + (1 <<< (PAIR_FRAC - 1));
+      shifted = rounded[SUM_W:PAIR_FRAC];
+      if (shifted > (1 <<< (COND_W - 1)) - 1) begin
+        round_sat = {1'b0, {(COND_W - 1) {1'b1}}};
+      end else if (shifted < -(1 <<< (COND_W - 1))) begin
+        round_sat = {1'b1, {(COND_W - 1) {1'b0}}};
       end else begin
-        round_sat = shifted[IQ_W-1:0];
+        round_sat = shifted[COND_W-1:0];
       end
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // quarter-wave lookup
-  wire        [              1:0] quadrant = s_phase[15:14];
-  wire        [              9:0] index = s_phase[13:4];
-  wire signed [         IQ_W-1:0] direct = cos_table(index);
-  wire signed [         IQ_W-1:0] mirror = cos_table(~index);
+  // eighth-wave lookup. The pair leaves stage 1 as magnitudes with their
+  // signs, because a negation after the table does not fit the cycle. The
+  // later stages fold the signs in exactly: for a negative C, C >>> 6 is
+  // -(|C| >> 6) less 1 when |C| has bits below bit 6.
+  wire        [          1:0] quadrant = s_phase[15:14];
+  wire                        upper = s_phase[13];
+  wire        [          8:0] index = upper ? ~s_phase[12:4] : s_phase[12:4];
+  wire        [2*TABLE_W-1:0] entry = octant_table(index);
+  wire        [  TABLE_W-1:0] entry_cos = entry[TABLE_W+:TABLE_W];
+  wire        [  TABLE_W-1:0] entry_sin = entry[0+:TABLE_W];
+  wire                        swap = quadrant[0] ^ upper;
+  wire        [  TABLE_W-1:0] cos_mag = swap ? entry_sin : entry_cos;
+  wire        [  TABLE_W-1:0] sin_mag = swap ? entry_cos : entry_sin;
+  wire                        cos_neg = quadrant[1] ^ quadrant[0];
+  wire                        sin_neg = quadrant[1];
+  wire                        cos_low = |cos_mag[TRUNCATE-1:0];
+  wire                        sin_low = |sin_mag[TRUNCATE-1:0];
+  wire signed [VERSINE_W-1:0] versine_word = versine_table(s_phase[3:0]);
+  wire signed [   FINE_W-1:0] fine_word = fine_table(s_phase[3:0]);
+  wire signed [  VERSINE_W:0] versine = {versine_word[VERSINE_W-1], versine_word};
+  wire signed [     FINE_W:0] fine = {fine_word[FINE_W-1], fine_word};
 
-  reg                             v1_reg;
-  reg         [`MQR_SAMPLE_W-1:0] data1_reg;
-  reg         [       SIDE_W-1:0] side1_reg;
-  reg signed  [           IQ_W:0] cos1_reg;
-  reg signed  [           IQ_W:0] sin1_reg;
-  reg signed  [       FINE_W-1:0] fine1_reg;
+  reg                         v1_reg;
+  reg         [ SAMPLE_W-1:0] data1_reg;
+  reg         [   SIDE_W-1:0] side1_reg;
+  reg         [  TABLE_W-1:0] cos_mag1_reg;
+  reg         [  TABLE_W-1:0] sin_mag1_reg;
+  reg                         cos_neg1_reg;
+  reg                         sin_neg1_reg;
+  reg signed  [  VERSINE_W:0] cos_versine1_reg;
+  reg signed  [  VERSINE_W:0] sin_versine1_reg;
+  reg signed  [     FINE_W:0] cos_fine1_reg;
+  reg signed  [     FINE_W:0] sin_fine1_reg;
+  reg signed  [  VERSINE_W:0] cos_versine_low1_reg;
+  reg signed  [  VERSINE_W:0] sin_versine_low1_reg;
+  reg signed  [     FINE_W:0] cos_fine_low1_reg;
+  reg signed  [     FINE_W:0] sin_fine_low1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -89,38 +134,50 @@ module mqr_trk_rotator #(
     end
   end
 
+  // signed fine values, and the terms of the truncation of a negative pair
   always @(posedge clk) begin
-    data1_reg <= s_data;
-    side1_reg <= s_side;
-    fine1_reg <= fine_table(s_phase[3:0]);
-    case (quadrant)
-      2'd0: begin
-        cos1_reg <= {direct[IQ_W-1], direct};
-        sin1_reg <= {mirror[IQ_W-1], mirror};
-      end
-      2'd1: begin
-        cos1_reg <= -{mirror[IQ_W-1], mirror};
-        sin1_reg <= {direct[IQ_W-1], direct};
-      end
-      2'd2: begin
-        cos1_reg <= -{direct[IQ_W-1], direct};
-        sin1_reg <= -{mirror[IQ_W-1], mirror};
-      end
-      default: begin
-        cos1_reg <= {mirror[IQ_W-1], mirror};
-        sin1_reg <= -{direct[IQ_W-1], direct};
-      end
-    endcase
+    data1_reg            <= s_data;
+    side1_reg            <= s_side;
+    cos_mag1_reg         <= cos_mag;
+    sin_mag1_reg         <= sin_mag;
+    cos_neg1_reg         <= cos_neg;
+    sin_neg1_reg         <= sin_neg;
+    cos_versine1_reg     <= cos_neg ? -versine : versine;
+    sin_versine1_reg     <= sin_neg ? -versine : versine;
+    cos_fine1_reg        <= cos_neg ? fine : -fine;
+    sin_fine1_reg        <= sin_neg ? -fine : fine;
+    cos_versine_low1_reg <= (cos_neg && cos_low) ? -versine : $signed({(VERSINE_W + 1) {1'b0}});
+    sin_versine_low1_reg <= (sin_neg && sin_low) ? -versine : $signed({(VERSINE_W + 1) {1'b0}});
+    cos_fine_low1_reg    <= (cos_neg && cos_low) ? fine : $signed({(FINE_W + 1) {1'b0}});
+    sin_fine_low1_reg    <= (sin_neg && sin_low) ? -fine : $signed({(FINE_W + 1) {1'b0}});
   end
 
-  // fine correction products
-  reg                            vf1_reg;
-  reg        [`MQR_SAMPLE_W-1:0] dataf1_reg;
-  reg        [       SIDE_W-1:0] sidef1_reg;
-  reg signed [           IQ_W:0] cosf1_reg;
-  reg signed [           IQ_W:0] sinf1_reg;
-  reg signed [  FINE_PROD_W-1:0] cos_fine_reg;
-  reg signed [  FINE_PROD_W-1:0] sin_fine_reg;
+  // fine rotation, with the rounding constant of the correction
+  wire signed [CORR_W-1:0] cos_versine_low = {
+    {(CORR_W - VERSINE_W - 1) {cos_versine_low1_reg[VERSINE_W]}}, cos_versine_low1_reg
+  };
+  wire signed [CORR_W-1:0] sin_versine_low = {
+    {(CORR_W - VERSINE_W - 1) {sin_versine_low1_reg[VERSINE_W]}}, sin_versine_low1_reg
+  };
+  wire signed [CORR_W-1:0] cos_fine_low = {
+    {(CORR_W - FINE_W - 1) {cos_fine_low1_reg[FINE_W]}}, cos_fine_low1_reg
+  };
+  wire signed [CORR_W-1:0] sin_fine_low = {
+    {(CORR_W - FINE_W - 1) {sin_fine_low1_reg[FINE_W]}}, sin_fine_low1_reg
+  };
+  localparam signed [CORR_W-1:0] CORR_HALF = 1 <<< (FINE_SHIFT - 1);
+  wire signed [ SHORT_W-1:0] cos_short = {1'b0, cos_mag1_reg[TABLE_W-1:TRUNCATE]};
+  wire signed [ SHORT_W-1:0] sin_short = {1'b0, sin_mag1_reg[TABLE_W-1:TRUNCATE]};
+
+  reg                        vf1_reg;
+  reg         [SAMPLE_W-1:0] dataf1_reg;
+  reg         [  SIDE_W-1:0] sidef1_reg;
+  reg         [ TABLE_W-1:0] cos_magf1_reg;
+  reg         [ TABLE_W-1:0] sin_magf1_reg;
+  reg                        cos_negf1_reg;
+  reg                        sin_negf1_reg;
+  reg signed  [  CORR_W-1:0] cos_corr_reg;
+  reg signed  [  CORR_W-1:0] sin_corr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -131,27 +188,33 @@ module mqr_trk_rotator #(
   end
 
   always @(posedge clk) begin
-    dataf1_reg   <= data1_reg;
-    sidef1_reg   <= side1_reg;
-    cosf1_reg    <= cos1_reg;
-    sinf1_reg    <= sin1_reg;
-    cos_fine_reg <= cos1_reg * fine1_reg;
-    sin_fine_reg <= sin1_reg * fine1_reg;
+    dataf1_reg <= data1_reg;
+    sidef1_reg <= side1_reg;
+    cos_magf1_reg <= cos_mag1_reg;
+    sin_magf1_reg <= sin_mag1_reg;
+    cos_negf1_reg <= cos_neg1_reg;
+    sin_negf1_reg <= sin_neg1_reg;
+    cos_corr_reg  <= cos_short * cos_versine1_reg + sin_short * sin_fine1_reg
+        + cos_versine_low + sin_fine_low + CORR_HALF;
+    sin_corr_reg  <= sin_short * sin_versine1_reg + cos_short * cos_fine1_reg
+        + sin_versine_low + cos_fine_low + CORR_HALF;
   end
 
-  // corrected cosine and sine, the fraction bits of the rounded products are dropped
+  // corrected cosine and sine: -2|C| - step is ~(2|C|) + ~step + 2
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  FINE_PROD_W-1:0] cos_fine_round = cos_fine_reg + 31'sd4194304;
-  wire signed [  FINE_PROD_W-1:0] sin_fine_round = sin_fine_reg + 31'sd4194304;
+  wire signed [  STEP_W-1:0] cos_step = cos_corr_reg[CORR_W-1:FINE_SHIFT];
+  wire signed [  STEP_W-1:0] sin_step = sin_corr_reg[CORR_W-1:FINE_SHIFT];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [       STEP_W-1:0] cos_step = cos_fine_round[FINE_PROD_W-1:FINE_SHIFT];
-  wire signed [       STEP_W-1:0] sin_step = sin_fine_round[FINE_PROD_W-1:FINE_SHIFT];
+  wire        [  PAIR_W-1:0] cos_twice = {2'b00, cos_magf1_reg, 1'b0} ^ {PAIR_W{cos_negf1_reg}};
+  wire        [  PAIR_W-1:0] sin_twice = {2'b00, sin_magf1_reg, 1'b0} ^ {PAIR_W{sin_negf1_reg}};
+  wire        [  PAIR_W-1:0] cos_step_not = ~{{(PAIR_W - STEP_W) {cos_step[STEP_W-1]}}, cos_step};
+  wire        [  PAIR_W-1:0] sin_step_not = ~{{(PAIR_W - STEP_W) {sin_step[STEP_W-1]}}, sin_step};
 
-  reg                             vf2_reg;
-  reg         [`MQR_SAMPLE_W-1:0] dataf2_reg;
-  reg         [       SIDE_W-1:0] sidef2_reg;
-  reg signed  [           IQ_W:0] cosf2_reg;
-  reg signed  [           IQ_W:0] sinf2_reg;
+  reg                        vf2_reg;
+  reg         [SAMPLE_W-1:0] dataf2_reg;
+  reg         [  SIDE_W-1:0] sidef2_reg;
+  reg signed  [  PAIR_W-1:0] cosf2_reg;
+  reg signed  [  PAIR_W-1:0] sinf2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -164,20 +227,31 @@ module mqr_trk_rotator #(
   always @(posedge clk) begin
     dataf2_reg <= dataf1_reg;
     sidef2_reg <= sidef1_reg;
-    cosf2_reg  <= cosf1_reg - {{(IQ_W + 1 - STEP_W) {sin_step[STEP_W-1]}}, sin_step};
-    sinf2_reg  <= sinf1_reg + {{(IQ_W + 1 - STEP_W) {cos_step[STEP_W-1]}}, cos_step};
+    cosf2_reg  <= cos_twice + cos_step_not + {{(PAIR_W - 2) {1'b0}}, cos_negf1_reg, !cos_negf1_reg};
+    sinf2_reg  <= sin_twice + sin_step_not + {{(PAIR_W - 2) {1'b0}}, sin_negf1_reg, !sin_negf1_reg};
   end
 
-  // products
-  wire signed [  IQ_W-1:0] x_i = dataf2_reg[0+:IQ_W];
-  wire signed [  IQ_W-1:0] x_q = dataf2_reg[IQ_W+:IQ_W];
+  // partial products, the pair split at bit 13 so that each multiplier is 19 x 14
+  localparam integer SPLIT = 13;
+  localparam integer PART_W = COND_W + PAIR_W - SPLIT + 1;
+  localparam integer MUL_X_W = COND_W;
+  localparam integer MUL_Z_W = PAIR_W;
+
+  `include "mqr_split_mul.vh"
+
+  wire signed [COND_W-1:0] x_i = dataf2_reg[0+:COND_W];
+  wire signed [COND_W-1:0] x_q = dataf2_reg[COND_W+:COND_W];
 
   reg                      v2_reg;
   reg         [SIDE_W-1:0] side2_reg;
-  reg signed  [  PROD_W:0] ic2_reg;
-  reg signed  [  PROD_W:0] qs2_reg;
-  reg signed  [  PROD_W:0] qc2_reg;
-  reg signed  [  PROD_W:0] is2_reg;
+  reg signed  [PART_W-1:0] ic_high2_reg;
+  reg signed  [PART_W-1:0] ic_low2_reg;
+  reg signed  [PART_W-1:0] qs_high2_reg;
+  reg signed  [PART_W-1:0] qs_low2_reg;
+  reg signed  [PART_W-1:0] qc_high2_reg;
+  reg signed  [PART_W-1:0] qc_low2_reg;
+  reg signed  [PART_W-1:0] is_high2_reg;
+  reg signed  [PART_W-1:0] is_low2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -188,14 +262,25 @@ module mqr_trk_rotator #(
   end
 
   always @(posedge clk) begin
-    side2_reg <= sidef2_reg;
-    ic2_reg   <= x_i * cosf2_reg;
-    qs2_reg   <= x_q * sinf2_reg;
-    qc2_reg   <= x_q * cosf2_reg;
-    is2_reg   <= x_i * sinf2_reg;
+    side2_reg    <= sidef2_reg;
+    ic_high2_reg <= part_high(x_i, cosf2_reg);
+    ic_low2_reg  <= part_low(x_i, cosf2_reg);
+    qs_high2_reg <= part_high(x_q, sinf2_reg);
+    qs_low2_reg  <= part_low(x_q, sinf2_reg);
+    qc_high2_reg <= part_high(x_q, cosf2_reg);
+    qc_low2_reg  <= part_low(x_q, cosf2_reg);
+    is_high2_reg <= part_high(x_i, sinf2_reg);
+    is_low2_reg  <= part_low(x_i, sinf2_reg);
   end
 
   // sums
+  function signed [SUM_W-1:0] widen;
+    input signed [PART_W-1:0] part;
+    begin
+      widen = {{(SUM_W - PART_W) {part[PART_W-1]}}, part};
+    end
+  endfunction
+
   reg                     v3_reg;
   reg        [SIDE_W-1:0] side3_reg;
   reg signed [ SUM_W-1:0] yi3_reg;
@@ -211,14 +296,30 @@ module mqr_trk_rotator #(
 
   always @(posedge clk) begin
     side3_reg <= side2_reg;
-    yi3_reg   <= ic2_reg + qs2_reg;
-    yq3_reg   <= qc2_reg - is2_reg;
+    yi3_reg <= ((widen(
+        ic_high2_reg
+    ) + widen(
+        qs_high2_reg
+    )) <<< SPLIT) + widen(
+        ic_low2_reg
+    ) + widen(
+        qs_low2_reg
+    );
+    yq3_reg <= ((widen(
+        qc_high2_reg
+    ) - widen(
+        is_high2_reg
+    )) <<< SPLIT) + widen(
+        qc_low2_reg
+    ) - widen(
+        is_low2_reg
+    );
   end
 
   // rounding
-  reg                     v4_reg;
-  reg [       SIDE_W-1:0] side4_reg;
-  reg [`MQR_SAMPLE_W-1:0] data4_reg;
+  reg                v4_reg;
+  reg [  SIDE_W-1:0] side4_reg;
+  reg [SAMPLE_W-1:0] data4_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
