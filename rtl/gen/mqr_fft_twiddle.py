@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
-"""Write the FFT twiddle table, a quarter wave of cos and sin in 2^-16 units."""
+"""Write the FFT twiddle table, a quarter wave of cos and sin in 2^-20 units."""
 
 import math
 import sys
 
 ENTRIES = 512
 POINTS = 2048
-ONE = 65536
+ONE = 1 << 20
 TIE_MARGIN = 1e-6
 
 
@@ -33,8 +33,8 @@ def main():
         "    input  wire        clk,",
         "    input  wire        en,",
         "    input  wire [ 8:0] addr,",
-        "    output reg  [16:0] cos_out,",
-        "    output reg  [16:0] sin_out",
+        "    output reg  [20:0] cos_out,",
+        "    output reg  [20:0] sin_out",
         ");",
         "",
         "  always @(posedge clk) begin",
@@ -43,7 +43,7 @@ def main():
     ]
     for r, (c, s) in enumerate(table()):
         lines.append(
-            f"        9'd{r}: {{cos_out, sin_out}} <= {{17'd{c}, 17'd{s}}};"
+            f"        9'd{r}: {{cos_out, sin_out}} <= {{21'd{c}, 21'd{s}}};"
         )
     lines += [
         "      endcase",
