@@ -16,7 +16,7 @@ module mqr_fft #(
     input wire s_td_valid,
     output wire s_td_ready,
     input wire [`MQR_LANE_W-1:0] s_td_lane,
-    input wire [`MQR_SAMPLE_W-1:0] s_td_data,
+    input wire [`MQR_COND_SAMPLE_W-1:0] s_td_data,
     input wire s_td_first,
     input wire s_td_last,
     input wire s_td_eos,
@@ -38,7 +38,7 @@ module mqr_fft #(
 );
 
   localparam integer LANES = NUM_CARRIERS * NUM_ANTENNAS;
-  localparam integer DATA_W = 24;
+  localparam integer DATA_W = 28;
   localparam integer FLIGHT_DEPTH = 8;
   localparam integer FLIGHT_W = $clog2(FLIGHT_DEPTH + 1);
   localparam integer LOG_MAX = 11;

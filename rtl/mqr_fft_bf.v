@@ -4,8 +4,8 @@ module mqr_fft_bf #(
     parameter integer LOG_DELAY = 10,
     parameter integer ROTATE = 0,
     parameter integer NEXT_ROTATE = 0,
-    parameter integer DATA_W = 24,
-    parameter integer OUT_W = 24,
+    parameter integer DATA_W = 28,
+    parameter integer OUT_W = 28,
     parameter integer SHIFT = 1
 ) (
     input  wire                             clk,
@@ -29,14 +29,16 @@ module mqr_fft_bf #(
 );
 
   localparam integer DELAY = 1 << LOG_DELAY;
-  localparam integer SIDE_W = 2 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
-  localparam integer LINE_W = SIDE_W + 2 * DATA_W;
+  localparam integer LINE_W = 3 + 2 * DATA_W;
   localparam integer SUM_W = DATA_W + 2;
+  localparam integer LOW_W = SHIFT + 1;
+  localparam integer HALF_INDEX = (SHIFT > 0) ? SHIFT - 1 : 0;
+  localparam integer STICKY_VALUE = (SHIFT > 1) ? (1 << (SHIFT - 1)) - 1 : 0;
+  localparam [LOW_W-1:0] STICKY_MASK = STICKY_VALUE[LOW_W-1:0];
   localparam [3:0] LOG_DELAY_CODE = LOG_DELAY[3:0];
-  localparam integer ROUND_VALUE = (SHIFT > 0) ? (1 << (SHIFT - 1)) : 0;
-  localparam signed [SUM_W-1:0] ROUND = ROUND_VALUE[SUM_W-1:0];
+  localparam [`MQR_BIN_IDX_W-1:0] PAIR_BIT = 1 << LOG_DELAY;
   localparam signed [DATA_W-1:0] DATA_MIN = {1'b1, {(DATA_W - 1) {1'b0}}};
-  // a token is kept in the line under a size code that no symbol uses, which
+  // a token leaves the line under a size code that no symbol uses, which
   // also makes it active in every later stage
   localparam [`MQR_NSIZE_W-1:0] NSIZE_TOKEN = {`MQR_NSIZE_W{1'b1}};
 
@@ -64,16 +66,22 @@ module mqr_fft_bf #(
       .primed  (line_primed)
   );
 
-  wire                             held_valid = line_out[LINE_W-1] && line_primed;
-  wire                             held_clip = line_out[LINE_W-2];
-  wire        [`MQR_BIN_IDX_W-1:0] held_pos = line_out[2*DATA_W+`MQR_NSIZE_W+:`MQR_BIN_IDX_W];
-  wire        [  `MQR_NSIZE_W-1:0] held_nsize = line_out[2*DATA_W+:`MQR_NSIZE_W];
-  wire                             held_eos = (held_nsize == NSIZE_TOKEN);
-  wire signed [        DATA_W-1:0] held_im = line_out[DATA_W+:DATA_W];
-  wire signed [        DATA_W-1:0] held_re = line_out[0+:DATA_W];
+  wire held_valid = line_out[LINE_W-1] && line_primed;
+  wire held_clip = line_out[LINE_W-2];
+  wire held_eos = line_out[LINE_W-3];
+  wire signed [DATA_W-1:0] held_im = line_out[DATA_W+:DATA_W];
+  wire signed [DATA_W-1:0] held_re = line_out[0+:DATA_W];
+
+  // the line keeps no position or size: the partner of a butterfly sits D
+  // before the input, and any other entry follows the previous output
+  reg [`MQR_BIN_IDX_W-1:0] out_pos_reg;
+  reg [`MQR_NSIZE_W-1:0] out_nsize_reg;
+
+  wire [`MQR_BIN_IDX_W-1:0] held_pos = butterfly ? (in_pos & ~PAIR_BIT) : out_pos_reg + 1'b1;
+  wire        [  `MQR_NSIZE_W-1:0] held_nsize = butterfly ? in_nsize : held_eos ? NSIZE_TOKEN : out_nsize_reg;
 
   // trivial rotation by -j, where -re of the most negative value saturates
-  wire                             rotate_now;
+  wire rotate_now;
   generate
     if (ROTATE != 0) begin : g_rotate
       // the stage before decodes the select from in_pos a cycle early, because
@@ -93,15 +101,42 @@ module mqr_fft_bf #(
   wire signed [SUM_W-1:0] in_re_wide = {{2{in_re[DATA_W-1]}}, in_re};
   wire signed [SUM_W-1:0] in_im_wide = {{2{in_im[DATA_W-1]}}, in_im};
 
-  wire signed [SUM_W-1:0] sum_re = rotate_now ? held_re_wide + in_im_wide + ROUND : held_re_wide + in_re_wide + ROUND;
-  wire signed [SUM_W-1:0] diff_re = rotate_now ? held_re_wide - in_im_wide + ROUND : held_re_wide - in_re_wide + ROUND;
-  wire signed [SUM_W-1:0] sum_im = rotate_now ? held_im_wide - in_re_wide - rotate_fix + ROUND : held_im_wide + in_im_wide + ROUND;
-  wire signed [SUM_W-1:0] diff_im = rotate_now ? held_im_wide + in_re_wide + rotate_fix + ROUND : held_im_wide - in_im_wide + ROUND;
+  wire signed [SUM_W-1:0] sum_re = rotate_now ? held_re_wide + in_im_wide : held_re_wide + in_re_wide;
+  wire signed [SUM_W-1:0] diff_re = rotate_now ? held_re_wide - in_im_wide : held_re_wide - in_re_wide;
+  wire signed [SUM_W-1:0] sum_im = rotate_now ? held_im_wide - in_re_wide - rotate_fix : held_im_wide + in_im_wide;
+  wire signed [SUM_W-1:0] diff_im = rotate_now ? held_im_wide + in_re_wide + rotate_fix : held_im_wide - in_im_wide;
 
-  wire signed [SUM_W-1:0] sum_re_scaled = sum_re >>> SHIFT;
-  wire signed [SUM_W-1:0] sum_im_scaled = sum_im >>> SHIFT;
-  wire signed [SUM_W-1:0] diff_re_scaled = diff_re >>> SHIFT;
-  wire signed [SUM_W-1:0] diff_im_scaled = diff_im >>> SHIFT;
+  // round half to even: the low bits of each exact result come from a
+  // narrow adder of their own, so the increment joins the wide sum as an
+  // operand instead of waiting for its carry chain
+  wire [LOW_W-1:0] held_re_low = held_re[LOW_W-1:0];
+  wire [LOW_W-1:0] held_im_low = held_im[LOW_W-1:0];
+  wire [LOW_W-1:0] in_re_low = in_re[LOW_W-1:0];
+  wire [LOW_W-1:0] in_im_low = in_im[LOW_W-1:0];
+  wire [LOW_W-1:0] fix_low = {{(LOW_W - 1) {1'b0}}, rotate_clip};
+
+  wire [LOW_W-1:0] sum_re_low = rotate_now ? held_re_low + in_im_low : held_re_low + in_re_low;
+  wire [LOW_W-1:0] diff_re_low = rotate_now ? held_re_low - in_im_low : held_re_low - in_re_low;
+  wire [LOW_W-1:0] sum_im_low = rotate_now ? held_im_low - in_re_low - fix_low : held_im_low + in_im_low;
+  wire [LOW_W-1:0] diff_im_low = rotate_now ? held_im_low + in_re_low + fix_low : held_im_low - in_im_low;
+
+  function automatic signed [SUM_W-1:0] round_step(input [LOW_W-1:0] low);
+    reg up;
+    begin
+      up = (SHIFT > 0) && low[HALF_INDEX] && (low[SHIFT] || (|(low & STICKY_MASK)));
+      round_step = {{(SUM_W - 1) {1'b0}}, up} <<< SHIFT;
+    end
+  endfunction
+
+  wire signed [SUM_W-1:0] sum_re_rounded = sum_re + round_step(sum_re_low);
+  wire signed [SUM_W-1:0] sum_im_rounded = sum_im + round_step(sum_im_low);
+  wire signed [SUM_W-1:0] diff_re_rounded = diff_re + round_step(diff_re_low);
+  wire signed [SUM_W-1:0] diff_im_rounded = diff_im + round_step(diff_im_low);
+
+  wire signed [SUM_W-1:0] sum_re_scaled = sum_re_rounded >>> SHIFT;
+  wire signed [SUM_W-1:0] sum_im_scaled = sum_im_rounded >>> SHIFT;
+  wire signed [SUM_W-1:0] diff_re_scaled = diff_re_rounded >>> SHIFT;
+  wire signed [SUM_W-1:0] diff_im_scaled = diff_im_rounded >>> SHIFT;
 
   // saturation to the output width
   localparam integer SAT_IN_W = SUM_W;
@@ -126,20 +161,15 @@ module mqr_fft_bf #(
   wire signed [DATA_W-1:0] line_write_re = butterfly ? diff_re_line : in_re;
   wire signed [DATA_W-1:0] line_write_im = butterfly ? diff_im_line : in_im;
   wire line_write_clip = butterfly ? diff_clip : in_clip;
-  wire [`MQR_NSIZE_W-1:0] line_write_nsize = in_eos ? NSIZE_TOKEN : in_nsize;
 
-  assign line_in = {
-    in_active, line_write_clip, in_pos, line_write_nsize, line_write_im, line_write_re
-  };
+  assign line_in = {in_active, line_write_clip, in_eos, line_write_im, line_write_re};
 
   // output register
-  reg                             out_valid_reg;
-  reg                             out_eos_reg;
-  reg        [`MQR_BIN_IDX_W-1:0] out_pos_reg;
-  reg        [  `MQR_NSIZE_W-1:0] out_nsize_reg;
-  reg                             out_clip_reg;
-  reg signed [         OUT_W-1:0] out_re_reg;
-  reg signed [         OUT_W-1:0] out_im_reg;
+  reg                    out_valid_reg;
+  reg                    out_eos_reg;
+  reg                    out_clip_reg;
+  reg signed [OUT_W-1:0] out_re_reg;
+  reg signed [OUT_W-1:0] out_im_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

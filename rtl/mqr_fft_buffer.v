@@ -3,7 +3,7 @@
 module mqr_fft_buffer #(
     parameter integer NUM_CARRIERS = 2,
     parameter integer NUM_ANTENNAS = 4,
-    parameter integer DATA_W = 24
+    parameter integer DATA_W = 28
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,7 +17,7 @@ module mqr_fft_buffer #(
     input wire s_td_valid,
     output wire s_td_ready,
     input wire [`MQR_LANE_W-1:0] s_td_lane,
-    input wire [`MQR_SAMPLE_W-1:0] s_td_data,
+    input wire [`MQR_COND_SAMPLE_W-1:0] s_td_data,
     input wire s_td_first,
     input wire s_td_last,
     input wire s_td_eos,
@@ -61,33 +61,36 @@ module mqr_fft_buffer #(
   localparam integer BANK_DEPTH = HALF_DEPTH;
   localparam integer BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam integer PTR_W = $clog2(HALF_DEPTH);
-  localparam integer MAG_W = `MQR_IQ_W - 1;
-  localparam integer BEAT_W = `MQR_LANE_W + `MQR_SAMPLE_W + 3 + `MQR_TAG_W;
+  localparam integer SAMPLE_W = `MQR_COND_SAMPLE_W;
+  localparam integer IQ_W = `MQR_COND_W;
+  localparam integer MAG_W = IQ_W - 1;
+  localparam integer BEAT_W = `MQR_LANE_W + SAMPLE_W + 3 + `MQR_TAG_W;
   localparam integer SIDE_W = 1 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
   localparam integer SHIFT_W = `MQR_FFT_SHIFT_W;
   localparam integer SPARSE_W = `MQR_FFT_SPARSE_W;
-  localparam integer SQUARE_W = 2 * `MQR_IQ_W - 1;
+  localparam integer SQUARE_W = 2 * IQ_W - 1;
   localparam integer POWER_W = SQUARE_W + 12;
   localparam integer LEVEL_W = 6;
-  localparam integer LENGTH_W = 4;
-  localparam [LEVEL_W:0] TARGET_128 = 7'd40;
-  localparam [LEVEL_W:0] TARGET_256 = 7'd42;
-  localparam [LEVEL_W:0] TARGET_512 = 7'd42;
-  localparam [LEVEL_W:0] TARGET_1024 = 7'd44;
-  localparam [LEVEL_W:0] TARGET_2048 = 7'd44;
-  localparam integer WORD_TOP_VALUE = DATA_W - 1;
+  localparam integer LENGTH_W = 5;
+  localparam [LEVEL_W:0] TARGET_128 = 7'd46;
+  localparam [LEVEL_W:0] TARGET_256 = 7'd48;
+  localparam [LEVEL_W:0] TARGET_512 = 7'd48;
+  localparam [LEVEL_W:0] TARGET_1024 = 7'd50;
+  localparam [LEVEL_W:0] TARGET_2048 = 7'd50;
+  // the input is shifted by one more than the symbol's shift
+  localparam integer WORD_TOP_VALUE = DATA_W - 2;
   localparam [SHIFT_W-1:0] WORD_TOP = WORD_TOP_VALUE[SHIFT_W-1:0];
 
   // input register
-  wire                     input_ready;
-  wire                     beat_valid;
-  wire                     beat_ready;
-  wire [  `MQR_LANE_W-1:0] beat_lane;
-  wire [`MQR_SAMPLE_W-1:0] beat_data;
-  wire                     beat_first;
-  wire                     beat_last;
-  wire                     beat_eos;
-  wire [   `MQR_TAG_W-1:0] beat_tag;
+  wire                   input_ready;
+  wire                   beat_valid;
+  wire                   beat_ready;
+  wire [`MQR_LANE_W-1:0] beat_lane;
+  wire [   SAMPLE_W-1:0] beat_data;
+  wire                   beat_first;
+  wire                   beat_last;
+  wire                   beat_eos;
+  wire [ `MQR_TAG_W-1:0] beat_tag;
 
   mqr_skid #(
       .WIDTH(BEAT_W)
@@ -126,7 +129,7 @@ module mqr_fft_buffer #(
   reg [LANES-1:0] pending_valid_reg;
   reg [LANES-1:0] pending_bank_reg;
   reg [BANK_ADDR_W-1:0] pending_addr_reg[0:LANES-1];
-  reg [`MQR_SAMPLE_W-1:0] pending_data_reg[0:LANES-1];
+  reg [SAMPLE_W-1:0] pending_data_reg[0:LANES-1];
 
   wire beat_token = beat_wanted && beat_eos;
   wire beat_sample = beat_wanted && !beat_eos && lane_known && (beat_first || writing_reg[beat_slot]);
@@ -168,18 +171,18 @@ module mqr_fft_buffer #(
   wire sample_queue = sample_take && beat_bank_busy;
 
   // magnitude scan
-  wire [MAG_W-1:0] mag_re = beat_data[MAG_W-1:0] ^ {MAG_W{beat_data[`MQR_IQ_W-1]}};
-  wire [MAG_W-1:0] mag_im = beat_data[`MQR_IQ_W+:MAG_W] ^ {MAG_W{beat_data[`MQR_SAMPLE_W-1]}};
+  wire [MAG_W-1:0] mag_re = beat_data[MAG_W-1:0] ^ {MAG_W{beat_data[IQ_W-1]}};
+  wire [MAG_W-1:0] mag_im = beat_data[IQ_W+:MAG_W] ^ {MAG_W{beat_data[SAMPLE_W-1]}};
   wire [MAG_W-1:0] scan_old = beat_first ? {MAG_W{1'b0}} : scan_reg[beat_slot];
   wire [MAG_W-1:0] scan_new = scan_old | mag_re | mag_im;
 
   reg [LENGTH_W-1:0] scan_length;
   integer bit_index;
   always @(*) begin
-    scan_length = 4'd0;
+    scan_length = {LENGTH_W{1'b0}};
     for (bit_index = 0; bit_index < MAG_W; bit_index = bit_index + 1) begin
       if (scan_new[bit_index]) begin
-        scan_length = bit_index[3:0] + 4'd1;
+        scan_length = bit_index[LENGTH_W-1:0] + 1'b1;
       end
     end
   end
@@ -250,13 +253,13 @@ module mqr_fft_buffer #(
   reg         [LANE_INDEX_W-1:0] square_lane_reg;
   reg         [    SQUARE_W-1:0] square_re_reg;
   reg         [    SQUARE_W-1:0] square_im_reg;
-  reg         [     POWER_W-1:0] power_reg                                 [0:LANES-1];
+  reg         [     POWER_W-1:0] power_reg                          [0:LANES-1];
   reg         [     POWER_W-1:0] total_reg;
 
-  wire signed [   `MQR_IQ_W-1:0] beat_re = beat_data[`MQR_IQ_W-1:0];
-  wire signed [   `MQR_IQ_W-1:0] beat_im = beat_data[`MQR_IQ_W+:`MQR_IQ_W];
-  wire signed [ 2*`MQR_IQ_W-1:0] beat_re_square = beat_re * beat_re;
-  wire signed [ 2*`MQR_IQ_W-1:0] beat_im_square = beat_im * beat_im;
+  wire signed [        IQ_W-1:0] beat_re = beat_data[IQ_W-1:0];
+  wire signed [        IQ_W-1:0] beat_im = beat_data[IQ_W+:IQ_W];
+  wire signed [      2*IQ_W-1:0] beat_re_square = beat_re * beat_re;
+  wire signed [      2*IQ_W-1:0] beat_im_square = beat_im * beat_im;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -308,6 +311,7 @@ module mqr_fft_buffer #(
   reg [    LENGTH_W-1:0] event_length_reg [0:1];
   reg [    SPARSE_W-1:0] event_sparse_reg;
   reg [       LEVEL_W:0] event_target_reg;
+  reg [     SHIFT_W-1:0] event_cap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -336,6 +340,10 @@ module mqr_fft_buffer #(
     endcase
   end
 
+  // largest shift, which holds the exponent at its floor for a symbol of
+  // near-zero samples
+  wire [LEVEL_W:0] level_cap = (level_target - 7'd6) >> 1;
+
   always @(posedge clk) begin
     event_lane_reg[0]   <= beat_slot;
     event_half_reg[0]   <= beat_half;
@@ -347,6 +355,7 @@ module mqr_fft_buffer #(
     event_tag_reg[1]    <= event_tag_reg[0];
     event_length_reg[1] <= event_length_reg[0];
     event_target_reg    <= level_target - {{(LEVEL_W + 1 - SPARSE_W) {1'b0}}, event_sparse_reg};
+    event_cap_reg       <= level_cap[SHIFT_W-1:0];
   end
 
   // power level: bit length of the sum
@@ -365,7 +374,8 @@ module mqr_fft_buffer #(
   wire [LEVEL_W:0] level_margin = event_target_reg - {1'b0, power_level};
   wire [SHIFT_W-1:0] power_shift = level_margin[LEVEL_W] ? {SHIFT_W{1'b0}} : level_margin[SHIFT_W:1];
   wire [SHIFT_W-1:0] peak_shift = WORD_TOP - {{(SHIFT_W - LENGTH_W) {1'b0}}, event_length_reg[1]};
-  wire [SHIFT_W-1:0] symbol_shift = (power_shift < peak_shift) ? power_shift : peak_shift;
+  wire [SHIFT_W-1:0] fit_shift = (power_shift < peak_shift) ? power_shift : peak_shift;
+  wire [SHIFT_W-1:0] symbol_shift = (fit_shift < event_cap_reg) ? fit_shift : event_cap_reg;
 
   reg done_valid_reg;
   reg [LANE_INDEX_W-1:0] done_lane_reg;
@@ -423,7 +433,7 @@ module mqr_fft_buffer #(
   assign lane_writing = writing_reg | pending_valid_reg | event_lanes;
 
   // banks
-  wire [BANKS*`MQR_SAMPLE_W-1:0] bank_rdata;
+  wire [BANKS*SAMPLE_W-1:0] bank_rdata;
   wire [BANK_ADDR_W-1:0] issue_bank_addr = {issue_half, issue_pos[PTR_W-1:1]};
 
   generate
@@ -434,36 +444,36 @@ module mqr_fft_buffer #(
         wire read_here = bank_read[2*lane+bank];
         wire write_here = direct_here || pending_here;
         wire [BANK_ADDR_W-1:0] bank_addr = pending_here ? pending_addr_reg[lane] : direct_here ? beat_bank_addr : issue_bank_addr;
-        wire [`MQR_SAMPLE_W-1:0] bank_wdata = pending_here ? pending_data_reg[lane] : beat_data;
+        wire [SAMPLE_W-1:0] bank_wdata = pending_here ? pending_data_reg[lane] : beat_data;
 
         mqr_ram_sp #(
             .DEPTH(BANK_DEPTH),
-            .WIDTH(`MQR_SAMPLE_W)
+            .WIDTH(SAMPLE_W)
         ) u_ram (
             .clk  (clk),
             .en   (write_here || read_here),
             .we   (write_here),
             .addr (bank_addr),
             .wdata(bank_wdata),
-            .rdata(bank_rdata[(2*lane+bank)*`MQR_SAMPLE_W+:`MQR_SAMPLE_W])
+            .rdata(bank_rdata[(2*lane+bank)*SAMPLE_W+:SAMPLE_W])
         );
       end
     end
   endgenerate
 
   // read select
-  reg                            select_valid_reg;
-  reg        [       SIDE_W-1:0] select_side_reg;
-  reg        [      SHIFT_W-1:0] select_shift_reg;
-  reg        [   LANE_INDEX_W:0] select_bank_reg;
-  reg                            word_valid_reg;
-  reg        [       SIDE_W-1:0] word_side_reg;
-  reg        [      SHIFT_W-1:0] word_shift_reg;
-  reg        [`MQR_SAMPLE_W-1:0] word_reg;
-  reg                            pipe_valid_reg;
-  reg        [       SIDE_W-1:0] pipe_side_reg;
-  reg signed [       DATA_W-1:0] pipe_re_reg;
-  reg signed [       DATA_W-1:0] pipe_im_reg;
+  reg                         select_valid_reg;
+  reg        [    SIDE_W-1:0] select_side_reg;
+  reg        [   SHIFT_W-1:0] select_shift_reg;
+  reg        [LANE_INDEX_W:0] select_bank_reg;
+  reg                         word_valid_reg;
+  reg        [    SIDE_W-1:0] word_side_reg;
+  reg        [   SHIFT_W-1:0] word_shift_reg;
+  reg        [  SAMPLE_W-1:0] word_reg;
+  reg                         pipe_valid_reg;
+  reg        [    SIDE_W-1:0] pipe_side_reg;
+  reg signed [    DATA_W-1:0] pipe_re_reg;
+  reg signed [    DATA_W-1:0] pipe_im_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -478,10 +488,10 @@ module mqr_fft_buffer #(
   end
 
   // normalization shift
-  wire signed [`MQR_IQ_W-1:0] word_re = word_reg[`MQR_IQ_W-1:0];
-  wire signed [`MQR_IQ_W-1:0] word_im = word_reg[`MQR_IQ_W+:`MQR_IQ_W];
-  wire signed [DATA_W-1:0] word_re_wide = {{(DATA_W - `MQR_IQ_W) {word_re[`MQR_IQ_W-1]}}, word_re};
-  wire signed [DATA_W-1:0] word_im_wide = {{(DATA_W - `MQR_IQ_W) {word_im[`MQR_IQ_W-1]}}, word_im};
+  wire signed [  IQ_W-1:0] word_re = word_reg[IQ_W-1:0];
+  wire signed [  IQ_W-1:0] word_im = word_reg[IQ_W+:IQ_W];
+  wire signed [DATA_W-1:0] word_re_wide = {{(DATA_W - IQ_W - 1) {word_re[IQ_W-1]}}, word_re, 1'b0};
+  wire signed [DATA_W-1:0] word_im_wide = {{(DATA_W - IQ_W - 1) {word_im[IQ_W-1]}}, word_im, 1'b0};
 
   always @(posedge clk) begin
     select_side_reg  <= {issue_eos, issue_pos, issue_nsize};
@@ -489,7 +499,7 @@ module mqr_fft_buffer #(
     select_bank_reg  <= {issue_lane, issue_pos[0]};
     word_side_reg    <= select_side_reg;
     word_shift_reg   <= select_shift_reg;
-    word_reg         <= bank_rdata[select_bank_reg*`MQR_SAMPLE_W+:`MQR_SAMPLE_W];
+    word_reg         <= bank_rdata[select_bank_reg*SAMPLE_W+:SAMPLE_W];
     pipe_side_reg    <= word_side_reg;
     pipe_re_reg      <= word_re_wide <<< word_shift_reg;
     pipe_im_reg      <= word_im_wide <<< word_shift_reg;

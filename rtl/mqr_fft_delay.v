@@ -1,6 +1,6 @@
 module mqr_fft_delay #(
     parameter integer DEPTH = 16,
-    parameter integer WIDTH = 56
+    parameter integer WIDTH = 59
 ) (
     input  wire             clk,
     input  wire             rst_n,

@@ -1,7 +1,7 @@
 `include "mqr_defs.vh"
 
 module mqr_fft_pipe #(
-    parameter integer DATA_W = 24
+    parameter integer DATA_W = 28
 ) (
     input  wire                             clk,
     input  wire                             rst_n,

@@ -2,7 +2,7 @@
 
 module mqr_fft_tw #(
     parameter integer LOG_DELAY = 9,
-    parameter integer DATA_W = 24
+    parameter integer DATA_W = 28
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -24,17 +24,17 @@ module mqr_fft_tw #(
 
   localparam integer INDEX_W = 11;
   localparam integer EXP_W = LOG_DELAY + 2;
-  localparam integer TW_W = 18;
+  localparam integer TW_W = 22;
+  localparam integer TABLE_W = TW_W - 1;
   localparam integer PROD_W = DATA_W + TW_W;
   localparam integer ACC_W = PROD_W + 1;
-  localparam integer SPLIT = 9;
+  localparam integer SPLIT = 11;
   localparam integer HIGH_W = TW_W - SPLIT;
   localparam integer PART_W = DATA_W + SPLIT + 1;
-  localparam integer TW_FRAC = 16;
+  localparam integer TW_FRAC = 20;
   localparam integer SCALED_W = ACC_W - TW_FRAC;
   localparam integer LATENCY = 7;
   localparam integer SIDE_W = 2 + `MQR_BIN_IDX_W + `MQR_NSIZE_W;
-  localparam signed [ACC_W-1:0] ROUND = 1 <<< (TW_FRAC - 1);
 
   // twiddle index n3 * (k1 + 2 k2) in units of the 2048-point angle
   wire k1 = in_pos[LOG_DELAY+1];
@@ -80,11 +80,11 @@ module mqr_fft_tw #(
   end
 
   // table
-  wire       [      16:0] table_cos;
-  wire       [      16:0] table_sin;
-  reg        [       1:0] quadrant_reg;
-  reg signed [DATA_W-1:0] table_re_reg;
-  reg signed [DATA_W-1:0] table_im_reg;
+  wire       [TABLE_W-1:0] table_cos;
+  wire       [TABLE_W-1:0] table_sin;
+  reg        [        1:0] quadrant_reg;
+  reg signed [ DATA_W-1:0] table_re_reg;
+  reg signed [ DATA_W-1:0] table_im_reg;
 
   mqr_fft_twiddle_rom u_rom (
       .clk    (clk),
@@ -167,7 +167,7 @@ module mqr_fft_tw #(
 
   // partial products: each product is split at bit SPLIT of the twiddle,
   // and the two halves are summed in the next stage, because one full
-  // 24 x 18 multiply missed the clock in the large build
+  // multiply of the data word by the twiddle misses the clock
   wire signed [HIGH_W-1:0] twiddle_rr_high = twiddle_rr_reg[TW_W-1:SPLIT];
   wire signed [HIGH_W-1:0] twiddle_ii_high = twiddle_ii_reg[TW_W-1:SPLIT];
   wire signed [HIGH_W-1:0] twiddle_ri_high = twiddle_ri_reg[TW_W-1:SPLIT];
@@ -210,33 +210,47 @@ module mqr_fft_tw #(
   always @(posedge clk) begin
     high_re_reg <= widen(part_rr_high_reg) - widen(part_ii_high_reg);
     high_im_reg <= widen(part_ri_high_reg) + widen(part_ir_high_reg);
-    low_re_reg  <= widen(part_rr_low_reg) - widen(part_ii_low_reg) + ROUND;
-    low_im_reg  <= widen(part_ri_low_reg) + widen(part_ir_low_reg) + ROUND;
+    low_re_reg  <= widen(part_rr_low_reg) - widen(part_ii_low_reg);
+    low_im_reg  <= widen(part_ri_low_reg) + widen(part_ir_low_reg);
   end
 
   // combine and scale, a stage of its own because the two carry chains
   // missed the clock in one cycle
-  wire signed [   ACC_W-1:0] acc_re = (high_re_reg <<< SPLIT) + low_re_reg;
-  wire signed [   ACC_W-1:0] acc_im = (high_im_reg <<< SPLIT) + low_im_reg;
-  wire signed [   ACC_W-1:0] acc_re_shifted = acc_re >>> TW_FRAC;
-  wire signed [   ACC_W-1:0] acc_im_shifted = acc_im >>> TW_FRAC;
+  wire signed [ACC_W-1:0] acc_re = (high_re_reg <<< SPLIT) + low_re_reg;
+  wire signed [ACC_W-1:0] acc_im = (high_im_reg <<< SPLIT) + low_im_reg;
+  wire signed [ACC_W-1:0] acc_re_shifted = acc_re >>> TW_FRAC;
+  wire signed [ACC_W-1:0] acc_im_shifted = acc_im >>> TW_FRAC;
 
-  reg signed  [SCALED_W-1:0] acc_re_scaled_reg;
-  reg signed  [SCALED_W-1:0] acc_im_scaled_reg;
+  // half to even, from the low end of the carry chain
+  function automatic round_up(input [TW_FRAC:0] low);
+    round_up = low[TW_FRAC-1] && (low[TW_FRAC] || (|low[TW_FRAC-2:0]));
+  endfunction
+
+  reg signed [SCALED_W-1:0] acc_re_scaled_reg;
+  reg signed [SCALED_W-1:0] acc_im_scaled_reg;
+  reg                       acc_re_up_reg;
+  reg                       acc_im_up_reg;
 
   always @(posedge clk) begin
     acc_re_scaled_reg <= acc_re_shifted[SCALED_W-1:0];
     acc_im_scaled_reg <= acc_im_shifted[SCALED_W-1:0];
+    acc_re_up_reg     <= round_up(acc_re[TW_FRAC:0]);
+    acc_im_up_reg     <= round_up(acc_im[TW_FRAC:0]);
   end
 
-  // saturate, registered apart from the sum because the ripple carry of the
-  // sum and the wide select of the saturation left too little margin together
+  // round and saturate, registered apart from the sum because the ripple
+  // carry of the sum and the wide select of the saturation left too little
+  // margin together. the rounded value cannot wrap, as the scaled sum stays
+  // two bits inside its width
+  wire signed [SCALED_W-1:0] acc_re_rounded = acc_re_scaled_reg + {{(SCALED_W - 1) {1'b0}}, acc_re_up_reg};
+  wire signed [SCALED_W-1:0] acc_im_rounded = acc_im_scaled_reg + {{(SCALED_W - 1) {1'b0}}, acc_im_up_reg};
+
   localparam integer SAT_IN_W = SCALED_W;
   localparam integer SAT_OUT_W = DATA_W;
   `include "mqr_saturate.vh"
 
-  wire       [  DATA_W:0] acc_re_sat = saturate(acc_re_scaled_reg);
-  wire       [  DATA_W:0] acc_im_sat = saturate(acc_im_scaled_reg);
+  wire       [  DATA_W:0] acc_re_sat = saturate(acc_re_rounded);
+  wire       [  DATA_W:0] acc_im_sat = saturate(acc_im_rounded);
 
   reg signed [DATA_W-1:0] out_re_reg;
   reg signed [DATA_W-1:0] out_im_reg;

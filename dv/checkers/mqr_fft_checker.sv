@@ -9,7 +9,7 @@ module mqr_fft_checker #(
     input logic s_td_valid,
     input logic s_td_ready,
     input logic [`MQR_LANE_W-1:0] s_td_lane,
-    input logic [`MQR_SAMPLE_W-1:0] s_td_data,
+    input logic [`MQR_COND_SAMPLE_W-1:0] s_td_data,
     input logic s_td_first,
     input logic s_td_last,
     input logic s_td_eos,
