@@ -9,11 +9,14 @@ module tb_fft;
   localparam int MAX_N = 2048;
   localparam int LATENCY = 49;
   localparam real SQNR_MIN = 60.0;
-  localparam real OFDM_SQNR_MIN = 80.0;
+  localparam real OFDM_SQNR_MIN = 110.0;
   localparam real RMS_SLACK_DB = 1.0;
   localparam real CLIP_MARGIN = 4.0;
-  localparam real BIN_MAX = 524287.0;
-  localparam real BIN_MIN = -524288.0;
+  localparam real BIN_MAX = 8388607.0;
+  localparam real BIN_MIN = -8388608.0;
+  localparam int IQ_W = `MQR_COND_W;
+  localparam int IQ_MAX = (1 << (IQ_W - 1)) - 1;
+  localparam int DC_BINS = 8;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int SAMPLE_CYCLES = 10;
   localparam int CP_SAMPLES = 144;
@@ -38,19 +41,22 @@ module tb_fft;
     input int order,
     input real level_db,
     input int seed,
-    output int unsigned samples[MAX_N]
+    output longint unsigned samples[MAX_N]
   );
   import "DPI-C" function void fft_ref_measure(
     input int n,
     input int nused,
-    input int unsigned samples[MAX_N],
+    input longint unsigned samples[MAX_N],
     input int bins_re[MAX_N],
     input int bins_im[MAX_N],
     input int exponent,
+    input int dc_bins,
     output real sqnr_db,
     output real high,
     output real low,
-    output real used_rms_db
+    output real used_rms_db,
+    output real dc_error,
+    output real other_error
   );
 `ifdef MQR_FFT_BITEXACT
   import "DPI-C" function int mqr_model_fft_occupancy(
@@ -66,13 +72,13 @@ module tb_fft;
   import "DPI-C" function int mqr_model_fft_sparse(
     input int nsize,
     input int occupancy,
-    input int unsigned in_words[MAX_N],
+    input longint unsigned in_words[MAX_N],
     output int out_re[MAX_N],
     output int out_im[MAX_N]
   );
   import "DPI-C" function int mqr_model_fft(
     input int nsize,
-    input int unsigned in_words[MAX_N],
+    input longint unsigned in_words[MAX_N],
     output int out_re[MAX_N],
     output int out_im[MAX_N]
   );
@@ -86,7 +92,7 @@ module tb_fft;
   logic                        td_valid;
   logic                        td_ready;
   logic   [   `MQR_LANE_W-1:0] td_lane;
-  logic   [ `MQR_SAMPLE_W-1:0] td_data;
+  logic   [`MQR_COND_SAMPLE_W-1:0] td_data;
   logic                        td_first;
   logic                        td_last;
   logic                        td_eos;
@@ -174,7 +180,7 @@ module tb_fft;
     real                          level_db;
     bit                           token;
     bit                           stale;
-    int unsigned                  samples       [MAX_N];
+    longint unsigned              samples       [MAX_N];
     bit          [`MQR_TAG_W-1:0] tag;
     longint                       complete_cycle         = -1;
     int                           seq                    = -1;
@@ -190,7 +196,7 @@ module tb_fft;
     longint at;
     int order;
     int lane;
-    bit [31:0] data;
+    bit [`MQR_COND_SAMPLE_W-1:0] data;
     bit first;
     bit last;
     bit eos;
@@ -213,6 +219,10 @@ module tb_fft;
   real    ofdm_worst           [  BANDWIDTHS];
   real    ofdm_rms_low         [  BANDWIDTHS];
   real    ofdm_rms_high        [  BANDWIDTHS];
+  real    ofdm_dc_error        [  BANDWIDTHS];
+  real    ofdm_other_error     [  BANDWIDTHS];
+  real    random_dc_error      [           5];
+  real    random_other_error   [           5];
   int     sat_counted          [NUM_CARRIERS];
   longint max_beat_delay;
   longint input_stall_cycles;
@@ -247,8 +257,8 @@ module tb_fft;
     return tag;
   endfunction
 
-  function automatic int unsigned pack_iq(int i_part, int q_part);
-    return {q_part[15:0], i_part[15:0]};
+  function automatic longint unsigned pack_iq(int i_part, int q_part);
+    return 64'({q_part[IQ_W-1:0], i_part[IQ_W-1:0]});
   endfunction
 
 `ifdef MQR_FFT_BITEXACT
@@ -311,16 +321,16 @@ module tb_fft;
       case (kind)
         KIND_TONE: begin
           real angle = 2.0 * 3.14159265358979323846 * item.tone_bin * p / item.size;
-          i_part = $rtoi($floor(32767.0 * $cos(angle) + 0.5));
-          q_part = $rtoi($floor(32767.0 * $sin(angle) + 0.5));
+          i_part = $rtoi($floor(IQ_MAX * $cos(angle) + 0.5));
+          q_part = $rtoi($floor(IQ_MAX * $sin(angle) + 0.5));
         end
         KIND_CORNER: begin
-          i_part = (item.tone_bin % 2) ? 32767 : -32768;
-          q_part = -32768;
+          i_part = (item.tone_bin % 2) ? IQ_MAX : -IQ_MAX - 1;
+          q_part = -IQ_MAX - 1;
         end
         default: begin
-          i_part = $rtoi($floor(($signed(16'($urandom)) >>> scale_bits) * gain + 0.5));
-          q_part = $rtoi($floor(($signed(16'($urandom)) >>> scale_bits) * gain + 0.5));
+          i_part = $rtoi($floor(($signed(IQ_W'($urandom)) >>> scale_bits) * gain + 0.5));
+          q_part = $rtoi($floor(($signed(IQ_W'($urandom)) >>> scale_bits) * gain + 0.5));
         end
       endcase
       item.samples[p] = pack_iq(i_part, q_part);
@@ -597,12 +607,14 @@ module tb_fft;
     real high;
     real low;
     real used_rms;
+    real dc_error;
+    real other_error;
     bit  must_clip;
     bit  must_not_clip;
     check(structure_ok, $sformatf(
           "symbol %0d of lane %0d: bin order, flags and tag", item.key, item.lane));
-    fft_ref_measure(item.size, item.nused, item.samples, bins_re, bins_im, exponent, sqnr, high,
-                    low, used_rms);
+    fft_ref_measure(item.size, item.nused, item.samples, bins_re, bins_im, exponent, DC_BINS, sqnr,
+                    high, low, used_rms, dc_error, other_error);
     must_clip = (high > BIN_MAX + CLIP_MARGIN) || (low < BIN_MIN - CLIP_MARGIN);
     must_not_clip = (high < BIN_MAX - CLIP_MARGIN) && (low > BIN_MIN + CLIP_MARGIN);
     if (counted) begin
@@ -630,6 +642,8 @@ module tb_fft;
       end
       KIND_OFDM: begin
         if (sqnr < ofdm_worst[item.band]) ofdm_worst[item.band] = sqnr;
+        if (dc_error > ofdm_dc_error[item.band]) ofdm_dc_error[item.band] = dc_error;
+        if (other_error > ofdm_other_error[item.band]) ofdm_other_error[item.band] = other_error;
         if (used_rms < ofdm_rms_low[item.band]) ofdm_rms_low[item.band] = used_rms;
         if (used_rms > ofdm_rms_high[item.band]) ofdm_rms_high[item.band] = used_rms;
         check(!counted && (sqnr >= OFDM_SQNR_MIN), $sformatf(
@@ -657,6 +671,10 @@ module tb_fft;
         if (item.level_db == 0.0) begin
           if ((item.scale_bits == 0) && (sqnr < sqnr_worst[item.nsize]))
             sqnr_worst[item.nsize] = sqnr;
+          if ((item.scale_bits == 0) && (dc_error > random_dc_error[item.nsize]))
+            random_dc_error[item.nsize] = dc_error;
+          if ((item.scale_bits == 0) && (other_error > random_other_error[item.nsize]))
+            random_other_error[item.nsize] = other_error;
           check(sqnr >= SQNR_MIN, $sformatf(
                 "symbol %0d (N %0d, random, %0d bits dropped): SQNR %.2f dB",
                 item.key,
@@ -881,11 +899,15 @@ module tb_fft;
     for (int s = 0; s < 5; s++) begin
       sqnr_worst[s]  = 1000.0;
       sweep_worst[s] = 1000.0;
+      random_dc_error[s] = 0.0;
+      random_other_error[s] = 0.0;
     end
     for (int b = 0; b < BANDWIDTHS; b++) begin
       ofdm_worst[b] = 1000.0;
       ofdm_rms_low[b] = 1000.0;
       ofdm_rms_high[b] = -1000.0;
+      ofdm_dc_error[b] = 0.0;
+      ofdm_other_error[b] = 0.0;
     end
     cfg_input_en = '1;
     cfg_epoch = '0;
@@ -919,6 +941,8 @@ module tb_fft;
       $display(
           "worst SQNR at N = %0d: %.2f dB full-scale random, %.2f dB random 0.75 to 4.5 dB lower (%0d of 6 saturated)",
           128 << s, sqnr_worst[s], sweep_worst[s], sweep_clipped[s]);
+      $display("worst bin error at N = %0d, full-scale random: %.3f LSB within %0d bins of DC, %.3f LSB elsewhere",
+               128 << s, random_dc_error[s], DC_BINS, random_other_error[s]);
     end
 
     // OFDM-like symbols of every bandwidth around the nominal level, on both ends of the lanes
@@ -936,6 +960,8 @@ module tb_fft;
     for (int b = 0; b < BANDWIDTHS; b++) begin
       $display("OFDM N = %0d, %0d used: worst SQNR %.2f dB, bin RMS %.2f to %.2f dB of full scale",
                128 << BW_NSIZE[b], BW_NUSED[b], ofdm_worst[b], ofdm_rms_low[b], ofdm_rms_high[b]);
+      $display("OFDM N = %0d, %0d used: worst bin error %.3f LSB within %0d bins of DC, %.3f LSB elsewhere",
+               128 << BW_NSIZE[b], BW_NUSED[b], ofdm_dc_error[b], DC_BINS, ofdm_other_error[b]);
     end
 
     // mixed sizes and scales back to back over all lanes, with scarce slots and tokens
