@@ -287,16 +287,23 @@ module mqr_fft_sched #(
     end
   end
 
+  // the fields of a read load whenever no read holds them, which every
+  // commit finds true, so that commit, late from rb_slot_free, does not
+  // enable some fifty registers
+  wire read_free = !read_valid_reg || read_done;
+
   always @(posedge clk) begin
-    if (commit) begin
+    if (read_free) begin
       read_eos_reg <= cand_token_reg;
       read_lane_reg <= cand_lane_reg;
       read_half_reg <= cand_half_reg;
-      read_pos_reg <= {`MQR_BIN_IDX_W{1'b0}};
-      read_end_reg   <= cand_token_reg ? {`MQR_BIN_IDX_W{1'b0}} : cand_size_reg[`MQR_BIN_IDX_W-1:0] - 1'b1;
+      read_end_reg <= cand_token_reg ? {`MQR_BIN_IDX_W{1'b0}} : cand_size_reg[`MQR_BIN_IDX_W-1:0] - 1'b1;
       read_nsize_reg <= cand_nsize_reg;
       read_shift_reg <= cand_shift_reg;
       start_tag_reg <= (cand_tag_reg & ~EXP_MASK) | start_exp_field;
+    end
+    if (commit) begin
+      read_pos_reg <= {`MQR_BIN_IDX_W{1'b0}};
     end else if (read_valid_reg) begin
       read_pos_reg <= read_pos_reg + 1'b1;
     end

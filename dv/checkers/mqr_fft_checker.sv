@@ -38,7 +38,9 @@ module mqr_fft_checker #(
     input logic [NUM_CARRIERS*NUM_ANTENNAS-1:0] pending_valid,
     input logic [2*NUM_CARRIERS*NUM_ANTENNAS-1:0] pending_write,
     input logic [2*NUM_CARRIERS*NUM_ANTENNAS+NUM_CARRIERS-1:0] entry_valid,
-    input logic [2*NUM_CARRIERS*NUM_ANTENNAS+NUM_CARRIERS-1:0] older[2*NUM_CARRIERS*NUM_ANTENNAS+NUM_CARRIERS]
+    input logic [2*NUM_CARRIERS*NUM_ANTENNAS+NUM_CARRIERS-1:0] older[2*NUM_CARRIERS*NUM_ANTENNAS+NUM_CARRIERS],
+    input logic commit,
+    input logic read_free
 );
 
   localparam int LANES = NUM_CARRIERS * NUM_ANTENNAS;
@@ -47,6 +49,10 @@ module mqr_fft_checker #(
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // the read-out fields load only while no read holds them, so a commit must find them free
+  a_commit_read_free :
+  assert property (commit |-> read_free);
 
   // td handshake
   a_td_ready_reset :
@@ -154,5 +160,7 @@ bind mqr_fft mqr_fft_checker #(
     .pending_valid(u_buffer.pending_valid_reg),
     .pending_write(u_buffer.pending_write),
     .entry_valid  (u_sched.entry_valid_reg),
-    .older        (u_sched.older_reg)
+    .older        (u_sched.older_reg),
+    .commit       (u_sched.commit),
+    .read_free    (u_sched.read_free)
 );
