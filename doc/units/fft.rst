@@ -618,10 +618,15 @@ symbol's context equals the number of set bits of its RB bitmap when the
 first sample of the symbol is accepted. ``mqr_fft_bf_checker`` asserts in every
 butterfly stage that a bypassed sample never meets a full delay line (the
 size rule), that a token in a delay line never meets a butterfly, that each
-butterfly pairs the samples D apart of one block, that
-a sum leaving its width is replaced by the saturated value and flagged, and
-that a flag of an operand is kept. ``mqr_fft_tw_checker`` asserts the same
-saturation and flag for the twiddle products. ``mqr_fft_delay_checker``
+butterfly pairs the samples D apart of one block, that every other entry
+leaving a line gets back the position and size it was written with (the
+checker keeps its own copy of both), that a sum is rounded half to even
+from its exact value, that a sum leaving its width is replaced by the
+saturated value and flagged, and that a flag of an operand is kept.
+``mqr_fft_tw_checker`` asserts the same rounding, saturation and flag for
+the twiddle products against their exact sums. ``mqr_fft_checker`` also
+asserts that a commit finds the read-out registers free, because they load
+whenever no read holds them. ``mqr_fft_delay_checker``
 asserts that every delay line, once it has been written D times, returns
 each entry exactly D cycles after it was written.
 
@@ -632,7 +637,7 @@ The unit testbench ``dv/fft/tb_fft.sv`` (file list ``dv/fft/tb_fft.f``) drives
 the ``td`` stream directly and models the slots of the RE buffer. It compares
 every symbol with a double-precision DFT in C (``dv/fft/fft_ref.c``) and
 checks that ``fft_sat`` marks the symbol exactly when a component of the
-exact bins, scaled by 2^(2 − e), lies more than 4 LSB outside the 20-bit
+exact bins, scaled by 2^(6 − e), lies more than 4 LSB outside the 24-bit
 range, and never when every component lies more than 4 LSB inside it.
 Full-scale tones of 1024 and 2048 points must saturate and be counted. The
 SQNR limits are:
@@ -644,17 +649,25 @@ SQNR limit input
            low bits dropped
 60 dB      random components 0.75 to 4.5 dB below full scale, unless the
            symbol saturates
-80 dB      OFDM-like symbols of every bandwidth, 24 to 12 dB below full
+110 dB     OFDM-like symbols of every bandwidth, 24 to 12 dB below full
            scale, with QPSK, 16QAM and 256QAM
 ========== ===============================================================
 
-An OFDM-like symbol carries random QAM points on the used subcarriers of its
-bandwidth, with zero DC and guard bins, at a complex RMS given relative to
-32767. The transmitter of the top-level tests places a full allocation of
+The random components span the 19-bit word, and the tones and constants
+stand at its full scale. An OFDM-like symbol carries random QAM points on
+the used subcarriers of its bandwidth, with zero DC and guard bins, at a
+complex RMS given relative to 32767 in units of the 16-bit input, rounded
+into the 19-bit word. The transmitter of the top-level tests places a full allocation of
 one unit-power RE per subcarrier 18 dB below full scale, so the range covers
 that level and 6 dB to either side. The RMS magnitude of the bins on the used
 subcarriers must lie within 1 dB of the range of the bandwidth table in
-section Scan and normalization, and no such symbol may saturate. The
+section Scan and normalization, and no such symbol may saturate. For the
+full-scale random symbols of each size and the OFDM-like symbols of each
+bandwidth, the testbench reports the worst SQNR and the largest component
+error, in LSB of the bin word, within 8 bins of DC and elsewhere. A bias of
+the rounding would gather in the bins next to DC, and these figures are
+reported only, because the largest of the few errors next to DC can stand
+above that of the rest by chance. The
 testbench also checks the bin order, flags, tags and latency, oldest-first
 starts, token order, the drain of a carrier, a reset with every stage full,
 and the items that must never come out. The latency of a token is checked
