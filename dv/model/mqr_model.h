@@ -75,11 +75,18 @@ int mqr_model_trk_stat_taken(int corrected, uint32_t fill_windows, int sym);
 int mqr_model_trk_loop_update(mqr_trk_loop_t *loop, int ef, int et, int slip, int gains);
 int mqr_model_trk_freq_word(int freq_init, int cfo, int cf);
 
-/* fft */
+/* conditioned sample word of the fe and td streams: 19-bit I in bits 18:0, Q in bits 37:19 */
+int32_t mqr_model_cond_i(uint64_t word);
+int32_t mqr_model_cond_q(uint64_t word);
+uint64_t mqr_model_cond_pack(int32_t i_part, int32_t q_part);
+
+/* fft; in holds td words, the bins leave with six fraction bits */
 /* mqr_model_fft is mqr_model_fft_sparse with an occupancy term of 0 */
-int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_im);
-int mqr_model_fft_sparse(int nsize, int occupancy, const uint32_t *in, int32_t *out_re, int32_t *out_im);
-int mqr_model_fft_shift(int n, int occupancy, const uint32_t *in);
+int mqr_model_fft(int nsize, const uint64_t *in, int32_t *out_re, int32_t *out_im);
+int mqr_model_fft_sparse(int nsize, int occupancy, const uint64_t *in, int32_t *out_re, int32_t *out_im);
+int mqr_model_fft_shift(int n, int occupancy, const uint64_t *in);
+/* v / 2^k rounded half to even */
+int64_t mqr_model_fft_round(int64_t v, int k);
 int mqr_model_fft_rb_count(const uint32_t *rb);
 int mqr_model_fft_occupancy(int bw, int ports_code, int cfi, int rb_count, int tdd, int cpext, int sf,
                             int sym);
@@ -90,8 +97,8 @@ extern int mqr_model_fft_saturated;
 
 /* re buffer */
 int mqr_model_rb_sc(int nsize, int nrb, int k);
-/* ramp removal of bin k in place: the 20-bit crs re at the tag exponent less 2, and the
-   18-bit data re, which returns its shift s for an exponent of the tag's less 2 plus s */
+/* ramp removal of 24-bit bin k in place: the 24-bit crs re at the tag exponent less 6, and the
+   18-bit data re, which returns its shift s of 0 to 6 for an exponent of the tag's less 6 plus s */
 void mqr_model_rb_ramp_crs(int nsize, int adv, int k, int32_t *re, int32_t *im);
 int mqr_model_rb_ramp_data(int nsize, int adv, int k, int32_t *re, int32_t *im);
 int mqr_model_crs_group(int ports_code, int cpext, int sym);
@@ -102,7 +109,7 @@ int mqr_model_rb_data_symbol(int cfi, int sym);
 int mqr_model_rb_is_data(const mqr_ctx_t *ctx, int cell_id, int cpext, int tdd, int sym, int sc);
 int mqr_model_est_slot(int port, int ctx_number, int cpext, int sym);
 
-/* crs estimator; exp is the exponent of the estimate word, the symbol's less 2 */
+/* crs estimator; 24-bit estimates, exp is the exponent of the estimate word, the symbol's less 6 */
 typedef struct {
     int nrb;
     int ports_code;

@@ -21,7 +21,7 @@ package mqr_monitors_pkg;
     logic [`MQR_TAG_W-1:0] tag;
     int seq;
     int occupancy;
-    int words[$];
+    longint words[$];
   endclass
 
   class mon_token;
@@ -1123,13 +1123,13 @@ module mqr_monitors
 
   mon_fft_symbol fft_pending[8][$];
   mon_token fft_tokens[NC][$];
-  int fft_words[8][$];
+  longint fft_words[8][$];
   bit fft_writing[8];
   logic [`MQR_TAG_W-1:0] fft_write_tag[8];
   int fft_write_occupancy[8];
   int fft_seq;
 
-  int fft_in[2048];
+  longint fft_in[2048];
   int fft_out_re[2048];
   int fft_out_im[2048];
   bit fft_active;
@@ -1170,7 +1170,7 @@ module mqr_monitors
                                                         tag_sym(td_tag));
     end
     if (!fft_writing[lane]) return;
-    fft_words[lane].push_back(int'(td_data));
+    fft_words[lane].push_back(longint'(td_data));
     if (td_last) begin
       mon_fft_symbol symbol = new;
       symbol.tag = fft_write_tag[lane];
@@ -1492,7 +1492,7 @@ module mqr_monitors
                  re_sc[c*`MQR_SC_W+:`MQR_SC_W]);
       for (int a = 0; a < NA; a++) begin
         int exp;
-        exp = symbol.exp[a] - 2 + int'(symbol.shift[a][sc]);
+        exp = symbol.exp[a] - `MQR_FFT_BIN_FRAC + int'(symbol.shift[a][sc]);
         `MON_CHECK(U_RB, transactions[U_RB], $sformatf("sym %0d sc %0d antenna %0d data",
                                                        tag_sym(symbol.tag), sc, a),
                    symbol.re[a][sc], re_data[(c*NA+a)*`MQR_RE_W+:`MQR_RE_W]);
@@ -1617,8 +1617,8 @@ module mqr_monitors
       for (int p = 2 * group; p < 2 * group + 2; p++) est_model_valid[carrier][p][slot] = 0;
     end
     if (ant == 0) symbol.tag = tag_without_ant(crs_tag);
-    // the estimate word carries the two fraction bits of the CRS RE in its exponent
-    symbol.exp[ant] = tag_exp(crs_tag) - 2;
+    // the estimate word carries the six fraction bits of the CRS RE in its exponent
+    symbol.exp[ant] = tag_exp(crs_tag) - `MQR_FFT_BIN_FRAC;
     mqr_dpi_crs_ls(int'(cfg_cell_id[carrier*`MQR_CELL_ID_W+:`MQR_CELL_ID_W]), tag_cpext(crs_tag),
                    tag_sf(crs_tag), tag_sym(crs_tag), nrb, m, est_i(crs_data), est_q(crs_data),
                    h_re, h_im);
