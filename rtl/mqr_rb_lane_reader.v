@@ -64,8 +64,7 @@ module mqr_rb_lane_reader #(
   localparam integer RE_W = `MQR_RE_W;
   localparam integer STORE_W = `MQR_RE_STORE_W;
   localparam integer SHIFT_W = `MQR_RE_SHIFT_W;
-  localparam [EXP_W-1:0] EXP_ONE = 1;
-  localparam [EXP_W-1:0] EXP_TWO = 2;
+  localparam [EXP_W-1:0] EXP_FRAC = `MQR_FFT_BIN_FRAC;
   localparam integer SC_W = `MQR_SC_W;
   localparam integer LEFT_W = `MQR_RE_LEFT_W;
   localparam integer EST_W = `MQR_MAX_PORTS * `MQR_EST_SLOT_W;
@@ -215,9 +214,7 @@ module mqr_rb_lane_reader #(
 
   // active symbol
   reg [TAG_W-1:0] act_tag_reg;
-  reg [NA*EXP_W-1:0] act_exp_low_reg;
-  reg [NA*EXP_W-1:0] act_exp_mid_reg;
-  reg [NA*EXP_W-1:0] act_exp_high_reg;
+  reg [NA*EXP_W-1:0] act_exp_base_reg;
   reg [EST_W-1:0] act_est_slot_reg;
   reg [LEFT_W-1:0] left_reg;
   reg [ADDR_W-1:0] act_slot_base_reg;
@@ -234,18 +231,14 @@ module mqr_rb_lane_reader #(
       {6'd0, slot_num, 4'd0} + {7'd0, slot_num, 3'd0};
   wire [6:0] head_nrb = nrb_of(`MQR_CTX_BW(head_ctx));
 
-  // exponents of the head symbol for shifts 0, 1 and 2
+  // word exponents of the head symbol, at shift 0
   wire [NA*EXP_W-1:0] head_exp = entry_exp_reg[head_idx*NA*EXP_W+:NA*EXP_W];
-  wire [NA*EXP_W-1:0] exp_low;
-  wire [NA*EXP_W-1:0] exp_mid;
-  wire [NA*EXP_W-1:0] exp_high;
+  wire [NA*EXP_W-1:0] exp_base;
 
   genvar e;
   generate
     for (e = 0; e < NA; e = e + 1) begin : g_exp
-      assign exp_low[e*EXP_W+:EXP_W]  = head_exp[e*EXP_W+:EXP_W] - EXP_TWO;
-      assign exp_mid[e*EXP_W+:EXP_W]  = head_exp[e*EXP_W+:EXP_W] - EXP_ONE;
-      assign exp_high[e*EXP_W+:EXP_W] = head_exp[e*EXP_W+:EXP_W];
+      assign exp_base[e*EXP_W+:EXP_W] = head_exp[e*EXP_W+:EXP_W] - EXP_FRAC;
     end
   endgenerate
 
@@ -372,9 +365,7 @@ module mqr_rb_lane_reader #(
         {`MQR_ANT_W{1'b0}},
         head_tag[0+:`MQR_TAG_ANT_LSB]
       };
-      act_exp_low_reg <= exp_low;
-      act_exp_mid_reg <= exp_mid;
-      act_exp_high_reg <= exp_high;
+      act_exp_base_reg <= exp_base;
       act_est_slot_reg <= entry_est_slot_reg[head_idx*EST_W+:EST_W];
       act_slot_base_reg <= slot_base;
       act_nrb_reg <= head_nrb;
@@ -416,7 +407,7 @@ module mqr_rb_lane_reader #(
     end
   end
 
-  // per-re exponent, e - 2 + shift, chosen from the three exponents of the symbol
+  // per-re exponent, e - 6 + shift
   wire [ NA*RE_W-1:0] read_data;
   wire [NA*EXP_W-1:0] read_exp;
 
@@ -427,8 +418,8 @@ module mqr_rb_lane_reader #(
       wire [SHIFT_W-1:0] shift = word[RE_W+:SHIFT_W];
 
       assign read_data[r*RE_W+:RE_W] = word[0+:RE_W];
-      assign read_exp[r*EXP_W+:EXP_W] = (shift == 2'd0) ? act_exp_low_reg[r*EXP_W+:EXP_W] :
-          (shift == 2'd1) ? act_exp_mid_reg[r*EXP_W+:EXP_W] : act_exp_high_reg[r*EXP_W+:EXP_W];
+      assign read_exp[r*EXP_W+:EXP_W] = act_exp_base_reg[r*EXP_W+:EXP_W] +
+          {{(EXP_W - SHIFT_W) {1'b0}}, shift};
     end
   endgenerate
 

@@ -11,17 +11,18 @@ module mqr_rb_ramp (
 );
 
   localparam integer W = `MQR_FFT_BIN_W;
-  localparam integer TABLE_W = 18;
-  localparam integer TABLE_FRAC = 16;
+  localparam integer TABLE_FRAC = 26;
+  localparam integer TABLE_W = TABLE_FRAC + 1;
   localparam integer CRS_W = `MQR_EST_W;
   localparam integer MANT_W = `MQR_BIN_W;
   localparam integer SHIFT_W = `MQR_RE_SHIFT_W;
+  localparam integer SHIFTS = 7;
   localparam integer PROD_W = W + TABLE_W;
   localparam integer SUM_W = PROD_W + 1;
 
   // table lookup
-  wire signed [TABLE_W-1:0] cos_value;
-  wire signed [TABLE_W-1:0] sin_value;
+  wire [TABLE_W-1:0] cos_value;
+  wire [TABLE_W-1:0] sin_value;
   reg [1:0] look_quadrant_reg;
   reg signed [W-1:0] look_i_reg;
   reg signed [W-1:0] look_q_reg;
@@ -40,8 +41,8 @@ module mqr_rb_ramp (
     look_q_reg        <= s_data[W+:W];
   end
 
-  // partial products, the table value split at bit 7
-  localparam integer LOW_W = 7;
+  // partial products, the table value split at bit 13
+  localparam integer LOW_W = 13;
   localparam integer PART_W = W + TABLE_W - LOW_W;
 
   wire signed [TABLE_W-LOW_W:0] cos_high = {1'b0, cos_value[TABLE_W-1:LOW_W]};
@@ -96,7 +97,7 @@ module mqr_rb_ramp (
 
   // sums and quarter turns
   // a turn negates by inverting the bits, because the rounding of ~t is exactly the negated rounding of t.
-  // the turn is registered with the sums, because its select fans out to every bit of the three roundings
+  // the turn is registered with the sums, because its select fans out to every bit of the seven roundings
   wire signed [SUM_W-1:0] sum_u = {mult_ic_reg[PROD_W-1], mult_ic_reg} - {mult_qs_reg[PROD_W-1], mult_qs_reg};
   wire signed [SUM_W-1:0] sum_v = {mult_is_reg[PROD_W-1], mult_is_reg} + {mult_qc_reg[PROD_W-1], mult_qc_reg};
   reg signed [SUM_W-1:0] turn_i_next;
@@ -130,62 +131,81 @@ module mqr_rb_ramp (
     turn_q_reg <= turn_q_next;
   end
 
-  // rounding at shifts 0, 1 and 2
-  localparam integer FRAC0 = TABLE_FRAC;
-  localparam integer FRAC1 = TABLE_FRAC + 1;
-  localparam integer FRAC2 = TABLE_FRAC + 2;
-  localparam integer CAND0_W = SUM_W - FRAC0;
-  localparam integer CAND1_W = SUM_W - FRAC1;
-  localparam integer CAND2_W = SUM_W - FRAC2;
-  localparam signed [SUM_W-1:0] HALF0 = 1 <<< (FRAC0 - 1);
-  localparam signed [SUM_W-1:0] HALF1 = 1 <<< (FRAC1 - 1);
-  localparam signed [SUM_W-1:0] HALF2 = 1 <<< (FRAC2 - 1);
+  // rounding at shifts 0 to 6
+  localparam integer CAND_W = SUM_W - TABLE_FRAC;
 
-  wire signed [SUM_W-1:0] round0_i_sum = turn_i_reg + HALF0;
-  wire signed [SUM_W-1:0] round0_q_sum = turn_q_reg + HALF0;
-  wire signed [SUM_W-1:0] round1_i_sum = turn_i_reg + HALF1;
-  wire signed [SUM_W-1:0] round1_q_sum = turn_q_reg + HALF1;
-  wire signed [SUM_W-1:0] round2_i_sum = turn_i_reg + HALF2;
-  wire signed [SUM_W-1:0] round2_q_sum = turn_q_reg + HALF2;
-  wire signed [CAND0_W-1:0] cand0_i = round0_i_sum[SUM_W-1:FRAC0];
-  wire signed [CAND0_W-1:0] cand0_q = round0_q_sum[SUM_W-1:FRAC0];
-  wire signed [CAND1_W-1:0] cand1_i = round1_i_sum[SUM_W-1:FRAC1];
-  wire signed [CAND1_W-1:0] cand1_q = round1_q_sum[SUM_W-1:FRAC1];
-  wire signed [CAND2_W-1:0] cand2_i = round2_i_sum[SUM_W-1:FRAC2];
-  wire signed [CAND2_W-1:0] cand2_q = round2_q_sum[SUM_W-1:FRAC2];
+  wire [SHIFTS*CAND_W-1:0] cand_i;
+  wire [SHIFTS*CAND_W-1:0] cand_q;
+  wire [SHIFTS-1:0] fit;
 
   // a value fits a word when its bits from the word's sign bit up are all equal
-  wire [CAND0_W-CRS_W:0] crs_top_i = cand0_i[CAND0_W-1:CRS_W-1];
-  wire [CAND0_W-CRS_W:0] crs_top_q = cand0_q[CAND0_W-1:CRS_W-1];
-  wire [CAND0_W-MANT_W:0] top0_i = cand0_i[CAND0_W-1:MANT_W-1];
-  wire [CAND0_W-MANT_W:0] top0_q = cand0_q[CAND0_W-1:MANT_W-1];
-  wire [CAND1_W-MANT_W:0] top1_i = cand1_i[CAND1_W-1:MANT_W-1];
-  wire [CAND1_W-MANT_W:0] top1_q = cand1_q[CAND1_W-1:MANT_W-1];
-  wire [CAND2_W-MANT_W:0] top2_i = cand2_i[CAND2_W-1:MANT_W-1];
-  wire [CAND2_W-MANT_W:0] top2_q = cand2_q[CAND2_W-1:MANT_W-1];
+  function fits_mant;
+    input [CAND_W-1:0] value;
+    reg [CAND_W-MANT_W:0] top;
+    begin
+      top = value[CAND_W-1:MANT_W-1];
+      fits_mant = (&top) || !(|top);
+    end
+  endfunction
 
-  wire crs_fit_i = (&crs_top_i) || !(|crs_top_i);
-  wire crs_fit_q = (&crs_top_q) || !(|crs_top_q);
-  wire fit0 = ((&top0_i) || !(|top0_i)) && ((&top0_q) || !(|top0_q));
-  wire fit1 = ((&top1_i) || !(|top1_i)) && ((&top1_q) || !(|top1_q));
-  wire fit2_i = (&top2_i) || !(|top2_i);
-  wire fit2_q = (&top2_q) || !(|top2_q);
+  genvar s;
+  generate
+    for (s = 0; s < SHIFTS; s = s + 1) begin : g_round
+      localparam integer FRAC = TABLE_FRAC + s;
+      localparam integer ROUND_W = SUM_W - FRAC;
+      wire signed [ROUND_W-1:0] round_i = turn_i_reg[SUM_W-1:FRAC] + {{(ROUND_W - 1) {1'b0}}, turn_i_reg[FRAC-1]};
+      wire signed [ROUND_W-1:0] round_q = turn_q_reg[SUM_W-1:FRAC] + {{(ROUND_W - 1) {1'b0}}, turn_q_reg[FRAC-1]};
+
+      wire signed [CAND_W-1:0] wide_i = round_i;
+      wire signed [CAND_W-1:0] wide_q = round_q;
+
+      assign cand_i[s*CAND_W+:CAND_W] = wide_i;
+      assign cand_q[s*CAND_W+:CAND_W] = wide_q;
+      assign fit[s] = fits_mant(cand_i[s*CAND_W+:CAND_W]) && fits_mant(cand_q[s*CAND_W+:CAND_W]);
+    end
+  endgenerate
 
   // saturation
   localparam [CRS_W-1:0] CRS_MAX = {1'b0, {(CRS_W - 1) {1'b1}}};
   localparam [CRS_W-1:0] CRS_MIN = {1'b1, {(CRS_W - 1) {1'b0}}};
   localparam [MANT_W-1:0] MANT_MAX = {1'b0, {(MANT_W - 1) {1'b1}}};
   localparam [MANT_W-1:0] MANT_MIN = {1'b1, {(MANT_W - 1) {1'b0}}};
+  localparam integer LAST = SHIFTS - 1;
 
-  wire [CRS_W-1:0] crs_i = crs_fit_i ? cand0_i[CRS_W-1:0] : (cand0_i[CAND0_W-1] ? CRS_MIN : CRS_MAX);
-  wire [CRS_W-1:0] crs_q = crs_fit_q ? cand0_q[CRS_W-1:0] : (cand0_q[CAND0_W-1] ? CRS_MIN : CRS_MAX);
-  wire [MANT_W-1:0] sat2_i = fit2_i ? cand2_i[MANT_W-1:0] : (cand2_i[CAND2_W-1] ? MANT_MIN : MANT_MAX);
-  wire [MANT_W-1:0] sat2_q = fit2_q ? cand2_q[MANT_W-1:0] : (cand2_q[CAND2_W-1] ? MANT_MIN : MANT_MAX);
+  wire [CAND_W-1:0] cand0_i = cand_i[0+:CAND_W];
+  wire [CAND_W-1:0] cand0_q = cand_q[0+:CAND_W];
+  wire [CAND_W-1:0] cand_last_i = cand_i[LAST*CAND_W+:CAND_W];
+  wire [CAND_W-1:0] cand_last_q = cand_q[LAST*CAND_W+:CAND_W];
+  wire [CAND_W-CRS_W:0] crs_top_i = cand0_i[CAND_W-1:CRS_W-1];
+  wire [CAND_W-CRS_W:0] crs_top_q = cand0_q[CAND_W-1:CRS_W-1];
+  wire crs_fit_i = (&crs_top_i) || !(|crs_top_i);
+  wire crs_fit_q = (&crs_top_q) || !(|crs_top_q);
+  wire last_fit_i = fits_mant(cand_last_i);
+  wire last_fit_q = fits_mant(cand_last_q);
+
+  wire [CRS_W-1:0] crs_i = crs_fit_i ? cand0_i[CRS_W-1:0] : (cand0_i[CAND_W-1] ? CRS_MIN : CRS_MAX);
+  wire [CRS_W-1:0] crs_q = crs_fit_q ? cand0_q[CRS_W-1:0] : (cand0_q[CAND_W-1] ? CRS_MIN : CRS_MAX);
+  wire [MANT_W-1:0] sat_i = last_fit_i ? cand_last_i[MANT_W-1:0] : (cand_last_i[CAND_W-1] ? MANT_MIN : MANT_MAX);
+  wire [MANT_W-1:0] sat_q = last_fit_q ? cand_last_q[MANT_W-1:0] : (cand_last_q[CAND_W-1] ? MANT_MIN : MANT_MAX);
 
   // smallest shift that fits
-  wire [SHIFT_W-1:0] shift = fit0 ? 2'd0 : fit1 ? 2'd1 : 2'd2;
-  wire [MANT_W-1:0] mant_i = fit0 ? cand0_i[MANT_W-1:0] : fit1 ? cand1_i[MANT_W-1:0] : sat2_i;
-  wire [MANT_W-1:0] mant_q = fit0 ? cand0_q[MANT_W-1:0] : fit1 ? cand1_q[MANT_W-1:0] : sat2_q;
+  reg [SHIFT_W-1:0] shift;
+  reg [MANT_W-1:0] mant_i;
+  reg [MANT_W-1:0] mant_q;
+  integer k;
+
+  always @(*) begin
+    shift  = LAST[SHIFT_W-1:0];
+    mant_i = sat_i;
+    mant_q = sat_q;
+    for (k = LAST - 1; k >= 0; k = k - 1) begin
+      if (fit[k]) begin
+        shift  = k[SHIFT_W-1:0];
+        mant_i = cand_i[k*CAND_W+:MANT_W];
+        mant_q = cand_q[k*CAND_W+:MANT_W];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     m_crs_data_reg   <= {crs_q, crs_i};

@@ -343,20 +343,20 @@ module mqr_re_buffer_port_checker #(
     end
   end
 
-  // the beat carries the stored mantissas, and the exponent of the antenna's symbol less 2 plus the stored shift
+  // the beat carries the stored mantissas, and the exponent of the antenna's symbol less 6 plus the stored shift
   wire [`MQR_RE_W-1:0] beat_word = m_re_data[w1_ant*`MQR_RE_W+:`MQR_RE_W];
   wire [`MQR_EXP_W-1:0] beat_exp = m_re_exp[w1_ant*`MQR_EXP_W+:`MQR_EXP_W];
   wire [`MQR_RE_SHIFT_W-1:0] word_shift = w1_word[`MQR_RE_W+:`MQR_RE_SHIFT_W];
-  wire [`MQR_EXP_W-1:0] word_exp = w1_exp - `MQR_EXP_W'(2) + `MQR_EXP_W'(word_shift);
+  wire [`MQR_EXP_W-1:0] word_exp = w1_exp - `MQR_EXP_W'(`MQR_FFT_BIN_FRAC) + `MQR_EXP_W'(word_shift);
   wire word_match = (beat_word == w1_word[`MQR_RE_W-1:0]) && (beat_exp == word_exp);
   wire [LEFT_W-1:0] w1_count_data = ones(w1_mask);
   wire beat_data = (int'(m_re_sc) < NSC_MAX) && w1_mask[m_re_sc];
   wire watch_data = (int'(w1_sc) < NSC_MAX) && w1_mask[w1_sc];
 
 `ifdef FORMAL
-  // the proof cuts the stored word free, and the ramp removal never stores a shift of 3 (re_ramp)
+  // the proof cuts the stored word free, and the ramp removal never stores a shift of 7 (re_ramp)
   m_shift_legal :
-  assume property (@(posedge clk) w_data[`MQR_RE_W+:`MQR_RE_SHIFT_W] != 2'd3);
+  assume property (@(posedge clk) w_data[`MQR_RE_W+:`MQR_RE_SHIFT_W] != 3'd7);
 
   f_data_re :
   assert property (@(posedge clk) !rst_n || !w1_beat || beat_data);

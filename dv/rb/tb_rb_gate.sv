@@ -365,7 +365,9 @@ module tb_rb_gate;
 
   expect_t expected[$];
   expect_t building;
-  int shifts_drawn[3] = '{0, 0, 0};
+  localparam int SHIFTS = 7;
+  localparam int TABLE_FRAC = 26;
+  int shifts_drawn[SHIFTS] = '{default: 0};
   int crs_checked = 0;
   longint done_time[int];
   int waits_beyond = 0;
@@ -380,23 +382,29 @@ module tb_rb_gate;
     return ((sf * 14 + sym + 5 * ant) % 23) - 13;
   endfunction
 
-  // bins with components of 16 to 20 bits, so that every shift of the stored RE occurs, and the
-  // edges of the 18-bit word now and then. Each part comes from one draw, as the bins always
-  // have, so the draws of the scenarios stay the same
+  // bins with components of 16 to 24 bits, so that every shift of the stored RE occurs, and the
+  // edges of the 18-bit word at each shift now and then. Each part comes from one draw, as the
+  // bins always have, so the draws of the scenarios stay the same
   function automatic logic signed [`MQR_FFT_BIN_W-1:0] bin_part(input logic [31:0] draw);
     int width;
-    width = 16 + int'(draw[22:20]) % 5;
-    if (draw[26:23] == 4'd0) begin
-      case (draw[29:27])
-        3'd0: return -(1 <<< 17);
-        3'd1: return (1 <<< 17) - 1;
-        3'd2: return (1 <<< 17) - 2;
-        3'd3: return -(1 <<< 18) - 1;
-        3'd4: return -(1 <<< 19);
-        3'd5: return (1 <<< 19) - 1;
-        3'd6: return (1 <<< 18);
-        default: return -(1 <<< 17) - 1;
+    int n;
+    longint step;
+    longint corner;
+    width = 16 + int'(draw[31:28]) % 9;
+    if (draw[27:24] == 4'd0) begin
+      n = int'(draw[31:28]) % 7;
+      step = 64'sd1 <<< n;
+      case (draw[2:0])
+        3'd0: corner = -(64'sd1 <<< (17 + n));
+        3'd1: corner = ((64'sd1 <<< 17) - 1) * step;
+        3'd2: corner = (64'sd1 <<< (17 + n)) - step / 2 - 1;
+        3'd3: corner = (64'sd1 <<< (17 + n)) - step / 2;
+        3'd4: corner = -(64'sd1 <<< (`MQR_FFT_BIN_W - 1));
+        3'd5: corner = (64'sd1 <<< (`MQR_FFT_BIN_W - 1)) - 1;
+        3'd6: corner = -(64'sd1 <<< (17 + n)) - step / 2 - 1;
+        default: corner = -(64'sd1 <<< (17 + n)) - step / 2;
       endcase
+      return `MQR_FFT_BIN_W'(clip(corner, `MQR_FFT_BIN_W));
     end
     return $signed(draw[`MQR_FFT_BIN_W-1:0]) >>> (`MQR_FFT_BIN_W - width);
   endfunction
@@ -409,9 +417,9 @@ module tb_rb_gate;
   // ramp removal of a bin (RE buffer, section Ramp removal), with the table computed here
   function automatic longint table_entry(input int r, input bit sine);
     real value;
-    value = 65536.0 * (sine ? $sin(2.0 * 3.14159265358979323846 * r / 2048.0) :
+    value = real'(64'sd1 <<< TABLE_FRAC) * (sine ? $sin(2.0 * 3.14159265358979323846 * r / 2048.0) :
                        $cos(2.0 * 3.14159265358979323846 * r / 2048.0));
-    return (value >= 0.0) ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
+    return longint'($floor(value + 0.5));
   endfunction
 
   function automatic longint round_part(input longint value, input int bits);
@@ -433,8 +441,8 @@ module tb_rb_gate;
     longint s;
     longint u;
     longint v;
-    longint turn_i[3];
-    longint turn_q[3];
+    longint turn_i[SHIFTS];
+    longint turn_q[SHIFTS];
     // N = 128, so the phase is (k·adv mod 128) · 16
     phase = ((k * adv) & 127) * 16;
     quadrant = phase / 512;
@@ -442,11 +450,11 @@ module tb_rb_gate;
     s = table_entry(phase % 512, 1'b1);
     u = longint'(x) * c - longint'(y) * s;
     v = longint'(x) * s + longint'(y) * c;
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < SHIFTS; n++) begin
       longint round_u;
       longint round_v;
-      round_u = round_part(u, 16 + n);
-      round_v = round_part(v, 16 + n);
+      round_u = round_part(u, TABLE_FRAC + n);
+      round_v = round_part(v, TABLE_FRAC + n);
       case (quadrant)
         0: begin
           turn_i[n] = round_u;
@@ -466,9 +474,9 @@ module tb_rb_gate;
         end
       endcase
     end
-    crs = {20'(clip(turn_q[0], 20)), 20'(clip(turn_i[0], 20))};
-    shift = 2;
-    for (int n = 1; n >= 0; n--) begin
+    crs = {`MQR_EST_W'(clip(turn_q[0], `MQR_EST_W)), `MQR_EST_W'(clip(turn_i[0], `MQR_EST_W))};
+    shift = SHIFTS - 1;
+    for (int n = SHIFTS - 2; n >= 0; n--) begin
       if (clip(turn_i[n], 18) == turn_i[n] && clip(turn_q[n], 18) == turn_q[n]) shift = n;
     end
     re = {18'(clip(turn_q[shift], 18)), 18'(clip(turn_i[shift], 18))};
@@ -609,7 +617,7 @@ module tb_rb_gate;
         ramp_re(value_i, value_q, int'(k), symbol_adv(sf, sym), crs, re, shift);
         if (s >= 0) begin
           building.data[a][s] = re;
-          building.exp[a][s] = `MQR_EXP_W'(symbol_exp(a, sf, sym) - 2 + shift);
+          building.exp[a][s] = `MQR_EXP_W'(symbol_exp(a, sf, sym) - `MQR_FFT_BIN_FRAC + shift);
           shifts_drawn[shift]++;
           written_crs[bin_key(a, ctx, sym, s)] = crs;
         end
@@ -1422,12 +1430,13 @@ module tb_rb_gate;
     s.outside_sym = 8;
     run_seeds(s, 1);
 
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < SHIFTS; k++) begin
       check(shifts_drawn[k] != 0, $sformatf("no data re with shift %0d was written", k));
     end
     check(crs_checked != 0, "no crs re was checked");
-    $display("data res written with shifts 0, 1 and 2: %0d, %0d, %0d; %0d crs res checked",
-             shifts_drawn[0], shifts_drawn[1], shifts_drawn[2], crs_checked);
+    $display("data res written with shifts 0 to 6: %0d, %0d, %0d, %0d, %0d, %0d, %0d; %0d crs res checked",
+             shifts_drawn[0], shifts_drawn[1], shifts_drawn[2], shifts_drawn[3], shifts_drawn[4],
+             shifts_drawn[5], shifts_drawn[6], crs_checked);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
