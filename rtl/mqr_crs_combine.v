@@ -2,8 +2,8 @@
 
 module mqr_crs_combine #(
     parameter integer NUM_ANTENNAS = 4,
-    parameter integer NOISE_ACC_W = 54,
-    parameter integer ACC_W = 52
+    parameter integer NOISE_ACC_W = 62,
+    parameter integer ACC_W = 60
 ) (
     input wire clk,
     input wire rst_n,

@@ -50,8 +50,8 @@ module mqr_crs_est #(
   localparam integer EXP_W = `MQR_EXP_W;
   localparam integer IDX_W = `MQR_CRS_IDX_W;
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
-  localparam integer NOISE_ACC_W = 54;
-  localparam integer ACC_W = 52;
+  localparam integer NOISE_ACC_W = 62;
+  localparam integer ACC_W = 60;
   localparam integer IN_DEPTH = 32;
   localparam integer IN_W = TAG_W + 1 + `MQR_PORT_W + IDX_W + RE_W;
   localparam integer IN_COUNT_W = 6;
@@ -104,8 +104,8 @@ module mqr_crs_est #(
     end
   end
 
-  // exponent of a crs word, whose two low bits are fraction bits
-  localparam [EXP_W-1:0] WORD_FRAC = 2;
+  // exponent of a crs word, whose six low bits are fraction bits
+  localparam [EXP_W-1:0] WORD_FRAC = `MQR_FFT_BIN_FRAC;
 
   function [EXP_W-1:0] word_exp;
     input [TAG_W-1:0] tag;

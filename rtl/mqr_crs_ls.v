@@ -41,7 +41,7 @@ module mqr_crs_ls #(
     t_side_reg <= s_side;
   end
 
-  // saturation to 20 bits, which a sum of two clipped parts (+2^20) exceeds
+  // saturation to 24 bits, which a sum of two clipped parts (+2^24) exceeds
   reg p_valid_reg;
   reg signed [W-1:0] p_i_reg;
   reg signed [W-1:0] p_q_reg;

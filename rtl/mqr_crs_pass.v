@@ -1,8 +1,8 @@
 `include "mqr_defs.vh"
 
 module mqr_crs_pass #(
-    parameter integer NOISE_ACC_W = 54,
-    parameter integer ACC_W = 52
+    parameter integer NOISE_ACC_W = 62,
+    parameter integer ACC_W = 60
 ) (
     input wire clk,
     input wire rst_n,

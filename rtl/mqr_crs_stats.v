@@ -3,8 +3,8 @@
 module mqr_crs_stats #(
     parameter integer NUM_CARRIERS = 2,
     parameter integer NUM_ANTENNAS = 4,
-    parameter integer NOISE_ACC_W = 54,
-    parameter integer ACC_W = 52
+    parameter integer NOISE_ACC_W = 62,
+    parameter integer ACC_W = 60
 ) (
     input wire clk,
     input wire rst_n,

@@ -41,58 +41,62 @@ module mqr_rb_ramp (
     look_q_reg        <= s_data[W+:W];
   end
 
-  // partial products, the table value split at bit 13
-  localparam integer LOW_W = 13;
-  localparam integer PART_W = W + TABLE_W - LOW_W;
+  // partial products, the table value cut into three pieces of 9 bits
+  localparam integer PIECE_W = 9;
+  localparam integer PIECES = 3;
+  localparam integer PART_W = W + PIECE_W;
+  // products in the order ic, qs, is, qc
+  localparam integer PRODUCTS = 4;
 
-  wire signed [TABLE_W-LOW_W:0] cos_high = {1'b0, cos_value[TABLE_W-1:LOW_W]};
-  wire signed [LOW_W:0] cos_low = {1'b0, cos_value[LOW_W-1:0]};
-  wire signed [TABLE_W-LOW_W:0] sin_high = {1'b0, sin_value[TABLE_W-1:LOW_W]};
-  wire signed [LOW_W:0] sin_low = {1'b0, sin_value[LOW_W-1:0]};
+  wire signed [2*W-1:0] data_operands = {look_q_reg, look_i_reg};
+  wire [2*TABLE_W-1:0] table_operands = {sin_value, cos_value};
 
   reg [1:0] part_quadrant_reg;
-  reg signed [PART_W-1:0] part_ic_high_reg;
-  reg signed [PART_W-1:0] part_ic_low_reg;
-  reg signed [PART_W-1:0] part_qs_high_reg;
-  reg signed [PART_W-1:0] part_qs_low_reg;
-  reg signed [PART_W-1:0] part_is_high_reg;
-  reg signed [PART_W-1:0] part_is_low_reg;
-  reg signed [PART_W-1:0] part_qc_high_reg;
-  reg signed [PART_W-1:0] part_qc_low_reg;
-
-  always @(posedge clk) begin
-    part_quadrant_reg <= look_quadrant_reg;
-    part_ic_high_reg  <= look_i_reg * cos_high;
-    part_ic_low_reg   <= look_i_reg * cos_low;
-    part_qs_high_reg  <= look_q_reg * sin_high;
-    part_qs_low_reg   <= look_q_reg * sin_low;
-    part_is_high_reg  <= look_i_reg * sin_high;
-    part_is_low_reg   <= look_i_reg * sin_low;
-    part_qc_high_reg  <= look_q_reg * cos_high;
-    part_qc_low_reg   <= look_q_reg * cos_low;
-  end
-
-  // products
-  function signed [PROD_W-1:0] join_parts;
-    input signed [PART_W-1:0] high;
-    input signed [PART_W-1:0] low;
-    begin
-      join_parts = {high[PROD_W-LOW_W-1:0], {LOW_W{1'b0}}} + {{(PROD_W - PART_W) {low[PART_W-1]}}, low};
-    end
-  endfunction
-
   reg [1:0] mult_quadrant_reg;
   reg signed [PROD_W-1:0] mult_ic_reg;
   reg signed [PROD_W-1:0] mult_qs_reg;
   reg signed [PROD_W-1:0] mult_is_reg;
   reg signed [PROD_W-1:0] mult_qc_reg;
+  wire [PRODUCTS*PROD_W-1:0] mult_next;
+
+  always @(posedge clk) begin
+    part_quadrant_reg <= look_quadrant_reg;
+  end
+
+  genvar p;
+  genvar n;
+  generate
+    for (p = 0; p < PRODUCTS; p = p + 1) begin : g_product
+      localparam integer DATA_SEL = p % 2;
+      localparam integer TABLE_SEL = (p == 0 || p == 3) ? 0 : 1;
+      wire signed [W-1:0] data_value = data_operands[DATA_SEL*W+:W];
+      wire [TABLE_W-1:0] table_value = table_operands[TABLE_SEL*TABLE_W+:TABLE_W];
+      wire signed [PROD_W-1:0] joined[0:PIECES];
+
+      assign joined[0] = {PROD_W{1'b0}};
+
+      for (n = 0; n < PIECES; n = n + 1) begin : g_piece
+        wire signed [ PIECE_W:0] piece = {1'b0, table_value[n*PIECE_W+:PIECE_W]};
+        reg signed  [PART_W-1:0] part_reg;
+        wire signed [PROD_W-1:0] part_wide = part_reg;
+
+        always @(posedge clk) begin
+          part_reg <= data_value * piece;
+        end
+
+        assign joined[n+1] = joined[n] + (part_wide <<< (n * PIECE_W));
+      end
+
+      assign mult_next[p*PROD_W+:PROD_W] = joined[PIECES];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     mult_quadrant_reg <= part_quadrant_reg;
-    mult_ic_reg       <= join_parts(part_ic_high_reg, part_ic_low_reg);
-    mult_qs_reg       <= join_parts(part_qs_high_reg, part_qs_low_reg);
-    mult_is_reg       <= join_parts(part_is_high_reg, part_is_low_reg);
-    mult_qc_reg       <= join_parts(part_qc_high_reg, part_qc_low_reg);
+    mult_ic_reg       <= mult_next[0*PROD_W+:PROD_W];
+    mult_qs_reg       <= mult_next[1*PROD_W+:PROD_W];
+    mult_is_reg       <= mult_next[2*PROD_W+:PROD_W];
+    mult_qc_reg       <= mult_next[3*PROD_W+:PROD_W];
   end
 
   // sums and quarter turns
