@@ -29,7 +29,7 @@ port                       dir    description
 ``s_re_*``                 in     ``re`` stream (see the internal streams)
 ``est_rd_en``              out    estimate read strobe
 ``est_rd_addr``            out    {port, slot, m}
-``est_rd_data``            in     LS estimates of all antennas, 40 bits each,
+``est_rd_data``            in     LS estimates of all antennas, 48 bits each,
                                   three cycles after ``est_rd_en``
 ``est_rd_exp``             in     exponent of each antenna's estimate word
 ``est_rd_noise``           in     noise variance of the CRS symbol
@@ -46,11 +46,11 @@ the tag, so ``s_re_est_slot`` is not used.
 Number formats
 --------------
 
-An estimate is 20-bit two's complement I (bits 19:0) and Q (bits 39:20)
+An estimate is 24-bit two's complement I (bits 23:0) and Q (bits 47:24)
 (``MQR_EST_W`` each), and ``H·2^e`` is √2 times the channel gain, where ``e``
 is the exponent of the estimate word returned with it. The unit assumes that
 the exponent of a port's estimates is the same for every index m of a CRS
-symbol and antenna, and that it lies in -32 to 27, so that every channel
+symbol and antenna, and that it lies in -32 to 20, so that every channel
 exponent below fits its 6-bit field. The two taps of a port generally have
 different exponents. The noise word is passed through unchanged.
 
@@ -59,9 +59,13 @@ the ``data`` and ``exp`` of the ``re`` beat, passed through unchanged. The
 exponent can differ from RE to RE and from antenna to antenna, because the
 RE buffer chooses a shift for every RE (RE buffer, section Ramp removal).
 
-In the rules below, ``x >>> s`` is an arithmetic right shift (floor),
-``round(v)`` is the nearest integer with halves rounded up, and ``sat18`` clamps
-to -131072 to 131071. Every sum is exact.
+The channel value of antenna a and port p is ``h·2^c`` with h the 18-bit
+word of ``ch_h`` and c = ``ch_h_exp[a]``, in the units of the data RE, and
+is the channel itself (the estimates' √2 is taken out by the weights).
+
+In the rules below, ``x >>> s`` is an arithmetic right shift (floor) and
+``round(v)`` is the nearest integer with halves rounded up. Every product
+and sum is exact.
 
 Taps
 ----
@@ -84,37 +88,35 @@ two taps:
 ===================================== ========================= =========================
 case                                  taps                      tau
 ===================================== ========================= =========================
-``sym = p_i``                         p_i                       none, b = 65536
+``sym = p_i``                         p_i                       none, b1 = 0
 ``p_i < sym < p_(i+1)``               p_i and p_(i+1)           (sym - p_i) / (p_(i+1) - p_i)
 ``sym > p_(n-1)`` and n >= 2          p_(n-2) and p_(n-1)       (sym - p_(n-2)) / (p_(n-1) - p_(n-2))
-n = 1, or ``sym < p_0``               p_0                       none, b = 65536
+n = 1, or ``sym < p_0``               p_0                       none, b1 = 0
 ===================================== ========================= =========================
 
 The third case is a linear extrapolation from the last two CRS symbols of
-the group, and the fourth a hold. With two taps, the weight of the later tap
-is ``b1 = round(65536·tau)`` (no value falls on a half), and that of the
-earlier tap is ``b0 = 65536 - b1``, which is negative when extrapolating.
-With every position kept, b1 is:
+the group, and the fourth a hold. The single tap of the first and fourth
+cases is tap 0. With two taps, tap 0 is the earlier CRS symbol, and the time
+weight of the later tap is ``b1 = round(2^24·tau)``, 26-bit unsigned (0 to
+2^25). tau has a denominator of 3, 4, 6 or 7, so no value falls on a half.
+With every position kept, tau is:
 
 ======= ====== ============================================================
-CP      group  b1 for sym, two-tap symbols only
+CP      group  tau for sym, two-tap symbols only
 ======= ====== ============================================================
-normal  0      1 to 3 and 8 to 10: 16384, 32768, 49152. 5 and 6: 21845,
-               43691. 12 and 13: 81920, 98304
-normal  1      2 to 7: 9362, 18725, 28087, 37449, 46811, 56174. 9 to 13:
-               74898, 84261, 93623, 102985, 112347
-ext.    0      1 and 2, 4 and 5, 7 and 8: 21845, 43691. 10 and 11: 87381,
-               109227
-ext.    1      2 to 6: 10923, 21845, 32768, 43691, 54613. 8 to 11: 76459,
-               87381, 98304, 109227
+normal  0      1 to 3 and 8 to 10: 1/4, 2/4, 3/4. 5 and 6: 1/3, 2/3.
+               12 and 13: 5/4, 6/4
+normal  1      2 to 7: 1/7 to 6/7. 9 to 13: 8/7 to 12/7
+ext.    0      1 and 2, 4 and 5, 7 and 8: 1/3, 2/3. 10 and 11: 4/3, 5/3
+ext.    1      2 to 6: 1/6 to 5/6. 8 to 11: 7/6 to 10/6
 ======= ====== ============================================================
 
 A shorter downlink part follows the same rule. For example, with normal CP
 and ``NSYM`` = 9, group 0 keeps 0, 4 and 7, and symbol 8 takes taps 4 and 7
-with b1 = 87381. With ``NSYM`` = 11, symbol 10 takes the same taps with
-b1 = 131072 and b0 = -65536, which are the extremes of the table, so b is
-19-bit signed. Interpolation never crosses a subframe boundary. The table is
-generated by ``rtl/gen/mqr_ip_tables.py``.
+with tau = 4/3. With ``NSYM`` = 11, symbol 10 takes the same taps with
+tau = 2, the largest value, for which the earlier tap's weight is -1.
+Interpolation never crosses a subframe boundary. The table is generated by
+``rtl/gen/mqr_ip_tables.py``.
 
 Tap p_i is read from estimate slot i for group 0 and from slot
 ``i + 2·(ctx mod 2)`` for group 1, which is the slot that the CRS estimator
@@ -175,16 +177,15 @@ ordinals differ in parity, so their brackets differ.
 Weights and amplitude ratio
 ---------------------------
 
-The frequency weight of the upper estimate is ``w1 = round(65536·t/d)``, and
-``w0 = 65536 - w1``. The products never fall on a half, and the values are:
+The frequency weight of the upper estimate is ``w1 = round(2^24·t/d)``,
+26-bit signed. The products never fall on a half, and t/d takes the values:
 
-=== ==================================================================================
-d   w1, from the lowest t up
-=== ==================================================================================
-6   t = -5 to 11: -54613, -43691, -32768, -21845, -10923, 0, 10923, 21845, 32768,
-    43691, 54613, 65536, 76459, 87381, 98304, 109227, 120149
-7   t = 0 to 6: 0, 9362, 18725, 28087, 37449, 46811, 56174
-=== ==================================================================================
+=== ===========================================================
+d   t/d, from the lowest t up
+=== ===========================================================
+6   t = -5 to 11: -5/6 to 11/6 in steps of 1/6
+7   t = 0 to 6: 0 to 6/7 in steps of 1/7
+=== ===========================================================
 
 The amplitude ratio follows 3GPP TS 36.213, section 5.2. P_A codes 0 to 7
 stand for -6, -4.77, -3, -1.77, 0, 1, 2 and 3 dB. The data symbol is a CRS
@@ -193,48 +194,51 @@ CRS symbol the power ratio ``ρ_B/ρ_A`` of Table 5.2-1 applies: 1, 4/5, 3/5 and
 for P_B = 0 to 3 with one port, and 5/4, 1, 3/4 and 1/2 with two or four ports.
 Outside CRS symbols the ratio is 1. When the port count is 4 and the scheme is
 transmit diversity, the power is doubled (the 10·log10(2) dB term). The
-amplitude is then
+amplitude is ``α = sqrt(10^(P_A/10) · g · ratio)``, with g = 2 for four-port
+transmit diversity and 1 otherwise. Because the estimates are √2 times the
+channel (see the CRS estimator), the unit holds
 
-``α = round(16384·sqrt(10^(P_A/10) · g · ratio))``
+``γ = round(2^24·α/√2)``
 
-with g = 2 for four-port transmit diversity and 1 otherwise. The table below
-lists every value (columns: ratio 1, then one port P_B = 1, 2, 3, then two or
-four ports P_B = 0, 1, 2, 3). It is generated by ``rtl/gen/mqr_ip_tables.py``.
+25-bit unsigned with 24 fraction bits. The table below lists every value
+(columns: ratio 1, then one port P_B = 1, 2, 3, then two or four ports P_B =
+0, 1, 2, 3). No value lies within 0.004 of a half. The table is generated by
+``rtl/gen/mqr_ip_tables.py``.
 
-==== === ===== ===== ===== ===== ===== ===== ===== =====
-P_A  g   1     4/5   3/5   2/5   5/4   1     3/4   1/2
-==== === ===== ===== ===== ===== ===== ===== ===== =====
-0    1   8211  7345  6361  5193  9181  8211  7111  5806
-1    1   9461  8462  7328  5983  10577 9461  8193  6690
-2    1   11599 10374 8985  7336  12968 11599 10045 8202
-3    1   13363 11953 10351 8452  14941 13363 11573 9449
-4    1   16384 14654 12691 10362 18318 16384 14189 11585
-5    1   18383 16442 14240 11627 20553 18383 15920 12999
-6    1   20626 18449 15977 13045 23061 20626 17863 14585
-7    1   23143 20700 17927 14637 25875 23143 20042 16365
-0    2   11613 10387 8995  7345  12983 11613 10057 8211
-1    2   13379 11967 10364 8462  14959 13379 11587 9461
-2    2   16403 14672 12706 10374 18340 16403 14206 11599
-3    2   18899 16904 14639 11953 21130 18899 16367 13363
-4    2   23170 20724 17948 14654 25905 23170 20066 16384
-5    2   25998 23253 20138 16442 29066 25998 22515 18383
-6    2   29170 26090 22595 18449 32613 29170 25262 20626
-7    2   32729 29274 25352 20700 36592 32729 28344 23143
-==== === ===== ===== ===== ===== ===== ===== ===== =====
+==== === ======== ======== ======== ======== ======== ======== ======== ========
+P_A  g   1        4/5      3/5      2/5      5/4      1        3/4      1/2
+==== === ======== ======== ======== ======== ======== ======== ======== ========
+0    1   5945726  5318019  4605540  3760407  6647524  5945726  5149150  4204263
+1    1   6850226  6127028  5306162  4332463  7658785  6850226  5932470  4843841
+2    1   8398561  7511902  6505498  5311717  9389877  8398561  7273367  5938680
+3    1   9676201  8654658  7495153  6119767  10818322 9676201  8379836  6842108
+4    1   11863283 10610843 9189260  7502999  13263554 11863283 10273905 8388608
+5    1   13310823 11905562 10310519 8418503  14881952 13310823 11527511 9412173
+6    1   14934989 13358260 11568592 9445716  16697825 14934989 12934080 10560632
+7    1   16757333 14988214 12980174 10598268 18735268 16757333 14512276 11849224
+0    2   8408526  7520815  6513217  5318019  9401018  8408526  7281998  5945726
+1    2   9687682  8664927  7504047  6127028  10831158 9687682  8389779  6850226
+2    2   11877359 10623433 9200163  7511902  13279291 11877359 10286095 8398561
+3    2   13684215 12239534 10599748 8654658  15299418 13684215 11850878 9676201
+4    2   16777216 15005998 12995576 10610843 18757498 16777216 14529495 11863283
+5    2   18824346 16837007 14581276 11905562 21046259 18824346 16302362 13310823
+6    2   21121264 18891432 16360460 13358260 23614291 21121264 18291551 14934989
+7    2   23698447 21196536 18356738 14988214 26495670 23698447 20523458 16757333
+==== === ======== ======== ======== ======== ======== ======== ======== ========
 
-The amplitude of tap t of the port is ``α_t = (α·b_t + 2^15) >>> 16``,
-18-bit signed (-36592 to 73184), so ``α_t = α`` exactly when
-``b_t = 65536``. The frequency weights of the tap are then
-``a_t0 = (α_t·w0 + 8192) >>> 14`` and ``a_t1 = (α_t·w1 + 8192) >>> 14``,
-21-bit signed with 16 fraction bits (``|a| <= 536681``), with w0 and w1 of
-the tap's own bracket. Because the
-estimates are √2 times the channel (see the CRS estimator), the weights are
-scaled by 1/√2 and kept with 18 fraction bits:
-``a_t0' = (a_t0·92682 + 2^14) >>> 15`` and
-``a_t1' = (a_t1·92682 + 2^14) >>> 15``, 22-bit signed (``|a'| <= 1517965``), with
-92682 = round(2^17/√2). The extra two fraction bits keep the error of
-``a_t0' + a_t1'`` below 2^-18 of the amplitude, where 16 would let it reach
-2^-16 (0.07 LSB on the outer 256QAM points).
+The amplitudes of the taps of a port group are
+
+* ``γ_1 = (γ·b1 + 2^23) >>> 24`` and ``γ_0 = γ - γ_1``,
+
+27-bit signed (``|γ_t| <= 52991340``), so ``γ_0 = γ`` and ``γ_1 = 0``
+with one tap. The frequency weights of tap t are, with w1 of the tap's own
+bracket,
+
+* ``a_t1 = (γ_t·w1 + 2^23) >>> 24`` and ``a_t0 = γ_t - a_t1``,
+
+28-bit signed with 24 fraction bits (``|a| <= 97150789``). Each weight is
+therefore rounded once from an exact product, and the two weights of a tap
+sum to ``γ_t`` and the four weights of a port to γ exactly.
 
 P_A and P_B give the PDSCH EPRE of each antenna port for every scheme, so α
 is the amplitude of one port. The equalizer's precoders send every port
@@ -243,6 +247,28 @@ precoder, and spatial multiplexing with √N times its precoding matrix for N
 ports (Equalizer, section Precoding). The equalizer then models a data RE
 as the product of this channel, its precoder and the unit-power symbols.
 
+Weight precision
+----------------
+
+Let ``Γ = α/√2``, ``τ_1 = tau``, ``τ_0 = 1 - tau``, ``ω_1 = t/d`` and
+``ω_0 = 1 - t/d``, so that the exact weight of estimate j of tap t is
+``Γ·τ_t·ω_j``, and let u = 2^-24. γ, b1 and w1 are each within u/2 of their
+exact values. Summing the rounding of each step weighted by the largest
+factor it meets (``|γ·u| < 1.58``, ``|γ_t·u| < 3.16``, ``|τ| <= 2``,
+``|ω| < 1.84``), ``γ_1·u`` is within 2.3u of ``Γ·τ_1``, ``γ_0·u`` within
+2.8u of ``Γ·τ_0``, and every weight ``a·u`` within 7.3u of its exact value.
+
+On a flat channel the four estimates of a port are equal (H, with one
+exponent), and the channel value is ``γ·u·H`` because the weights sum to γ.
+The only weight error is then that of γ, at most u/2 against ``Γ·H``, which
+is a relative error of at most ``2^-25/Γ`` and below 1.4·10^-7 for the
+smallest Γ (0.2241, P_A -6 dB, one port, P_B 3). Because every output
+component is below 2^17 in magnitude (section Output exponent and rounding),
+this error is below 2^17 · 2^-25 / 0.2241 = 0.0175 LSB of the output word.
+With estimates that differ, the weight errors add at most 7.3u times the
+sum of the four differences ``|H_j - H|`` from any common value H, because the
+weights' errors sum to that of γ.
+
 Channel value
 -------------
 
@@ -250,66 +276,77 @@ For antenna a, active port p and tap t, with ``H_t0`` and ``H_t1`` the
 estimates of CRS m and m + 1 of the tap and ``e_t`` their exponent, I and Q
 are first formed exactly per tap:
 
-``v_t = a_t0'·H_t0 + a_t1'·H_t1`` (43-bit signed, with 18 fraction bits below
-the LSB of ``H``)
+``v_t = a_t0·H_t0 + a_t1·H_t1`` (53-bit signed, ``|v_t| < 2^51``, with 24 fraction
+bits below the LSB of H)
 
 The taps are aligned to the larger exponent, ``E_ap = max over the port's
 taps of e_t``, and summed:
 
 ``v = sum over taps of (v_t >>> (E_ap - e_t))``
 
-The shift is a floor, so a shift of 43 or more leaves 0 or -1. With one tap,
-``E_ap = e_0`` and ``v = v_0``.
+Only the tap with the smaller exponent is shifted. A shift of 53 or more
+leaves 0 or -1. With one tap, ``E_ap = e_0`` and ``v = v_0``. v is the floor
+of the exact sum in units of ``2^(E_ap - 24)``, and ``|v| < 2^51``: the weights'
+magnitudes of a port sum to at most 12.7 (time extrapolation of symbol 10
+with ``NSYM`` = 11 at a band edge, with α = 2.23) and ``|H| <= 2^23``.
 
-The ports of one antenna share one exponent, chosen per RE from the size of
-the estimates and of the weights, so that the values keep 15 to 17
-significant bits whatever the level of the estimates:
+Output exponent and rounding
+----------------------------
 
-1. ``L_p`` is the position of the leading one of the OR of the one's
-   complement magnitudes (``x`` for ``x >= 0``, ``-x - 1`` otherwise, below
-   2^19) of every 20-bit component of every estimate that the port uses on
-   the antenna (four per tap), and 0 when that OR is 0 or 1. It lies in 0
-   to 18.
-2. ``g_p`` is taken from ``S``, the sum over the port's taps of
-   ``|a_t0| + |a_t1|``. It is 0 when ``S <= 2^16``, 1 when ``S <= 2^17``, 2
-   when ``S <= 2^18``, 3 when ``S <= 2^19`` and 4 otherwise. The largest
-   ``S``, about 17.9 · 2^16, is the time extrapolation of symbol 10 with
-   ``NSYM`` = 11 at a band edge with an amplitude of 2.23. ``g_p`` is taken
-   from the weights before the scaling, which only lowers them:
-   ``|a'| <= 4·|a|`` in units of 2^-18.
-3. ``E = max over active p of E_ap`` and ``X = max over active p of
-   (E_ap + L_p + g_p)``.
-4. ``ch_h_exp[a] = min(E + 4, max(X - 16, -32))``.
-5. Each value is rounded with ``k = ch_h_exp[a] + 18 - E_ap``:
-   ``h = sat18((v + 2^(k-1)) >>> k)``, separately for I and Q. k is at
-   least 2, and h is 0 for k of 42 and above because ``|v| < 2^41``.
+The ports of one antenna share one exponent. With ``E_max`` the largest
+``E_ap`` over the active ports of the antenna and ``c_min = max(E_max - 23,
+-32)``, each component is rounded as
 
-The bounds follow from the magnitudes. Every component of an estimate that
-port p uses has ``|H| <= 2^(L_p+1)``, and ``S'``, the sum of ``|a'|`` over
-the port's taps, is below ``2^(18 + g_p)`` (at most about 3.2 · 2^20 when
-``g_p`` = 4). The alignment shift never enlarges a tap, so
-``|v| <= S' · 2^(L_p+1) < 2^(19 + g_p + L_p)``, which is below 2^41. While
-``ch_h_exp[a]`` is not held at ``E + 4``, it is at least ``X - 16``, so
-``k >= L_p + g_p + 2`` and ``|h| <= 2^17``. Saturation then takes at most one
-LSB off the largest positive value. The bound ``E + 4`` holds the exponent
-when ``X - 16 > E + 4``, which needs ``L_p + g_p >= 21`` and therefore an
-estimate component of at least 2^17 (within 12 dB of full scale) and
-``g_p >= 3``. Only then can h saturate further, with ``k = 22 + E - E_ap``.
-The alignment shift and this rounding are the only roundings between the
-estimates and the channel value. A data symbol that is itself a CRS symbol
-of the port's group uses one tap, so its channel value is that of frequency
-interpolation alone.
+``h = round(v / 2^k) = (v + 2^(k-1)) >>> k`` with ``k = c + 24 - E_ap``,
 
-On a flat channel with an amplitude of 1 (g = 0) the largest component of an
-antenna lies between 2^15.5 and 2^16.5. Inactive ports (p at or above the
-port count) carry zero.
+where the channel exponent c (``ch_h_exp[a]``) is the smallest integer of at
+least ``c_min`` for which every component h of every active port of the
+antenna lies strictly between -2^17 and 2^17. Because ``c >= c_min``, k is at
+least 1, and the floor in the alignment does not change the result:
+``(floor(x) + 2^(k-1)) >>> k`` equals ``floor(x/2^k + 1/2)`` for every real x.
+Each h is therefore the exact interpolation of the estimates with the weights
+above, rounded once. Ties are rounded up. Inactive ports (p at or above the
+port count) carry zero and take no part in the choice of c.
+
+The unit finds c without trying exponents in turn:
+
+1. ``λ_p`` is the bit length of the OR of the one's complement magnitudes
+   (``x`` for ``x >= 0``, ``-x - 1`` otherwise) of I and Q of port p, 0 when
+   that OR is 0. It is at most 51.
+2. ``X`` is the largest ``λ_p + E_ap`` over the active ports with ``λ_p > 0``,
+   and ``c_0 = X - 41``. If there is no such port, or ``c_0 < c_min``, then
+   ``c = c_min``.
+3. Otherwise each component is shifted to ``s = v >>> (k_0 - 1)`` with
+   ``k_0 = c_0 + 24 - E_ap``, which lies in -2^18 to 2^18 - 1. If some
+   component of the antenna has ``s = 2^18 - 1`` or ``s = -2^18`` (its
+   rounding would reach 2^17 in magnitude), then ``c = c_0 + 1`` and
+   ``h = ((s >>> 1) + 1) >>> 1``. Otherwise ``c = c_0`` and
+   ``h = (s + 1) >>> 1``.
+
+Both forms of step 3 equal ``(v + 2^(k-1)) >>> k`` at their c, because
+``floor(floor(x)/2) = floor(x/2)``. At ``c_0 - 1`` the component that sets X
+rounds to 2^17 or beyond in magnitude, so c is the smallest exponent.
+
+The largest component magnitude of an antenna therefore lies in [2^16, 2^17)
+(17 or 18 significant bits), with these exceptions:
+
+* Every component is 0, because every v of the antenna is 0 or -1.
+* c is held at ``E_max - 23``, which needs every channel component of the
+  antenna below ``2^(E_max - 7)``, which is 2^-7 of the LSB of the estimate
+  word with the largest exponent. The weights of a port sum to γ > 0.22, so
+  this happens only when the estimates around the RE are zero or cancel.
+* c is held at -32, which needs every channel component below 2^-16.
+
+With estimate exponents of -32 to 20, c lies in -32 to 31: ``λ_p <= 51``
+gives ``c_0 + 1 <= 31``.
 
 The bound checker asserts, for every beat entering the output FIFO and every
-active port, that ``|v| < 2^41``, that k is at least 2, that ``ch_h_exp``
-is at most ``E + 4``, that ``(v + 2^(k-1)) >>> k`` lies within ±2^17 unless
-``ch_h_exp`` is at ``E + 4``, and that h is that value saturated. It also
-asserts that inactive ports carry zero and that no estimate exponent
-returned exceeds 27.
+active port, that k is at least 1, that ``|v| < 2^51``, that h is
+``(v + 2^(k-1)) >>> k`` computed from the v of the beat, that every ``|h|`` is
+below 2^17, that c is at least ``c_min`` and at most 31, and that c equals
+``c_min`` or some active component rounds to 2^17 or more in magnitude at
+``c - 1``. It also asserts that inactive ports carry zero and that every
+estimate exponent returned is at most 20.
 
 ``ch_noise`` is the noise word of port 0's first tap, which is its earlier
 CRS symbol, or its only one. ``ch_y``, ``ch_y_exp``, ``sc``, ``tag``,
@@ -374,7 +411,7 @@ Flow control, drain and latency
 -------------------------------
 
 The datapath after the read stage never stalls. An RE leaves the read stage
-only when the output FIFO (four beats) has room for it and for every beat
+only when the output FIFO (six beats) has room for it and for every beat
 already past the read stage, and the stages before it hold their beats
 otherwise. A beat whose tag epoch differs from ``cfg_epoch``, or any beat
 while ``cfg_input_en`` is low, is accepted and dropped. When the epoch
@@ -385,69 +422,36 @@ while any beat is in the pipeline or the FIFO. The input has a skid buffer,
 so ``s_re_ready`` comes from a register, gated low while ``rst_n`` is low,
 and the bound checker asserts that it is low in reset.
 
-The tap amplitudes ``α_t`` are formed before the read stage, the partial
-products of α with the high and low bits of ``b_t`` (split at bit 9) in one
-stage, and their sum with the rounding in the next. The estimates read for
-an RE are in its bracket registers four cycles after its last read (the
-three-cycle read latency of the estimate read port and the bracket
-register), so the weights ``a_t0`` and ``a_t1`` are computed in two stages
-and wait in the pipeline until then. The first stage forms the partial
-products of ``α_t`` with the high and low bits of w1 (split at bit 10). The
-second sums them with the rounding to ``a_t1``, and forms ``a_t0`` from the
-same partial products and ``α_t`` as ``65536·α_t - α_t·w1``, which equals
-``α_t·w0`` exactly. This keeps the subtraction ``65536 - w1`` out of the
-multipliers' inputs, which missed the clock at the slow corner. On the way, the
-per-tap sums ``|a_t0| + |a_t1|`` and the products ``a·92682`` are formed in
-the stage after the sum, and ``g_p`` and the rounding to ``a'`` take the
-next stage. The rounded weights are registered beside the multipliers of
+The tap amplitudes ``γ_t`` are formed before the read stage, the partial
+products of γ with the high and low bits of b1 in one stage, and ``γ_1`` and
+``γ_0`` in the next. ``γ_0`` is formed from the same partial products as
+``γ - γ_1``. The estimates read for an RE are in its bracket registers four
+cycles after its last read (the three-cycle read latency of the estimate
+read port and the bracket register), so the frequency weights are computed
+in three stages and wait in the pipeline until then. The first forms the
+partial products of ``γ_t`` with the high and low bits of w1, the second
+their sum, and the third the rounding to ``a_t1`` and the difference
+``a_t0 = γ_t - a_t1``. The weights are registered beside the multipliers of
 each antenna, once for the real and once for the imaginary products, to
-keep the fan-out of a weight register low. In the cycle the estimates are in
-place, the products of each tap are registered, and so are, per port,
-``E_ap``, the alignment shifts ``E_ap - e_t``, ``E_ap + L_p + g_p`` and the
-largest active ``E_ap``. In the next cycle the products are summed to
-``v_t`` and, in parallel, ``ch_h_exp`` and the shifts ``k`` are formed. The
-taps are shifted into alignment in the cycle after, which also sums their low
-22 bits. The next cycle sums the high bits with the carry to ``v``, because
-synthesis builds the 45-bit add as one ripple chain, which misses the clock
-at the slow corner behind the shifter. The rounding of ``v`` by ``k`` (done as
-``((v >>> (k-1)) + 1) >>> 1`` with a 19-bit increment, the saturation being
-decided on ``v >>> (k-1)``) feeds the output FIFO in the last cycle. Reads
-of the next RE are issued while earlier reads are in flight, and take effect
-in issue order.
+keep the fan-out of a weight register low.
+
+In the cycle the estimates are in place, the partial products of each tap
+are registered, and in the next they are summed to ``v_t`` while the
+alignment shifts ``E_ap - e_t`` are formed. The taps are shifted into
+alignment in the cycle after, which also sums their low halves, and the next
+cycle sums the high halves with the carry to v, because synthesis builds the
+add as one ripple chain, which misses the clock at the slow corner behind the
+shifter. The output exponent then takes three stages per antenna: the bit
+lengths ``λ_p`` and the sums ``λ_p + E_ap``, then X, c_0, c_min and the
+shifts ``k_0 - 1``, then the shift of every component to s. The choice
+between c_0 and c_0 + 1 and the rounding of s feed the output FIFO in the
+last cycle. Reads of the next RE are issued while earlier reads are in
+flight, and take effect in issue order.
 
 From the cycle a beat is accepted to the cycle it can appear on ``m_ch`` the
-latency is 14 cycles plus one for every read beyond the first. The FIFO
+latency is 17 cycles plus one for every read beyond the first. The FIFO
 credit is held only from the read stage on, so a read stage busy with the
 reads of one RE does not hold the credits of the REs behind it. With the
-four-beat FIFO, a beat holds its credit for ten cycles when ``m_ch_ready``
-stays high, which limits the unit to one RE every 2.5 cycles. The lane needs
+six-beat FIFO, a beat holds its credit for 13 cycles when ``m_ch_ready``
+stays high, which limits the unit to one RE every 2.17 cycles. The lane needs
 one RE every four cycles with any port count.
-
-The rates below were measured by the unit testbench (``interp_unit`` in
-``make test``) over one fully allocated 20 MHz symbol with ``m_ch_ready``
-high, from the first beat on ``m_ch`` to the last. The limits are one RE
-every four cycles with four ports, and with one and two ports the 3.25 cycles
-per RE of frequency interpolation alone.
-
-===================================== ======= ================ =============
-case                                  taps    cycles per RE    limit
-===================================== ======= ================ =============
-four ports, symbol 2                  2 and 2 2.664            4.00
-four ports, symbol 8                  2 and 1 2.555            4.00
-four ports, extended CP, symbol 10    2 and 2 2.664            4.00
-two ports, symbol 5                   2       2.499            3.25
-one port, symbol 2                    2       2.496            3.25
-one port, symbol 4                    1       2.496            3.25
-===================================== ======= ================ =============
-
-The same testbench measures the latency of the first RE of a symbol, which
-reads every estimate of its brackets (17 cycles with one port and two taps,
-29 with four ports and two taps), and that of an RE without a read
-(14 cycles). It also checks that every estimate of every tap is read exactly
-once per symbol and nothing else is read, and compares the channel values,
-exponents and noise word of every beat with the model over an estimate store
-whose magnitudes and exponents differ from slot to slot. Two slots of port 0
-hold estimates near full scale with alternating signs, and the testbench
-fails unless some channel exponent reaches ``E + 4`` and some channel value
-saturates there. The data RE, its exponent, ``left`` and ``last`` of every
-beat must be those sent, with random data and exponents of -15 to 9.
