@@ -57,16 +57,18 @@ module mqr_interp #(
   localparam integer SLOT_W = `MQR_EST_SLOT_W;
   localparam integer NOISE_W = `MQR_NOISE_W;
   localparam integer CTX_W = `MQR_CTX_FIELD_W;
-  localparam integer FIFO_DEPTH = 4;
+  localparam integer FIFO_DEPTH = 6;
   localparam integer LEVEL_W = $clog2(FIFO_DEPTH + 1);
-  localparam integer B_W = 19;
-  localparam integer ALPHA_W = 18;
-  localparam integer ALPHA_B_W = ALPHA_W + B_W;
-  localparam integer PART_W = 28;
-  localparam integer WEIGHT_W = 21;
-  // the weights after the scaling by 1 / root two, 18 fraction bits
-  localparam integer SCALED_W = WEIGHT_W + 2;
-  localparam integer GAIN_W = 3;
+  // weights and amplitudes carry FRAC_W fraction bits
+  localparam integer FRAC_W = 24;
+  localparam integer B_W = 26;
+  localparam integer B_LOW_W = B_W / 2;
+  localparam integer GAMMA_W = 25;
+  localparam integer GAMMA_T_W = 27;
+  localparam integer PART_W = GAMMA_W + B_LOW_W;
+  localparam integer GAMMA_B_W = GAMMA_W + B_W + 1;
+  localparam integer W1_W = 26;
+  localparam integer WEIGHT_W = 28;
 
   // beat sideband carried through the pipeline
   localparam integer SIDE_W = NA * RE_W + NA * EXP_W + `MQR_SC_W + `MQR_TAG_W + 2 + `MQR_RE_LEFT_W;
@@ -244,6 +246,9 @@ module mqr_interp #(
   reg s5_valid_reg;
   reg s6_valid_reg;
   reg s7_valid_reg;
+  reg s8_valid_reg;
+  reg s9_valid_reg;
+  reg s10_valid_reg;
 
   reg [SIDE_W-1:0] p0_side_reg;
   reg [SIDE_W-1:0] p1_side_reg;
@@ -257,6 +262,9 @@ module mqr_interp #(
   reg [SIDE_W-1:0] s5_side_reg;
   reg [SIDE_W-1:0] s6_side_reg;
   reg [SIDE_W-1:0] s7_side_reg;
+  reg [SIDE_W-1:0] s8_side_reg;
+  reg [SIDE_W-1:0] s9_side_reg;
+  reg [SIDE_W-1:0] s10_side_reg;
 
   reg [NP-1:0] p0_active_reg;
   reg [NP-1:0] p1_active_reg;
@@ -273,7 +281,7 @@ module mqr_interp #(
   reg [NUM_GROUPS-1:0] s1_two_reg;
   reg [NUM_GROUPS-1:0] s2_two_reg;
   reg [NUM_GROUPS-1:0] s3_two_reg;
-  reg [6:0] p0_alpha_sel_reg;
+  reg [6:0] p0_amplitude_sel_reg;
   reg [NUM_GROUPS*2-1:0] p0_last_reg;
   reg [6:0] p0_nrb_m1_reg;
   reg [6:0] p1_nrb_m1_reg;
@@ -282,10 +290,11 @@ module mqr_interp #(
   reg [9:0] p0_half_reg;
   reg [9:0] p1_half_reg;
   reg [8:0] p1_q_reg;
-  // one amplitude copy per product; keep stops synthesis from joining them
+  // one amplitude copy per group; keep stops synthesis from joining them
   (* keep *)
-  reg [NUM_GROUPS*NUM_TAPS*16-1:0] p1_alpha_reg;
-  reg [NUM_GROUPS*NUM_TAPS*B_W-1:0] p1_b_reg;
+  reg [NUM_GROUPS*GAMMA_W-1:0] p1_gamma_reg;
+  reg [NUM_GROUPS*B_W-1:0] p1_b_reg;
+  reg [GAMMA_W-1:0] p2_gamma_reg;
   reg [NB-1:0] p1_used_reg;
   reg [NB-1:0] p2_used_reg;
   reg [NB-1:0] f_used_reg;
@@ -293,18 +302,21 @@ module mqr_interp #(
   reg [NB*SLOT_W-1:0] p2_slot_reg;
   reg [NB*SLOT_W-1:0] f_slot_reg;
   reg [NB*3-1:0] p1_k0_reg;
-  reg [NUM_GROUPS*NUM_TAPS*PART_W-1:0] p2_alpha_b_high_reg;
-  reg [NUM_GROUPS*NUM_TAPS*PART_W-1:0] p2_alpha_b_low_reg;
+  reg [NUM_GROUPS*PART_W-1:0] p2_gamma_b_high_reg;
+  reg [NUM_GROUPS*PART_W-1:0] p2_gamma_b_low_reg;
   reg [NB*CRS_W-1:0] p2_m_reg;
   reg [NB*5-1:0] p2_t_reg;
   reg [NB-1:0] p2_d7_reg;
   reg [NB*CRS_W-1:0] f_m_reg;
-  reg [NB*18-1:0] f_w1_reg;
-  reg [NUM_GROUPS*NUM_TAPS*ALPHA_W-1:0] f_alpha_reg;
+  reg [NB*W1_W-1:0] f_w1_reg;
+  reg [NUM_GROUPS*NUM_TAPS*GAMMA_T_W-1:0] f_gamma_reg;
   reg [NOISE_W-1:0] s4_noise_reg;
   reg [NOISE_W-1:0] s5_noise_reg;
   reg [NOISE_W-1:0] s6_noise_reg;
   reg [NOISE_W-1:0] s7_noise_reg;
+  reg [NOISE_W-1:0] s8_noise_reg;
+  reg [NOISE_W-1:0] s9_noise_reg;
+  reg [NOISE_W-1:0] s10_noise_reg;
 
   // credits for the output fifo, held from the read stage on
   reg [LEVEL_W-1:0] inflight_reg;
@@ -358,12 +370,14 @@ module mqr_interp #(
   // and first crs offset
   wire [`MQR_TAG_W-1:0] p0_tag = p0_side_reg[SIDE_TAG_LSB+:`MQR_TAG_W];
   wire [NUM_GROUPS-1:0] tap_two;
-  wire [NUM_GROUPS*NUM_TAPS*B_W-1:0] tap_b;
+  wire [NUM_GROUPS*B_W-1:0] tap_b1;
   wire [NB-1:0] tap_used;
   wire [NB*SLOT_W-1:0] tap_slot;
   wire [NB*3-1:0] tap_k0;
 
-  mqr_ip_taps u_taps (
+  mqr_ip_taps #(
+      .B_W(B_W)
+  ) u_taps (
       .cp_ext      (`MQR_TAG_CPEXT(p0_tag)),
       .sym         (`MQR_TAG_SYM(p0_tag)),
       .ctx_low     (p0_tag[`MQR_TAG_CTX_LSB]),
@@ -372,7 +386,7 @@ module mqr_interp #(
       .vshift      (vshift_reg),
       .vshift3     (vshift3_reg),
       .two_taps    (tap_two),
-      .b           (tap_b),
+      .b1          (tap_b1),
       .used        (tap_used),
       .slot        (tap_slot),
       .k0          (tap_k0)
@@ -404,24 +418,24 @@ module mqr_interp #(
   endgenerate
 
   // frequency weights and amplitude ratio
-  wire [NB*18-1:0] rom_w1;
-  wire [15:0] rom_alpha;
+  wire [NB*W1_W-1:0] rom_w1;
+  wire [GAMMA_W-1:0] rom_gamma;
 
   generate
     for (gp = 0; gp < NB; gp = gp + 1) begin : g_weight
       mqr_ip_weight_rom u_weight_rom (
           .d7(p2_d7_reg[gp]),
           .t (p2_t_reg[gp*5+:5]),
-          .w1(rom_w1[gp*18+:18])
+          .w1(rom_w1[gp*W1_W+:W1_W])
       );
     end
   endgenerate
 
   mqr_ip_power_rom u_power_rom (
-      .pa   (p0_alpha_sel_reg[6:4]),
-      .txd4 (p0_alpha_sel_reg[3]),
-      .rsel (p0_alpha_sel_reg[2:0]),
-      .alpha(rom_alpha)
+      .pa   (p0_amplitude_sel_reg[6:4]),
+      .txd4 (p0_amplitude_sel_reg[3]),
+      .rsel (p0_amplitude_sel_reg[2:0]),
+      .gamma(rom_gamma)
   );
 
   // release of a symbol's estimates, once the last read of its last re is
@@ -446,77 +460,82 @@ module mqr_interp #(
 
   assign est_release = est_release_reg;
 
-  // tap amplitudes: alpha * b as two partial products in stage p2 (b split at
-  // bit 9), their sum and (alpha * b + 2^15) >>> 16 in f
-  reg [NUM_GROUPS*NUM_TAPS*PART_W-1:0] alpha_b_high;
-  reg [NUM_GROUPS*NUM_TAPS*PART_W-1:0] alpha_b_low;
-  reg [NUM_GROUPS*NUM_TAPS*ALPHA_W-1:0] alpha_tap;
-  reg signed [ALPHA_B_W-1:0] alpha_b_round;
-  reg [PART_W-1:0] alpha_b_high_part;
-  reg [PART_W-1:0] alpha_b_low_part;
+  // tap amplitudes: gamma * b1 as two partial products in stage p2 (b1 split
+  // at bit 13), then gamma_1 = (gamma * b1 + 2^23) >>> 24 and gamma_0 =
+  // gamma - gamma_1 in f, both from the partial products
+  localparam [GAMMA_B_W-1:0] HALF = {{(GAMMA_B_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
+
+  reg [NUM_GROUPS*PART_W-1:0] gamma_b_high;
+  reg [NUM_GROUPS*PART_W-1:0] gamma_b_low;
+  reg [NUM_GROUPS*NUM_TAPS*GAMMA_T_W-1:0] gamma_tap;
+  reg signed [GAMMA_B_W-1:0] gamma_b;
+  reg signed [GAMMA_B_W-1:0] gamma_wide;
+  reg signed [GAMMA_B_W-1:0] gamma_sum0;
+  reg signed [GAMMA_B_W-1:0] gamma_sum1;
 
   integer i;
 
   always @(*) begin
-    for (i = 0; i < NUM_GROUPS * NUM_TAPS; i = i + 1) begin
-      alpha_b_high[i*PART_W+:PART_W] = $signed({1'b0, p1_alpha_reg[i*16+:16]}) *
-          $signed(p1_b_reg[i*B_W+9+:B_W-9]);
-      alpha_b_low[i*PART_W+:PART_W] = $signed({1'b0, p1_alpha_reg[i*16+:16]}) *
-          $signed({1'b0, p1_b_reg[i*B_W+:9]});
-      alpha_b_high_part = p2_alpha_b_high_reg[i*PART_W+:PART_W];
-      alpha_b_low_part = p2_alpha_b_low_reg[i*PART_W+:PART_W];
-      alpha_b_round = {{(ALPHA_B_W - PART_W - 9) {alpha_b_high_part[PART_W-1]}}, alpha_b_high_part, 9'd0} +
-          {{(ALPHA_B_W - PART_W) {alpha_b_low_part[PART_W-1]}}, alpha_b_low_part} + 32768;
-      alpha_tap[i*ALPHA_W+:ALPHA_W] = alpha_b_round[16+:ALPHA_W];
+    for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+      gamma_b_high[i*PART_W+:PART_W] = p1_gamma_reg[i*GAMMA_W+:GAMMA_W] * p1_b_reg[i*B_W+B_LOW_W+:B_W-B_LOW_W];
+      gamma_b_low[i*PART_W+:PART_W] = p1_gamma_reg[i*GAMMA_W+:GAMMA_W] * p1_b_reg[i*B_W+:B_LOW_W];
+      gamma_b = {1'b0, p2_gamma_b_high_reg[i*PART_W+:PART_W], {B_LOW_W{1'b0}}} +
+          {{(GAMMA_B_W - PART_W) {1'b0}}, p2_gamma_b_low_reg[i*PART_W+:PART_W]};
+      gamma_wide = {{(GAMMA_B_W - GAMMA_W - FRAC_W) {1'b0}}, p2_gamma_reg, {FRAC_W{1'b0}}};
+      gamma_sum1 = gamma_b + $signed(HALF);
+      gamma_sum0 = gamma_wide - gamma_b + $signed(HALF - 1'b1);
+      gamma_tap[(i*NUM_TAPS)*GAMMA_T_W+:GAMMA_T_W] = gamma_sum0[FRAC_W+:GAMMA_T_W];
+      gamma_tap[(i*NUM_TAPS+1)*GAMMA_T_W+:GAMMA_T_W] = gamma_sum1[FRAC_W+:GAMMA_T_W];
     end
   end
 
   // each bracket takes the amplitude of its group and tap
-  wire [NB*ALPHA_W-1:0] f_bracket_alpha;
+  wire [NB*GAMMA_T_W-1:0] f_bracket_gamma;
 
   generate
-    for (gp = 0; gp < NB; gp = gp + 1) begin : g_alpha
+    for (gp = 0; gp < NB; gp = gp + 1) begin : g_gamma
       localparam integer GROUP = gp / (2 * NUM_TAPS);
       localparam integer TAP = gp % NUM_TAPS;
-      assign f_bracket_alpha[gp*ALPHA_W+:ALPHA_W] = f_alpha_reg[(GROUP*NUM_TAPS+TAP)*ALPHA_W+:ALPHA_W];
+      assign f_bracket_gamma[gp*GAMMA_T_W+:GAMMA_T_W] = f_gamma_reg[(GROUP*NUM_TAPS+TAP)*GAMMA_T_W+:GAMMA_T_W];
     end
   endgenerate
 
-  wire [NB*SCALED_W-1:0] scaled_a0;
-  wire [NB*SCALED_W-1:0] scaled_a1;
-  wire [  NP*GAIN_W-1:0] s3_gain;
+  wire [NB*WEIGHT_W-1:0] weight_a0;
+  wire [NB*WEIGHT_W-1:0] weight_a1;
 
   mqr_ip_weights #(
       .NUM_TAPS(NUM_TAPS),
-      .ALPHA_W (ALPHA_W),
+      .GAMMA_W (GAMMA_T_W),
+      .W1_W    (W1_W),
       .WEIGHT_W(WEIGHT_W),
-      .SCALED_W(SCALED_W),
-      .GAIN_W  (GAIN_W)
+      .FRAC_W  (FRAC_W)
   ) u_weights (
-      .clk     (clk),
-      .used    (f_used_reg),
-      .alpha   (f_bracket_alpha),
-      .w1      (f_w1_reg),
-      .scaled0 (scaled_a0),
-      .scaled1 (scaled_a1),
-      .gain_reg(s3_gain)
+      .clk  (clk),
+      .used (f_used_reg),
+      .gamma(f_bracket_gamma),
+      .w1   (f_w1_reg),
+      .a0   (weight_a0),
+      .a1   (weight_a1)
   );
 
   // pipeline valid bits
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      p0_valid_reg <= 1'b0;
-      p1_valid_reg <= 1'b0;
-      p2_valid_reg <= 1'b0;
-      f_valid_reg  <= 1'b0;
-      s0_valid_reg <= 1'b0;
-      s1_valid_reg <= 1'b0;
-      s2_valid_reg <= 1'b0;
-      s3_valid_reg <= 1'b0;
-      s4_valid_reg <= 1'b0;
-      s5_valid_reg <= 1'b0;
-      s6_valid_reg <= 1'b0;
-      s7_valid_reg <= 1'b0;
+      p0_valid_reg  <= 1'b0;
+      p1_valid_reg  <= 1'b0;
+      p2_valid_reg  <= 1'b0;
+      f_valid_reg   <= 1'b0;
+      s0_valid_reg  <= 1'b0;
+      s1_valid_reg  <= 1'b0;
+      s2_valid_reg  <= 1'b0;
+      s3_valid_reg  <= 1'b0;
+      s4_valid_reg  <= 1'b0;
+      s5_valid_reg  <= 1'b0;
+      s6_valid_reg  <= 1'b0;
+      s7_valid_reg  <= 1'b0;
+      s8_valid_reg  <= 1'b0;
+      s9_valid_reg  <= 1'b0;
+      s10_valid_reg <= 1'b0;
     end else begin
       if (p0_ready) begin
         p0_valid_reg <= in_keep;
@@ -530,14 +549,17 @@ module mqr_interp #(
       if (f_ready) begin
         f_valid_reg <= p2_valid_reg;
       end
-      s0_valid_reg <= f_move;
-      s1_valid_reg <= s0_valid_reg;
-      s2_valid_reg <= s1_valid_reg;
-      s3_valid_reg <= s2_valid_reg;
-      s4_valid_reg <= s3_valid_reg;
-      s5_valid_reg <= s4_valid_reg;
-      s6_valid_reg <= s5_valid_reg;
-      s7_valid_reg <= s6_valid_reg;
+      s0_valid_reg  <= f_move;
+      s1_valid_reg  <= s0_valid_reg;
+      s2_valid_reg  <= s1_valid_reg;
+      s3_valid_reg  <= s2_valid_reg;
+      s4_valid_reg  <= s3_valid_reg;
+      s5_valid_reg  <= s4_valid_reg;
+      s6_valid_reg  <= s5_valid_reg;
+      s7_valid_reg  <= s6_valid_reg;
+      s8_valid_reg  <= s7_valid_reg;
+      s9_valid_reg  <= s8_valid_reg;
+      s10_valid_reg <= s9_valid_reg;
     end
   end
 
@@ -545,7 +567,7 @@ module mqr_interp #(
     if (!rst_n || flush) begin
       inflight_reg <= {LEVEL_W{1'b0}};
     end else begin
-      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, s7_valid_reg};
+      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, s10_valid_reg};
     end
   end
 
@@ -554,7 +576,7 @@ module mqr_interp #(
     if (p0_ready) begin
       p0_side_reg <= in_side;
       p0_active_reg <= in_active;
-      p0_alpha_sel_reg <= {`MQR_CTX_PA(in_ctx), in_txd4, in_rsel};
+      p0_amplitude_sel_reg <= {`MQR_CTX_PA(in_ctx), in_txd4, in_rsel};
       p0_last_reg <= {in_last1, in_last0};
       p0_nrb_m1_reg <= in_nrb_m1;
       p0_m_last_reg <= in_m_last;
@@ -564,8 +586,8 @@ module mqr_interp #(
       p1_side_reg <= p0_side_reg;
       p1_active_reg <= p0_active_reg;
       p1_two_reg <= tap_two;
-      p1_b_reg <= tap_b;
-      p1_alpha_reg <= {(NUM_GROUPS * NUM_TAPS) {rom_alpha}};
+      p1_b_reg <= tap_b1;
+      p1_gamma_reg <= {NUM_GROUPS{rom_gamma}};
       p1_used_reg <= tap_used;
       p1_slot_reg <= tap_slot;
       p1_k0_reg <= tap_k0;
@@ -580,8 +602,9 @@ module mqr_interp #(
       p2_two_reg <= p1_two_reg;
       p2_used_reg <= p1_used_reg;
       p2_slot_reg <= p1_slot_reg;
-      p2_alpha_b_high_reg <= alpha_b_high;
-      p2_alpha_b_low_reg <= alpha_b_low;
+      p2_gamma_reg <= p1_gamma_reg[GAMMA_W-1:0];
+      p2_gamma_b_high_reg <= gamma_b_high;
+      p2_gamma_b_low_reg <= gamma_b_low;
       p2_m_reg <= locate_m;
       p2_t_reg <= locate_t;
       p2_d7_reg <= locate_d7;
@@ -594,7 +617,7 @@ module mqr_interp #(
       f_slot_reg <= p2_slot_reg;
       f_m_reg <= p2_m_reg;
       f_w1_reg <= rom_w1;
-      f_alpha_reg <= alpha_tap;
+      f_gamma_reg <= gamma_tap;
     end
     s0_side_reg <= f_side_reg;
     s0_active_reg <= f_active_reg;
@@ -618,14 +641,19 @@ module mqr_interp #(
     s6_noise_reg <= s5_noise_reg;
     s7_side_reg <= s6_side_reg;
     s7_noise_reg <= s6_noise_reg;
+    s8_side_reg <= s7_side_reg;
+    s8_noise_reg <= s7_noise_reg;
+    s9_side_reg <= s8_side_reg;
+    s9_noise_reg <= s8_noise_reg;
+    s10_side_reg <= s9_side_reg;
+    s10_noise_reg <= s9_noise_reg;
   end
 
   // channel values
-  localparam integer SUM_W = `MQR_EST_W + SCALED_W + 2;
+  localparam integer SUM_W = `MQR_EST_W + WEIGHT_W + 2;
   wire [NA*NP*2*SUM_W-1:0] s7_v;
-  wire [NA*NP*5-1:0] s3_lead;
-  wire [NA*NP*RE_W-1:0] s7_h_aligned;
-  wire [NA*EXP_W-1:0] s7_h_exp;
+  wire [NA*NP*RE_W-1:0] s10_h;
+  wire [NA*EXP_W-1:0] s10_h_exp;
 
   generate
     for (ga = 0; ga < NA; ga = ga + 1) begin : g_antenna
@@ -634,14 +662,14 @@ module mqr_interp #(
         localparam integer B0 = gp * NUM_TAPS;
         localparam integer B1 = gp * NUM_TAPS + 1;
         mqr_ip_port #(
-            .WEIGHT_W(SCALED_W)
+            .WEIGHT_W(WEIGHT_W)
         ) u_port (
             .clk     (clk),
             .two_taps(s3_two_reg[gp/2]),
-            .tap0_a0 (scaled_a0[B0*SCALED_W+:SCALED_W]),
-            .tap0_a1 (scaled_a1[B0*SCALED_W+:SCALED_W]),
-            .tap1_a0 (scaled_a0[B1*SCALED_W+:SCALED_W]),
-            .tap1_a1 (scaled_a1[B1*SCALED_W+:SCALED_W]),
+            .tap0_a0 (weight_a0[B0*WEIGHT_W+:WEIGHT_W]),
+            .tap0_a1 (weight_a1[B0*WEIGHT_W+:WEIGHT_W]),
+            .tap1_a0 (weight_a0[B1*WEIGHT_W+:WEIGHT_W]),
+            .tap1_a1 (weight_a1[B1*WEIGHT_W+:WEIGHT_W]),
             .tap0_h0 (bracket_lower[(B0*NA+ga)*EST_RE_W+:EST_RE_W]),
             .tap0_h1 (bracket_upper[(B0*NA+ga)*EST_RE_W+:EST_RE_W]),
             .tap1_h0 (bracket_lower[(B1*NA+ga)*EST_RE_W+:EST_RE_W]),
@@ -649,47 +677,64 @@ module mqr_interp #(
             .tap0_exp(bracket_exp[(B0*NA+ga)*EXP_W+:EXP_W]),
             .tap1_exp(bracket_exp[(B1*NA+ga)*EXP_W+:EXP_W]),
             .port_exp(port_exp[gp*EXP_W+:EXP_W]),
-            .lead    (s3_lead[(ga*NP+gp)*5+:5]),
             .v       (s7_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W])
         );
       end
 
       mqr_ip_align #(
           .SUM_W (SUM_W),
-          .FRAC_W(18)
+          .FRAC_W(FRAC_W)
       ) u_align (
           .clk    (clk),
           .active (s3_active_reg),
           .exp_in (port_exp),
-          .lead_in(s3_lead[ga*NP*5+:NP*5]),
-          .gain_in(s3_gain),
           .v_in   (s7_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
-          .h_out  (s7_h_aligned[ga*NP*RE_W+:NP*RE_W]),
-          .exp_out(s7_h_exp[ga*EXP_W+:EXP_W])
+          .h_out  (s10_h[ga*NP*RE_W+:NP*RE_W]),
+          .exp_out(s10_h_exp[ga*EXP_W+:EXP_W])
       );
     end
   endgenerate
 
-  // output fifo
-  wire [OUT_W-1:0] fifo_in = {s7_noise_reg, s7_h_exp, s7_h_aligned, s7_side_reg};
-  wire [OUT_W-1:0] fifo_out;
-  wire fifo_in_ready;
+  // output fifo, cut into arrays of at most 4096 bits, the largest kept in
+  // flops; the chunks move together, so chunk 0 gives the flags and level
+  localparam integer ARRAY_BITS = 4096;
+  localparam integer CHUNK_W = ARRAY_BITS / FIFO_DEPTH;
+  localparam integer CHUNKS = (OUT_W + CHUNK_W - 1) / CHUNK_W;
 
-  mqr_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(OUT_W)
-  ) u_out_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (1'b0),
-      .s_valid(s7_valid_reg),
-      .s_ready(fifo_in_ready),
-      .s_data (fifo_in),
-      .m_valid(m_ch_valid),
-      .m_ready(m_ch_ready),
-      .m_data (fifo_out),
-      .level  (fifo_level)
-  );
+  wire [CHUNKS*CHUNK_W-1:0] fifo_in = {
+    {(CHUNKS * CHUNK_W - OUT_W) {1'b0}}, s10_noise_reg, s10_h_exp, s10_h, s10_side_reg
+  };
+  wire [CHUNKS*CHUNK_W-1:0] fifo_word;
+  wire [OUT_W-1:0] fifo_out = fifo_word[OUT_W-1:0];
+  wire [CHUNKS-1:0] chunk_in_ready;
+  wire [CHUNKS-1:0] chunk_out_valid;
+  wire [CHUNKS*LEVEL_W-1:0] chunk_level;
+  wire fifo_in_ready = chunk_in_ready[0];
+
+  genvar gc;
+
+  generate
+    for (gc = 0; gc < CHUNKS; gc = gc + 1) begin : g_chunk
+      mqr_fifo #(
+          .DEPTH(FIFO_DEPTH),
+          .WIDTH(CHUNK_W)
+      ) u_out_fifo (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .clear  (1'b0),
+          .s_valid(s10_valid_reg),
+          .s_ready(chunk_in_ready[gc]),
+          .s_data (fifo_in[gc*CHUNK_W+:CHUNK_W]),
+          .m_valid(chunk_out_valid[gc]),
+          .m_ready(m_ch_ready),
+          .m_data (fifo_word[gc*CHUNK_W+:CHUNK_W]),
+          .level  (chunk_level[gc*LEVEL_W+:LEVEL_W])
+      );
+    end
+  endgenerate
+
+  assign m_ch_valid = chunk_out_valid[0];
+  assign fifo_level = chunk_level[0+:LEVEL_W];
 
   assign m_ch_y = fifo_out[SIDE_Y_LSB+:NA*RE_W];
   assign m_ch_y_exp = fifo_out[SIDE_YEXP_LSB+:NA*EXP_W];

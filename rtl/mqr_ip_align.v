@@ -1,14 +1,12 @@
 `include "mqr_defs.vh"
 
 module mqr_ip_align #(
-    parameter integer SUM_W  = 45,
-    parameter integer FRAC_W = 18
+    parameter integer SUM_W  = 54,
+    parameter integer FRAC_W = 24
 ) (
     input wire clk,
     input wire [`MQR_MAX_PORTS-1:0] active,
     input wire [`MQR_MAX_PORTS*`MQR_EXP_W-1:0] exp_in,
-    input wire [`MQR_MAX_PORTS*5-1:0] lead_in,
-    input wire [`MQR_MAX_PORTS*3-1:0] gain_in,
     input wire [`MQR_MAX_PORTS*2*SUM_W-1:0] v_in,
     output wire [`MQR_MAX_PORTS*`MQR_RE_W-1:0] h_out,
     output wire [`MQR_EXP_W-1:0] exp_out
@@ -17,146 +15,230 @@ module mqr_ip_align #(
   localparam integer NP = `MQR_MAX_PORTS;
   localparam integer EXP_W = `MQR_EXP_W;
   localparam integer BIN_W = `MQR_BIN_W;
+  localparam integer E_W = 8;
   localparam integer SHIFT_W = 6;
-  // from this shift on the rounded value is 0
-  localparam integer SHIFT_ZERO = SUM_W;
-  localparam signed [7:0] K_ZERO = SHIFT_ZERO[7:0];
-  localparam signed [7:0] K_FRAC = FRAC_W[7:0];
-  // the channel exponent is held at E + 4, which keeps it inside its field
-  // for estimate exponents up to 27
-  localparam signed [7:0] EXP_HEADROOM = 8'sd4;
+  localparam integer MAG_W = SUM_W - 1;
+  localparam integer LENGTH_W = 6;
+  // the rounded values are taken from s = v >>> (k - 1), one bit wider
+  localparam integer S_W = BIN_W + 1;
+  // c_0 = X - (BIN_W - 1) - FRAC_W, and c is at least E_max + 1 - FRAC_W
+  localparam integer C0_OFFSET_INT = BIN_W - 1 + FRAC_W;
+  localparam integer C_MIN_OFFSET_INT = FRAC_W - 1;
+  localparam integer EXP_FLOOR_INT = -(2 ** (EXP_W - 1));
+  localparam integer SHIFT_MAX_INT = 2 ** SHIFT_W - 1;
+  localparam signed [E_W-1:0] C0_OFFSET = C0_OFFSET_INT[E_W-1:0];
+  localparam signed [E_W-1:0] C_MIN_OFFSET = C_MIN_OFFSET_INT[E_W-1:0];
+  // k - 1 = c + FRAC_W - 1 - E_ap
+  localparam signed [E_W-1:0] K_OFFSET = C_MIN_OFFSET_INT[E_W-1:0];
+  localparam signed [E_W-1:0] EXP_FLOOR = EXP_FLOOR_INT[E_W-1:0];
+  localparam signed [E_W-1:0] SHIFT_MAX = SHIFT_MAX_INT[E_W-1:0];
+  localparam [S_W-1:0] S_TOP = {1'b0, {(S_W - 1) {1'b1}}};
+  localparam [S_W-1:0] S_BOTTOM = {1'b1, {(S_W - 1) {1'b0}}};
+  localparam integer DELAY = 4;
 
-  // cycle 1
-  reg signed [7:0] e_port;
-  reg signed [7:0] e_max;
-  reg [NP*8-1:0] x_next;
-  reg [NP*8-1:0] x_reg;
-  reg [NP*8-1:0] e_reg;
-  reg signed [7:0] e_max_reg;
-  reg [NP-1:0] active1_reg;
   integer p;
 
+  // port exponents and c_min, formed with the estimates and carried to the
+  // beat's sums
+  reg signed [E_W-1:0] e_port;
+  reg signed [E_W-1:0] e_max;
+  reg signed [E_W-1:0] c_min;
+
   always @(*) begin
-    e_max = -8'sd32;
+    e_max = EXP_FLOOR;
     for (p = 0; p < NP; p = p + 1) begin
-      e_port = $signed({{2{exp_in[p*EXP_W+EXP_W-1]}}, exp_in[p*EXP_W+:EXP_W]});
-      // an inactive port never wins the maximum
-      x_next[p*8+:8] = active[p] ? e_port + $signed({3'b000, lead_in[p*5+:5]}) +
-          $signed({5'b00000, gain_in[p*3+:3]}) : -8'sd64;
+      e_port = $signed({{(E_W - EXP_W) {exp_in[p*EXP_W+EXP_W-1]}}, exp_in[p*EXP_W+:EXP_W]});
       if (active[p] && (e_port > e_max)) begin
         e_max = e_port;
       end
     end
+    c_min = (e_max - C_MIN_OFFSET < EXP_FLOOR) ? EXP_FLOOR : e_max - C_MIN_OFFSET;
   end
+
+  reg [NP*EXP_W-1:0] exp_delay_reg[0:DELAY-1];
+  reg [NP-1:0] active_delay_reg[0:DELAY-1];
+  reg [E_W-1:0] c_min_delay_reg[0:DELAY-1];
+  integer d;
 
   always @(posedge clk) begin
-    for (p = 0; p < NP; p = p + 1) begin
-      e_reg[p*8+:8] <= {{2{exp_in[p*EXP_W+EXP_W-1]}}, exp_in[p*EXP_W+:EXP_W]};
-    end
-    x_reg       <= x_next;
-    e_max_reg   <= e_max;
-    active1_reg <= active;
-  end
-
-  // cycle 2
-  reg signed [7:0] x_max;
-  reg signed [7:0] e_out;
-  reg signed [7:0] k;
-  reg [NP*SHIFT_W-1:0] shift_next;
-  reg [NP*SHIFT_W-1:0] shift_reg;
-  reg [EXP_W-1:0] exp_reg;
-  reg [NP-1:0] active_reg;
-
-  always @(*) begin
-    x_max = -8'sd64;
-    for (p = 0; p < NP; p = p + 1) begin
-      if ($signed(x_reg[p*8+:8]) > x_max) begin
-        x_max = $signed(x_reg[p*8+:8]);
-      end
-    end
-    e_out = (x_max < -8'sd16) ? -8'sd32 : x_max - 8'sd16;
-    if (e_out > e_max_reg + EXP_HEADROOM) begin
-      e_out = e_max_reg + EXP_HEADROOM;
-    end
-    for (p = 0; p < NP; p = p + 1) begin
-      k = e_out + K_FRAC - $signed(e_reg[p*8+:8]);
-      if (k < 8'sd0) begin
-        // only an inactive port, which is forced to zero
-        shift_next[p*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
-      end else if (k > K_ZERO) begin
-        shift_next[p*SHIFT_W+:SHIFT_W] = SHIFT_ZERO[SHIFT_W-1:0];
-      end else begin
-        shift_next[p*SHIFT_W+:SHIFT_W] = k[SHIFT_W-1:0];
-      end
+    exp_delay_reg[0] <= exp_in;
+    active_delay_reg[0] <= active;
+    c_min_delay_reg[0] <= c_min;
+    for (d = 1; d < DELAY; d = d + 1) begin
+      exp_delay_reg[d] <= exp_delay_reg[d-1];
+      active_delay_reg[d] <= active_delay_reg[d-1];
+      c_min_delay_reg[d] <= c_min_delay_reg[d-1];
     end
   end
 
-  reg [NP*SHIFT_W-1:0] shift_d1_reg;
-  reg [EXP_W-1:0] exp_d1_reg;
-  reg [NP-1:0] active_d1_reg;
-  reg [NP*SHIFT_W-1:0] shift_d_reg;
-  reg [EXP_W-1:0] exp_d_reg;
-  reg [NP-1:0] active_d_reg;
+  wire [NP*EXP_W-1:0] v_exp = exp_delay_reg[DELAY-1];
+  wire [NP-1:0] v_active = active_delay_reg[DELAY-1];
+  wire [E_W-1:0] v_c_min = c_min_delay_reg[DELAY-1];
 
-  // two more cycles while the taps are aligned and summed
-  always @(posedge clk) begin
-    shift_reg     <= shift_next;
-    exp_reg       <= e_out[EXP_W-1:0];
-    active_reg    <= active1_reg;
-    shift_d1_reg  <= shift_reg;
-    exp_d1_reg    <= exp_reg;
-    active_d1_reg <= active_reg;
-    shift_d_reg   <= shift_d1_reg;
-    exp_d_reg     <= exp_d1_reg;
-    active_d_reg  <= active_d1_reg;
-  end
-
-  // cycle 5: sat18((v + 2^(s-1)) >>> s) for s >= 1, formed as
-  // ((v >>> (s - 1)) + 1) >>> 1 with the saturation decided on the shifted
-  // value t, so that the increment is 19 bits wide; sat18(v) for s = 0
-  function automatic [BIN_W-1:0] round_shift;
-    input signed [SUM_W-1:0] v;
-    input [SHIFT_W-1:0] s;
-    reg signed [SUM_W-1:0] t;
-    reg [BIN_W:0] t_inc;
-    reg t_high;
-    reg t_low_sat;
-    reg v_high;
-    reg v_low;
+  // bit length of the or of the one's complement magnitudes
+  function automatic [LENGTH_W-1:0] bit_length;
+    input [MAG_W-1:0] x;
+    integer i;
     begin
-      t = v >>> (s - 1'b1);
-      t_inc = t[BIN_W:0] + {{BIN_W{1'b0}}, 1'b1};
-      // t >= 2^18 - 1 or t < -2^18 saturate
-      t_high = !t[SUM_W-1] && ((|t[SUM_W-2:BIN_W]) || (&t[BIN_W-1:0]));
-      t_low_sat = t[SUM_W-1] && !(&t[SUM_W-2:BIN_W]);
-      v_high = !v[SUM_W-1] && (|v[SUM_W-2:BIN_W-1]);
-      v_low = v[SUM_W-1] && !(&v[SUM_W-2:BIN_W-1]);
-      if (s == {SHIFT_W{1'b0}}) begin
-        round_shift = v_high ? {1'b0, {(BIN_W - 1) {1'b1}}} : v_low ? {1'b1, {(BIN_W - 1) {1'b0}}} : v[BIN_W-1:0];
-      end else if (t_high) begin
-        round_shift = {1'b0, {(BIN_W - 1) {1'b1}}};
-      end else if (t_low_sat) begin
-        round_shift = {1'b1, {(BIN_W - 1) {1'b0}}};
-      end else begin
-        round_shift = t_inc[BIN_W:1];
+      bit_length = {LENGTH_W{1'b0}};
+      for (i = 0; i < MAG_W; i = i + 1) begin
+        if (x[i]) begin
+          bit_length = i[LENGTH_W-1:0] + 1'b1;
+        end
       end
     end
   endfunction
 
-  genvar gp;
-  generate
-    for (gp = 0; gp < NP; gp = gp + 1) begin : g_port
-      wire [SHIFT_W-1:0] s = shift_d_reg[gp*SHIFT_W+:SHIFT_W];
-      wire signed [SUM_W-1:0] v_i = v_in[gp*2*SUM_W+:SUM_W];
-      wire signed [SUM_W-1:0] v_q = v_in[gp*2*SUM_W+SUM_W+:SUM_W];
-      // inactive ports read stale estimates, so they are forced to zero here
-      assign h_out[gp*`MQR_RE_W+:BIN_W] = active_d_reg[gp] ? round_shift(v_i, s) : {BIN_W{1'b0}};
-      assign h_out[gp*`MQR_RE_W+BIN_W+:BIN_W] = active_d_reg[gp] ? round_shift(
-          v_q, s
-      ) : {BIN_W{1'b0}};
+  function automatic [MAG_W-1:0] magnitude;
+    input [SUM_W-1:0] x;
+    begin
+      magnitude = x[SUM_W-1] ? ~x[MAG_W-1:0] : x[MAG_W-1:0];
     end
-  endgenerate
+  endfunction
 
-  assign exp_out = exp_d_reg;
+  // stage 1: lambda_p + E_ap of every port
+  reg [NP*E_W-1:0] x_next;
+  reg [NP-1:0] nonzero_next;
+  reg [LENGTH_W-1:0] length;
+
+  always @(*) begin
+    for (p = 0; p < NP; p = p + 1) begin
+      length =
+          bit_length(magnitude(v_in[p*2*SUM_W+:SUM_W]) | magnitude(v_in[p*2*SUM_W+SUM_W+:SUM_W]));
+      nonzero_next[p] = v_active[p] && (length != {LENGTH_W{1'b0}});
+      x_next[p*E_W+:E_W] = $signed({{(E_W - EXP_W) {v_exp[p*EXP_W+EXP_W-1]}}, v_exp[p*EXP_W+:EXP_W]}
+          ) + $signed({{(E_W - LENGTH_W) {1'b0}}, length});
+    end
+  end
+
+  reg [NP*E_W-1:0] x_reg;
+  reg [NP-1:0] nonzero_reg;
+  reg [NP*EXP_W-1:0] exp1_reg;
+  reg [NP-1:0] active1_reg;
+  reg [E_W-1:0] c_min1_reg;
+  reg [NP*2*SUM_W-1:0] v1_reg;
+
+  always @(posedge clk) begin
+    x_reg       <= x_next;
+    nonzero_reg <= nonzero_next;
+    exp1_reg    <= v_exp;
+    active1_reg <= v_active;
+    c_min1_reg  <= v_c_min;
+    v1_reg      <= v_in;
+  end
+
+  // stage 2: c_0 from the largest sum, c before the carry check, and the
+  // shift k - 1 of each port
+  reg signed [E_W-1:0] x_max;
+  reg signed [E_W-1:0] c_low;
+  reg signed [E_W-1:0] shift;
+  reg [NP*SHIFT_W-1:0] shift_next;
+  reg any_nonzero;
+
+  always @(*) begin
+    x_max = EXP_FLOOR;
+    any_nonzero = 1'b0;
+    for (p = 0; p < NP; p = p + 1) begin
+      if (nonzero_reg[p]) begin
+        any_nonzero = 1'b1;
+        if ($signed(x_reg[p*E_W+:E_W]) > x_max) begin
+          x_max = $signed(x_reg[p*E_W+:E_W]);
+        end
+      end
+    end
+    c_low = (!any_nonzero || (x_max - C0_OFFSET < $signed(c_min1_reg))) ? $signed(c_min1_reg) :
+        x_max - C0_OFFSET;
+    for (p = 0; p < NP; p = p + 1) begin
+      shift = c_low + K_OFFSET -
+          $signed({{(E_W - EXP_W) {exp1_reg[p*EXP_W+EXP_W-1]}}, exp1_reg[p*EXP_W+:EXP_W]});
+      // at or past the width only the sign is left; a negative shift is an
+      // inactive port's
+      if (shift < 0) begin
+        shift_next[p*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
+      end else if (shift > SHIFT_MAX) begin
+        shift_next[p*SHIFT_W+:SHIFT_W] = SHIFT_MAX[SHIFT_W-1:0];
+      end else begin
+        shift_next[p*SHIFT_W+:SHIFT_W] = shift[SHIFT_W-1:0];
+      end
+    end
+  end
+
+  reg [NP*SHIFT_W-1:0] shift_reg;
+  reg [E_W-1:0] c_low_reg;
+  reg [NP-1:0] active2_reg;
+  reg [NP*2*SUM_W-1:0] v2_reg;
+
+  always @(posedge clk) begin
+    shift_reg   <= shift_next;
+    c_low_reg   <= c_low;
+    active2_reg <= active1_reg;
+    v2_reg      <= v1_reg;
+  end
+
+  // stage 3: s = v >>> (k - 1), which fits S_W bits at the chosen exponent
+  reg [NP*2*S_W-1:0] s_next;
+  reg signed [SUM_W-1:0] shifted;
+  integer part;
+
+  always @(*) begin
+    for (p = 0; p < NP; p = p + 1) begin
+      for (part = 0; part < 2; part = part + 1) begin
+        shifted = $signed(v2_reg[(p*2+part)*SUM_W+:SUM_W]) >>> shift_reg[p*SHIFT_W+:SHIFT_W];
+        s_next[(p*2+part)*S_W+:S_W] = shifted[S_W-1:0];
+      end
+    end
+  end
+
+  reg [NP*2*S_W-1:0] s_reg;
+  reg [E_W-1:0] c_out_reg;
+  reg [NP-1:0] active3_reg;
+
+  always @(posedge clk) begin
+    s_reg       <= s_next;
+    c_out_reg   <= c_low_reg;
+    active3_reg <= active2_reg;
+  end
+
+  // last stage: one exponent higher when a rounding would reach 2^17, then
+  // the rounding of every component
+  reg carry;
+  reg [S_W-1:0] s_value;
+  reg [S_W-1:0] s_half;
+  reg [S_W:0] round_low;
+  reg [S_W-1:0] round_high;
+  reg [NP*`MQR_RE_W-1:0] h_next;
+
+  always @(*) begin
+    carry = 1'b0;
+    for (p = 0; p < NP; p = p + 1) begin
+      for (part = 0; part < 2; part = part + 1) begin
+        s_value = s_reg[(p*2+part)*S_W+:S_W];
+        if (active3_reg[p] && ((s_value == S_TOP) || (s_value == S_BOTTOM))) begin
+          carry = 1'b1;
+        end
+      end
+    end
+    for (p = 0; p < NP; p = p + 1) begin
+      for (part = 0; part < 2; part = part + 1) begin
+        s_value = s_reg[(p*2+part)*S_W+:S_W];
+        s_half = {s_value[S_W-1], s_value[S_W-1:1]};
+        round_low = {s_value[S_W-1], s_value} + {{S_W{1'b0}}, 1'b1};
+        round_high = s_half + {{(S_W - 1) {1'b0}}, 1'b1};
+        // inactive ports read stale estimates, so they are forced to zero here
+        if (!active3_reg[p]) begin
+          h_next[p*`MQR_RE_W+part*BIN_W+:BIN_W] = {BIN_W{1'b0}};
+        end else if (carry) begin
+          h_next[p*`MQR_RE_W+part*BIN_W+:BIN_W] = round_high[S_W-1:1];
+        end else begin
+          h_next[p*`MQR_RE_W+part*BIN_W+:BIN_W] = round_low[BIN_W:1];
+        end
+      end
+    end
+  end
+
+  wire [E_W-1:0] c_out = c_out_reg + {{(E_W - 1) {1'b0}}, carry};
+
+  assign h_out   = h_next;
+  assign exp_out = c_out[EXP_W-1:0];
 
 endmodule

@@ -1,20 +1,18 @@
 `include "mqr_defs.vh"
 
 module mqr_ip_mac #(
-    parameter integer WEIGHT_W = 20
+    parameter integer WEIGHT_W = 28
 ) (
     input wire clk,
     input wire signed [WEIGHT_W-1:0] a0,
     input wire signed [WEIGHT_W-1:0] a1,
     input wire [`MQR_EST_RE_W-1:0] h0,
     input wire [`MQR_EST_RE_W-1:0] h1,
-    output wire [2*(`MQR_EST_W+WEIGHT_W+1)-1:0] v,
-    output wire [4:0] lead
+    output wire [2*(`MQR_EST_W+WEIGHT_W+1)-1:0] v
 );
 
   localparam integer EST_W = `MQR_EST_W;
   localparam integer SUM_W = EST_W + WEIGHT_W + 1;
-  localparam integer MAG_W = EST_W - 1;
 
   wire signed [EST_W-1:0] h0_i = h0[0+:EST_W];
   wire signed [EST_W-1:0] h0_q = h0[EST_W+:EST_W];
@@ -23,7 +21,7 @@ module mqr_ip_mac #(
 
   // each weight is split in a signed high part and an unsigned low part of
   // LOW_W bits, so that the multipliers of the first cycle stay short
-  localparam integer LOW_W = 11;
+  localparam integer LOW_W = WEIGHT_W / 2;
   localparam integer HIGH_W = WEIGHT_W - LOW_W;
   localparam integer PH_W = HIGH_W + EST_W;
   localparam integer PL_W = LOW_W + 1 + EST_W;
@@ -65,30 +63,6 @@ module mqr_ip_mac #(
   reg signed [SUM_W-1:0] v_i_reg;
   reg signed [SUM_W-1:0] v_q_reg;
 
-  // one's complement magnitude, below 2^19
-  function automatic [MAG_W-1:0] magnitude;
-    input [EST_W-1:0] x;
-    begin
-      magnitude = x[EST_W-1] ? ~x[MAG_W-1:0] : x[MAG_W-1:0];
-    end
-  endfunction
-
-  // position of the leading one, 0 for 0 and 1
-  function automatic [4:0] lead_of;
-    input [MAG_W-1:0] x;
-    integer i;
-    begin
-      lead_of = 5'd0;
-      for (i = 1; i < MAG_W; i = i + 1) begin
-        if (x[i]) begin
-          lead_of = i[4:0];
-        end
-      end
-    end
-  endfunction
-
-  wire [MAG_W-1:0] mag_or = magnitude(h0_i) | magnitude(h0_q) | magnitude(h1_i) | magnitude(h1_q);
-
   // partial products of the weighted estimates
   always @(posedge clk) begin
     p0h_i_reg <= a0_i_high * h0_i;
@@ -124,6 +98,5 @@ module mqr_ip_mac #(
   end
 
   assign v = {v_q_reg, v_i_reg};
-  assign lead = lead_of(mag_or);
 
 endmodule

@@ -1,7 +1,7 @@
 `include "mqr_defs.vh"
 
 module mqr_ip_port #(
-    parameter integer WEIGHT_W = 22
+    parameter integer WEIGHT_W = 28
 ) (
     input wire clk,
 
@@ -18,7 +18,6 @@ module mqr_ip_port #(
     input wire [`MQR_EXP_W-1:0] tap1_exp,
 
     output wire [`MQR_EXP_W-1:0] port_exp,
-    output wire [4:0] lead,
     output wire [2*(`MQR_EST_W+WEIGHT_W+2)-1:0] v
 );
 
@@ -31,31 +30,27 @@ module mqr_ip_port #(
 
   wire [2*TAP_W-1:0] tap0_v;
   wire [2*TAP_W-1:0] tap1_v;
-  wire [4:0] tap0_lead;
-  wire [4:0] tap1_lead;
 
   mqr_ip_mac #(
       .WEIGHT_W(WEIGHT_W)
   ) u_tap0 (
-      .clk (clk),
-      .a0  (tap0_a0),
-      .a1  (tap0_a1),
-      .h0  (tap0_h0),
-      .h1  (tap0_h1),
-      .v   (tap0_v),
-      .lead(tap0_lead)
+      .clk(clk),
+      .a0 (tap0_a0),
+      .a1 (tap0_a1),
+      .h0 (tap0_h0),
+      .h1 (tap0_h1),
+      .v  (tap0_v)
   );
 
   mqr_ip_mac #(
       .WEIGHT_W(WEIGHT_W)
   ) u_tap1 (
-      .clk (clk),
-      .a0  (tap1_a0),
-      .a1  (tap1_a1),
-      .h0  (tap1_h0),
-      .h1  (tap1_h1),
-      .v   (tap1_v),
-      .lead(tap1_lead)
+      .clk(clk),
+      .a0 (tap1_a0),
+      .a1 (tap1_a1),
+      .h0 (tap1_h0),
+      .h1 (tap1_h1),
+      .v  (tap1_v)
   );
 
   // exponent of the port, and the shift of each tap to it
@@ -67,9 +62,6 @@ module mqr_ip_port #(
   wire [SHIFT_W-1:0] shift1 = (two_taps && !later_larger) ? exp0 - exp1 : {SHIFT_W{1'b0}};
 
   assign port_exp = exp_max;
-
-  // the leading one of the or of both taps' magnitudes is the larger lead
-  assign lead = (two_taps && (tap1_lead > tap0_lead)) ? tap1_lead : tap0_lead;
 
   // shifts wait for the tap sums, two cycles behind
   reg [SHIFT_W-1:0] shift0_reg;

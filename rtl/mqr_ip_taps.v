@@ -1,6 +1,8 @@
 `include "mqr_defs.vh"
 
-module mqr_ip_taps (
+module mqr_ip_taps #(
+    parameter integer B_W = 26
+) (
     input wire cp_ext,
     input wire [`MQR_SYM_W-1:0] sym,
     input wire ctx_low,
@@ -10,7 +12,7 @@ module mqr_ip_taps (
     input wire [2:0] vshift3,
 
     output wire [1:0] two_taps,
-    output wire [4*19-1:0] b,
+    output wire [2*B_W-1:0] b1,
     output reg [`MQR_MAX_PORTS*2-1:0] used,
     output reg [`MQR_MAX_PORTS*2*`MQR_EST_SLOT_W-1:0] slot,
     output reg [`MQR_MAX_PORTS*2*3-1:0] k0
@@ -33,8 +35,7 @@ module mqr_ip_taps (
           .ordinal0    (ordinal0[gg*2+:2]),
           .ordinal1    (ordinal1[gg*2+:2]),
           .two_taps    (two_taps[gg]),
-          .b0          (b[(gg*2)*19+:19]),
-          .b1          (b[(gg*2+1)*19+:19])
+          .b1          (b1[gg*B_W+:B_W])
       );
     end
   endgenerate

@@ -2,159 +2,117 @@
 
 module mqr_ip_weights #(
     parameter integer NUM_TAPS = 2,
-    parameter integer ALPHA_W  = 18,
-    parameter integer WEIGHT_W = 21,
-    parameter integer SCALED_W = 22,
-    parameter integer GAIN_W   = 3
+    parameter integer GAMMA_W  = 27,
+    parameter integer W1_W     = 26,
+    parameter integer WEIGHT_W = 28,
+    parameter integer FRAC_W   = 24
 ) (
     input wire clk,
 
     input wire [`MQR_MAX_PORTS*NUM_TAPS-1:0] used,
-    input wire [`MQR_MAX_PORTS*NUM_TAPS*ALPHA_W-1:0] alpha,
-    input wire [`MQR_MAX_PORTS*NUM_TAPS*18-1:0] w1,
+    input wire [`MQR_MAX_PORTS*NUM_TAPS*GAMMA_W-1:0] gamma,
+    input wire [`MQR_MAX_PORTS*NUM_TAPS*W1_W-1:0] w1,
 
-    output reg [`MQR_MAX_PORTS*NUM_TAPS*SCALED_W-1:0] scaled0,
-    output reg [`MQR_MAX_PORTS*NUM_TAPS*SCALED_W-1:0] scaled1,
-    output reg [`MQR_MAX_PORTS*GAIN_W-1:0] gain_reg
+    output reg [`MQR_MAX_PORTS*NUM_TAPS*WEIGHT_W-1:0] a0,
+    output reg [`MQR_MAX_PORTS*NUM_TAPS*WEIGHT_W-1:0] a1
 );
 
-  localparam integer NP = `MQR_MAX_PORTS;
-  localparam integer NB = NP * NUM_TAPS;
-  // alpha * w is formed from two partial products, alpha * w[18:10] (signed)
-  // and alpha * w[9:0] (unsigned)
-  localparam integer LOW_W = 10;
-  localparam integer PART_W = ALPHA_W + LOW_W;
-  localparam integer PRODUCT_W = PART_W + LOW_W + 1;
-  localparam integer Q_W = WEIGHT_W + 18;
-  localparam integer ABS_W = WEIGHT_W + 1;
-  localparam integer SUM_W = ABS_W + 1;
-  localparam signed [17:0] INV_SQRT2 = 18'sd92682;
+  localparam integer NB = `MQR_MAX_PORTS * NUM_TAPS;
+  // gamma * w1 from two partial products, gamma * w1[25:13] (signed) and
+  // gamma * w1[12:0] (unsigned)
+  localparam integer LOW_W = W1_W / 2;
+  localparam integer HIGH_W = W1_W - LOW_W;
+  localparam integer PART_HIGH_W = GAMMA_W + HIGH_W;
+  localparam integer PART_LOW_W = GAMMA_W + LOW_W + 1;
+  localparam integer PRODUCT_W = GAMMA_W + W1_W;
+  localparam integer SUM_W = PRODUCT_W + 1;
+  localparam [SUM_W-1:0] HALF = {{(SUM_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
 
   integer b;
-  integer p;
-  integer t;
 
-  // stage s0: partial products of alpha * w1
-  reg [NB*PART_W-1:0] part_hi1;
-  reg [NB*PART_W-1:0] part_lo1;
-  reg [NB*PART_W-1:0] s0_hi1_reg;
-  reg [NB*PART_W-1:0] s0_lo1_reg;
-  reg [NB*ALPHA_W-1:0] s0_alpha_reg;
+  // stage s0: partial products
+  reg [NB*PART_HIGH_W-1:0] part_high;
+  reg [NB*PART_LOW_W-1:0] part_low;
+  reg [NB*PART_HIGH_W-1:0] s0_high_reg;
+  reg [NB*PART_LOW_W-1:0] s0_low_reg;
+  reg [NB*GAMMA_W-1:0] s0_gamma_reg;
   reg [NB-1:0] s0_used_reg;
-  reg signed [ALPHA_W-1:0] tap_alpha;
-  reg signed [18:0] weight1;
+  reg signed [GAMMA_W-1:0] tap_gamma;
+  reg [W1_W-1:0] tap_w1;
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
-      tap_alpha = alpha[b*ALPHA_W+:ALPHA_W];
-      weight1 = {w1[b*18+17], w1[b*18+:18]};
-      part_hi1[b*PART_W+:PART_W] = tap_alpha * $signed(weight1[18:LOW_W]);
-      part_lo1[b*PART_W+:PART_W] = tap_alpha * $signed({1'b0, weight1[LOW_W-1:0]});
+      tap_gamma = gamma[b*GAMMA_W+:GAMMA_W];
+      tap_w1 = w1[b*W1_W+:W1_W];
+      part_high[b*PART_HIGH_W+:PART_HIGH_W] = tap_gamma * $signed(tap_w1[W1_W-1:LOW_W]);
+      part_low[b*PART_LOW_W+:PART_LOW_W] = tap_gamma * $signed({1'b0, tap_w1[LOW_W-1:0]});
     end
   end
 
   always @(posedge clk) begin
-    s0_hi1_reg   <= part_hi1;
-    s0_lo1_reg   <= part_lo1;
-    s0_alpha_reg <= alpha;
+    s0_high_reg  <= part_high;
+    s0_low_reg   <= part_low;
+    s0_gamma_reg <= gamma;
     s0_used_reg  <= used;
   end
 
-  // stage s1: (alpha * w + 8192) >>> 14, zero for an unused tap
-  // alpha * w0 is taken as alpha * 65536 - alpha * w1 from the w1 partial
-  // products, which keeps the subtraction of w1 off the multiplier inputs
-  reg signed [PRODUCT_W-1:0] alpha_wide;
-  reg signed [PRODUCT_W-1:0] high1;
-  reg signed [PRODUCT_W-1:0] low1;
-  reg signed [PRODUCT_W-1:0] product0;
-  reg signed [PRODUCT_W-1:0] product1;
-
-  reg [NB*WEIGHT_W-1:0] weight_next0;
-  reg [NB*WEIGHT_W-1:0] weight_next1;
-  reg [NB*WEIGHT_W-1:0] s1_a0_reg;
-  reg [NB*WEIGHT_W-1:0] s1_a1_reg;
+  // stage s1: the product gamma * w1
+  reg [NB*PRODUCT_W-1:0] product_next;
+  reg [NB*PRODUCT_W-1:0] s1_product_reg;
+  reg [NB*GAMMA_W-1:0] s1_gamma_reg;
+  reg [NB-1:0] s1_used_reg;
+  reg signed [PRODUCT_W-1:0] high_wide;
+  reg signed [PRODUCT_W-1:0] low_wide;
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
-      alpha_wide = {{(PRODUCT_W - ALPHA_W) {s0_alpha_reg[b*ALPHA_W+ALPHA_W-1]}}, s0_alpha_reg[b*ALPHA_W+:ALPHA_W]};
-      high1 = {{(PRODUCT_W - PART_W) {s0_hi1_reg[b*PART_W+PART_W-1]}}, s0_hi1_reg[b*PART_W+:PART_W]};
-      low1 = {{(PRODUCT_W - PART_W) {s0_lo1_reg[b*PART_W+PART_W-1]}}, s0_lo1_reg[b*PART_W+:PART_W]};
-      product0 = (alpha_wide <<< 16) - (high1 <<< LOW_W) - low1 + 8192;
-      product1 = (high1 <<< LOW_W) + low1 + 8192;
-      weight_next0[b*WEIGHT_W+:WEIGHT_W] = s0_used_reg[b] ? product0[14+:WEIGHT_W] : {WEIGHT_W{1'b0}};
-      weight_next1[b*WEIGHT_W+:WEIGHT_W] = s0_used_reg[b] ? product1[14+:WEIGHT_W] : {WEIGHT_W{1'b0}};
+      high_wide = {
+        {(PRODUCT_W - PART_HIGH_W - LOW_W) {s0_high_reg[b*PART_HIGH_W+PART_HIGH_W-1]}},
+        s0_high_reg[b*PART_HIGH_W+:PART_HIGH_W],
+        {LOW_W{1'b0}}
+      };
+      low_wide = {
+        {(PRODUCT_W - PART_LOW_W) {s0_low_reg[b*PART_LOW_W+PART_LOW_W-1]}},
+        s0_low_reg[b*PART_LOW_W+:PART_LOW_W]
+      };
+      product_next[b*PRODUCT_W+:PRODUCT_W] = high_wide + low_wide;
     end
   end
 
   always @(posedge clk) begin
-    s1_a0_reg <= weight_next0;
-    s1_a1_reg <= weight_next1;
+    s1_product_reg <= product_next;
+    s1_gamma_reg   <= s0_gamma_reg;
+    s1_used_reg    <= s0_used_reg;
   end
 
-  // stage s2: |a0| + |a1| of each tap, and a * 92682
-  reg [NB*ABS_W-1:0] abs_next;
-  reg [NB*Q_W-1:0] q_next0;
-  reg [NB*Q_W-1:0] q_next1;
-  reg [NB*ABS_W-1:0] s2_abs_reg;
-  reg [NB*Q_W-1:0] s2_q0_reg;
-  reg [NB*Q_W-1:0] s2_q1_reg;
-  reg signed [WEIGHT_W-1:0] a0;
-  reg signed [WEIGHT_W-1:0] a1;
-  reg [WEIGHT_W-1:0] abs0;
-  reg [WEIGHT_W-1:0] abs1;
+  // stage s2: a1 = (p + 2^23) >>> 24 and a0 = gamma - a1, the latter formed
+  // as (gamma * 2^24 - p + 2^23 - 1) >>> 24 so that both adds run side by
+  // side; zero for an unused tap
+  reg [NB*WEIGHT_W-1:0] a0_next;
+  reg [NB*WEIGHT_W-1:0] a1_next;
+  reg signed [SUM_W-1:0] product;
+  reg signed [SUM_W-1:0] gamma_wide;
+  reg signed [SUM_W-1:0] sum0;
+  reg signed [SUM_W-1:0] sum1;
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
-      a0 = s1_a0_reg[b*WEIGHT_W+:WEIGHT_W];
-      a1 = s1_a1_reg[b*WEIGHT_W+:WEIGHT_W];
-      abs0 = a0[WEIGHT_W-1] ? -a0 : a0;
-      abs1 = a1[WEIGHT_W-1] ? -a1 : a1;
-      abs_next[b*ABS_W+:ABS_W] = {1'b0, abs0} + {1'b0, abs1};
-      q_next0[b*Q_W+:Q_W] = a0 * INV_SQRT2;
-      q_next1[b*Q_W+:Q_W] = a1 * INV_SQRT2;
+      product = {s1_product_reg[b*PRODUCT_W+PRODUCT_W-1], s1_product_reg[b*PRODUCT_W+:PRODUCT_W]};
+      gamma_wide = {
+        {(SUM_W - GAMMA_W - FRAC_W) {s1_gamma_reg[b*GAMMA_W+GAMMA_W-1]}},
+        s1_gamma_reg[b*GAMMA_W+:GAMMA_W],
+        {FRAC_W{1'b0}}
+      };
+      sum1 = product + $signed(HALF);
+      sum0 = gamma_wide - product + $signed(HALF - 1'b1);
+      a1_next[b*WEIGHT_W+:WEIGHT_W] = s1_used_reg[b] ? sum1[FRAC_W+:WEIGHT_W] : {WEIGHT_W{1'b0}};
+      a0_next[b*WEIGHT_W+:WEIGHT_W] = s1_used_reg[b] ? sum0[FRAC_W+:WEIGHT_W] : {WEIGHT_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    s2_abs_reg <= abs_next;
-    s2_q0_reg  <= q_next0;
-    s2_q1_reg  <= q_next1;
-  end
-
-  // stage s3: gain class of each port and (q + 2^14) >>> 15
-  reg [NP*GAIN_W-1:0] gain_next;
-  reg [SUM_W-1:0] port_sum;
-  reg signed [Q_W-1:0] q_round0;
-  reg signed [Q_W-1:0] q_round1;
-
-  always @(*) begin
-    for (p = 0; p < NP; p = p + 1) begin
-      port_sum = {SUM_W{1'b0}};
-      for (t = 0; t < NUM_TAPS; t = t + 1) begin
-        port_sum = port_sum + {1'b0, s2_abs_reg[(p*NUM_TAPS+t)*ABS_W+:ABS_W]};
-      end
-      if (port_sum <= 23'd65536) begin
-        gain_next[p*GAIN_W+:GAIN_W] = 3'd0;
-      end else if (port_sum <= 23'd131072) begin
-        gain_next[p*GAIN_W+:GAIN_W] = 3'd1;
-      end else if (port_sum <= 23'd262144) begin
-        gain_next[p*GAIN_W+:GAIN_W] = 3'd2;
-      end else if (port_sum <= 23'd524288) begin
-        gain_next[p*GAIN_W+:GAIN_W] = 3'd3;
-      end else begin
-        gain_next[p*GAIN_W+:GAIN_W] = 3'd4;
-      end
-    end
-    for (b = 0; b < NB; b = b + 1) begin
-      q_round0 = $signed(s2_q0_reg[b*Q_W+:Q_W]) + 16384;
-      q_round1 = $signed(s2_q1_reg[b*Q_W+:Q_W]) + 16384;
-      scaled0[b*SCALED_W+:SCALED_W] = q_round0[15+:SCALED_W];
-      scaled1[b*SCALED_W+:SCALED_W] = q_round1[15+:SCALED_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    gain_reg <= gain_next;
+    a0 <= a0_next;
+    a1 <= a1_next;
   end
 
 endmodule

@@ -455,3 +455,37 @@ reads of one RE does not hold the credits of the REs behind it. With the
 six-beat FIFO, a beat holds its credit for 13 cycles when ``m_ch_ready``
 stays high, which limits the unit to one RE every 2.17 cycles. The lane needs
 one RE every four cycles with any port count.
+
+The rates below were measured by the unit testbench (``interp_unit`` in
+``make test``) over one fully allocated 20 MHz symbol with ``m_ch_ready``
+high, from the first beat on ``m_ch`` to the last. The limits are one RE
+every four cycles with four ports, and with one and two ports the 3.25 cycles
+per RE of frequency interpolation alone.
+
+===================================== ======= ================ =============
+case                                  taps    cycles per RE    limit
+===================================== ======= ================ =============
+four ports, symbol 2                  2 and 2 2.167            4.00
+four ports, symbol 8                  2 and 1 2.165            4.00
+four ports, extended CP, symbol 10    2 and 2 2.167            4.00
+two ports, symbol 5                   2       2.163            3.25
+one port, symbol 2                    2       2.162            3.25
+one port, symbol 4                    1       2.162            3.25
+===================================== ======= ================ =============
+
+The same testbench measures the latency of the first RE of a symbol, which
+reads every estimate of its brackets (20 cycles with one port and two taps,
+32 with four ports and two taps), and that of an RE without a read
+(17 cycles). It also checks that every estimate of every tap is read exactly
+once per symbol and nothing else is read, and compares the channel values,
+exponents and noise word of every beat with the model over an estimate store
+whose magnitudes and exponents differ from slot to slot. It checks on every
+beat that the largest component of each antenna lies in [2^16, 2^17) unless
+the exponent is at ``c_min``. Two slots of port 0 hold estimates near full
+scale with alternating signs, and with γ = 2^23 (P_A 0 dB, P_B 3) their
+values round up to 2^17 at ``c_0``. On the last antenna, zero estimates at
+exponent 20 beside estimates at -14 hold the exponent at ``c_min`` with
+nonzero values. The testbench fails unless both cases occur (the first seen
+as a largest component of exactly 2^16). The data RE, its exponent, ``left``
+and ``last`` of every beat must be those sent, with random data and exponents
+of -15 to 9.

@@ -2,8 +2,9 @@
 
 module mqr_interp_checker #(
     parameter int NUM_ANTENNAS = 4,
-    parameter int FIFO_DEPTH   = 4,
-    parameter int SUM_W        = 45
+    parameter int FIFO_DEPTH   = 6,
+    parameter int SUM_W        = 54,
+    parameter int FRAC_W       = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,7 +19,7 @@ module mqr_interp_checker #(
     input logic [`MQR_TAG_W-1:0] m_ch_tag,
     input logic m_ch_last,
     input logic m_ch_eos,
-    input logic s3_valid_reg,
+    input logic out_valid,
     input logic fifo_in_ready,
     input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_level,
     input logic [$clog2(FIFO_DEPTH+1)-1:0] inflight_reg,
@@ -41,8 +42,8 @@ module mqr_interp_checker #(
     input logic [`MQR_MAX_PORTS-1:0] s3_active,
     input logic [1:0] s3_two,
     input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*2*SUM_W-1:0] s7_v,
-    input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*`MQR_RE_W-1:0] s7_h,
-    input logic [NUM_ANTENNAS*`MQR_EXP_W-1:0] s7_h_exp,
+    input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*`MQR_RE_W-1:0] out_h,
+    input logic [NUM_ANTENNAS*`MQR_EXP_W-1:0] out_h_exp,
     input logic ip_busy
 );
 
@@ -64,7 +65,7 @@ module mqr_interp_checker #(
 
   // credits keep the fifo from filling, and are taken at the read stage
   fifo_no_overflow :
-  assert property (s3_valid_reg |-> fifo_in_ready);
+  assert property (out_valid |-> fifo_in_ready);
   credit_bound :
   assert property (int'(fifo_level) + int'(inflight_reg) <= FIFO_DEPTH);
   move_needs_credit :
@@ -96,30 +97,32 @@ module mqr_interp_checker #(
 
   // the estimator gives one exponent per crs symbol and antenna; the
   // rd_*_reg inputs are bound to the fetch stage's delay line at the read
-  // latency of the estimate read port (u_fetch.rd_*_d3_reg), and
-  // s3_valid_reg to the last pipeline stage before the fifo (s7_valid_reg)
+  // latency of the estimate read port (u_fetch.rd_*_d3_reg), and out_valid
+  // to the last pipeline stage before the fifo
   upper_exp_matches :
   assert property (rd_valid_reg && rd_upper_reg |-> est_rd_exp ==
       est_exp_reg[rd_bracket_reg*NUM_ANTENNAS*`MQR_EXP_W+:NUM_ANTENNAS*`MQR_EXP_W]);
 
-  // the channel exponent rule assumes estimate exponents of -32 to 27
+  // the channel exponent rule assumes estimate exponents of -32 to 20
   for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_exp_range
     est_exp_range :
-    assert property (rd_valid_reg |-> $signed(est_rd_exp[a*`MQR_EXP_W+:`MQR_EXP_W]) <= 27);
+    assert property (rd_valid_reg |-> $signed(est_rd_exp[a*`MQR_EXP_W+:`MQR_EXP_W]) <= 20);
   end
 
-  // bounds of the channel value at the fifo input (s3_valid_reg is bound to
-  // s7_valid_reg); the tap exponents of the beat in s7 are those of the
-  // bracket registers four cycles earlier
+  // the channel value at the fifo input against the rule, from the exact
+  // port sums v of the beat three cycles earlier and its tap exponents seven
+  // cycles earlier, in the bracket registers
   localparam int NP = `MQR_MAX_PORTS;
   localparam int EXP_W = `MQR_EXP_W;
-  localparam int EXP_DELAY = 4;
-  localparam longint V_LIMIT = 64'sd1 <<< 41;
+  localparam int EXP_DELAY = 7;
+  localparam int V_DELAY = 3;
+  localparam longint V_LIMIT = 64'sd1 <<< 51;
   localparam longint H_LIMIT = 64'sd1 <<< 17;
 
   logic [NP*2*NUM_ANTENNAS*EXP_W-1:0] exp_delay[EXP_DELAY];
   logic [NP-1:0] active_delay[EXP_DELAY];
   logic [1:0] two_delay[EXP_DELAY];
+  logic [NUM_ANTENNAS*NP*2*SUM_W-1:0] v_delay[V_DELAY];
 
   always_ff @(posedge clk) begin
     exp_delay[0] <= est_exp_reg;
@@ -130,37 +133,51 @@ module mqr_interp_checker #(
       active_delay[i] <= active_delay[i-1];
       two_delay[i] <= two_delay[i-1];
     end
+    v_delay[0] <= s7_v;
+    for (int i = 1; i < V_DELAY; i++) begin
+      v_delay[i] <= v_delay[i-1];
+    end
   end
+
+  // (v + 2^(k-1)) >>> k for k >= 1; 0 or -1 past the width
+  function automatic longint round_at(longint v, int k);
+    if (k >= 63) return (v + (64'sd1 <<< 62)) >>> 63;
+    return (v + (64'sd1 <<< (k - 1))) >>> k;
+  endfunction
 
   logic value_ok;
   logic shift_ok;
   logic exp_ok;
-  logic unsaturated_ok;
+  logic range_ok;
   logic round_ok;
+  logic minimal_ok;
+  logic normal_ok;
   logic inactive_zero;
+  logic carry_seen;
   logic held_seen;
-  logic saturated_seen;
 
   always_comb begin
     logic [NP-1:0] active;
     int e_port[NP];
     int e_max;
-    int h_exp;
+    int c_min;
+    int c;
     int k;
-    bit held;
     longint v;
     longint r;
-    longint h_sat;
-    int h;
+    longint largest;
+    bit reaches;
     active = active_delay[EXP_DELAY-1];
     value_ok = 1'b1;
     shift_ok = 1'b1;
     exp_ok = 1'b1;
-    unsaturated_ok = 1'b1;
+    range_ok = 1'b1;
     round_ok = 1'b1;
+    minimal_ok = 1'b1;
+    normal_ok = 1'b1;
     inactive_zero = 1'b1;
+    carry_seen = 1'b0;
     held_seen = 1'b0;
-    saturated_seen = 1'b0;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       e_max = -32;
       for (int p = 0; p < NP; p++) begin
@@ -173,57 +190,64 @@ module mqr_interp_checker #(
           e_max = e_port[p];
         end
       end
-      h_exp = int'($signed(s7_h_exp[a*EXP_W+:EXP_W]));
-      held  = (h_exp == e_max + 4);
-      if ((active != '0) && (h_exp > e_max + 4)) begin
+      c_min = (e_max - (FRAC_W - 1) < -32) ? -32 : e_max - (FRAC_W - 1);
+      c = int'($signed(out_h_exp[a*EXP_W+:EXP_W]));
+      if ((active != '0) && ((c < c_min) || (c > 31))) begin
         exp_ok = 1'b0;
       end
+      largest = 0;
+      reaches = 1'b0;
       for (int p = 0; p < NP; p++) begin
         for (int part = 0; part < 2; part++) begin
-          h = int'($signed(s7_h[(a*NP+p)*`MQR_RE_W+part*`MQR_BIN_W+:`MQR_BIN_W]));
+          int h;
+          h = int'($signed(out_h[(a*NP+p)*`MQR_RE_W+part*`MQR_BIN_W+:`MQR_BIN_W]));
           if (!active[p]) begin
             inactive_zero &= (h == 0);
             continue;
           end
-          v = longint'($signed(s7_v[((a*NP+p)*2+part)*SUM_W+:SUM_W]));
-          k = h_exp + `MQR_BIN_W - e_port[p];
-          value_ok &= (v < V_LIMIT) && (v > -V_LIMIT);
-          shift_ok &= (k >= 2);
-          if (k >= 63) begin
-            r = 0;
-          end else if (k <= 0) begin
-            r = v;
-          end else begin
-            r = (v + (64'sd1 <<< (k - 1))) >>> k;
-          end
-          if (!held) begin
-            unsaturated_ok &= (r <= H_LIMIT) && (r >= -H_LIMIT);
-          end
-          h_sat = (r >= H_LIMIT) ? H_LIMIT - 1 : (r < -H_LIMIT) ? -H_LIMIT : r;
-          round_ok &= (longint'(h) == h_sat);
-          if (held && (h_sat != r)) begin
-            saturated_seen = 1'b1;
+          v = longint'($signed(v_delay[V_DELAY-1][((a*NP+p)*2+part)*SUM_W+:SUM_W]));
+          k = c + FRAC_W - e_port[p];
+          value_ok &= (v < V_LIMIT) && (v >= -V_LIMIT);
+          shift_ok &= (k >= 1);
+          if (k < 1) continue;
+          r = round_at(v, k);
+          range_ok &= (r < H_LIMIT) && (r > -H_LIMIT);
+          round_ok &= (longint'(h) == r);
+          if ((r >= 0 ? r : -r) > largest) largest = (r >= 0 ? r : -r);
+          // at c - 1 the rounding must reach 2^17 somewhere
+          if (k >= 2) begin
+            r = round_at(v, k - 1);
+            if ((r >= H_LIMIT) || (r <= -H_LIMIT)) reaches = 1'b1;
           end
         end
       end
-      if ((active != '0) && held) begin
-        held_seen = 1'b1;
+      if (active != '0) begin
+        minimal_ok &= (c == c_min) || reaches;
+        // the largest component lies in [2^16, 2^17) unless c is held or
+        // every component rounds to zero
+        normal_ok &= (largest >= (H_LIMIT >>> 1)) || (c == c_min) || (largest == 0);
+        if (c > c_min && (largest == (H_LIMIT >>> 1))) carry_seen = 1'b1;
+        if (c == c_min && largest != 0) held_seen = 1'b1;
       end
     end
   end
 
   channel_value_bound :
-  assert property (s3_valid_reg |-> value_ok);
+  assert property (out_valid |-> value_ok);
   channel_shift_bound :
-  assert property (s3_valid_reg |-> shift_ok);
+  assert property (out_valid |-> shift_ok);
   channel_exp_bound :
-  assert property (s3_valid_reg |-> exp_ok);
-  channel_saturates_only_held :
-  assert property (s3_valid_reg |-> unsaturated_ok);
+  assert property (out_valid |-> exp_ok);
+  channel_range :
+  assert property (out_valid |-> range_ok);
   channel_rounding :
-  assert property (s3_valid_reg |-> round_ok);
+  assert property (out_valid |-> round_ok);
+  channel_exp_minimal :
+  assert property (out_valid |-> minimal_ok);
+  channel_normalized :
+  assert property (out_valid |-> normal_ok);
   channel_inactive_zero :
-  assert property (s3_valid_reg |-> inactive_zero);
+  assert property (out_valid |-> inactive_zero);
 
   // a symbol is released once, in the cycle after the last read of its last re
   // is issued, and before that re leaves the read stage
@@ -248,16 +272,17 @@ module mqr_interp_checker #(
   two_taps_read :
   cover property (est_rd_en && f_used_reg[1]);
   channel_exp_held :
-  cover property (s3_valid_reg && held_seen);
-  channel_saturated_held :
-  cover property (s3_valid_reg && saturated_seen);
+  cover property (out_valid && held_seen);
+  channel_exp_carry :
+  cover property (out_valid && carry_seen);
 
 endmodule
 
 bind mqr_interp mqr_interp_checker #(
     .NUM_ANTENNAS(NUM_ANTENNAS),
     .FIFO_DEPTH  (FIFO_DEPTH),
-    .SUM_W       (SUM_W)
+    .SUM_W       (SUM_W),
+    .FRAC_W      (FRAC_W)
 ) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -272,7 +297,7 @@ bind mqr_interp mqr_interp_checker #(
     .m_ch_tag      (m_ch_tag),
     .m_ch_last     (m_ch_last),
     .m_ch_eos      (m_ch_eos),
-    .s3_valid_reg  (s7_valid_reg),
+    .out_valid     (s10_valid_reg),
     .fifo_in_ready (fifo_in_ready),
     .fifo_level    (fifo_level),
     .inflight_reg  (inflight_reg),
@@ -295,7 +320,7 @@ bind mqr_interp mqr_interp_checker #(
     .s3_active     (s3_active_reg),
     .s3_two        (s3_two_reg),
     .s7_v          (s7_v),
-    .s7_h          (s7_h_aligned),
-    .s7_h_exp      (s7_h_exp),
+    .out_h         (s10_h),
+    .out_h_exp     (s10_h_exp),
     .ip_busy       (ip_busy)
 );

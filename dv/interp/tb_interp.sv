@@ -19,7 +19,7 @@ module tb_interp #(
   localparam int NSC = 12 * NRB;
   localparam int NCRS = 2 * NRB;
   localparam int EST_RD_LATENCY = 3;
-  localparam int BASE_LATENCY = 14;
+  localparam int BASE_LATENCY = 17;
   localparam int WATCHDOG_CYCLES = 200000;
 
   import "DPI-C" function int tb_interp_estimate(
@@ -48,7 +48,7 @@ module tb_interp #(
     output int h_re[16],
     output int h_im[16],
     output int h_exp[4],
-    output int bound[4],
+    output int held[4],
     output int noise
   );
 
@@ -234,9 +234,10 @@ module tb_interp #(
     if (m_ch_y !== y || m_ch_y_exp !== y_exp || {m_ch_left, m_ch_last} !== beat_end ||
         m_ch_eos !== 1'b0) begin
       if (side_errors < 5) begin
-        $display("ERROR: sc %0d: data RE %h exp %h left %0d last %0d, sent %h exp %h left %0d last %0d",
-                 m_ch_sc, m_ch_y, m_ch_y_exp, m_ch_left, m_ch_last, y, y_exp,
-                 beat_end[`MQR_RE_LEFT_W:1], beat_end[0]);
+        $display(
+            "ERROR: sc %0d: data RE %h exp %h left %0d last %0d, sent %h exp %h left %0d last %0d",
+            m_ch_sc, m_ch_y, m_ch_y_exp, m_ch_left, m_ch_last, y, y_exp,
+            beat_end[`MQR_RE_LEFT_W:1], beat_end[0]);
       end
       side_errors++;
       failed++;
@@ -248,39 +249,56 @@ module tb_interp #(
   int value_errors;
   int value_count;
   int value_nonzero;
-  int bound_count;
-  int saturated_count;
+  int held_count;
+  int carry_count;
+  int normal_errors;
 
   function automatic void check_channel();
     logic [CTX_W-1:0] c;
     int h_re[16];
     int h_im[16];
     int h_exp[4];
-    int bound[4];
+    int held[4];
     int noise;
+    int largest;
     bit ok;
     c = ctx_table[`MQR_TAG_CTX(m_ch_tag)*CTX_W+:CTX_W];
     tb_interp_expected(NA, int'(m_ch_sc), int'(`MQR_TAG_SYM(m_ch_tag)), int'(
                        `MQR_TAG_CPEXT(m_ch_tag)), CELL_ID, int'(`MQR_CTX_BW(c)), int'(
                        `MQR_CTX_NSYM(c)), int'(`MQR_TAG_CTX(m_ch_tag)), int'(`MQR_CTX_PORTS(c)),
                        int'(`MQR_CTX_SCHEME(c)), int'(`MQR_CTX_PA(c)), int'(`MQR_CTX_PB(c)), h_re,
-                       h_im, h_exp, bound, noise);
+                       h_im, h_exp, held, noise);
     ok = (int'(m_ch_noise) == noise);
     for (int a = 0; a < NA; a++) begin
       ok &= (int'($signed(m_ch_h_exp[a*EXP_W+:EXP_W])) == h_exp[a]);
+      largest = 0;
       for (int p = 0; p < NP; p++) begin
-        ok &= (int'($signed(m_ch_h[(a*NP+p)*RE_W+:18])) == h_re[a*4+p]);
-        ok &= (int'($signed(m_ch_h[(a*NP+p)*RE_W+18+:18])) == h_im[a*4+p]);
+        int h_i;
+        int h_q;
+        h_i = int'($signed(m_ch_h[(a*NP+p)*RE_W+:18]));
+        h_q = int'($signed(m_ch_h[(a*NP+p)*RE_W+18+:18]));
+        ok &= (h_i == h_re[a*4+p]);
+        ok &= (h_q == h_im[a*4+p]);
         if (h_re[a*4+p] != 0 || h_im[a*4+p] != 0) begin
           value_nonzero++;
         end
-        if (bound[a] != 0 && (h_re[a*4+p] inside {H_MAX, -H_MAX - 1} ||
-                              h_im[a*4+p] inside {H_MAX, -H_MAX - 1})) begin
-          saturated_count++;
-        end
+        largest = (h_i < 0 ? -h_i : h_i) > largest ? (h_i < 0 ? -h_i : h_i) : largest;
+        largest = (h_q < 0 ? -h_q : h_q) > largest ? (h_q < 0 ? -h_q : h_q) : largest;
       end
-      if (bound[a] != 0) begin
-        bound_count++;
+      // the largest component of the antenna in [2^16, 2^17), unless the
+      // exponent is at its lower bound
+      if (largest > H_MAX || (largest <= H_MAX / 2 && held[a] == 0)) begin
+        if (normal_errors < 5) begin
+          $display("ERROR: sc %0d antenna %0d: largest channel component %0d, exponent %0d",
+                   m_ch_sc, a, largest, $signed(m_ch_h_exp[a*EXP_W+:EXP_W]));
+        end
+        normal_errors++;
+      end
+      if (held[a] != 0 && largest != 0) begin
+        held_count++;
+      end
+      if (held[a] == 0 && largest == H_MAX / 2 + 1) begin
+        carry_count++;
       end
       for (int p = 0; p < ports_of(int'(`MQR_CTX_PORTS(c))); p++) begin
         value_count++;
@@ -326,7 +344,7 @@ module tb_interp #(
   task automatic send(input int ctx, input int sym, input bit cp_ext, input int first,
                       input int last, input bit close = 1'b1);
     for (int sc = first; sc <= last; sc++) begin
-      logic [NA*RE_W-1:0] y;
+      logic [ NA*RE_W-1:0] y;
       logic [NA*EXP_W-1:0] y_exp;
       for (int a = 0; a < NA; a++) begin
         y[a*RE_W+:RE_W] = RE_W'({$urandom(), $urandom()});
@@ -466,6 +484,11 @@ module tb_interp #(
     symbol_case("one port, symbol 2", 0, 14, 2, 2, 1'b0, 3.25);
     symbol_case("one port, symbol 4", 0, 14, 3, 4, 1'b0, 3.25);
     symbol_case("two ports, symbol 11, P_B 2", 1, 14, 2, 11, 1'b0, 3.25, 4, 0, 2);
+    // an amplitude of 2^-1 (P_A 0 dB, P_B 3) on the full-scale estimates
+    // rounds some values up to 2^17 at the first exponent
+    symbol_case("two ports, symbol 4, P_B 3", 1, 14, 3, 4, 1'b0, 3.25, 4, 0, 3);
+    // the zero estimates at the top exponent hold the last antenna's exponent
+    symbol_case("two ports, symbol 9", 1, 14, 0, 9, 1'b0, 3.25);
     // the same with the output stalled a third of the time; no rate limit
     stall_on = 1'b1;
     symbol_case("four ports, symbol 3, output stalls", 2, 14, 1, 3, 1'b0, 1000.0);
@@ -484,11 +507,17 @@ module tb_interp #(
       $display("ERROR: fewer than 90%% of the channel values are nonzero");
       failed++;
     end
-    // the exponent bound and the saturation behind it must be reached
-    $display("%0d antenna beats at the exponent bound, %0d channel values saturated there",
-             bound_count, saturated_count);
-    if (bound_count == 0 || saturated_count == 0) begin
-      $display("ERROR: the exponent bound or its saturation was not reached");
+    if (normal_errors != 0) begin
+      $display("ERROR: %0d antenna beats outside the normalized range", normal_errors);
+      failed++;
+    end
+    // the lower bound of the exponent with nonzero values, and a largest
+    // component of exactly 2^16 above it, which the carry gives, must be seen
+    $display(
+        "%0d antenna beats held at the lower exponent bound with nonzero values, %0d with a largest component of 2^16",
+        held_count, carry_count);
+    if (held_count == 0 || carry_count == 0) begin
+      $display("ERROR: the lower exponent bound or the exponent carry was not reached");
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);

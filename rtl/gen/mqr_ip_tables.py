@@ -2,32 +2,45 @@
 """Write the interpolator's constant tables.
 
 mqr_ip_weight_rom.v holds the frequency weight of the upper CRS estimate,
-round(65536 * t / d), for a bracket of d = 6 bins (t = -5 to 11) or d = 7 bins
+round(2^24 * t / d), for a bracket of d = 6 bins (t = -5 to 11) or d = 7 bins
 (t = 0 to 6). mqr_ip_power_rom.v holds the PDSCH-to-CRS amplitude ratio of
-3GPP TS 36.213, section 5.2, with 14 fraction bits. mqr_ip_tap_rom.v holds the
-time taps of a port group for each data symbol: the ordinals of the one or two
-CRS symbols used and their weights b0 and b1 (2^16 for 1).
+3GPP TS 36.213, section 5.2, divided by the square root of two, with 24
+fraction bits. mqr_ip_tap_rom.v holds the time taps of a port group for each
+data symbol: the ordinals of the one or two CRS symbols used and the weight b1
+of the later one, round(2^24 * tau), 0 with one tap.
 """
 
-import math
 import os
+from decimal import Decimal, getcontext
+from fractions import Fraction
 
-PA_DB = [-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0]
+FRAC = 24
+PA_DB = ["-6", "-4.77", "-3", "-1.77", "0", "1", "2", "3"]
 # ratio select: 0 no CRS in the symbol, 1-3 one port P_B 1-3, 4-7 two or four ports P_B 0-3
-RATIOS = [1.0, 4 / 5, 3 / 5, 2 / 5, 5 / 4, 1.0, 3 / 4, 1 / 2]
+RATIOS = [(1, 1), (4, 5), (3, 5), (2, 5), (5, 4), (1, 1), (3, 4), (1, 2)]
+
+# the amplitudes are irrational, so they are rounded from 50 digits
+getcontext().prec = 50
 
 
-def round_half_up(value):
-    return math.floor(value + 0.5)
+def round_fraction(value):
+    """round(2^FRAC * value) for a rational value that never falls on a half."""
+    scaled = Fraction(value) * (1 << FRAC)
+    assert scaled.denominator == 1 or (scaled - scaled.numerator // scaled.denominator) != Fraction(1, 2)
+    return (scaled + Fraction(1, 2)).__floor__()
 
 
 def weight(d7, t):
-    return round_half_up(65536 * t / (7 if d7 else 6))
+    return round_fraction(Fraction(t, 7 if d7 else 6))
 
 
 def amplitude(pa, txd4, rsel):
-    power = 10 ** (PA_DB[pa] / 10) * (2 if txd4 else 1) * RATIOS[rsel]
-    return round_half_up(16384 * math.sqrt(power))
+    numerator, denominator = RATIOS[rsel]
+    power = Decimal(10) ** (Decimal(PA_DB[pa]) / 10) * (2 if txd4 else 1) * numerator / denominator
+    scaled = (power / 2).sqrt() * (1 << FRAC)
+    whole = int(scaled)
+    assert abs(scaled - whole - Decimal("0.5")) > Decimal("0.001")
+    return whole + (1 if scaled - whole > Decimal("0.5") else 0)
 
 
 # crs symbols of each port group: [cp_ext][group]
@@ -35,24 +48,17 @@ CRS_SYMBOLS = [[[0, 4, 7, 11], [1, 8]], [[0, 3, 6, 9], [1, 7]]]
 
 
 def taps(positions, sym):
-    """(ordinal, weight) of each tap of a data symbol."""
+    """ordinals of the taps of a data symbol and the weight b1 of the later one."""
     count = len(positions)
     if sym in positions:
-        return [(positions.index(sym), 65536)]
+        return [positions.index(sym)], 0
     for i in range(count - 1):
         if positions[i] < sym < positions[i + 1]:
-            later = round_half_up(65536 * (sym - positions[i]) / (positions[i + 1] - positions[i]))
-            return [(i, 65536 - later), (i + 1, later)]
+            return [i, i + 1], round_fraction(Fraction(sym - positions[i], positions[i + 1] - positions[i]))
     if count >= 2 and sym > positions[-1]:
         first = positions[-2]
-        later = round_half_up(65536 * (sym - first) / (positions[-1] - first))
-        return [(count - 2, 65536 - later), (count - 1, later)]
-    return [(0, 65536)]
-
-
-def signed19(value):
-    sign = "-" if value < 0 else ""
-    return f"{sign}19'sd{abs(value)}"
+        return [count - 2, count - 1], round_fraction(Fraction(sym - first, positions[-1] - first))
+    return [0], 0
 
 
 def write_tap_rom(path):
@@ -66,8 +72,7 @@ def write_tap_rom(path):
     lines.append("    output reg         [1:0] ordinal0,")
     lines.append("    output reg         [1:0] ordinal1,")
     lines.append("    output reg               two_taps,")
-    lines.append("    output reg signed [18:0] b0,")
-    lines.append("    output reg signed [18:0] b1")
+    lines.append("    output reg        [25:0] b1")
     lines.append(");")
     lines.append("")
     lines.append("  always @(*) begin")
@@ -82,15 +87,13 @@ def write_tap_rom(path):
                 limit = positions[last + 1] if last + 1 < len(positions) else symbols
                 for sym in range(limit):
                     key = (cp_ext << 7) | (group << 6) | (last << 4) | sym
-                    chosen = taps(kept, sym)
-                    first = chosen[0]
-                    later = chosen[1] if len(chosen) > 1 else (0, 0)
+                    ordinals, later = taps(kept, sym)
+                    second = ordinals[1] if len(ordinals) > 1 else 0
                     lines.append(
-                        f"      8'd{key}: {{ordinal0, ordinal1, two_taps, b0, b1}} = "
-                        f"{{2'd{first[0]}, 2'd{later[0]}, 1'b{len(chosen) - 1}, "
-                        f"{signed19(first[1])}, {signed19(later[1])}}};"
+                        f"      8'd{key}: {{ordinal0, ordinal1, two_taps, b1}} = "
+                        f"{{2'd{ordinals[0]}, 2'd{second}, 1'b{len(ordinals) - 1}, 26'd{later}}};"
                     )
-    lines.append("      default: {ordinal0, ordinal1, two_taps, b0, b1} = {2'd0, 2'd0, 1'b0, 19'sd65536, 19'sd0};")
+    lines.append("      default: {ordinal0, ordinal1, two_taps, b1} = {2'd0, 2'd0, 1'b0, 26'd0};")
     lines.append("    endcase")
     lines.append("  end")
     lines.append("")
@@ -105,7 +108,7 @@ def write_weight_rom(path):
     lines.append("module mqr_ip_weight_rom (")
     lines.append("    input  wire              d7,")
     lines.append("    input  wire signed [4:0] t,")
-    lines.append("    output reg signed  [17:0] w1")
+    lines.append("    output reg signed  [25:0] w1")
     lines.append(");")
     lines.append("")
     lines.append("  always @(*) begin")
@@ -115,8 +118,8 @@ def write_weight_rom(path):
             key = (d7 << 5) | (t & 31)
             value = weight(d7, t)
             sign = "-" if value < 0 else ""
-            lines.append(f"      6'd{key}: w1 = {sign}18'sd{abs(value)};")
-    lines.append("      default: w1 = 18'sd0;")
+            lines.append(f"      6'd{key}: w1 = {sign}26'sd{abs(value)};")
+    lines.append("      default: w1 = 26'sd0;")
     lines.append("    endcase")
     lines.append("  end")
     lines.append("")
@@ -132,7 +135,7 @@ def write_power_rom(path):
     lines.append("    input  wire [2:0] pa,")
     lines.append("    input  wire       txd4,")
     lines.append("    input  wire [2:0] rsel,")
-    lines.append("    output reg  [15:0] alpha")
+    lines.append("    output reg  [24:0] gamma")
     lines.append(");")
     lines.append("")
     lines.append("  always @(*) begin")
@@ -141,8 +144,8 @@ def write_power_rom(path):
         for txd4 in range(2):
             for rsel in range(8):
                 key = (pa << 4) | (txd4 << 3) | rsel
-                lines.append(f"      7'd{key}: alpha = 16'd{amplitude(pa, txd4, rsel)};")
-    lines.append("      default: alpha = 16'd0;")
+                lines.append(f"      7'd{key}: gamma = 25'd{amplitude(pa, txd4, rsel)};")
+    lines.append("      default: gamma = 25'd0;")
     lines.append("    endcase")
     lines.append("  end")
     lines.append("")
