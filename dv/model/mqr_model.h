@@ -278,6 +278,48 @@ void mqr_sss_detect(int num_antennas, int tdd, int halfframes, int num_instants,
 /* candidate k of the last detection, for failure messages */
 int mqr_model_sss_trace(int k, unsigned int *words);
 
+/* exact computation: the receiver's algorithms in double precision, 20 MHz and normal CP */
+#define MQR_EXACT_FFT 2048
+#define MQR_EXACT_NRB 100
+#define MQR_EXACT_SC 1200
+#define MQR_EXACT_SYMBOLS 14
+
+/* one subframe: REs after ramp removal and least-squares estimates (root two times the channel) */
+typedef struct {
+    int cell_id, sf, nsym, ports, scheme, layers, pmi, pa, pb, antennas;
+    double re[MQR_EXACT_SYMBOLS][MQR_MODEL_ANTENNAS][MQR_EXACT_SC][2];
+    double h[MQR_EXACT_SYMBOLS][MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][MQR_MODEL_CRS_MAX][2];
+} mqr_exact_t;
+
+mqr_exact_t *mqr_exact_new(void);
+void mqr_exact_free(mqr_exact_t *e);
+double mqr_exact_angle(uint32_t phase);
+/* y = x·e^(-j·angle) */
+void mqr_exact_rotate(double angle, const double *x, double *y);
+int mqr_exact_bin(int sc);
+/* window: the N derotated samples of the symbol's window, adv from its tag */
+void mqr_exact_symbol(mqr_exact_t *e, int sym, int rx, const double (*window)[2], int adv);
+void mqr_exact_estimate(mqr_exact_t *e, int sym);
+double mqr_exact_amplitude(int pa, int pb, int ports, int scheme, int sym);
+void mqr_exact_channel(const mqr_exact_t *e, int sym, int sc, double h[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2]);
+void mqr_exact_re(const mqr_exact_t *e, int sym, int sc, double h[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2],
+                  double y[MQR_MODEL_ANTENNAS][2]);
+void mqr_exact_mrc(int antennas, const double h[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2],
+                   const double y[MQR_MODEL_ANTENNAS][2], double *x);
+void mqr_exact_pair(int antennas, const double h0[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2],
+                    const double y0[MQR_MODEL_ANTENNAS][2], const double h1[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2],
+                    const double y1[MQR_MODEL_ANTENNAS][2], int port_a, int port_b, double *x0, double *x1);
+/* w is the transmitter's precoder of the RE; the function applies its √ports */
+void mqr_exact_spatial(int antennas, int ports, int layers, const double h[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2],
+                       const double y[MQR_MODEL_ANTENNAS][2], const double w_re[4][4], const double w_im[4][4],
+                       double x[MQR_MODEL_LAYERS][2]);
+int mqr_exact_is_spatial(int scheme);
+void mqr_exact_pair_ports(int ports, int index, int *port_a, int *port_b);
+/* every layer of the RE of group index; an SFBC pair also needs its second RE (sym1, sc1)
+   and gives the first RE's point in x[0] and the second's in x[1] */
+void mqr_exact_point(const mqr_exact_t *e, int index, int sym, int sc, int sym1, int sc1, const double w_re[4][4],
+                     const double w_im[4][4], double x[MQR_MODEL_LAYERS][2]);
+
 #ifdef __cplusplus
 }
 #endif
