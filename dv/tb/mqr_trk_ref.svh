@@ -123,6 +123,9 @@
   int ref_window_stamp[NC][160];
   int ref_window_slip[NC][160];
   bit ref_window_valid[NC][160];
+  // oscillator phase of window sample 0 and the frequency word of the window, for the exact computation
+  int unsigned ref_window_phase[NC][160];
+  int ref_window_freq[NC][160];
   // windows that took a fill sample, and the window of the current group head
   bit ref_window_fill[NC][160];
   int ref_head_key[NC];
@@ -339,6 +342,8 @@
           ref_window_stamp[c][key] = stamp;
           ref_window_slip[c][key] = ref_sf_slip[c];
           ref_window_valid[c][key] = 1;
+          ref_window_phase[c][key] = trk_head_phase[c];
+          ref_window_freq[c][key] = ref_freq[c];
           ref_window_fill[c][key] = 0;
           ref_head_key[c] = key;
           ref_size[c] = 2048 / step;

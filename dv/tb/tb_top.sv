@@ -1470,7 +1470,7 @@ module tb;
           "large_mmse_rank_one", "large_mmse_flat_points", "large_mmse_latency":
       fork run_mmse(test_name); start_streams(); join
       "power_schemes", "power_layers", "zero_channel", "large_power_schemes", "large_power_layers",
-          "large_zero_channel", "large_power_ramp":
+          "large_zero_channel", "large_power_ramp", "large_power_full":
       fork run_power(test_name); start_streams(); join
       "large_doppler_flat", "large_doppler_multipath": begin
         if (NC != 2) fail($sformatf("%s runs on the large build only", test_name));

@@ -59,6 +59,7 @@
     for (int c = 0; c < NC; c++) begin
       open_transmitter(c, cell_id + 7 * c, sf0, profile, profile == CHANNEL_MULTIPATH ? 5.0 : 0.0,
                        snr >= NO_NOISE ? 0.0 : 300.0 - 200.0 * c, 0.0, snr);
+      if (sm_check_points) sm_record(c);
       for (int s = 1; s < plan[c].size(); s++) $display("plan: %s", sm_label(c, s));
     end
     initialize();
@@ -287,6 +288,36 @@
 
   // noiseless flat channel: every layer of every RE against the transmitted point
 
+  import "DPI-C" function void mqr_tx_dpi_free(input chandle tx);
+  import "DPI-C" function int mqr_tx_dpi_record(input chandle tx, input int first_seq, input int last_seq);
+  import "DPI-C" function void mqr_tx_dpi_window(input chandle tx, input int seq, input int sym, input longint first,
+                                                 input int phase, input int freq, input int adv);
+  import "DPI-C" function void mqr_tx_dpi_crs(input chandle tx, input int seq, input int sym, input int rx,
+                                              input int port, input int m, input real re, input real im);
+  import "DPI-C" function int mqr_tx_dpi_exact(input chandle tx, input int seq, input int cell_id, input int sf,
+                                               input int nsym, input int ports, input int scheme, input int layers,
+                                               input int pmi, input int pa, input int pb, input int gain_word,
+                                               input real cfo_hz, input int frac, output real self_worst,
+                                               output real crs_worst_db, output int crs_count);
+  import "DPI-C" function int mqr_tx_dpi_exact_point(input chandle tx, input int seq, input int index,
+                                                     input int layer, output real re, output real im);
+  import "DPI-C" function int mqr_tx_dpi_got(input chandle tx, input int seq, input int index, input int layer,
+                                             input int re, input int im);
+  import "DPI-C" function int mqr_tx_dpi_got_of(input chandle tx, input int seq, input int index, input int layer,
+                                                output int re, output int im);
+  import "DPI-C" function void mqr_tx_dpi_level_of(input chandle tx, input int seq, output real rms,
+                                                   output real peak);
+  import "DPI-C" function int mqr_tx_dpi_run_to(input chandle tx, input int last_seq);
+
+  // The exact computation runs the receiver's algorithms in double precision
+  // from the samples the driver sent, through the windows and oscillator
+  // phases that the design used. A point beyond 1 LSB fails only where the
+  // exact computation lands within half an LSB of the transmitted point.
+  localparam real EXACT_COVER_LSB = 0.5;
+  localparam real EXACT_SELF_LIMIT_LSB = 1.0e-3;
+  // the FFT's SQNR limit for OFDM symbols, applied to the CRS REs against the exact ones
+  localparam real EXACT_CRS_LIMIT_DB = 80.0;
+
   bit sm_check_points = 0;
   int sm_points_checked[int];
   real sm_points_worst[int];
@@ -294,6 +325,12 @@
   real sm_symbol_worst[int];
   string sm_worst_point[int];
   real sm_point_worst = 0.0;
+  int sm_points_uncovered[int];
+  real sm_exact_worst[int];
+  real sm_covered_worst[int];
+  real sm_covered_worst_all = 0.0;
+  int sm_uncovered_all = 0;
+  bit sm_window_noted[int];
 
   function automatic real sm_norm(int modulation);
     case (modulation)
@@ -304,7 +341,70 @@
     endcase
   endfunction
 
+  function automatic real sm_max(real a, real b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic real sm_distance(real a, real b);
+    return a > b ? a - b : b - a;
+  endfunction
+
+  function automatic int sm_useful_start(int sym);
+    int starts[14] = '{0, 2208, 4400, 6592, 8784, 10976, 13168, 15360, 17568, 19760, 21952, 24144, 26336, 28528};
+    return starts[sym % 14] + (sym % 7 == 0 ? 160 : 144);
+  endfunction
+
+  task automatic sm_record(int c);
+    if (mqr_tx_dpi_record(tx[c], 1, plan[c].size() - 1) != 0)
+      fail($sformatf("carrier %0d: the samples of %0d subframes cannot be kept for the exact computation", c,
+                     plan[c].size() - 1));
+  endtask
+
 `ifdef MQR_MONITORS
+  // the window of a symbol as its tag and the tracking reference give it
+  function automatic void sm_note_window(int c, int seq, logic [`MQR_TAG_W-1:0] tag);
+    int sym = int'(`MQR_TAG_SYM(tag));
+    int sf = int'(`MQR_TAG_SF(tag));
+    int key = (c * 16 + seq) * 16 + sym;
+    int adv = int'($signed(`MQR_TAG_ADV(tag)));
+    int step = 16 >> int'(`MQR_TAG_NSIZE(tag));
+    longint first = longint'(seq) * spsf + sm_useful_start(sym) - adv;
+    int stamp;
+    longint stamp_first;
+    if (sm_window_noted.exists(key)) return;
+    sm_window_noted[key] = 1;
+    if (!dut.u_rx.u_monitors.ref_window_valid[c][sf*16+sym]) begin
+      fail($sformatf("carrier %0d subframe %0d symbol %0d: no window of the tracking reference", c, seq, sym));
+      return;
+    end
+    stamp = dut.u_rx.u_monitors.ref_window_stamp[c][sf*16+sym];
+    stamp_first = drv_resync_index(c) + longint'(stamp[28:19]) * 307200 + longint'(stamp[18:0]);
+    if (stamp_first != first)
+      fail($sformatf("carrier %0d subframe %0d symbol %0d: window at sample %0d, its tag gives %0d", c, seq, sym,
+                     stamp_first, first));
+    mqr_tx_dpi_window(tx[c], seq, sym, first, int'(dut.u_rx.u_monitors.ref_window_phase[c][sf*16+sym]),
+                      dut.u_rx.u_monitors.ref_window_freq[c][sf*16+sym] * step, adv);
+  endfunction
+
+  // CRS REs after the ramp removal, in units of the 16-bit input
+  always @(posedge clk) begin
+    logic [`MQR_TAG_W-1:0] tag;
+    int c, seq;
+    real scale;
+    if (sm_check_points && dut.u_rx.crs_valid) begin
+      tag = dut.u_rx.crs_tag;
+      c = int'(`MQR_TAG_CARRIER(tag));
+      seq = sm_seq_of(c, int'(`MQR_TAG_SF(tag)));
+      if (sm_points_checked.exists(c * 16 + seq)) begin
+        sm_note_window(c, seq, tag);
+        scale = 2.0 ** (int'($signed(`MQR_TAG_EXP(tag))) - `MQR_FFT_BIN_FRAC);
+        mqr_tx_dpi_crs(tx[c], seq, int'(`MQR_TAG_SYM(tag)), int'(`MQR_TAG_ANT(tag)), int'(dut.u_rx.crs_port),
+                       int'(dut.u_rx.crs_idx), real'($signed(dut.u_rx.crs_data[`MQR_EST_W-1:0])) * scale,
+                       real'($signed(dut.u_rx.crs_data[2*`MQR_EST_W-1:`MQR_EST_W])) * scale);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     logic [`MQR_TAG_W-1:0] tag;
     int seq, sym, sc, key, index, group_sym, group_sc, layers, bits, nbits, base, q, layer_bits;
@@ -321,6 +421,7 @@
             fail($sformatf("carrier %0d: equalized RE of subframe %0d outside the plan", c, seq));
             continue;
           end
+          sm_note_window(c, seq, tag);
           index = sm_points_checked[key];
           if (mqr_tx_dpi_group(tx[c], seq, index, group_sym, group_sc, layers, bits, nbits) != 0) begin
             fail($sformatf("carrier %0d: equalized point of subframe %0d beyond its %0d REs", c, seq, index));
@@ -339,6 +440,7 @@
                 layer_bits = (bits >> (8 * l)) & 'hFF;
                 want_i = gray_level(layer_bits, q, 0) / sm_norm(q - 1) * flat_lsb;
                 want_q = gray_level(layer_bits, q, 1) / sm_norm(q - 1) * flat_lsb;
+                void'(mqr_tx_dpi_got(tx[c], seq, index, l, int'(got_i), int'(got_q)));
               end
               error = got_i > want_i ? got_i - want_i : want_i - got_i;
               if (got_q - want_q > error) error = got_q - want_q;
@@ -351,17 +453,90 @@
               if (!sm_symbol_worst.exists(key * 16 + sym) || error > sm_symbol_worst[key * 16 + sym])
                 sm_symbol_worst[key * 16 + sym] = error;
               if (error > sm_point_worst) sm_point_worst = error;
-              if (error > 1.0) begin
-                fail($sformatf("%s: symbol %0d subcarrier %0d layer %0d: got (%.0f, %.0f), expected (%.2f, %.2f)",
-                               sm_label(c, seq), sym, sc, l, got_i, got_q, want_i, want_q));
-                if (sm_points_over.exists(key)) sm_points_over[key]++;
-              end
+              // a layer the RE does not carry must be 0, which no rounding excuses
+              if (l >= layers && error > 1.0)
+                fail($sformatf("%s: symbol %0d subcarrier %0d layer %0d of %0d: got (%.0f, %.0f)", sm_label(c, seq),
+                               sym, sc, l, layers, got_i, got_q));
             end
           end
           sm_points_checked[key] = index + 1;
         end
   end
 `endif
+
+  // every layer point of a subframe under the rule, once the run is over
+  task automatic sm_judge(int c, int seq);
+    int key = c * 16 + seq;
+    plan_t p = plan[c][seq];
+    int groups = mqr_tx_dpi_groups(tx[c], seq);
+    int status, crs_count, covered = 0, uncovered = 0, over = 0, above = 0;
+    real self_worst, crs_db, exact_worst = 0.0, covered_worst = 0.0, own_worst = 0.0;
+    if (dc_shift != 0) fail("the exact computation has no DC removal, so DC_SHIFT must be 0");
+    status = mqr_tx_dpi_exact(tx[c], seq, cell_id_of[c], (first_sf[c] + seq) % 10, p.nsym > 0 ? p.nsym : 14,
+                              p.ports, p.scheme, p.layers, p.pmi, p.pa, p.pb, gain_word, cfo_hz[c], `MQR_EQ_FRAC,
+                              self_worst, crs_db, crs_count);
+    if (status != 0) begin
+      fail($sformatf("%s: no exact computation (%0d): a window or samples are missing", sm_label(c, seq), status));
+      return;
+    end
+    if (self_worst > EXACT_SELF_LIMIT_LSB)
+      fail($sformatf("%s: the exact computation of the unrounded samples lands %.2e LSB off, limit %.0e", sm_label(
+                     c, seq), self_worst, EXACT_SELF_LIMIT_LSB));
+    if (crs_count == 0) fail($sformatf("%s: no CRS RE compared with the exact computation", sm_label(c, seq)));
+    else if (crs_db < EXACT_CRS_LIMIT_DB)
+      fail($sformatf("%s: CRS REs %.1f dB from the exact computation, limit %.1f dB, so its window or phase is not the design's",
+                     sm_label(c, seq), crs_db, EXACT_CRS_LIMIT_DB));
+    for (int index = 0; index < groups; index++) begin
+      int sym, sc, layers, bits, nbits;
+      void'(mqr_tx_dpi_group(tx[c], seq, index, sym, sc, layers, bits, nbits));
+      for (int l = 0; l < layers; l++) begin
+        int got_i, got_q;
+        int q = ((nbits >> (4 * l)) & 'hF) / 2;
+        int layer_bits = (bits >> (8 * l)) & 'hFF;
+        real want_i = gray_level(layer_bits, q, 0) / sm_norm(q - 1) * flat_lsb;
+        real want_q = gray_level(layer_bits, q, 1) / sm_norm(q - 1) * flat_lsb;
+        real exact_i, exact_q, error, distance, own;
+        if (mqr_tx_dpi_got_of(tx[c], seq, index, l, got_i, got_q) != 0 ||
+            mqr_tx_dpi_exact_point(tx[c], seq, index, l, exact_i, exact_q) != 0) begin
+          fail($sformatf("%s: RE %0d layer %0d has no point to judge", sm_label(c, seq), index, l));
+          continue;
+        end
+        exact_i *= flat_lsb;
+        exact_q *= flat_lsb;
+        error = sm_max(sm_distance(real'(got_i), want_i), sm_distance(real'(got_q), want_q));
+        distance = sm_max(sm_distance(exact_i, want_i), sm_distance(exact_q, want_q));
+        own = sm_max(sm_distance(real'(got_i), exact_i), sm_distance(real'(got_q), exact_q));
+        if (distance > exact_worst) exact_worst = distance;
+        if (own > own_worst) own_worst = own;
+        if (distance < EXACT_COVER_LSB) begin
+          covered++;
+          if (error > covered_worst) covered_worst = error;
+          if (error > 1.0) begin
+            over++;
+            fail($sformatf("%s: symbol %0d subcarrier %0d layer %0d: got (%0d, %0d), expected (%.2f, %.2f), %.3f LSB off, exact computation %.3f LSB off",
+                           sm_label(c, seq), sym, sc, l, got_i, got_q, want_i, want_q, error, distance));
+          end
+        end else begin
+          uncovered++;
+          if (error > 1.0) begin
+            above++;
+            $display("equalized points: %s: symbol %0d subcarrier %0d layer %0d not covered by the rule: %.3f LSB off, exact computation %.3f LSB off",
+                     sm_label(c, seq), sym, sc, l, error, distance);
+          end
+        end
+      end
+    end
+    sm_points_over[key] = over;
+    sm_points_uncovered[key] = uncovered;
+    sm_exact_worst[key] = exact_worst;
+    sm_covered_worst[key] = covered_worst;
+    if (covered_worst > sm_covered_worst_all) sm_covered_worst_all = covered_worst;
+    sm_uncovered_all += uncovered;
+    $display("exact computation: %s: self check %.1e LSB, CRS REs %.1f dB from exact over %0d REs, worst exact distance %.3f LSB",
+             sm_label(c, seq), self_worst, crs_db, crs_count, exact_worst);
+    $display("equalized points: %s: worst error %.3f LSB over %0d covered points, %0d over 1 LSB; %0d points not covered by the rule, %0d of them over 1 LSB; %.3f LSB from the exact computation at worst",
+             sm_label(c, seq), covered_worst, covered, over, uncovered, above, own_worst);
+  endtask
 
   task automatic test_mmse_flat_points();
     sm_entry_t list[$];
@@ -385,6 +560,7 @@
       for (int s = 1; s < plan[c].size(); s++) begin
         int key = c * 16 + s;
         int groups = mqr_tx_dpi_groups(tx[c], s);
+        sm_judge(c, s);
         $display("equalized points: %s: %0d of %0d REs checked, worst error %.3f LSB", sm_label(c, s),
                  sm_points_checked[key], groups, sm_points_worst[key]);
         if (sm_points_checked[key] != groups)
