@@ -69,7 +69,8 @@
       for (int s = 1; s < plan[c].size(); s++) begin
         int key = c * 16 + s;
         int groups = mqr_tx_dpi_groups(tx[c], s);
-        $display("equalized points: %s, P_A %0d, P_B %0d: %0d of %0d REs checked, %0d layer points over 1 LSB, %s",
+        sm_judge(c, s);
+        $display("equalized points: %s, P_A %0d, P_B %0d: %0d of %0d REs checked, %0d covered layer points over 1 LSB, %s",
                  sm_label(c, s), plan[c][s].pa, plan[c][s].pb, sm_points_checked[key], groups,
                  sm_points_over[key], $sformatf("worst error %.3f LSB", sm_points_worst[key]));
         if (sm_points_checked[key] != groups)
@@ -180,6 +181,7 @@
     llr_scale = 1;
     driver0.measure_level = 1;
     open_transmitter(0, RAMP_CELL, 1, CHANNEL_UNITARY, 0.0, 0.0, 0.0, NO_NOISE);
+    sm_record(0);
     for (int s = 1; s < plan[0].size(); s++) $display("plan: %s", sm_label(0, s));
     plan[1].push_back(idle_plan(4));
     open_transmitter(1, RAMP_CELL + 7, 1, CHANNEL_UNITARY, 0.0, 0.0, 0.0, NO_NOISE);
@@ -199,10 +201,11 @@
       real target = RAMP_TOP_RMS * 10.0 ** (-e.below_top_db / 20.0);
       real miss_db = rms > 0.0 ? 20.0 * $log10(rms / target) : -100.0;
       int peak = driver0.level_peak.exists(s) ? driver0.level_peak[s] : 0;
+      sm_judge(0, s);
       $display("equalized points: %s, CFI %0d, P_A %s dB, P_B %0d: input %.0f rms (%.1f dB below %.0f), peak %0d",
                sm_label(0, s), e.cfi, pa_name[e.pa], e.pb, rms, -20.0 * $log10(rms / RAMP_TOP_RMS),
                RAMP_TOP_RMS, peak);
-      $display("equalized points: subframe %0d: %0d of %0d REs checked, %0d layer points over 1 LSB, worst error %.3f LSB%s",
+      $display("equalized points: subframe %0d: %0d of %0d REs checked, %0d covered layer points over 1 LSB, worst error %.3f LSB%s",
                s, sm_points_checked[s], groups, sm_points_over[s], sm_points_worst[s],
                sm_worst_point.exists(s) ? {" at ", sm_worst_point[s]} : "");
       if (miss_db > RAMP_RMS_SPAN_DB || miss_db < -RAMP_RMS_SPAN_DB)
@@ -219,6 +222,151 @@
                      sm_symbol_worst[s * 16 + sym]);
     end
     $display("equalized points: worst error %.3f LSB over every layer", sm_point_worst);
+    check_input_clips(0);
+    report_fft_sat(0);
+  endtask
+
+  // Four-port spatial multiplexing of 256QAM at the full input level, on
+  // carrier 0 over a noiseless unitary channel at P_A +3 dB: closed loop with
+  // three layers and open loop with four or two, taking turns, at CFI 1 and 2
+  // and P_B 0 to 3. The first six subframes are sent at 3,500 rms per
+  // component and the last six aimed at 6,000, each lowered where a peak
+  // would pass 30,000. The levels come from a first pass of the same
+  // transmitter over its unrounded samples, since the channel is linear.
+  localparam real FULL_LOW_RMS = 3500.0;
+  localparam real FULL_HIGH_RMS = 6000.0;
+  localparam real FULL_PEAK_LIMIT = 30000.0;
+  // the unrounded peak aimed at, so that the rounded samples stay within the limit
+  localparam real FULL_PEAK_AIM = 29990.0;
+  localparam real FULL_RMS_SPAN_DB = 0.05;
+  localparam int FULL_CELL = 229;
+  localparam int FULL_PA = 7;
+
+  typedef struct {
+    sm_entry_t entry;
+    int cfi;
+    int pb;
+    real rms;
+  } full_entry_t;
+
+  function automatic full_entry_t full_entry(int layers, int pmi, int cfi, int pb, real rms);
+    full_entry_t e;
+    e.entry = sm(4, layers == 3 ? 2 : 3, layers, layers == 3 ? pmi : 0, 3, 3);
+    e.cfi = cfi;
+    e.pb = pb;
+    e.rms = rms;
+    return e;
+  endfunction
+
+  task automatic test_power_full();
+    full_entry_t list[$];
+    real planned_rms[int];
+    chandle scout;
+    int last_seq;
+    if (MAX_LAYERS < 4) begin
+      fail("four-layer subframes need the large build");
+      return;
+    end
+    list = {full_entry(3, 3, 1, 1, FULL_LOW_RMS), full_entry(4, 0, 1, 3, FULL_LOW_RMS),
+            full_entry(3, 10, 1, 3, FULL_LOW_RMS), full_entry(4, 0, 1, 2, FULL_LOW_RMS),
+            full_entry(3, $urandom_range(15), 2, 0, FULL_LOW_RMS), full_entry(2, 0, 2, 1, FULL_LOW_RMS),
+            full_entry(3, 3, 2, 1, FULL_HIGH_RMS), full_entry(4, 0, 2, 0, FULL_HIGH_RMS),
+            full_entry(3, 2, 2, 3, FULL_HIGH_RMS), full_entry(2, 0, 1, 2, FULL_HIGH_RMS),
+            full_entry(3, $urandom_range(15), 1, 0, FULL_HIGH_RMS), full_entry(4, 0, 2, 1, FULL_HIGH_RMS)};
+
+    // carrier 0 alone; carrier 1 streams with its input disabled
+    plan[0].push_back(idle_plan(4));
+    foreach (list[i]) begin
+      plan_t p = sm_plan(list[i].entry, all_rbs());
+      p.cfi = list[i].cfi;
+      p.pa = FULL_PA;
+      p.pb = list[i].pb;
+      p.nsym = 14;
+      p.level_db = 0.0;
+      plan[0].push_back(p);
+    end
+    last_seq = plan[0].size() - 1;
+
+    // first pass at 0 dB: the level of each subframe from its rms and peak
+    scout = mqr_tx_dpi_new(seed * 2, 5, int'(cp_ext), FULL_CELL, NA, 1);
+    mqr_tx_dpi_channel(scout, CHANNEL_UNITARY, 0.0, 0.0, 0.0, NO_NOISE, 12.0);
+    for (int s = 0; s <= last_seq; s++) begin
+      plan_t p = plan[0][s];
+      mqr_tx_dpi_control(scout, p.sparse_control);
+      mqr_tx_dpi_level(scout, 0.0);
+      mqr_tx_dpi_pdsch_symbols(scout, p.nsym);
+      void'(mqr_tx_dpi_push(scout, p.ports, p.cfi, p.scheme, p.layers, p.mod0, p.mod1, p.pmi, p.pa, p.pb,
+                            p.rb[31:0], p.rb[63:32], p.rb[95:64], {28'd0, p.rb[99:96]}));
+    end
+    if (mqr_tx_dpi_run_to(scout, last_seq) != 0) fail("the first pass of the transmitter failed");
+    for (int s = 1; s <= last_seq; s++) begin
+      real rms, peak, gain;
+      mqr_tx_dpi_level_of(scout, s, rms, peak);
+      if (rms <= 0.0 || peak <= 0.0) begin
+        fail($sformatf("subframe %0d: no level from the first pass", s));
+        continue;
+      end
+      gain = list[s-1].rms / rms;
+      if (peak * gain > FULL_PEAK_AIM) gain = FULL_PEAK_AIM / peak;
+      plan[0][s].level_db = 20.0 * $log10(gain);
+      planned_rms[s] = rms * gain;
+    end
+    mqr_tx_dpi_free(scout);
+
+    for (int s = 0; s < plan[0].size(); s++) begin
+      sm_points_checked[s] = 0;
+      sm_points_worst[s] = 0.0;
+      sm_points_over[s] = 0;
+    end
+    for (int m = 0; m < 4; m++) ber_limit[m] = 0.0;
+    sm_check_points = 1;
+`ifndef MQR_MONITORS
+    fail("equalized points are read inside the receiver and were not checked without MQR_MONITORS");
+`endif
+    gain_word = 4096;
+    dc_shift = 0;
+    loop_gain = 'hFFFF;
+    backoff = 4;
+    llr_scale = 1;
+    driver0.measure_level = 1;
+    open_transmitter(0, FULL_CELL, 1, CHANNEL_UNITARY, 0.0, 0.0, 0.0, NO_NOISE);
+    sm_record(0);
+    for (int s = 1; s <= last_seq; s++)
+      $display("plan: %s, CFI %0d, P_B %0d, level %.2f dB", sm_label(0, s), plan[0][s].cfi, plan[0][s].pb,
+               plan[0][s].level_db);
+    plan[1].push_back(idle_plan(4));
+    open_transmitter(1, FULL_CELL + 7, 1, CHANNEL_UNITARY, 0.0, 0.0, 0.0, NO_NOISE);
+    initialize();
+    fork
+      traffic(0, last_seq);
+      watch_lanes(0, 1, last_seq);
+    join
+    check_counters(0, 0, 0, 0, 0);
+    check_lanes(0, 1, "after the run");
+
+    for (int s = 1; s <= last_seq; s++) begin
+      int groups = mqr_tx_dpi_groups(tx[0], s);
+      real rms = driver0.level_count.exists(s) ? $sqrt(driver0.level_energy[s] / driver0.level_count[s]) : 0.0;
+      real miss_db = rms > 0.0 && planned_rms.exists(s) ? 20.0 * $log10(rms / planned_rms[s]) : -100.0;
+      int peak = driver0.level_peak.exists(s) ? driver0.level_peak[s] : 0;
+      sm_judge(0, s);
+      $display("equalized points: subframe %0d, CFI %0d, P_B %0d: input %.0f rms (aimed at %.0f), peak %0d, %0d of %0d REs checked",
+               s, plan[0][s].cfi, plan[0][s].pb, rms, list[s-1].rms, peak, sm_points_checked[s], groups);
+      if (miss_db > FULL_RMS_SPAN_DB || miss_db < -FULL_RMS_SPAN_DB)
+        fail($sformatf("subframe %0d: input %.0f rms, planned %.0f within %.2f dB", s, rms,
+                       planned_rms.exists(s) ? planned_rms[s] : 0.0, FULL_RMS_SPAN_DB));
+      if (real'(peak) > FULL_PEAK_LIMIT)
+        fail($sformatf("subframe %0d: input peak %0d, limit %.0f", s, peak, FULL_PEAK_LIMIT));
+      if (sm_points_checked[s] != groups)
+        fail($sformatf("%s: %0d REs equalized, %0d transmitted", sm_label(0, s), sm_points_checked[s], groups));
+      if (sm_points_over[s] != 0)
+        for (int sym = 0; sym < 14; sym++)
+          if (sm_symbol_worst.exists(s * 16 + sym))
+            $display("equalized points: subframe %0d symbol %0d: worst error %.3f LSB", s, sym,
+                     sm_symbol_worst[s * 16 + sym]);
+    end
+    $display("equalized points: worst error %.3f LSB over the covered points, %0d points not covered by the rule",
+             sm_covered_worst_all, sm_uncovered_all);
     check_input_clips(0);
     report_fft_sat(0);
   endtask
@@ -362,6 +510,7 @@
       "power_layers": test_power_layers();
       "zero_channel": test_zero_channel();
       "power_ramp": test_power_ramp();
+      "power_full": test_power_full();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
