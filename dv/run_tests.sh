@@ -45,7 +45,7 @@ large_mmse_latency      large 77  1700000
 large_power_schemes     large 88  2000000
 large_power_layers      large 89  2400000
 large_power_ramp        large 108 4000000
-large_power_full        large 109 5000000
+large_power_full        large 109 4700000
 large_doppler_flat      large 94  2100000
 large_doppler_multipath large 95  2100000
 gating_1port            small 96  2400000
