@@ -19,6 +19,15 @@
 /* chain v runs its first v stages in fixed point and the rest exactly */
 enum { STAGE_INPUT, STAGE_OSC, STAGE_FFT, STAGE_RAMP, STAGE_CRS, STAGE_INTERP, STAGE_EQ, STAGES };
 
+/* the exact computation of the rule: the 16-bit input, the design's derotation angle and every
+   later stage exact */
+#define REFERENCE (STAGES + 1)
+#define CHAINS (STAGES + 2)
+/* a point whose exact computation lands this far from the transmitted point is not covered */
+#define COVER_LSB 0.5
+/* the chain's own error counted above this, in LSB */
+#define OWN_COUNT_LSB 0.05
+
 static const char *stage_name[STAGES] = {
     "16-bit input", "oscillator", "FFT", "ramp removal", "CRS estimate", "interpolator", "equalizer rounding",
 };
@@ -44,10 +53,9 @@ typedef struct {
     int32_t crs_fix[SYMBOLS][ANTENNAS][NSC][2];
     int re_exp[SYMBOLS][ANTENNAS];
     int8_t re_shift[SYMBOLS][ANTENNAS][NSC];
-    cplx re[SYMBOLS][ANTENNAS][NSC];
-    cplx crs[SYMBOLS][ANTENNAS][NSC];
     int32_t h_fix[SYMBOLS][ANTENNAS][MQR_MODEL_PORTS][2 * NRB][2];
-    cplx h[SYMBOLS][ANTENNAS][MQR_MODEL_PORTS][2 * NRB];
+    /* the data REs, and the CRS REs with their estimates, in double */
+    mqr_exact_t *data, *crs;
 } chain_t;
 
 typedef struct {
@@ -88,7 +96,7 @@ static double stat_rms(const stat_t *s)
 
 static int is_fixed(int stage)
 {
-    return stage < fixed_count;
+    return fixed_count != REFERENCE ? stage < fixed_count : stage == STAGE_INPUT;
 }
 
 static double scaled(int32_t v, int e)
@@ -106,52 +114,11 @@ static int ports_code_of(const plan_t *plan)
     return plan->ports == 1 ? 0 : plan->ports == 2 ? 1 : 2;
 }
 
-/* in-place radix-2 dft, X[k] = sum x[p] e^(-j2πpk/N) */
-static void dft(cplx *x, int n)
-{
-    int i, j, len;
-
-    for (i = 1, j = 0; i < n; i++) {
-        int bit = n >> 1;
-
-        for (; j & bit; bit >>= 1)
-            j ^= bit;
-        j ^= bit;
-        if (i < j) {
-            cplx t = x[i];
-
-            x[i] = x[j];
-            x[j] = t;
-        }
-    }
-    for (len = 2; len <= n; len <<= 1) {
-        for (i = 0; i < n; i += len) {
-            for (j = 0; j < len / 2; j++) {
-                double angle = -2.0 * M_PI * j / len;
-                cplx w = {cos(angle), sin(angle)};
-                cplx u = x[i + j];
-                cplx v = x[i + j + len / 2];
-                cplx t = {v.re * w.re - v.im * w.im, v.re * w.im + v.im * w.re};
-
-                x[i + j].re = u.re + t.re;
-                x[i + j].im = u.im + t.im;
-                x[i + j + len / 2].re = u.re - t.re;
-                x[i + j + len / 2].im = u.im - t.im;
-            }
-        }
-    }
-}
-
-static int bin_of(int sc)
-{
-    return sc < NSC / 2 ? NFFT - NSC / 2 + sc : sc - NSC / 2 + 1;
-}
-
 /* window, oscillator, fft and ramp removal of one symbol and antenna */
 static void front(int64_t subframe_index, int sym, int rx, int backoff)
 {
     static uint32_t words[NFFT];
-    static cplx x[NFFT];
+    static double x[NFFT][2];
     static int32_t bin_re[NFFT], bin_im[NFFT];
     int cp = (sym == 0 || sym == 7) ? 160 : 144;
     int first = symbol_start[sym] + cp - backoff;
@@ -161,23 +128,25 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
     for (p = 0; p < NFFT; p++) {
         int64_t m = subframe_index * SAMPLES + first + p;
         uint32_t phase = (uint32_t)(freq_word * (uint64_t)m);
-
         /* the receiver's word may miss the offset, as the acquisition leaves it */
+        uint32_t received = (uint32_t)((freq_word + (uint32_t)word_error) * (uint64_t)m);
+
         if (is_fixed(STAGE_OSC)) {
-            uint32_t received = (uint32_t)((freq_word + (uint32_t)word_error) * (uint64_t)m);
             int yi, yq;
 
             mqr_model_trk_rotate(received, in_fix[rx][first + p][0], in_fix[rx][first + p][1], &yi, &yq);
             words[p] = (uint32_t)(yi & 0xffff) | ((uint32_t)(yq & 0xffff) << 16);
-            x[p].re = yi;
-            x[p].im = yq;
+            x[p][0] = yi;
+            x[p][1] = yq;
         } else {
-            double angle = -2.0 * M_PI * (double)phase / 4294967296.0;
-            double xi = is_fixed(STAGE_INPUT) ? in_fix[rx][first + p][0] : in_exact[rx][first + p][0];
-            double xq = is_fixed(STAGE_INPUT) ? in_fix[rx][first + p][1] : in_exact[rx][first + p][1];
+            double sample[2];
 
-            x[p].re = xi * cos(angle) - xq * sin(angle);
-            x[p].im = xi * sin(angle) + xq * cos(angle);
+            sample[0] = is_fixed(STAGE_INPUT) ? in_fix[rx][first + p][0] : in_exact[rx][first + p][0];
+            sample[1] = is_fixed(STAGE_INPUT) ? in_fix[rx][first + p][1] : in_exact[rx][first + p][1];
+            if (fixed_count == REFERENCE)
+                mqr_exact_rotate(mqr_exact_angle(received), sample, x[p]);
+            else
+                mqr_exact_rotate(2.0 * M_PI * (double)phase / 4294967296.0, sample, x[p]);
         }
     }
 
@@ -189,40 +158,36 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
         if (e > exp_high)
             exp_high = e;
         for (p = 0; p < NFFT; p++) {
-            x[p].re = scaled(bin_re[p], e - 2);
-            x[p].im = scaled(bin_im[p], e - 2);
+            x[p][0] = scaled(bin_re[p], e - 2);
+            x[p][1] = scaled(bin_im[p], e - 2);
         }
     } else {
-        dft(x, NFFT);
+        mqr_exact_dft(x);
     }
 
     chain.re_exp[sym][rx] = e;
+    if (!is_fixed(STAGE_RAMP)) {
+        mqr_exact_ramp(chain.data, sym, rx, (const double (*)[2])x, backoff);
+        memcpy(chain.crs->re[sym][rx], chain.data->re[sym][rx], sizeof chain.crs->re[sym][rx]);
+        return;
+    }
     for (sc = 0; sc < NSC; sc++) {
-        int k = bin_of(sc);
+        int k = mqr_exact_bin(sc);
+        int32_t re = bin_re[k], im = bin_im[k], crs_re = bin_re[k], crs_im = bin_im[k];
+        int shift = mqr_model_rb_ramp_data(NSIZE, backoff, k, &re, &im);
 
-        if (is_fixed(STAGE_RAMP)) {
-            int32_t re = bin_re[k], im = bin_im[k], crs_re = bin_re[k], crs_im = bin_im[k];
-            int shift = mqr_model_rb_ramp_data(NSIZE, backoff, k, &re, &im);
-
-            mqr_model_rb_ramp_crs(NSIZE, backoff, k, &crs_re, &crs_im);
-            chain.re_fix[sym][rx][sc][0] = re;
-            chain.re_fix[sym][rx][sc][1] = im;
-            chain.re_shift[sym][rx][sc] = (int8_t)shift;
-            chain.re[sym][rx][sc].re = scaled(re, e - 2 + shift);
-            chain.re[sym][rx][sc].im = scaled(im, e - 2 + shift);
-            chain.crs_fix[sym][rx][sc][0] = crs_re;
-            chain.crs_fix[sym][rx][sc][1] = crs_im;
-            chain.crs[sym][rx][sc].re = scaled(crs_re, e - 2);
-            chain.crs[sym][rx][sc].im = scaled(crs_im, e - 2);
-            if (fixed_count == STAGES)
-                shifted_res[shift]++;
-        } else {
-            double angle = 2.0 * M_PI * (double)k * backoff / NFFT;
-
-            chain.re[sym][rx][sc].re = x[k].re * cos(angle) - x[k].im * sin(angle);
-            chain.re[sym][rx][sc].im = x[k].re * sin(angle) + x[k].im * cos(angle);
-            chain.crs[sym][rx][sc] = chain.re[sym][rx][sc];
-        }
+        mqr_model_rb_ramp_crs(NSIZE, backoff, k, &crs_re, &crs_im);
+        chain.re_fix[sym][rx][sc][0] = re;
+        chain.re_fix[sym][rx][sc][1] = im;
+        chain.re_shift[sym][rx][sc] = (int8_t)shift;
+        chain.data->re[sym][rx][sc][0] = scaled(re, e - 2 + shift);
+        chain.data->re[sym][rx][sc][1] = scaled(im, e - 2 + shift);
+        chain.crs_fix[sym][rx][sc][0] = crs_re;
+        chain.crs_fix[sym][rx][sc][1] = crs_im;
+        chain.crs->re[sym][rx][sc][0] = scaled(crs_re, e - 2);
+        chain.crs->re[sym][rx][sc][1] = scaled(crs_im, e - 2);
+        if (fixed_count == STAGES)
+            shifted_res[shift]++;
     }
 }
 
@@ -231,62 +196,37 @@ static void estimate(const plan_t *plan, int sf, int sym)
 {
     int rx, sc;
 
+    if (!is_fixed(STAGE_CRS)) {
+        mqr_exact_estimate(chain.crs, sym);
+        return;
+    }
     for (rx = 0; rx < antennas; rx++) {
         for (sc = 0; sc < NSC; sc++) {
             int port = mqr_model_crs_port(plan->cell_id, ports_code_of(plan), 0, sf, sym, sc);
             int m = sc / 6;
-            uint32_t cinit = mqr_model_crs_cinit(plan->cell_id, 0, sf, sym);
-            int mp = m + 110 - NRB;
-            int a = 1 - 2 * mqr_model_crs_gold(cinit, 2 * mp);
-            int b = 1 - 2 * mqr_model_crs_gold(cinit, 2 * mp + 1);
+            int32_t hr, hi;
 
             if (port < 0)
                 continue;
-            if (is_fixed(STAGE_CRS)) {
-                int32_t hr, hi;
-
-                mqr_model_crs_ls(plan->cell_id, 0, sf, sym, NRB, m, chain.crs_fix[sym][rx][sc][0],
-                                 chain.crs_fix[sym][rx][sc][1], &hr, &hi);
-                chain.h_fix[sym][rx][port][m][0] = hr;
-                chain.h_fix[sym][rx][port][m][1] = hi;
-                chain.h[sym][rx][port][m].re = scaled(hr, chain.re_exp[sym][rx] - 2);
-                chain.h[sym][rx][port][m].im = scaled(hi, chain.re_exp[sym][rx] - 2);
-            } else {
-                cplx y = chain.crs[sym][rx][sc];
-
-                chain.h[sym][rx][port][m].re = y.re * a + y.im * b;
-                chain.h[sym][rx][port][m].im = y.im * a - y.re * b;
-            }
+            mqr_model_crs_ls(plan->cell_id, 0, sf, sym, NRB, m, chain.crs_fix[sym][rx][sc][0],
+                             chain.crs_fix[sym][rx][sc][1], &hr, &hi);
+            chain.h_fix[sym][rx][port][m][0] = hr;
+            chain.h_fix[sym][rx][port][m][1] = hi;
+            chain.crs->h[sym][rx][port][m][0] = scaled(hr, chain.re_exp[sym][rx] - 2);
+            chain.crs->h[sym][rx][port][m][1] = scaled(hi, chain.re_exp[sym][rx] - 2);
         }
     }
 }
 
 typedef struct {
     mqr_eq_beat_t beat;
-    cplx y[ANTENNAS];
-    cplx h[ANTENNAS][MQR_MODEL_PORTS];
+    double y[ANTENNAS][2];
+    double h[ANTENNAS][MQR_MODEL_PORTS][2];
 } re_t;
-
-/* amplitude of a port's PDSCH against its CRS, 3GPP TS 36.213, section 5.2 */
-static double amplitude(const plan_t *plan, int sym)
-{
-    static const double pa_db[8] = {-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0};
-    static const double ratio_one[4] = {1.0, 0.8, 0.6, 0.4};
-    static const double ratio_more[4] = {1.25, 1.0, 0.75, 0.5};
-    int l = sym % 7;
-    double rho = pow(10.0, pa_db[plan->pa & 7] / 10.0);
-
-    if (plan->ports == 4 && plan->scheme == MQR_SCHEME_TXDIV)
-        rho *= 2.0;
-    if (l == 0 || l == 4 || (plan->ports == 4 && l == 1))
-        rho *= (plan->ports == 1 ? ratio_one : ratio_more)[plan->pb & 3];
-    return sqrt(rho);
-}
 
 /* channel of one data re from its crs symbols */
 static void channel(const plan_t *plan, int sym, int sc, re_t *out)
 {
-    double alpha = amplitude(plan, sym);
     mqr_interp_in_t in;
     mqr_interp_out_t fix;
     int rx, p;
@@ -300,188 +240,47 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
     in.scheme = plan->scheme;
     in.pa = plan->pa;
     in.pb = plan->pb;
+    mqr_exact_re(chain.crs, sym, sc, out->h, out->y);
     for (rx = 0; rx < antennas; rx++) {
-        out->y[rx] = chain.re[sym][rx][sc];
+        out->y[rx][0] = chain.data->re[sym][rx][sc][0];
+        out->y[rx][1] = chain.data->re[sym][rx][sc][1];
         out->beat.y_re[rx] = chain.re_fix[sym][rx][sc][0];
         out->beat.y_im[rx] = chain.re_fix[sym][rx][sc][1];
         out->beat.y_exp[rx] = chain.re_exp[sym][rx] - 2 + chain.re_shift[sym][rx][sc];
     }
+    out->beat.noise = 0;
+    if (!is_fixed(STAGE_INTERP))
+        return;
+
     for (p = 0; p < plan->ports; p++) {
         mqr_interp_taps_t *taps = &in.taps[p];
         int t;
 
         mqr_model_interp_taps(p / 2, 0, SYMBOLS, 0, sym, MQR_INTERP_EXTRAPOLATE, taps);
-        for (rx = 0; rx < antennas; rx++) {
-            out->h[rx][p].re = 0.0;
-            out->h[rx][p].im = 0.0;
-        }
         for (t = 0; t < taps->count; t++) {
             int source = taps->sym[t];
             int k0 = mqr_model_interp_k0(p, plan->cell_id, 0, source);
-            /* exact time weight of the tap */
-            double tau = taps->count == 1 ? 1.0 : (double)(sym - taps->sym[0]) / (taps->sym[1] - taps->sym[0]);
-            double c = taps->count == 1 ? 1.0 : t ? tau : 1.0 - tau;
             int m, tt, d;
 
             mqr_model_interp_bracket(NRB, k0, sc, &m, &tt, &d);
             for (rx = 0; rx < antennas; rx++) {
-                cplx h0 = chain.h[source][rx][p][m], h1 = chain.h[source][rx][p][m + 1];
-                double w = (double)tt / d;
-
                 in.exp[rx][p][t] = chain.re_exp[source][rx] - 2;
                 in.h0_re[rx][p][t] = chain.h_fix[source][rx][p][m][0];
                 in.h0_im[rx][p][t] = chain.h_fix[source][rx][p][m][1];
                 in.h1_re[rx][p][t] = chain.h_fix[source][rx][p][m + 1][0];
                 in.h1_im[rx][p][t] = chain.h_fix[source][rx][p][m + 1][1];
-                /* the estimates are root two times the channel */
-                out->h[rx][p].re += c * alpha * ((1.0 - w) * h0.re + w * h1.re) / sqrt(2.0);
-                out->h[rx][p].im += c * alpha * ((1.0 - w) * h0.im + w * h1.im) / sqrt(2.0);
             }
         }
     }
-    if (is_fixed(STAGE_INTERP)) {
-        mqr_model_interp(&in, antennas, &fix);
-        for (rx = 0; rx < antennas; rx++) {
-            out->beat.h_exp[rx] = fix.h_exp[rx];
-            for (p = 0; p < MQR_MODEL_PORTS; p++) {
-                out->beat.h_re[rx][p] = fix.h_re[rx][p];
-                out->beat.h_im[rx][p] = fix.h_im[rx][p];
-                out->h[rx][p].re = scaled(fix.h_re[rx][p], fix.h_exp[rx]);
-                out->h[rx][p].im = scaled(fix.h_im[rx][p], fix.h_exp[rx]);
-            }
-        }
-    }
-    out->beat.noise = 0;
-}
-
-static cplx cmul(cplx a, cplx b)
-{
-    cplx r = {a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
-
-    return r;
-}
-
-static cplx cmul_conj(cplx a, cplx b)
-{
-    cplx r = {a.re * b.re + a.im * b.im, a.re * b.im - a.im * b.re};
-
-    return r;
-}
-
-/* exact equalizer of one re, or of a pair when second is given */
-static void equalize_exact(const re_t *r0, const re_t *r1, int port_a, int port_b, cplx *x0, cplx *x1)
-{
-    cplx n0 = {0, 0}, n1 = {0, 0};
-    double d = 0;
-    int rx;
-
+    mqr_model_interp(&in, antennas, &fix);
     for (rx = 0; rx < antennas; rx++) {
-        cplx c1 = cmul_conj(r0->h[rx][port_a], r0->y[rx]);
-
-        n0.re += c1.re;
-        n0.im += c1.im;
-        d += r0->h[rx][port_a].re * r0->h[rx][port_a].re + r0->h[rx][port_a].im * r0->h[rx][port_a].im;
-        if (r1) {
-            cplx hb0 = r0->h[rx][port_b], hb1 = r1->h[rx][port_b], ha1 = r1->h[rx][port_a];
-            cplx c2_1 = cmul_conj(r1->y[rx], hb1);
-            cplx c1_1 = cmul_conj(ha1, r1->y[rx]);
-            cplx c2_0 = cmul_conj(r0->y[rx], hb0);
-
-            /* c2 = hB conj(y) */
-            n0.re += c2_1.re;
-            n0.im += c2_1.im;
-            n1.re += c1_1.re - c2_0.re;
-            n1.im += c1_1.im - c2_0.im;
-            d += hb0.re * hb0.re + hb0.im * hb0.im + ha1.re * ha1.re + ha1.im * ha1.im + hb1.re * hb1.re +
-                 hb1.im * hb1.im;
+        out->beat.h_exp[rx] = fix.h_exp[rx];
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            out->beat.h_re[rx][p] = fix.h_re[rx][p];
+            out->beat.h_im[rx][p] = fix.h_im[rx][p];
+            out->h[rx][p][0] = scaled(fix.h_re[rx][p], fix.h_exp[rx]);
+            out->h[rx][p][1] = scaled(fix.h_im[rx][p], fix.h_exp[rx]);
         }
-    }
-    if (r1)
-        d /= 2.0;
-    x0->re = n0.re / d;
-    x0->im = n0.im / d;
-    if (r1) {
-        x1->re = n1.re / d;
-        x1->im = n1.im / d;
-    }
-}
-
-/*
- * zero forcing of the precoded channel, exact for a noiseless RE; the precoder is the
- * transmitter's, times root N so that every port sends at unit power
- */
-static void equalize_spatial_exact(const plan_t *plan, const re_t *r, int index, cplx *x)
-{
-    double w_re[4][4], w_im[4][4], gain = sqrt((double)plan->ports);
-    cplx heff[ANTENNAS][LAYERS], a[LAYERS][LAYERS + 1];
-    int n = plan->layers, rx, i, j, p;
-
-    mqr_tx_precoder(plan->ports, plan->scheme, plan->layers, plan->pmi, index, w_re, w_im);
-    for (rx = 0; rx < antennas; rx++)
-        for (j = 0; j < n; j++) {
-            heff[rx][j].re = heff[rx][j].im = 0.0;
-            for (p = 0; p < plan->ports; p++) {
-                cplx w = {gain * w_re[p][j], gain * w_im[p][j]};
-                cplx t = cmul(r->h[rx][p], w);
-
-                heff[rx][j].re += t.re;
-                heff[rx][j].im += t.im;
-            }
-        }
-
-    /* normal equations, heff^H heff x = heff^H y */
-    for (i = 0; i < n; i++)
-        for (j = 0; j <= n; j++) {
-            a[i][j].re = a[i][j].im = 0.0;
-            for (rx = 0; rx < antennas; rx++) {
-                cplx t = cmul_conj(heff[rx][i], j < n ? heff[rx][j] : r->y[rx]);
-
-                a[i][j].re += t.re;
-                a[i][j].im += t.im;
-            }
-        }
-
-    /* gaussian elimination with partial pivoting */
-    for (i = 0; i < n; i++) {
-        int best = i;
-
-        for (j = i + 1; j < n; j++)
-            if (hypot(a[j][i].re, a[j][i].im) > hypot(a[best][i].re, a[best][i].im))
-                best = j;
-        for (j = 0; j <= n; j++) {
-            cplx t = a[i][j];
-
-            a[i][j] = a[best][j];
-            a[best][j] = t;
-        }
-        for (j = i + 1; j < n; j++) {
-            double m2 = a[i][i].re * a[i][i].re + a[i][i].im * a[i][i].im;
-            cplx f = cmul_conj(a[i][i], a[j][i]);
-            int k;
-
-            f.re /= m2;
-            f.im /= m2;
-            for (k = i; k <= n; k++) {
-                cplx t = cmul(f, a[i][k]);
-
-                a[j][k].re -= t.re;
-                a[j][k].im -= t.im;
-            }
-        }
-    }
-    for (i = n - 1; i >= 0; i--) {
-        cplx s = a[i][n];
-        double m2 = a[i][i].re * a[i][i].re + a[i][i].im * a[i][i].im;
-
-        for (j = i + 1; j < n; j++) {
-            cplx t = cmul(a[i][j], x[j]);
-
-            s.re -= t.re;
-            s.im -= t.im;
-        }
-        x[i] = cmul_conj(a[i][i], s);
-        x[i].re /= m2;
-        x[i].im /= m2;
     }
 }
 
@@ -563,8 +362,22 @@ static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, 
     int sf = (plan->first_sf + seq) % 10;
     int groups = mqr_tx_record_groups(tx, seq);
     int ports_code = ports_code_of(plan);
-    int sym, rx, index;
+    int sym, rx, index, k;
 
+    for (k = 0; k < 2; k++) {
+        mqr_exact_t *e = k ? chain.crs : chain.data;
+
+        e->cell_id = plan->cell_id;
+        e->sf = sf;
+        e->nsym = SYMBOLS;
+        e->ports = plan->ports;
+        e->scheme = plan->scheme;
+        e->layers = plan->layers;
+        e->pmi = plan->pmi;
+        e->pa = plan->pa;
+        e->pb = plan->pb;
+        e->antennas = antennas;
+    }
     for (sym = 0; sym < SYMBOLS; sym++)
         for (rx = 0; rx < antennas; rx++)
             front(seq, sym, rx, plan->backoff);
@@ -591,7 +404,16 @@ static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, 
                     x[n].im = ldexp(xi[n], -MQR_MODEL_EQ_FRAC);
                 }
             } else {
-                equalize_spatial_exact(plan, &r0, index, x);
+                double w_re[4][4], w_im[4][4], xe[LAYERS][2];
+
+                mqr_tx_precoder(plan->ports, plan->scheme, plan->layers, plan->pmi, index, w_re, w_im);
+                mqr_exact_spatial(antennas, plan->ports, plan->layers, (const double (*)[MQR_MODEL_PORTS][2])r0.h,
+                                  (const double (*)[2])r0.y, (const double (*)[4])w_re, (const double (*)[4])w_im,
+                                  xe);
+                for (n = 0; n < plan->layers; n++) {
+                    x[n].re = xe[n][0];
+                    x[n].im = xe[n][1];
+                }
             }
             for (n = 0; n < plan->layers; n++) {
                 judge(group, n, index, x[n], previous, result, worst);
@@ -602,9 +424,9 @@ static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, 
 
         if (plan->ports > 1) {
             const mqr_tx_group *second = mqr_tx_record_group(tx, seq, index + 1);
-            int port_a = plan->ports == 2 ? 0 : ((index / 2) & 1);
-            int port_b = plan->ports == 2 ? 1 : port_a + 2;
+            int port_a, port_b;
 
+            mqr_exact_pair_ports(plan->ports, index, &port_a, &port_b);
             channel(plan, second->sym, second->sc, &r1);
             if (is_fixed(STAGE_EQ)) {
                 int32_t f0[2], f1[2];
@@ -616,7 +438,15 @@ static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, 
                 x[1].re = ldexp(f1[0], -MQR_MODEL_EQ_FRAC);
                 x[1].im = ldexp(f1[1], -MQR_MODEL_EQ_FRAC);
             } else {
-                equalize_exact(&r0, &r1, port_a, port_b, &x[0], &x[1]);
+                double x0[2], x1[2];
+
+                mqr_exact_pair(antennas, (const double (*)[MQR_MODEL_PORTS][2])r0.h, (const double (*)[2])r0.y,
+                               (const double (*)[MQR_MODEL_PORTS][2])r1.h, (const double (*)[2])r1.y, port_a, port_b,
+                               x0, x1);
+                x[0].re = x0[0];
+                x[0].im = x0[1];
+                x[1].re = x1[0];
+                x[1].im = x1[1];
             }
             for (n = 0; n < 2; n++) {
                 judge(mqr_tx_record_group(tx, seq, index + n), 0, index + n, x[n], previous, result, worst);
@@ -632,7 +462,11 @@ static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, 
                 x[0].re = ldexp(f0[0], -MQR_MODEL_EQ_FRAC);
                 x[0].im = ldexp(f0[1], -MQR_MODEL_EQ_FRAC);
             } else {
-                equalize_exact(&r0, NULL, 0, 0, &x[0], NULL);
+                double x0[2];
+
+                mqr_exact_mrc(antennas, (const double (*)[MQR_MODEL_PORTS][2])r0.h, (const double (*)[2])r0.y, x0);
+                x[0].re = x0[0];
+                x[0].im = x0[1];
             }
             judge(group, 0, index, x[0], previous, result, worst);
             points[LAYERS * index] = x[0];
@@ -641,7 +475,7 @@ static void run_subframe(mqr_tx *tx, int seq, const plan_t *plan, cplx *points, 
 }
 
 /* the data subframe (seq 1) of a plan at a backoff from full scale; returns the input's rms */
-static mqr_tx *transmit(const plan_t *plan, int seed, double backoff_db, double *rms, int *peak)
+static mqr_tx *transmit(const plan_t *plan, int seed, double backoff_db, double *rms, int *peak, double *peak_exact)
 {
     mqr_tx_channel channel_cfg = {0.0, 0.0, 0.0, MQR_TX_NO_NOISE, 12.0, MQR_TX_CHANNEL_FLAT};
     mqr_tx_subframe sub;
@@ -673,8 +507,16 @@ static mqr_tx *transmit(const plan_t *plan, int seed, double backoff_db, double 
         exit(1);
     }
     *peak = 0;
+    *peak_exact = 0.0;
     for (n = 0; n < 2 * SAMPLES; n++) {
         mqr_tx_step(tx, samples);
+        /* the subframe ahead is sent at the same level and must not clip either */
+        for (c = 0; c < antennas; c++) {
+            double re, im;
+
+            mqr_tx_exact(tx, c, &re, &im);
+            *peak_exact = fmax(*peak_exact, fmax(fabs(re), fabs(im)));
+        }
         if (n < SAMPLES)
             continue;
         for (c = 0; c < antennas; c++) {
@@ -688,6 +530,7 @@ static mqr_tx *transmit(const plan_t *plan, int seed, double backoff_db, double 
                       in_exact[c][n - SAMPLES][1] * in_exact[c][n - SAMPLES][1];
             if (magnitude > *peak)
                 *peak = magnitude;
+
         }
     }
     *rms = sqrt(energy / (2.0 * antennas * SAMPLES));
@@ -696,12 +539,106 @@ static mqr_tx *transmit(const plan_t *plan, int seed, double backoff_db, double 
 
 #define MAX_PLANS 64
 #define LEVELS 8
+/* the unrounded peak aimed at where the rms alone would pass 30,000 */
+#define PEAK_AIM 29990.0
 
 static const char *scheme_name(int scheme)
 {
     return scheme == MQR_SCHEME_SINGLE ? "single" : scheme == MQR_SCHEME_TXDIV ? "SFBC" :
            scheme == MQR_SCHEME_CLSM   ? "closed loop" :
                                          "open loop";
+}
+
+/* the rule over one subframe: covered points, against the exact computation of the same samples */
+typedef struct {
+    long covered, uncovered, covered_over, own_above, other_word;
+    double covered_worst, exact_worst, word_worst;
+    stat_t own;
+} rule_t;
+
+/* fixed: every stage fixed; upstream: every stage ahead of the equalizer fixed and the equalizer
+   exact, whose distance from the exact computation is the chain's own error ahead of the word */
+static void rule_subframe(mqr_tx *tx, int seq, const cplx *fixed, const cplx *upstream, const cplx *exact,
+                          rule_t *r)
+{
+    int groups = mqr_tx_record_groups(tx, seq);
+    int index, layer;
+
+    for (index = 0; index < groups; index++) {
+        const mqr_tx_group *g = mqr_tx_record_group(tx, seq, index);
+
+        for (layer = 0; layer < g->layers; layer++) {
+            int q = g->nbits[layer] / 2;
+            double norm = sqrt(q == 1 ? 2.0 : q == 2 ? 10.0 : q == 3 ? 42.0 : 170.0);
+            double want_re = level(g->bits[layer], q, 0) / norm, want_im = level(g->bits[layer], q, 1) / norm;
+            const cplx *x = &fixed[LAYERS * index + layer], *e = &exact[LAYERS * index + layer];
+            const cplx *u = &upstream[LAYERS * index + layer];
+            double error = fmax(fabs(x->re - want_re), fabs(x->im - want_im)) * point_lsb;
+            double distance = fmax(fabs(e->re - want_re), fabs(e->im - want_im)) * point_lsb;
+            double own_re = (u->re - e->re) * point_lsb, own_im = (u->im - e->im) * point_lsb;
+            double word = fmax(fabs(x->re * point_lsb - floor(e->re * point_lsb + 0.5)),
+                               fabs(x->im * point_lsb - floor(e->im * point_lsb + 0.5)));
+
+            if (word > 0.0)
+                r->other_word++;
+            if (word > r->word_worst)
+                r->word_worst = word;
+            stat_add(&r->own, own_re);
+            stat_add(&r->own, own_im);
+            r->own_above += (fabs(own_re) > OWN_COUNT_LSB) + (fabs(own_im) > OWN_COUNT_LSB);
+            if (distance > r->exact_worst)
+                r->exact_worst = distance;
+            if (distance < COVER_LSB) {
+                r->covered++;
+                if (error > r->covered_worst)
+                    r->covered_worst = error;
+                if (error > 1.0) {
+                    r->covered_over++;
+                    printf("covered point beyond 1 LSB: symbol %d subcarrier %d layer %d, %.3f LSB off, exact "
+                           "computation %.3f LSB off\n",
+                           g->sym, g->sc, layer, error, distance);
+                }
+            } else {
+                r->uncovered++;
+                if (error > 1.0)
+                    printf("not covered by the rule: symbol %d subcarrier %d layer %d, %.3f LSB off, exact "
+                           "computation %.3f LSB off\n",
+                           g->sym, g->sc, layer, error, distance);
+            }
+        }
+    }
+}
+
+static void rule_merge(rule_t *into, const rule_t *from)
+{
+    into->covered += from->covered;
+    into->uncovered += from->uncovered;
+    into->covered_over += from->covered_over;
+    into->own_above += from->own_above;
+    into->other_word += from->other_word;
+    into->word_worst = fmax(into->word_worst, from->word_worst);
+    into->covered_worst = fmax(into->covered_worst, from->covered_worst);
+    into->exact_worst = fmax(into->exact_worst, from->exact_worst);
+    into->own.sum += from->own.sum;
+    into->own.count += from->own.count;
+    into->own.worst = fmax(into->own.worst, from->own.worst);
+}
+
+/* a spatial plan of four ports over the unitary channel at backoff 4 */
+static void spatial_plan(plan_t *plan, int index, int scheme, int layers, int pmi, int cfi, int pa, int pb)
+{
+    plan->scheme = scheme;
+    plan->layers = layers;
+    plan->pmi = pmi;
+    plan->cfi = cfi;
+    plan->pa = pa;
+    plan->pb = pb;
+    plan->ports = 4;
+    plan->mod = 3;
+    plan->backoff = 4;
+    plan->cell_id = (85 * index) % 504;
+    plan->first_sf = index % 10;
+    plan->profile = MQR_TX_CHANNEL_UNITARY;
 }
 
 int main(int argc, char **argv)
@@ -715,19 +652,31 @@ int main(int argc, char **argv)
         {MQR_SCHEME_OLSM, 2, 0, 2, 7, 1},  {MQR_SCHEME_CLSM, 2, 9, 1, 4, 1}, {MQR_SCHEME_CLSM, 2, 13, 2, 4, 2},
         {MQR_SCHEME_CLSM, 3, 8, 1, 7, 1},  {MQR_SCHEME_OLSM, 4, 0, 1, 7, 1},
     };
-    int spatial = 0;
+    /* the full-level cases: closed loop with 3 layers and open loop with 4 or 2 by turns; layers,
+       pmi (-1 drawn), cfi, pb; the first five landed beyond 1 LSB on the chain with 16-bit samples */
+    static const int full_cases[24][4] = {
+        {3, 3, 1, 1},  {4, 0, 1, 3},  {3, 10, 1, 3}, {4, 0, 1, 2},  {3, -1, 2, 0},  {2, 0, 2, 1},
+        {3, 3, 2, 1},  {4, 0, 2, 0},  {3, 2, 2, 3},  {2, 0, 1, 2},  {3, -1, 1, 0},  {4, 0, 2, 1},
+        {3, -1, 1, 2}, {2, 0, 1, 3},  {3, -1, 2, 2}, {4, 0, 2, 3},  {3, -1, 1, 3},  {2, 0, 2, 0},
+        {3, -1, 2, 1}, {4, 0, 1, 0},  {3, -1, 1, 1}, {2, 0, 2, 2},  {3, -1, 2, 3},  {4, 0, 1, 1},
+    };
+    static const double full_levels[2] = {3500.0, 6000.0};
+    int spatial = 0, full = 0;
     double cfo_hz;
     plan_t plans[MAX_PLANS];
     int num_plans = 0;
-    result_t result[STAGES + 1], unclipped[STAGES + 1], subframe[STAGES + 1];
-    worst_t worst[STAGES + 1][MAX_PLANS];
+    result_t result[CHAINS], unclipped[CHAINS], subframe[CHAINS];
+    worst_t worst[CHAINS][MAX_PLANS];
+    rule_t rules[MAX_PLANS], rule_all;
     int saturated[MAX_PLANS], exponents[MAX_PLANS][2], peaks[MAX_PLANS];
     double levels[MAX_PLANS];
     int64_t clipped = 0;
+    uint32_t draw = 12345;
     int e, t, c, p, m, v;
 
-    if (argc > 1 && (strcmp(argv[1], "sfbc") == 0 || strcmp(argv[1], "spatial") == 0)) {
+    if (argc > 1 && (strcmp(argv[1], "sfbc") == 0 || strcmp(argv[1], "spatial") == 0 || strcmp(argv[1], "full") == 0)) {
         spatial = strcmp(argv[1], "spatial") == 0;
+        full = strcmp(argv[1], "full") == 0;
         argc--;
         argv++;
     }
@@ -736,10 +685,18 @@ int main(int argc, char **argv)
     seed_base = argc > 3 ? atoi(argv[3]) : 1000;
     point_lsb = ldexp(1.0, MQR_MODEL_EQ_FRAC);
     freq_word = (uint32_t)(int32_t)floor(cfo_hz * 4294967296.0 / 30.72e6 + 0.5);
+    chain.data = mqr_exact_new();
+    chain.crs = mqr_exact_new();
+    if (!chain.data || !chain.crs) {
+        fprintf(stderr, "no memory for the exact computation\n");
+        return 1;
+    }
     memset(result, 0, sizeof result);
     memset(unclipped, 0, sizeof unclipped);
     memset(worst, 0, sizeof worst);
     memset(plans, 0, sizeof plans);
+    memset(rules, 0, sizeof rules);
+    memset(&rule_all, 0, sizeof rule_all);
 
     if (spatial) {
         /* four-port spatial multiplexing of 256QAM over a unitary channel, every case at eight levels */
@@ -748,19 +705,27 @@ int main(int argc, char **argv)
             for (m = 0; m < LEVELS; m++) {
                 plan_t *plan = &plans[num_plans];
 
-                plan->scheme = spatial_cases[c][0];
-                plan->layers = spatial_cases[c][1];
-                plan->pmi = spatial_cases[c][2];
-                plan->cfi = spatial_cases[c][3];
-                plan->pa = spatial_cases[c][4];
-                plan->pb = spatial_cases[c][5];
-                plan->ports = 4;
-                plan->mod = 3;
-                plan->backoff = 4;
-                plan->cell_id = (85 * num_plans) % 504;
-                plan->first_sf = num_plans % 10;
-                plan->profile = MQR_TX_CHANNEL_UNITARY;
+                spatial_plan(plan, num_plans, spatial_cases[c][0], spatial_cases[c][1], spatial_cases[c][2],
+                             spatial_cases[c][3], spatial_cases[c][4], spatial_cases[c][5]);
                 plan->level = 3400.0 * pow(10.0, -1.2 * (m - 2) / 20.0);
+                plan->step = m;
+                num_plans++;
+            }
+    } else if (full) {
+        /* the same cases at 3,500 rms and aimed at 6,000, each lowered where a peak would pass 30,000 */
+        antennas = 4;
+        for (m = 0; m < 2; m++)
+            for (c = 0; c < 24; c++) {
+                plan_t *plan = &plans[num_plans];
+                int layers = full_cases[c][0], pmi = full_cases[c][1];
+
+                if (pmi < 0) {
+                    draw = draw * 1103515245u + 12345u;
+                    pmi = (int)((draw >> 16) & 15);
+                }
+                spatial_plan(plan, num_plans, layers == 3 ? MQR_SCHEME_CLSM : MQR_SCHEME_OLSM, layers,
+                             layers == 3 ? pmi : 0, full_cases[c][2], 7, full_cases[c][3]);
+                plan->level = full_levels[m];
                 plan->step = m;
                 num_plans++;
             }
@@ -788,37 +753,44 @@ int main(int argc, char **argv)
 
     for (t = 0; t < num_plans; t++) {
         const plan_t *plan = &plans[t];
-        static cplx points[STAGES + 1][NSC * SYMBOLS * LAYERS];
-        double backoff_db = 12.0;
+        static cplx points[CHAINS][NSC * SYMBOLS * LAYERS];
+        double backoff_db = 12.0, peak_exact;
         mqr_tx *tx;
 
-        tx = transmit(plan, seed_base + t, backoff_db, &levels[t], &peaks[t]);
+        tx = transmit(plan, seed_base + t, backoff_db, &levels[t], &peaks[t], &peak_exact);
         if (plan->level > 0.0) {
             /* a noiseless channel is linear, so one correction lands on the level */
-            backoff_db += 20.0 * log10(levels[t] / plan->level);
+            double gain = plan->level / levels[t];
+
+            if (full && peak_exact * gain > PEAK_AIM)
+                gain = PEAK_AIM / peak_exact;
+            backoff_db -= 20.0 * log10(gain);
             mqr_tx_free(tx);
-            tx = transmit(plan, seed_base + t, backoff_db, &levels[t], &peaks[t]);
+            tx = transmit(plan, seed_base + t, backoff_db, &levels[t], &peaks[t], &peak_exact);
         }
         clipped += mqr_tx_clipped(tx);
 
         memset(subframe, 0, sizeof subframe);
-        for (v = 0; v <= STAGES; v++) {
+        for (v = 0; v < CHAINS; v++) {
             fixed_count = v;
             saturated_symbols = 0;
             exp_low = 1000;
             exp_high = -1000;
-            run_subframe(tx, 1, plan, points[v], v ? points[v - 1] : NULL, &subframe[v], &worst[v][t]);
+            run_subframe(tx, 1, plan, points[v], v && v <= STAGES ? points[v - 1] : NULL, &subframe[v],
+                         &worst[v][t]);
             if (v == STAGES) {
                 saturated[t] = saturated_symbols;
                 exponents[t][0] = exp_low;
                 exponents[t][1] = exp_high;
             }
         }
-        for (v = 0; v <= STAGES; v++) {
+        for (v = 0; v < CHAINS; v++) {
             merge(&result[v], &subframe[v]);
             if (saturated[t] == 0)
                 merge(&unclipped[v], &subframe[v]);
         }
+        rule_subframe(tx, 1, points[STAGES], points[STAGE_EQ], points[REFERENCE], &rules[t]);
+        rule_merge(&rule_all, &rules[t]);
         mqr_tx_free(tx);
     }
 
@@ -827,6 +799,10 @@ int main(int argc, char **argv)
         printf("20 MHz, normal CP, %d receive antennas, 4 ports over a unitary channel, 256QAM on every RB,\n",
                antennas);
         printf("NSYM 14, backoff 4, eight cases each at eight input levels from 4480 to 1700 rms in 1.2 dB steps,\n");
+    } else if (full) {
+        printf("20 MHz, normal CP, %d receive antennas, 4 ports over a unitary channel, 256QAM on every RB,\n",
+               antennas);
+        printf("NSYM 14, backoff 4, P_A +3 dB, 24 cases at 3500 rms and aimed at 6000 rms, peaks below 30000,\n");
     } else {
         printf("20 MHz, normal CP, %d receive antennas, cells 0 and 503, 1, 2 and 4 ports, QPSK to 256QAM,\n",
                antennas);
@@ -845,52 +821,75 @@ int main(int argc, char **argv)
     print_table(e == num_plans ? "every subframe, none has a clipped FFT symbol" :
                                  "only the subframes without a clipped FFT symbol", unclipped);
 
+    printf("\nexact computation of the rule (16-bit input, the receiver's derotation angle, every later stage\n");
+    printf("exact): %.3f LSB rms, %.3f LSB worst from the transmitted points\n", stat_rms(&result[REFERENCE].total),
+           result[REFERENCE].total.worst);
+    printf("the chain's own error against it, every stage ahead of the equalizer fixed and the equalizer exact:\n");
+    printf("%.4f LSB rms, %.3f LSB worst, %ld of %ld components above %.2f LSB\n", stat_rms(&rule_all.own),
+           rule_all.own.worst, rule_all.own_above, rule_all.own.count, OWN_COUNT_LSB);
+    printf("every stage fixed against the exact computation rounded into the word: %ld of %ld points on another\n",
+           rule_all.other_word, rule_all.covered + rule_all.uncovered);
+    printf("word, the farthest %.0f LSB away\n", rule_all.word_worst);
+    printf("layer points covered by the rule (exact computation within %.1f LSB): %ld, not covered: %ld;\n",
+           COVER_LSB, rule_all.covered, rule_all.uncovered);
+    printf("worst covered point %.3f LSB, covered points beyond 1 LSB: %ld, worst exact distance %.3f LSB\n",
+           rule_all.covered_worst, rule_all.covered_over, rule_all.exact_worst);
+
     printf("\ndata REs with shift 0, 1 and 2, every stage fixed: %ld, %ld, %ld\n", shifted_res[0], shifted_res[1],
            shifted_res[2]);
-    printf("\nworst point per subframe (symbol, subcarrier, layer): every stage fixed, and the 16-bit input alone\n");
+    printf("\nworst point per subframe (symbol, subcarrier, layer): every stage fixed, and the 16-bit input alone;\n");
+    printf("then the worst covered point, the points not covered and the worst exact distance\n");
     for (t = 0; t < num_plans; t++) {
         const plan_t *plan = &plans[t];
 
-        if (spatial)
+        if (spatial || full)
             printf("%-11s %d layers PMI %2d CFI %d P_A %d P_B %d cell %3d rms %4.0f peak %5d exp %d..%d: ",
                    scheme_name(plan->scheme), plan->layers, plan->pmi, plan->cfi, plan->pa, plan->pb, plan->cell_id,
                    levels[t], peaks[t], exponents[t][0], exponents[t][1]);
         else
             printf("cell %3d, %d port%s, mod %d, backoff %3d: ", plan->cell_id, plan->ports,
                    plan->ports == 1 ? " " : "s", plan->mod, plan->backoff);
-        printf("%6.3f (%2d, %4d, %d), %6.3f (%2d, %4d, %d) LSB, %2d of %d FFT symbols saturated\n",
+        printf("%6.3f (%2d, %4d, %d), %6.3f (%2d, %4d, %d) LSB, %2d of %d FFT symbols saturated; %6.3f LSB, %ld, "
+               "%6.3f LSB\n",
                worst[STAGES][t].error, worst[STAGES][t].sym, worst[STAGES][t].sc, worst[STAGES][t].layer,
                worst[STAGE_INPUT + 1][t].error, worst[STAGE_INPUT + 1][t].sym, worst[STAGE_INPUT + 1][t].sc,
-               worst[STAGE_INPUT + 1][t].layer, saturated[t], SYMBOLS * antennas);
+               worst[STAGE_INPUT + 1][t].layer, saturated[t], SYMBOLS * antennas, rules[t].covered_worst,
+               rules[t].uncovered, rules[t].exact_worst);
     }
     e = 0;
     for (t = 0; t < num_plans; t++)
         if (worst[STAGES][t].error > 1.0)
             e++;
-    printf("%d of %d subframes over 1 LSB\n", e, num_plans);
+    printf("%d of %d subframes with a point over 1 LSB, %ld covered points over 1 LSB\n", e, num_plans,
+           rule_all.covered_over);
 
-    if (spatial) {
-        printf("\nper input level, over the eight cases: worst point with every stage fixed, with every stage\n");
-        printf("ahead of the equalizer fixed, and with the 16-bit input alone; subframes over 1 LSB\n");
-        for (m = 0; m < LEVELS; m++) {
-            double rms = 0.0, fixed = 0.0, upstream = 0.0, input = 0.0;
+    if (spatial || full) {
+        int steps = spatial ? LEVELS : 2;
+
+        printf("\nper input level: worst point with every stage fixed, with every stage ahead of the\n");
+        printf("equalizer fixed, and with the 16-bit input alone; the worst covered point, the points not\n");
+        printf("covered and subframes with a point over 1 LSB\n");
+        for (m = 0; m < steps; m++) {
+            double rms = 0.0, fixed = 0.0, upstream = 0.0, input = 0.0, covered = 0.0, low = 1e9, high = 0.0;
+            long uncovered = 0;
             int over = 0, count = 0;
 
             for (t = 0; t < num_plans; t++) {
                 if (plans[t].step != m)
                     continue;
                 rms += levels[t];
+                low = fmin(low, levels[t]);
+                high = fmax(high, levels[t]);
                 count++;
-                if (worst[STAGES][t].error > fixed)
-                    fixed = worst[STAGES][t].error;
-                if (worst[STAGE_EQ][t].error > upstream)
-                    upstream = worst[STAGE_EQ][t].error;
-                if (worst[STAGE_INPUT + 1][t].error > input)
-                    input = worst[STAGE_INPUT + 1][t].error;
+                fixed = fmax(fixed, worst[STAGES][t].error);
+                upstream = fmax(upstream, worst[STAGE_EQ][t].error);
+                input = fmax(input, worst[STAGE_INPUT + 1][t].error);
+                covered = fmax(covered, rules[t].covered_worst);
+                uncovered += rules[t].uncovered;
                 over += worst[STAGES][t].error > 1.0;
             }
-            printf("rms %4.0f: %6.3f %6.3f %6.3f LSB, %d of %d over 1 LSB\n", rms / count, fixed, upstream, input, over,
-                   count);
+            printf("rms %4.0f (%4.0f to %4.0f): %6.3f %6.3f %6.3f LSB; %6.3f LSB, %ld; %d of %d over 1 LSB\n",
+                   rms / count, low, high, fixed, upstream, input, covered, uncovered, over, count);
         }
     }
     printf("input components clipped at 16 bits: %lld\n", (long long)clipped);
@@ -904,11 +903,8 @@ int main(int argc, char **argv)
         printf("the input clipped, so the channel is not the flat channel of the budget\n");
         return 1;
     }
-
-    /* the spatial set reaches levels at which the 16-bit input alone nears one LSB,
-       so its count is only printed */
-    if (!spatial && e) {
-        printf("every stage fixed: %d subframes beyond 1 LSB\n", e);
+    if (rule_all.covered_over) {
+        printf("every stage fixed: %ld covered points beyond 1 LSB\n", rule_all.covered_over);
         return 1;
     }
     return 0;

@@ -297,6 +297,9 @@ double mqr_exact_angle(uint32_t phase);
 /* y = x·e^(-j·angle) */
 void mqr_exact_rotate(double angle, const double *x, double *y);
 int mqr_exact_bin(int sc);
+/* in place, X[k] = sum x[p] e^(-j2πpk/N) */
+void mqr_exact_dft(double (*x)[2]);
+void mqr_exact_ramp(mqr_exact_t *e, int sym, int rx, const double (*bins)[2], int adv);
 /* window: the N derotated samples of the symbol's window, adv from its tag */
 void mqr_exact_symbol(mqr_exact_t *e, int sym, int rx, const double (*window)[2], int adv);
 void mqr_exact_estimate(mqr_exact_t *e, int sym);

@@ -39,7 +39,7 @@ void mqr_exact_rotate(double angle, const double *x, double *y)
 }
 
 /* in place, X[k] = sum x[p] e^(-j2πpk/N) */
-static void dft(double (*x)[2])
+void mqr_exact_dft(double (*x)[2])
 {
     static double w[N / 2][2];
     static int ready;
@@ -90,23 +90,28 @@ int mqr_exact_bin(int sc)
     return sc < NSC / 2 ? N - NSC / 2 + sc : sc - NSC / 2 + 1;
 }
 
+/* ramp e^(+j2πk·adv/N) of a window adv samples early */
+void mqr_exact_ramp(mqr_exact_t *e, int sym, int rx, const double (*bins)[2], int adv)
+{
+    int sc;
+
+    for (sc = 0; sc < NSC; sc++) {
+        int k = mqr_exact_bin(sc);
+        double angle = 2.0 * M_PI * (double)((((int64_t)k * adv) % N + N) % N) / N;
+        double c = cos(angle), s = sin(angle);
+
+        e->re[sym][rx][sc][0] = bins[k][0] * c - bins[k][1] * s;
+        e->re[sym][rx][sc][1] = bins[k][0] * s + bins[k][1] * c;
+    }
+}
+
 void mqr_exact_symbol(mqr_exact_t *e, int sym, int rx, const double (*window)[2], int adv)
 {
     static double x[N][2];
-    int sc;
 
     memcpy(x, window, sizeof x);
-    dft(x);
-
-    /* ramp e^(+j2πk·adv/N) of a window adv samples early */
-    for (sc = 0; sc < NSC; sc++) {
-        int k = mqr_exact_bin(sc);
-        double angle = 2.0 * M_PI * (double)(((int64_t)k * adv) % N) / N;
-        double c = cos(angle), s = sin(angle);
-
-        e->re[sym][rx][sc][0] = x[k][0] * c - x[k][1] * s;
-        e->re[sym][rx][sc][1] = x[k][0] * s + x[k][1] * c;
-    }
+    mqr_exact_dft(x);
+    mqr_exact_ramp(e, sym, rx, (const double (*)[2])x, adv);
 }
 
 /* least squares against the Gold sequence: y·conj(a + jb), so root two times the channel */
