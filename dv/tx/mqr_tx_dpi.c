@@ -401,7 +401,8 @@ static int exact_subframe(recorder_t *r, mqr_exact_t *e, int seq, double gain, i
 
     for (index = 0; index < groups; index++)
         needed[mqr_tx_record_group(tx, seq, index)->sym] = 1;
-    for (sym = 0; sym < MQR_EXACT_SYMBOLS; sym++)
+    /* the symbols from NSYM on leave no window */
+    for (sym = 0; sym < e->nsym && sym < MQR_EXACT_SYMBOLS; sym++)
         if (mqr_model_crs_group(ports_code, 0, sym) >= 0)
             needed[sym] = 1;
     for (sym = 0; sym < MQR_EXACT_SYMBOLS; sym++) {
@@ -410,7 +411,7 @@ static int exact_subframe(recorder_t *r, mqr_exact_t *e, int seq, double gain, i
         status = exact_symbols(r, e, seq, sym, gain, unrounded, cfo_hz);
         if (status)
             return status;
-        if (mqr_model_crs_group(ports_code, 0, sym) >= 0)
+        if (sym < e->nsym && mqr_model_crs_group(ports_code, 0, sym) >= 0)
             mqr_exact_estimate(e, sym);
     }
     for (index = 0; index < groups; index++) {
