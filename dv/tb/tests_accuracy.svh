@@ -43,8 +43,8 @@
                   `MQR_TAG_SYM(tag), acc_signed(64'(`MQR_TAG_ADV(tag)), `MQR_TAG_ADV_W),
                   acc_signed(64'(`MQR_TAG_SLIP(tag)), `MQR_TAG_SLIP_W),
                   int'(dut.u_rx.trk_freq[c*`MQR_FREQ_W+:`MQR_FREQ_W]));
-        $fwrite(acc_td_file, "%0d %0d %0d\n", dut.u_rx.td_lane, acc_signed(64'(dut.u_rx.td_data[15:0]), 16),
-                acc_signed(64'(dut.u_rx.td_data[31:16]), 16));
+        $fwrite(acc_td_file, "%0d %0d %0d\n", dut.u_rx.td_lane, acc_signed(64'(dut.u_rx.td_data[`MQR_COND_W-1:0]), `MQR_COND_W),
+                acc_signed(64'(dut.u_rx.td_data[`MQR_COND_W+:`MQR_COND_W]), `MQR_COND_W));
       end
       if (dut.u_rx.crs_valid) begin
         tag = dut.u_rx.crs_tag;

@@ -42,16 +42,18 @@
     return length;
   endfunction
 
-  // mean bin power over all N bins, log2, by the FFT section (Scan and normalization, occupancy term 0)
+  // mean bin power over all N bins, log2, by the FFT section (Scan and normalization, occupancy term 0),
+  // in steps of the former 20-bit bin word, whose window is 28 to 30
   function automatic real window_position(longint power, int peak, int nsize);
     int n = nsize + 7;
     int half_stages = n / 2;
-    int size_constant = nsize == 0 ? 40 : (nsize < 3 ? 42 : 44);
+    int size_constant = nsize == 0 ? 46 : (nsize < 3 ? 48 : 50);
     int shift = (size_constant - bit_length(power)) >>> 1;
     if (shift < 0) shift = 0;
-    if (23 - bit_length(peak) < shift) shift = 23 - bit_length(peak);
+    if (26 - bit_length(peak) < shift) shift = 26 - bit_length(peak);
+    if ((size_constant - 6) >>> 1 < shift) shift = (size_constant - 6) >>> 1;
     if (power == 0) return -1000.0;
-    return $ln(real'(power)) / $ln(2.0) + 2 * shift - 2 * half_stages - 4;
+    return $ln(real'(power)) / $ln(2.0) + 2 * shift - 2 * half_stages - 10;
   endfunction
 
 `ifdef MQR_MONITORS
@@ -68,8 +70,8 @@
         seq = control_seq(int'(`MQR_TAG_SF(tag)));
         sym = int'(`MQR_TAG_SYM(tag));
         ant = int'(`MQR_TAG_ANT(tag));
-        i_part = int'($signed(dut.u_rx.td_data[15:0]));
-        q_part = int'($signed(dut.u_rx.td_data[31:16]));
+        i_part = int'($signed(dut.u_rx.td_data[`MQR_COND_W-1:0]));
+        q_part = int'($signed(dut.u_rx.td_data[`MQR_COND_W+:`MQR_COND_W]));
         u_i = i_part >= 0 ? i_part : -i_part - 1;
         u_q = q_part >= 0 ? q_part : -q_part - 1;
         if (dut.u_rx.td_first) begin
