@@ -111,7 +111,7 @@ static void interpolate(int port, int sym, int rx, int rule, double *out_re, dou
         for (t = 0; t < taps.count; t++) {
             int k0 = mqr_model_interp_k0(port, CELL_ID, 0, taps.sym[t]);
             int m, tt, d;
-            double w, b = taps.b[t] / 65536.0;
+            double w, b = taps.b[t] / (double)MQR_INTERP_ONE;
 
             mqr_model_interp_bracket(NRB, k0, sc, &m, &tt, &d);
             w = (double)tt / d;
