@@ -13,7 +13,7 @@ module mqr_frontend_checker #(
     input logic                                         m_fe_valid,
     input logic                                         m_fe_ready,
     input logic [                      `MQR_LANE_W-1:0] m_fe_lane,
-    input logic [                    `MQR_SAMPLE_W-1:0] m_fe_data,
+    input logic [               `MQR_COND_SAMPLE_W-1:0] m_fe_data,
     input logic [                     `MQR_COUNT_W-1:0] m_fe_time,
     input logic                                         m_fe_fill,
     input logic                                         m_srch_valid,
@@ -21,6 +21,9 @@ module mqr_frontend_checker #(
     input logic [        NUM_CARRIERS*NUM_ANTENNAS-1:0] fe_overflow,
     input logic [        NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_in_ready,
     input logic                                         dp_valid,
+    input logic [               `MQR_COND_SAMPLE_W-1:0] dp_data,
+    input logic [                    `MQR_SAMPLE_W-1:0] dp_search_data,
+    input logic                                         dp_fill,
     input logic                                         out_in_ready,
     input logic [                                  4:0] in_flight,
     input logic [        NUM_CARRIERS*NUM_ANTENNAS-1:0] fifo_out_valid,
@@ -76,6 +79,30 @@ module mqr_frontend_checker #(
   assert property (m_fe_valid |-> m_fe_time[`MQR_TIME_W-1:0] < `MQR_FRAME_TS);
   a_out_room :
   assert property (dp_valid |-> out_in_ready);
+
+  // both words come from one product, so the search word lies within 1/2 +
+  // 1/16 input LSB of the conditioned one, and up to 7/8 LSB off where both
+  // saturate at the top
+  function automatic int unsigned search_gap(input logic signed [`MQR_COND_W-1:0] cond,
+                                             input logic signed [`MQR_IQ_W-1:0] search);
+    int gap = 8 * int'(search) - int'(cond);
+    return (gap < 0) ? -gap : gap;
+  endfunction
+
+  wire signed [`MQR_COND_W-1:0] cond_i = dp_data[0+:`MQR_COND_W];
+  wire signed [`MQR_COND_W-1:0] cond_q = dp_data[`MQR_COND_W+:`MQR_COND_W];
+  wire signed [`MQR_IQ_W-1:0] search_i = dp_search_data[0+:`MQR_IQ_W];
+  wire signed [`MQR_IQ_W-1:0] search_q = dp_search_data[`MQR_IQ_W+:`MQR_IQ_W];
+  wire [2:0] gap_limit_i = (cond_i > 19'sd262136) ? 3'd7 : 3'd4;
+  wire [2:0] gap_limit_q = (cond_q > 19'sd262136) ? 3'd7 : 3'd4;
+
+  wire copy_i = search_gap(cond_i, search_i) <= gap_limit_i;
+  wire copy_q = search_gap(cond_q, search_q) <= gap_limit_q;
+
+  a_search_copy :
+  assert property (dp_valid |-> copy_i && copy_q);
+  a_search_fill :
+  assert property (dp_valid && dp_fill |-> dp_data == '0 && dp_search_data == '0);
   a_flight_bound :
   assert property (in_flight <= 5'd16);
 
@@ -142,6 +169,9 @@ bind mqr_frontend mqr_frontend_checker #(
     .fe_overflow     (fe_overflow),
     .fifo_in_ready   (fifo_in_ready),
     .dp_valid        (dp_valid),
+    .dp_data         (dp_data),
+    .dp_search_data  (dp_search_data),
+    .dp_fill         (dp_fill),
     .out_in_ready    (out_in_ready),
     .in_flight       (in_flight_reg),
     .fifo_out_valid  (fifo_out_valid),

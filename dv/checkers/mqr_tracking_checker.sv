@@ -11,7 +11,7 @@ module mqr_tracking_checker #(
     input logic                                m_td_valid,
     input logic                                m_td_ready,
     input logic [             `MQR_LANE_W-1:0] m_td_lane,
-    input logic [           `MQR_SAMPLE_W-1:0] m_td_data,
+    input logic [      `MQR_COND_SAMPLE_W-1:0] m_td_data,
     input logic                                m_td_first,
     input logic                                m_td_last,
     input logic                                m_td_eos,
@@ -195,6 +195,59 @@ module mqr_trk_loop_checker (
 
 endmodule
 
+module mqr_trk_rotator_checker (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_valid,
+    input logic [`MQR_COND_SAMPLE_W-1:0] s_data,
+    input logic                          m_valid,
+    input logic [`MQR_COND_SAMPLE_W-1:0] m_data
+);
+
+  localparam int LATENCY = 6;
+  localparam int COND_W = `MQR_COND_W;
+  localparam logic signed [COND_W-1:0] COND_MAX = {1'b0, {(COND_W - 1) {1'b1}}};
+  localparam logic signed [COND_W-1:0] COND_MIN = {1'b1, {(COND_W - 1) {1'b0}}};
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic logic signed [63:0] power(input logic [`MQR_COND_SAMPLE_W-1:0] data);
+    logic signed [COND_W-1:0] re = data[0+:COND_W];
+    logic signed [COND_W-1:0] im = data[COND_W+:COND_W];
+    return 64'(re) * 64'(re) + 64'(im) * 64'(im);
+  endfunction
+
+  // no stall, fixed latency
+  a_latency :
+  assert property (##LATENCY 1'b1 |-> m_valid == $past(s_valid, LATENCY));
+
+  // the rotation keeps the magnitude: each part lies within 0.522 LSB of the
+  // exact rotation, so the magnitudes differ by less than t = 3/4 LSB, which
+  // for |x| >= 1 is (16 D - 9)^2 <= 576 |x|^2 with D = |y|^2 - |x|^2
+  logic signed [63:0] power_pipe_reg[LATENCY];
+
+  always_ff @(posedge clk) begin
+    power_pipe_reg[0] <= power(s_data);
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      power_pipe_reg[stage] <= power_pipe_reg[stage-1];
+    end
+  end
+
+  wire signed [COND_W-1:0] y_i = m_data[0+:COND_W];
+  wire signed [COND_W-1:0] y_q = m_data[COND_W+:COND_W];
+  wire clipped = y_i == COND_MAX || y_i == COND_MIN || y_q == COND_MAX || y_q == COND_MIN;
+  wire signed [63:0] x_power = power_pipe_reg[LATENCY-1];
+  wire signed [127:0] excess = 128'sd16 * 128'(power(m_data) - x_power) - 128'sd9;
+
+  a_magnitude :
+  assert property (m_valid && !clipped && x_power != 0 |-> excess * excess <= 128'sd576 * 128'(x_power));
+  a_zero :
+  assert property (m_valid |-> (x_power == 0) == (m_data == '0));
+
+endmodule
+
 bind mqr_tracking mqr_tracking_checker #(
     .NUM_CARRIERS(NUM_CARRIERS),
     .NUM_ANTENNAS(NUM_ANTENNAS)
@@ -254,4 +307,13 @@ bind mqr_trk_loop mqr_trk_loop_checker u_checker (
     .apply_loop  (apply_loop),
     .apply_cfo   (apply_cfo),
     .have_ref    (have_ref_reg)
+);
+
+bind mqr_trk_rotator mqr_trk_rotator_checker u_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_data (m_data)
 );
