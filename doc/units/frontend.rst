@@ -126,12 +126,13 @@ sample ``x`` (16-bit signed) with DC shift ``s`` and gain word ``g``:
 
 ``>>>`` is an arithmetic shift right, which rounds toward minus infinity, and
 ``satW`` saturates to the range of a ``W``-bit signed number. With
-``g`` = 4096 (unit gain) both words are exact, ``out = 8 × y`` and
-``srch_in = sat16(y)``. Any other gain rounds ``out`` half up. The rounding
-bias of 2^-10 of an output LSB on average is a constant that the FFT places
-in the DC bin, which carries no data. A fill sample leaves as 0 on both
-paths and does not change the accumulator. ``cfg_gain`` and
-``cfg_dc_shift`` are read when the sample enters the datapath.
+``g`` = 4096 (unit gain) both words are exact, ``out = sat19(8 × y)`` and
+``srch_in = sat16(y)``. A gain that is not a multiple of 512 rounds ``out``
+half up. The rounding bias of 2^-10 of an output LSB on average is a
+constant that the FFT places in the DC bin, which carries no data. A fill
+sample leaves as 0 on both paths and does not change the accumulator.
+``cfg_gain`` and ``cfg_dc_shift`` are read when the sample enters the
+datapath.
 
 ``fe`` stream
 -------------
