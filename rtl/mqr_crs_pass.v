@@ -212,9 +212,9 @@ module mqr_crs_pass #(
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_square
       mqr_crs_mult #(
-          .A_W  (D_W),
-          .B_W  (D_W),
-          .LOW_W(D_W / 2)
+          .A_W    (D_W),
+          .B_W    (D_W),
+          .PIECE_W((D_W + 2) / 3)
       ) u_mult (
           .clk        (clk),
           .a          (diff_operands[i*D_W+:D_W]),
@@ -264,9 +264,9 @@ module mqr_crs_pass #(
   generate
     for (i = 0; i < PRODUCTS; i = i + 1) begin : g_product
       mqr_crs_mult #(
-          .A_W  (W),
-          .B_W  (W),
-          .LOW_W(W / 2)
+          .A_W    (W),
+          .B_W    (W),
+          .PIECE_W(W / 3)
       ) u_mult (
           .clk        (clk),
           .a          (left_operands[i*W+:W]),
@@ -289,10 +289,46 @@ module mqr_crs_pass #(
   assign b_pow_odd_i  = products[10*PROD_W+:PROD_W];
   assign b_pow_odd_q  = products[11*PROD_W+:PROD_W];
 
-  // pair sums, the noise in halves whose carries join in stage e
+  // pair sums in halves, whose carries join in stage d (stage e for the noise and the rssi)
   localparam integer NOISE_LOW_W = SQ_W / 2;
   localparam integer NOISE_HIGH_W = SQ_W - NOISE_LOW_W;
   localparam integer NOISE_SUM_W = SQ_W + 2;
+  localparam integer PAIR_W = PROD_W + 1;
+  localparam integer PAIR_LOW_W = PAIR_W / 2;
+  localparam integer PAIR_HIGH_W = PAIR_W - PAIR_LOW_W;
+  localparam integer RSSI_W = PROD_W + 2;
+
+  // {high half, low half with its carry} of x + y, or of x - y as x + ~y + 1
+  function [PAIR_W:0] pair_halves;
+    input [PAIR_W-1:0] x;
+    input [PAIR_W-1:0] y;
+    input subtract;
+    reg [PAIR_W-1:0] y_term;
+    begin
+      y_term = subtract ? ~y : y;
+      pair_halves = {
+        x[PAIR_W-1:PAIR_LOW_W] + y_term[PAIR_W-1:PAIR_LOW_W],
+        {1'b0, x[PAIR_LOW_W-1:0]} + {1'b0, y_term[PAIR_LOW_W-1:0]} + {{PAIR_LOW_W{1'b0}}, subtract}
+      };
+    end
+  endfunction
+
+  function [PAIR_W-1:0] pair_join;
+    input [PAIR_W:0] halves;
+    begin
+      pair_join = {
+        halves[PAIR_W:PAIR_LOW_W+1] + {{(PAIR_HIGH_W - 1) {1'b0}}, halves[PAIR_LOW_W]},
+        halves[PAIR_LOW_W-1:0]
+      };
+    end
+  endfunction
+
+  function [PAIR_W-1:0] signed_pair;
+    input [PROD_W-1:0] value;
+    begin
+      signed_pair = {value[PROD_W-1], value};
+    end
+  endfunction
 
   reg c_valid_reg;
   reg c_last_reg;
@@ -300,12 +336,12 @@ module mqr_crs_pass #(
   reg [NOISE_HIGH_W:0] c_noise_even_high_reg;
   reg [NOISE_LOW_W:0] c_noise_odd_low_reg;
   reg [NOISE_HIGH_W:0] c_noise_odd_high_reg;
-  reg signed [PROD_W:0] c_freq_i_reg;
-  reg signed [PROD_W:0] c_freq_q_reg;
-  reg signed [PROD_W:0] c_time_i_reg;
-  reg signed [PROD_W:0] c_time_q_reg;
-  reg [PROD_W:0] c_pow_even_reg;
-  reg [PROD_W:0] c_pow_odd_reg;
+  reg [PAIR_W:0] c_freq_i_reg;
+  reg [PAIR_W:0] c_freq_q_reg;
+  reg [PAIR_W:0] c_time_i_reg;
+  reg [PAIR_W:0] c_time_q_reg;
+  reg [PAIR_W:0] c_pow_even_reg;
+  reg [PAIR_W:0] c_pow_odd_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,12 +359,12 @@ module mqr_crs_pass #(
         {1'b0, b_sq_even_q[SQ_W-1:NOISE_LOW_W]};
     c_noise_odd_low_reg <= {1'b0, b_sq_odd_i[0+:NOISE_LOW_W]} + {1'b0, b_sq_odd_q[0+:NOISE_LOW_W]};
     c_noise_odd_high_reg <= {1'b0, b_sq_odd_i[SQ_W-1:NOISE_LOW_W]} + {1'b0, b_sq_odd_q[SQ_W-1:NOISE_LOW_W]};
-    c_freq_i_reg <= {b_freq_ii[PROD_W-1], b_freq_ii} + {b_freq_qq[PROD_W-1], b_freq_qq};
-    c_freq_q_reg <= {b_freq_qi[PROD_W-1], b_freq_qi} - {b_freq_iq[PROD_W-1], b_freq_iq};
-    c_time_i_reg <= {b_time_ii[PROD_W-1], b_time_ii} + {b_time_qq[PROD_W-1], b_time_qq};
-    c_time_q_reg <= {b_time_qi[PROD_W-1], b_time_qi} - {b_time_iq[PROD_W-1], b_time_iq};
-    c_pow_even_reg <= {1'b0, b_pow_even_i} + {1'b0, b_pow_even_q};
-    c_pow_odd_reg <= {1'b0, b_pow_odd_i} + {1'b0, b_pow_odd_q};
+    c_freq_i_reg <= pair_halves(signed_pair(b_freq_ii), signed_pair(b_freq_qq), 1'b0);
+    c_freq_q_reg <= pair_halves(signed_pair(b_freq_qi), signed_pair(b_freq_iq), 1'b1);
+    c_time_i_reg <= pair_halves(signed_pair(b_time_ii), signed_pair(b_time_qq), 1'b0);
+    c_time_q_reg <= pair_halves(signed_pair(b_time_qi), signed_pair(b_time_iq), 1'b1);
+    c_pow_even_reg <= pair_halves({1'b0, b_pow_even_i}, {1'b0, b_pow_even_q}, 1'b0);
+    c_pow_odd_reg <= pair_halves({1'b0, b_pow_odd_i}, {1'b0, b_pow_odd_q}, 1'b0);
   end
 
   // symbol totals
@@ -336,12 +372,13 @@ module mqr_crs_pass #(
   reg d_last_reg;
   reg [NOISE_LOW_W+1:0] d_noise_low_reg;
   reg [NOISE_HIGH_W+1:0] d_noise_high_reg;
-  reg signed [PROD_W:0] d_freq_i_reg;
-  reg signed [PROD_W:0] d_freq_q_reg;
-  reg signed [PROD_W:0] d_time_i_reg;
-  reg signed [PROD_W:0] d_time_q_reg;
-  reg [PROD_W:0] d_rsrp_reg;
-  reg [PROD_W+1:0] d_rssi_reg;
+  reg [PAIR_W-1:0] d_freq_i_reg;
+  reg [PAIR_W-1:0] d_freq_q_reg;
+  reg [PAIR_W-1:0] d_time_i_reg;
+  reg [PAIR_W-1:0] d_time_q_reg;
+  reg [PAIR_W-1:0] d_rsrp_reg;
+  reg [PAIR_LOW_W+1:0] d_rssi_low_reg;
+  reg [PAIR_HIGH_W:0] d_rssi_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -356,19 +393,21 @@ module mqr_crs_pass #(
   always @(posedge clk) begin
     d_noise_low_reg <= {1'b0, c_noise_even_low_reg} + {1'b0, c_noise_odd_low_reg};
     d_noise_high_reg <= {1'b0, c_noise_even_high_reg} + {1'b0, c_noise_odd_high_reg};
-    d_freq_i_reg <= c_freq_i_reg;
-    d_freq_q_reg <= c_freq_q_reg;
-    d_time_i_reg <= c_time_i_reg;
-    d_time_q_reg <= c_time_q_reg;
-    d_rsrp_reg <= c_pow_even_reg;
-    d_rssi_reg <= {1'b0, c_pow_even_reg} + {1'b0, c_pow_odd_reg};
+    d_freq_i_reg <= pair_join(c_freq_i_reg);
+    d_freq_q_reg <= pair_join(c_freq_q_reg);
+    d_time_i_reg <= pair_join(c_time_i_reg);
+    d_time_q_reg <= pair_join(c_time_q_reg);
+    d_rsrp_reg <= pair_join(c_pow_even_reg);
+    d_rssi_low_reg <= {1'b0, c_pow_even_reg[PAIR_LOW_W:0]} + {1'b0, c_pow_odd_reg[PAIR_LOW_W:0]};
+    d_rssi_high_reg <= {1'b0, c_pow_even_reg[PAIR_W:PAIR_LOW_W+1]} + {1'b0, c_pow_odd_reg[PAIR_W:PAIR_LOW_W+1]};
   end
 
-  // the noise sums are the widest adds of the pass, so they are formed in
+  // the noise and rssi sums are the widest adds of the pass, so they are formed in
   // halves and the carries of the low half join the high half here
   reg e_valid_reg;
   reg e_last_reg;
   reg [NOISE_SUM_W-1:0] e_noise_reg;
+  reg [RSSI_W-1:0] e_rssi_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -385,9 +424,13 @@ module mqr_crs_pass #(
       d_noise_high_reg + {{NOISE_HIGH_W{1'b0}}, d_noise_low_reg[NOISE_LOW_W+:2]},
       d_noise_low_reg[0+:NOISE_LOW_W]
     };
+    e_rssi_reg <= {
+      d_rssi_high_reg + {{(PAIR_HIGH_W - 1) {1'b0}}, d_rssi_low_reg[PAIR_LOW_W+:2]},
+      d_rssi_low_reg[0+:PAIR_LOW_W]
+    };
   end
 
-  // accumulation, the noise one cycle behind the others
+  // accumulation, the noise and the rssi one cycle behind the others
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg <= 1'b0;
@@ -398,12 +441,12 @@ module mqr_crs_pass #(
 
   localparam integer ACC_COUNT = 7;
   wire [NOISE_ACC_W+6*ACC_W-1:0] acc_values = {
-    {{(ACC_W - PROD_W - 2) {1'b0}}, d_rssi_reg},
-    {{(ACC_W - PROD_W - 1) {1'b0}}, d_rsrp_reg},
-    {{(ACC_W - PROD_W - 1) {d_time_q_reg[PROD_W]}}, d_time_q_reg},
-    {{(ACC_W - PROD_W - 1) {d_time_i_reg[PROD_W]}}, d_time_i_reg},
-    {{(ACC_W - PROD_W - 1) {d_freq_q_reg[PROD_W]}}, d_freq_q_reg},
-    {{(ACC_W - PROD_W - 1) {d_freq_i_reg[PROD_W]}}, d_freq_i_reg},
+    {{(ACC_W - RSSI_W) {1'b0}}, e_rssi_reg},
+    {{(ACC_W - PAIR_W) {1'b0}}, d_rsrp_reg},
+    {{(ACC_W - PAIR_W) {d_time_q_reg[PAIR_W-1]}}, d_time_q_reg},
+    {{(ACC_W - PAIR_W) {d_time_i_reg[PAIR_W-1]}}, d_time_i_reg},
+    {{(ACC_W - PAIR_W) {d_freq_q_reg[PAIR_W-1]}}, d_freq_q_reg},
+    {{(ACC_W - PAIR_W) {d_freq_i_reg[PAIR_W-1]}}, d_freq_i_reg},
     {{(NOISE_ACC_W - NOISE_SUM_W) {1'b0}}, e_noise_reg}
   };
   wire [NOISE_ACC_W+6*ACC_W-1:0] acc_sums;
@@ -422,6 +465,8 @@ module mqr_crs_pass #(
 
   generate
     for (i = 0; i < ACC_COUNT - 1; i = i + 1) begin : g_acc
+      localparam integer LATE = (i == ACC_COUNT - 2);
+
       mqr_crs_accum #(
           .WIDTH(ACC_W),
           .LOW_W(ACC_W / 2)
@@ -429,7 +474,7 @@ module mqr_crs_pass #(
           .clk  (clk),
           .clear(start),
           .load (1'b0),
-          .valid(d_valid_reg),
+          .valid(LATE ? e_valid_reg : d_valid_reg),
           .value(acc_values[NOISE_ACC_W+i*ACC_W+:ACC_W]),
           .sum  (acc_sums[NOISE_ACC_W+i*ACC_W+:ACC_W])
       );

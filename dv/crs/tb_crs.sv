@@ -15,8 +15,10 @@ module tb_crs #(
   localparam int RE_GAP = 2;
   localparam int DONE_TIMEOUT = 2000;
   localparam int WATCHDOG_CYCLES = 2000000;
-  localparam int FULL_SCALE = 524287;
-  localparam int WORD_FRAC = 2;
+  localparam int FULL_SCALE = (1 << (EST_W - 1)) - 1;
+  localparam int WORD_FRAC = `MQR_FFT_BIN_FRAC;
+  // the rms levels of the REs scale with the fraction bits below the 16-bit input
+  localparam real LEVEL = real'(1 << (`MQR_FFT_BIN_FRAC - 2));
 
   `include "mqr_model_dpi.svh"
 
@@ -197,8 +199,8 @@ module tb_crs #(
         y_im = -FULL_SCALE - 1;
       end
     end else begin
-      y_re = int'(amplitude * $cos(phase + step * m)) + draw(-4000, 4000);
-      y_im = int'(amplitude * $sin(phase + step * m)) + draw(-4000, 4000);
+      y_re = int'(LEVEL * (amplitude * $cos(phase + step * m) + draw(-4000, 4000)) + draw(0, 15));
+      y_im = int'(LEVEL * (amplitude * $sin(phase + step * m) + draw(-4000, 4000)) + draw(0, 15));
     end
   endtask
 
@@ -431,7 +433,7 @@ module tb_crs #(
     symbol(0, 0, 0, 0);
     end_case();
 
-    // every RE at a corner of the 20-bit word: both parts at -2^19 in antenna 0
+    // every RE at a corner of the 24-bit word: both parts at -2^23 in antenna 0
     begin_case("least squares at full scale");
     cell_id[0+:`MQR_CELL_ID_W] = 9'd301;
     set_context(0, 1, 5, 1, 1);
