@@ -34,8 +34,12 @@ module mqr_crs_mult #(
       wire signed [WIDTH:0] piece;
       reg signed [A_HIGH_W+WIDTH:0] part_high_reg;
       reg signed [A_LOW_W+WIDTH+1:0] part_low_reg;
-      wire signed [PROD_W-1:0] high_wide = part_high_reg;
-      wire signed [PROD_W-1:0] low_wide = part_low_reg;
+      wire signed [PROD_W-1:0] high_wide = {
+        {(PROD_W - A_HIGH_W - WIDTH - 1) {part_high_reg[A_HIGH_W+WIDTH]}}, part_high_reg
+      };
+      wire signed [PROD_W-1:0] low_wide = {
+        {(PROD_W - A_LOW_W - WIDTH - 2) {part_low_reg[A_LOW_W+WIDTH+1]}}, part_low_reg
+      };
 
       // the top piece keeps the sign of b
       if (n == PIECES - 1) begin : g_top

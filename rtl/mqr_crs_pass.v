@@ -465,7 +465,7 @@ module mqr_crs_pass #(
 
   generate
     for (i = 0; i < ACC_COUNT - 1; i = i + 1) begin : g_acc
-      localparam integer LATE = (i == ACC_COUNT - 2);
+      wire acc_valid = (i == ACC_COUNT - 2) ? e_valid_reg : d_valid_reg;
 
       mqr_crs_accum #(
           .WIDTH(ACC_W),
@@ -474,7 +474,7 @@ module mqr_crs_pass #(
           .clk  (clk),
           .clear(start),
           .load (1'b0),
-          .valid(LATE ? e_valid_reg : d_valid_reg),
+          .valid(acc_valid),
           .value(acc_values[NOISE_ACC_W+i*ACC_W+:ACC_W]),
           .sum  (acc_sums[NOISE_ACC_W+i*ACC_W+:ACC_W])
       );

@@ -41,10 +41,13 @@ module mqr_rb_ramp (
     look_q_reg        <= s_data[W+:W];
   end
 
-  // partial products, the table value cut into three pieces of 9 bits
+  // partial products of the bin part in two halves and the table value in three pieces of 9 bits
   localparam integer PIECE_W = 9;
   localparam integer PIECES = 3;
-  localparam integer PART_W = W + PIECE_W;
+  localparam integer DATA_LOW_W = W / 2;
+  localparam integer DATA_HIGH_W = W - DATA_LOW_W;
+  localparam integer HIGH_PART_W = DATA_HIGH_W + PIECE_W + 1;
+  localparam integer LOW_PART_W = DATA_LOW_W + PIECE_W + 2;
   // products in the order ic, qs, is, qc
   localparam integer PRODUCTS = 4;
 
@@ -71,23 +74,33 @@ module mqr_rb_ramp (
       localparam integer TABLE_SEL = (p == 0 || p == 3) ? 0 : 1;
       wire signed [W-1:0] data_value = data_operands[DATA_SEL*W+:W];
       wire [TABLE_W-1:0] table_value = table_operands[TABLE_SEL*TABLE_W+:TABLE_W];
-      wire signed [PROD_W-1:0] joined[0:PIECES];
+      wire signed [DATA_HIGH_W-1:0] data_high = data_value[W-1:DATA_LOW_W];
+      wire signed [DATA_LOW_W:0] data_low = {1'b0, data_value[DATA_LOW_W-1:0]};
+      wire signed [PROD_W-1:0] joined[0:2*PIECES];
 
       assign joined[0] = {PROD_W{1'b0}};
 
       for (n = 0; n < PIECES; n = n + 1) begin : g_piece
-        wire signed [ PIECE_W:0] piece = {1'b0, table_value[n*PIECE_W+:PIECE_W]};
-        reg signed  [PART_W-1:0] part_reg;
-        wire signed [PROD_W-1:0] part_wide = part_reg;
+        wire signed [PIECE_W:0] piece = {1'b0, table_value[n*PIECE_W+:PIECE_W]};
+        reg signed [HIGH_PART_W-1:0] part_high_reg;
+        reg signed [LOW_PART_W-1:0] part_low_reg;
+        wire signed [PROD_W-1:0] high_wide = {
+          {(PROD_W - HIGH_PART_W) {part_high_reg[HIGH_PART_W-1]}}, part_high_reg
+        };
+        wire signed [PROD_W-1:0] low_wide = {
+          {(PROD_W - LOW_PART_W) {part_low_reg[LOW_PART_W-1]}}, part_low_reg
+        };
 
         always @(posedge clk) begin
-          part_reg <= data_value * piece;
+          part_high_reg <= data_high * piece;
+          part_low_reg  <= data_low * piece;
         end
 
-        assign joined[n+1] = joined[n] + (part_wide <<< (n * PIECE_W));
+        assign joined[2*n+1] = joined[2*n] + (low_wide <<< (n * PIECE_W));
+        assign joined[2*n+2] = joined[2*n+1] + (high_wide <<< (n * PIECE_W + DATA_LOW_W));
       end
 
-      assign mult_next[p*PROD_W+:PROD_W] = joined[PIECES];
+      assign mult_next[p*PROD_W+:PROD_W] = joined[2*PIECES];
     end
   endgenerate
 
@@ -156,15 +169,11 @@ module mqr_rb_ramp (
   generate
     for (s = 0; s < SHIFTS; s = s + 1) begin : g_round
       localparam integer FRAC = TABLE_FRAC + s;
-      localparam integer ROUND_W = SUM_W - FRAC;
-      wire signed [ROUND_W-1:0] round_i = turn_i_reg[SUM_W-1:FRAC] + {{(ROUND_W - 1) {1'b0}}, turn_i_reg[FRAC-1]};
-      wire signed [ROUND_W-1:0] round_q = turn_q_reg[SUM_W-1:FRAC] + {{(ROUND_W - 1) {1'b0}}, turn_q_reg[FRAC-1]};
+      wire signed [SUM_W-1:0] shifted_i = turn_i_reg >>> FRAC;
+      wire signed [SUM_W-1:0] shifted_q = turn_q_reg >>> FRAC;
 
-      wire signed [CAND_W-1:0] wide_i = round_i;
-      wire signed [CAND_W-1:0] wide_q = round_q;
-
-      assign cand_i[s*CAND_W+:CAND_W] = wide_i;
-      assign cand_q[s*CAND_W+:CAND_W] = wide_q;
+      assign cand_i[s*CAND_W+:CAND_W] = shifted_i[CAND_W-1:0] + {{(CAND_W - 1) {1'b0}}, turn_i_reg[FRAC-1]};
+      assign cand_q[s*CAND_W+:CAND_W] = shifted_q[CAND_W-1:0] + {{(CAND_W - 1) {1'b0}}, turn_q_reg[FRAC-1]};
       assign fit[s] = fits_mant(cand_i[s*CAND_W+:CAND_W]) && fits_mant(cand_q[s*CAND_W+:CAND_W]);
     end
   endgenerate
