@@ -202,7 +202,7 @@ void mqr_dpi_crs_clear(int carrier)
     memset(&crs_state[carrier & 1], 0, sizeof crs_state[0]);
 }
 
-/* h_re and h_im are 20-bit estimates, exp the exponent of the estimate word */
+/* h_re and h_im are 24-bit estimates, exp the exponent of the estimate word */
 void mqr_dpi_crs_put(int carrier, int antenna, int port, int m, int h_re, int h_im, int exp)
 {
     mqr_crs_symbol_t *symbol = &crs_state[carrier & 1].current;
