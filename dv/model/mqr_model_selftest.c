@@ -15,13 +15,20 @@ static uint32_t rng(void)
     return (uint32_t)(rng_state >> 16);
 }
 
-/* sqnr of the model against a double-precision dft, in db */
-static double fft_sqnr(int nsize, const uint32_t *in)
+static uint64_t cond_word(int i_part, int q_part)
 {
-    int n = 1 << (nsize + 7);
-    static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
-    double signal = 0.0, noise = 0.0;
-    int e = mqr_model_fft(nsize, in, out_re, out_im);
+    return mqr_model_cond_pack(i_part, q_part);
+}
+
+/* a random 19-bit component with its low bits cleared */
+static int cond_random(int dropped)
+{
+    return (((int)(rng() & 0x7ffff) ^ 0x40000) - 0x40000) & ~((1 << dropped) - 1);
+}
+
+/* exact dft of 19-bit samples in units of the 16-bit input */
+static void exact_dft(int n, const uint64_t *in, double *x_re, double *x_im)
+{
     int k, p;
 
     for (k = 0; k < n; k++) {
@@ -29,21 +36,39 @@ static double fft_sqnr(int nsize, const uint32_t *in)
 
         for (p = 0; p < n; p++) {
             double angle = -2.0 * M_PI * (double)((long)p * k % n) / n;
-            double ir = (int16_t)(in[p] & 0xffff);
-            double iq = (int16_t)(in[p] >> 16);
+            double ir = mqr_model_cond_i(in[p]) / 8.0;
+            double iq = mqr_model_cond_q(in[p]) / 8.0;
 
             xr += ir * cos(angle) - iq * sin(angle);
             xi += ir * sin(angle) + iq * cos(angle);
         }
-        signal += xr * xr + xi * xi;
-        xr -= ldexp(out_re[k], e - 2);
-        xi -= ldexp(out_im[k], e - 2);
-        noise += xr * xr + xi * xi;
+        x_re[k] = xr;
+        x_im[k] = xi;
+    }
+}
+
+/* sqnr of the model against a double-precision dft, in db; the bin lsb is 2^(e - 6) */
+static double fft_sqnr(int nsize, const uint64_t *in)
+{
+    int n = 1 << (nsize + 7);
+    static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
+    static double x_re[MQR_FFT_MAX], x_im[MQR_FFT_MAX];
+    double signal = 0.0, noise = 0.0;
+    int e = mqr_model_fft(nsize, in, out_re, out_im);
+    int k;
+
+    exact_dft(n, in, x_re, x_im);
+    for (k = 0; k < n; k++) {
+        double dr = x_re[k] - ldexp(out_re[k], e - 6);
+        double di = x_im[k] - ldexp(out_im[k], e - 6);
+
+        signal += x_re[k] * x_re[k] + x_im[k] * x_im[k];
+        noise += dr * dr + di * di;
     }
     return 10.0 * log10(signal / (noise > 0.0 ? noise : 1e-300));
 }
 
-static int fft_marked(int nsize, const uint32_t *in, const char *what)
+static int fft_marked(int nsize, const uint64_t *in, const char *what)
 {
     double sqnr = fft_sqnr(nsize, in);
 
@@ -52,9 +77,40 @@ static int fft_marked(int nsize, const uint32_t *in, const char *what)
     return sqnr < 60.0 && !mqr_model_fft_saturated;
 }
 
+/* random qam on the used subcarriers of a bandwidth, at a complex rms in db of 32767,
+   rounded to 19 bits as the front end gives it */
+static void ofdm_symbol(int n, int nused, int order, double level_db, uint64_t *in)
+{
+    static double x_re[MQR_FFT_MAX], x_im[MQR_FFT_MAX];
+    double norm = sqrt(2.0 * (order * order - 1) / 3.0);
+    double scale = 8.0 * 32767.0 * pow(10.0, level_db / 20.0) / sqrt((double)nused);
+    int j, k, p;
+
+    for (k = 0; k < n; k++)
+        x_re[k] = x_im[k] = 0.0;
+    for (j = 0; j < nused; j++) {
+        k = j < nused / 2 ? n - nused / 2 + j : j - nused / 2 + 1;
+        x_re[k] = (2.0 * (rng() % order) - order + 1) / norm;
+        x_im[k] = (2.0 * (rng() % order) - order + 1) / norm;
+    }
+    for (p = 0; p < n; p++) {
+        double s_re = 0.0, s_im = 0.0;
+
+        for (k = 0; k < n; k++) {
+            double angle = 2.0 * M_PI * (double)((long)p * k % n) / n;
+
+            if (x_re[k] == 0.0 && x_im[k] == 0.0)
+                continue;
+            s_re += x_re[k] * cos(angle) - x_im[k] * sin(angle);
+            s_im += x_re[k] * sin(angle) + x_im[k] * cos(angle);
+        }
+        in[p] = cond_word((int)floor(s_re * scale + 0.5), (int)floor(s_im * scale + 0.5));
+    }
+}
+
 static int check_fft(void)
 {
-    static uint32_t in[MQR_FFT_MAX];
+    static uint64_t in[MQR_FFT_MAX];
     int failures = 0;
     int nsize, trial, p;
 
@@ -67,7 +123,7 @@ static int check_fft(void)
             double sqnr;
 
             for (p = 0; p < n; p++)
-                in[p] = rng();
+                in[p] = cond_word(cond_random(0), cond_random(0));
             sqnr = fft_sqnr(nsize, in);
             if (sqnr < worst)
                 worst = sqnr;
@@ -83,21 +139,148 @@ static int check_fft(void)
         /* full-scale tone and small input */
         for (p = 0; p < n; p++) {
             double angle = 2.0 * M_PI * 37.0 * p / n;
-            int i_part = (int)lrint(32767.0 * cos(angle));
-            int q_part = (int)lrint(32767.0 * sin(angle));
 
-            in[p] = (uint32_t)(i_part & 0xffff) | ((uint32_t)(q_part & 0xffff) << 16);
+            in[p] = cond_word((int)lrint(262143.0 * cos(angle)), (int)lrint(262143.0 * sin(angle)));
         }
         /* a tone, a small input and a constant may clip, but never without the mark */
         failures += fft_marked(nsize, in, "full-scale tone");
         for (p = 0; p < n; p++)
-            in[p] = (rng() & 0x001f001f) ^ 0xfff0fff0;
+            in[p] = cond_word((int)(rng() & 0x1f) ^ -16, (int)(rng() & 0x1f) ^ -16);
         failures += fft_marked(nsize, in, "5-bit random");
         for (p = 0; p < n; p++)
-            in[p] = 0x80008000u;
-        failures += fft_marked(nsize, in, "dc at -32768");
+            in[p] = cond_word(-262144, -262144);
+        failures += fft_marked(nsize, in, "dc at -262144");
     }
     printf("fft saturated symbols: %ld\n", mqr_model_fft_overflows);
+    return failures;
+}
+
+/* exact dft of 19-bit samples at one bin, in units of the 16-bit input */
+static void exact_bin(int n, const uint64_t *in, int k, double *x_re, double *x_im)
+{
+    double xr = 0.0, xi = 0.0;
+    int p;
+
+    for (p = 0; p < n; p++) {
+        double angle = -2.0 * M_PI * (double)((long)p * k % n) / n;
+        double ir = mqr_model_cond_i(in[p]) / 8.0;
+        double iq = mqr_model_cond_q(in[p]) / 8.0;
+
+        xr += ir * cos(angle) - iq * sin(angle);
+        xi += ir * sin(angle) + iq * cos(angle);
+    }
+    *x_re = xr;
+    *x_im = xi;
+}
+
+/*
+ * ofdm symbols of every bandwidth 24 to 12 dB below full scale, against the aim of 110 dB.
+ * The mean error of the 48 used bins next to dc over many symbols shows the bias that a
+ * rounding half up gathers there; with half to even it must stay within four standard errors
+ * of zero.
+ */
+static int check_fft_ofdm(void)
+{
+    static const int nused_of_size[5] = {72, 180, 300, 600, 1200};
+    static const int orders[3] = {2, 4, 16};
+    static uint64_t in[MQR_FFT_MAX];
+    static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
+    int failures = 0;
+    int nsize, trial, k;
+
+    for (nsize = 0; nsize <= 4; nsize++) {
+        int n = 1 << (nsize + 7);
+        double worst = 1e9;
+        double sum = 0.0, square = 0.0, mean, error;
+        long count = 0;
+
+        for (trial = 0; trial < 60; trial++) {
+            double level = -24.0 + 12.0 * (trial % 12) / 11.0;
+            int e;
+
+            ofdm_symbol(n, nused_of_size[nsize], orders[trial % 3], level, in);
+            if (trial < 12) {
+                double sqnr = fft_sqnr(nsize, in);
+
+                if (sqnr < worst)
+                    worst = sqnr;
+            }
+            e = mqr_model_fft(nsize, in, out_re, out_im);
+            if (mqr_model_fft_saturated) {
+                printf("fft n=%-4d ofdm at %.1f dB: saturated\n", n, level);
+                failures++;
+            }
+            for (k = 1; k <= 24; k++) {
+                int bin;
+
+                for (bin = k; bin <= n - k; bin += n - 2 * k) {
+                    double x_re, x_im, d_re, d_im;
+
+                    exact_bin(n, in, bin, &x_re, &x_im);
+                    d_re = out_re[bin] - ldexp(x_re, 6 - e);
+                    d_im = out_im[bin] - ldexp(x_im, 6 - e);
+                    sum += d_re + d_im;
+                    square += d_re * d_re + d_im * d_im;
+                    count += 2;
+                }
+            }
+        }
+        mean = sum / count;
+        error = sqrt((square / count - mean * mean) / count);
+        printf("fft n=%-4d ofdm -24 to -12 dB: worst sqnr %.2f dB, mean error of the bins next to dc "
+               "%+.4f lsb, standard error %.4f\n",
+               n, worst, mean, error);
+        if (worst < 110.0)
+            failures++;
+        if (fabs(mean) > 4.0 * error)
+            failures++;
+    }
+    return failures;
+}
+
+/*
+ * rnd_k of the FFT section by hand: 0.5 and -0.5 go to 0, 1.5 to 2, -1.5 to -2, 2.5 to 2,
+ * at k = 1, 2 and 20, and the values just off a tie go to the nearer integer.
+ * Twiddle entries: C[0] = 2^20, S[256] = C[256] = floor(2^20 / sqrt(2) + 0.5) = 741455,
+ * S[1] = floor(2^20 sin(2 pi / 2048) + 0.5) = floor(3216.99 + 0.5) = 3217, and W(768), the
+ * quadrant q = 1 at r = 256, is (-S[256], -C[256]). W(1535) is (-C[511], S[511]) with C[511] = S[1].
+ */
+static int check_fft_rounding(void)
+{
+    static const int64_t cases[][3] = {
+        {1, 1, 0},         {-1, 1, 0},        {3, 1, 2},        {-3, 1, -2},       {5, 1, 2},
+        {-5, 1, -2},       {4, 1, 2},         {2, 2, 0},        {-2, 2, 0},        {6, 2, 2},
+        {-6, 2, -2},       {10, 2, 2},        {5, 2, 1},        {7, 2, 2},         {-7, 2, -2},
+        {-5, 2, -1},       {524288, 20, 0},   {-524288, 20, 0}, {1572864, 20, 2},  {-1572864, 20, -2},
+        {524289, 20, 1},   {524287, 20, 0},   {-524289, 20, -1},
+    };
+    static const int twiddles[][3] = {
+        {0, 1048576, 0}, {256, 741455, -741455}, {1, 1048571, -3217}, {768, -741455, -741455},
+        {512, 0, -1048576}, {1024, -1048576, 0}, {1535, -3217, 1048571},
+    };
+    int failures = 0;
+    unsigned i;
+
+    for (i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        int64_t r = mqr_model_fft_round(cases[i][0], (int)cases[i][1]);
+
+        if (r != cases[i][2]) {
+            printf("fft rounding of %lld by 2^%lld: %lld, expected %lld\n", (long long)cases[i][0],
+                   (long long)cases[i][1], (long long)r, (long long)cases[i][2]);
+            failures++;
+        }
+    }
+    for (i = 0; i < sizeof twiddles / sizeof twiddles[0]; i++) {
+        int32_t wr, wi;
+
+        mqr_model_fft_twiddle(twiddles[i][0], &wr, &wi);
+        if (wr != twiddles[i][1] || wi != twiddles[i][2]) {
+            printf("fft twiddle W(%d) = (%d, %d), expected (%d, %d)\n", twiddles[i][0], wr, wi, twiddles[i][1],
+                   twiddles[i][2]);
+            failures++;
+        }
+    }
+    printf("fft rounding and twiddles: %d failures\n", failures);
     return failures;
 }
 
@@ -112,13 +295,20 @@ static int check_fft_sparse(void)
         {1, 0, 3, 9, 0, 1, 0, 5, 1},     {1, 0, 1, 4, 0, 1, 0, 6, 2},     {0, 0, 2, 100, 0, 0, 5, 5, 0},
         {6, 1, 1, 1, 0, 0, 9, 3, 7},     {3, 1, 1, 56, 0, 0, 2, 2, 0},
     };
+    /*
+     * nsize, samples, I, Q (19 bits), c, shift, exponent. (512, 512) on 2048 points: P = 2^30,
+     * (50 - 31 - c) >> 1. One (8000, 0) at N = 128: P = 6.4e7 of 26 bits. (-262144, -262144) on
+     * 512 points: P = 2^46 and s = 0. Nothing at N = 1024: (50 - 0 - c) >> 1, capped at 22.
+     * (24, -32) on 256 points: P = 409600 of 19 bits, m = 31. One LSB at N = 128 and (1, 1) at
+     * N = 2048 reach the cap of (K - 6) >> 1, 20 and 22, below the peak term 25.
+     */
     static const int shift_cases[][7] = {
-        {4, 2048, 64, 64, 5, 7, 2},        {4, 2048, 64, 64, 0, 9, 0},         {0, 1, 1000, 0, 11, 4, 3},
-        {0, 1, 1000, 0, 0, 10, -3},        {2, 512, -32768, -32768, 3, 0, 8},  {2, 512, -32768, -32768, 2, 0, 8},
-        {3, 0, 0, 0, 11, 16, -7},          {3, 0, 0, 0, 0, 22, -13},           {1, 256, 3, -4, 1, 14, -6},
-        {1, 256, 3, -4, 6, 11, -3},
+        {4, 2048, 512, 512, 5, 7, 2},         {4, 2048, 512, 512, 0, 9, 0},         {0, 1, 8000, 0, 11, 4, 3},
+        {0, 1, 8000, 0, 0, 10, -3},           {2, 512, -262144, -262144, 3, 0, 8},  {2, 512, -262144, -262144, 2, 0, 8},
+        {3, 0, 0, 0, 11, 19, -10},            {3, 0, 0, 0, 0, 22, -13},             {1, 256, 24, -32, 1, 14, -6},
+        {1, 256, 24, -32, 6, 11, -3},         {0, 1, 1, 0, 0, 20, -13},             {4, 1, 1, 1, 0, 22, -13},
     };
-    static uint32_t in[MQR_FFT_MAX];
+    static uint64_t in[MQR_FFT_MAX];
     static int32_t out_re[MQR_FFT_MAX], out_im[MQR_FFT_MAX];
     int failures = 0;
     unsigned i;
@@ -140,7 +330,7 @@ static int check_fft_sparse(void)
         int s, e;
 
         for (p = 0; p < n; p++)
-            in[p] = p < t[1] ? (uint32_t)(t[2] & 0xffff) | ((uint32_t)(t[3] & 0xffff) << 16) : 0;
+            in[p] = p < t[1] ? cond_word(t[2], t[3]) : 0;
         s = mqr_model_fft_shift(n, t[4], in);
         e = mqr_model_fft_sparse(t[0], t[4], in, out_re, out_im);
         if (s != t[5] || e != t[6]) {
@@ -148,6 +338,24 @@ static int check_fft_sparse(void)
             failures++;
         }
     }
+
+    /*
+     * an impulse of one LSB at p = 0 of 128 points: s = 20, y[0] = 2^21, every twiddle on its path
+     * has index 0, and three halvings and the output's 4 leave 2^16 in every bin, real, at e = -13,
+     * which is 1/8 of the 16-bit LSB
+     */
+    for (p = 0; p < 128; p++)
+        in[p] = p == 0 ? cond_word(1, 0) : 0;
+    if (mqr_model_fft_sparse(0, 0, in, out_re, out_im) != -13) {
+        printf("fft impulse: exponent\n");
+        failures++;
+    }
+    for (p = 0; p < 128; p++)
+        if (out_re[p] != 65536 || out_im[p] != 0) {
+            printf("fft impulse: bin %d (%d, %d), expected (65536, 0)\n", p, out_re[p], out_im[p]);
+            failures++;
+            break;
+        }
     printf("fft sparse symbols: %d failures\n", failures);
     return failures;
 }
@@ -382,35 +590,143 @@ static int check_cordic(void)
     return failures;
 }
 
-/* oscillator: the printed correction table, and rotations against the exact phase */
-static int check_oscillator(void)
+/*
+ * front end by hand: at unit gain (4096) the product is y 2^12, so the conditioned word is 8y and
+ * the search word y. A gain of 1792 on y = 1 and -1 gives 3.5 and -3.5 conditioned LSB, which
+ * round half up to 4 and -3, and 0.4375 search LSB. -32768 at gain 65535 and 32767 at gain 8192
+ * clip both words. DC shift 4 with acc = 100 2^16: dc = 100, y = 900 and acc moves by
+ * (1000 2^16 - acc) >> 4 = 3686400. A fill sample leaves 0 and keeps acc.
+ */
+static int check_frontend(void)
 {
-    static const int printed[16] = {-6032, -5228, -4423, -3619, -2815, -2011, -1206, -402,
-                                    402,   1206,  2011,  2815,  3619,  4423,  5228,  6032};
+    static const struct {
+        int x, fill, shift, gain, acc;
+        int out, search, acc_after;
+    } cases[] = {
+        {1000, 0, 0, 4096, 0, 8000, 1000, 0},
+        {-32768, 0, 0, 4096, 0, -262144, -32768, 0},
+        {1, 0, 0, 1792, 0, 4, 0, 0},
+        {-1, 0, 0, 1792, 0, -3, 0, 0},
+        {-32768, 0, 0, 65535, 0, -262144, -32768, 0},
+        {32767, 0, 0, 8192, 0, 262143, 32767, 0},
+        {1000, 0, 4, 4096, 6553600, 7200, 900, 10240000},
+        {1000, 1, 4, 4096, 6553600, 0, 0, 6553600},
+        {1000, 0, 0, 4096, 6553600, 8000, 1000, 0},
+    };
     int failures = 0;
-    double sum = 0.0;
-    double rms;
-    int trial, m;
+    unsigned i;
 
-    for (m = 0; m < 16; m++)
-        if (mqr_model_trk_fine(m) != printed[m]) {
-            printf("oscillator correction D[%d] = %d, printed %d\n", m, mqr_model_trk_fine(m), printed[m]);
+    for (i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        int32_t acc = cases[i].acc;
+        int search;
+        int out = mqr_model_fe_condition(cases[i].x, cases[i].fill, cases[i].shift, cases[i].gain, &acc, &search);
+
+        if (out != cases[i].out || search != cases[i].search || acc != cases[i].acc_after) {
+            printf("front end case %u: out %d, search %d, acc %d, expected %d, %d, %d\n", i, out, search, acc,
+                   cases[i].out, cases[i].search, cases[i].acc_after);
             failures++;
         }
-    for (trial = 0; trial < 200000; trial++) {
-        uint32_t phase = rng();
-        double angle = 2.0 * M_PI * phase / 4294967296.0;
+    }
+    printf("front end: %d failures\n", failures);
+    return failures;
+}
+
+/*
+ * derotator tables by hand: F[m] = 2^30 sin(2 pi (2m - 15) / 2^17) is -772077.74, -51471.85,
+ * 51471.85 and 772077.74 for m = 0, 7, 8 and 15, and E[m] = 2^30 (1 - cos) is 277.58 and 1.23.
+ * Tc[0], Ts[0] are 2^24 cos and sin of 2 pi 0.5 / 4096, 16777211.07 and 12867.96, and Tc[511],
+ * Ts[511] those of 2 pi 511.5 / 4096, 11872378.74 and 11854180.69.
+ *
+ * rotations at the angle 2 pi (p + 0.5) / 65536 of p = phase[31:16], against the exact
+ * (262142.9997, -12.5663) at p = 0, (-262156.57, -262130.43) at a quarter turn, which clips in I,
+ * (68577.59, -88301.27), (-3.0003, -6.9999) at three quarters, (-199991.41, -200008.59) and
+ * (367638.17, 47761.16), which clips in I.
+ */
+static int check_oscillator(void)
+{
+    static const int fine[4][3] = {{0, -772078, 278}, {7, -51472, 1}, {8, 51472, 1}, {15, 772078, 278}};
+    static const int coarse[2][3] = {{0, 16777211, 12868}, {511, 11872379, 11854181}};
+    static const struct {
+        uint32_t phase;
+        int xi, xq, yi, yq;
+    } rotations[] = {
+        {0x00000000u, 262143, 0, 262143, -13},
+        {0x40000000u, 262143, -262144, -262144, -262130},
+        {0x12345678u, 100000, -50000, 68578, -88301},
+        {0xc0008000u, -7, 3, -3, -7},
+        {0x7fff0000u, 200001, 199999, -199991, -200009},
+        {0x9abcdef0u, -262144, -262144, 262143, 47761},
+    };
+    int failures = 0;
+    double worst = 0.0, sum = 0.0, worst_sample = 0.0;
+    unsigned i;
+    int trial;
+
+    for (i = 0; i < 4; i++) {
+        int f, e;
+
+        mqr_model_trk_fine(fine[i][0], &f, &e);
+        if (f != fine[i][1] || e != fine[i][2]) {
+            printf("derotator F[%d], E[%d] = %d, %d, expected %d, %d\n", fine[i][0], fine[i][0], f, e, fine[i][1],
+                   fine[i][2]);
+            failures++;
+        }
+    }
+    for (i = 0; i < 2; i++) {
+        int tc, ts;
+
+        mqr_model_trk_coarse(coarse[i][0], &tc, &ts);
+        if (tc != coarse[i][1] || ts != coarse[i][2]) {
+            printf("derotator Tc[%d], Ts[%d] = %d, %d, expected %d, %d\n", coarse[i][0], coarse[i][0], tc, ts,
+                   coarse[i][1], coarse[i][2]);
+            failures++;
+        }
+    }
+    for (i = 0; i < sizeof rotations / sizeof rotations[0]; i++) {
         int yi, yq;
 
-        /* the table's 32767 against the 2^15 of the shift is a gain, not an error */
-        mqr_model_trk_rotate(phase, 32767, 0, &yi, &yq);
-        sum += pow(yi - 32767.0 * 32767.0 / 32768.0 * cos(angle), 2) +
-               pow(yq + 32767.0 * 32767.0 / 32768.0 * sin(angle), 2);
+        mqr_model_trk_rotate(rotations[i].phase, rotations[i].xi, rotations[i].xq, &yi, &yq);
+        if (yi != rotations[i].yi || yq != rotations[i].yq) {
+            printf("derotator phase %08x (%d, %d): (%d, %d), expected (%d, %d)\n", rotations[i].phase,
+                   rotations[i].xi, rotations[i].xq, yi, yq, rotations[i].yi, rotations[i].yq);
+            failures++;
+        }
     }
-    rms = sqrt(sum / 200000) / 32767.0;
-    printf("oscillator rotation error %.2e rms of full scale\n", rms);
-    /* the pair's 3.3e-5 of the tracking specification and the output rounding */
-    if (rms > 4.0e-5)
+
+    /* the cosine and sine of every phase step against the exact ones */
+    for (trial = 0; trial < 65536; trial++) {
+        double angle = 2.0 * M_PI * (trial + 0.5) / 65536.0;
+        int32_t c, s;
+        double error;
+
+        mqr_model_trk_cos_sin((uint32_t)trial << 16, &c, &s);
+        error = hypot(c / 33554432.0 - cos(angle), s / 33554432.0 - sin(angle));
+        if (error > worst)
+            worst = error;
+        sum += error * error;
+    }
+
+    /* full-scale samples at random phases, rounded once */
+    for (trial = 0; trial < 200000; trial++) {
+        uint32_t phase = rng();
+        double angle = 2.0 * M_PI * ((phase >> 16) + 0.5) / 65536.0;
+        int xi = cond_random(0), xq = cond_random(0);
+        double ei = xi * cos(angle) + xq * sin(angle), eq = xq * cos(angle) - xi * sin(angle);
+        int yi, yq;
+
+        if (fabs(ei) > 262143.0 || fabs(eq) > 262143.0)
+            continue;
+        mqr_model_trk_rotate(phase, xi, xq, &yi, &yq);
+        if (fabs(yi - ei) > worst_sample)
+            worst_sample = fabs(yi - ei);
+        if (fabs(yq - eq) > worst_sample)
+            worst_sample = fabs(yq - eq);
+    }
+    printf("derotator cosine and sine %.2e worst, %.2e rms from the exact values; rotated samples %.3f lsb "
+           "worst from the exact rotation\n",
+           worst, sqrt(sum / 65536.0), worst_sample);
+    /* the tracking specification's 6.0e-8 and 2.7e-8, and half an lsb with its 0.022 */
+    if (worst > 6.05e-8 || sqrt(sum / 65536.0) > 2.75e-8 || worst_sample > 0.522)
         failures++;
     return failures;
 }
@@ -1585,8 +1901,8 @@ static int check_interp_taps(void)
 
 /*
  * cell 77, normal CP, subframe 3, symbol 4, 1.4 MHz: the 3GPP TS 36.211 sequence gives (a, b) of
- * (-1, -1), (1, 1), (1, -1) and (1, 1) for m = 0 to 3. The words below then reach 2^20 and
- * 2^20 - 2, lie beyond 18 bits, and saturate in Q alone.
+ * (-1, -1), (1, 1), (1, -1) and (1, 1) for m = 0 to 3. The words below then reach 2^24 and
+ * 2^24 - 2, lie beyond 20 bits, and saturate in Q alone.
  *
  * the symbol of two antennas at the word exponents -13 and -15 (tag exponents -11 and -13), one
  * port: antenna 0 holds (400000 (-1)^m, -300001), antenna 1 (1001 m^2, 3m). D = 2.56e13 and
@@ -1595,15 +1911,20 @@ static int check_interp_taps(void)
  * + floor(40053992528 / 16): L = 41, mant 11453668, e = -9, 22370.445 against 22370.447.
  * T = (-769993399989, -240000800000) and (31831571728, -1321320), aligned by 4 and scaled by
  * 2^21: (-366213, -114442).
+ *
+ * The same symbol with every estimate 16 times larger at word exponents 4 lower, as the four
+ * more fraction bits of the 24-bit estimates give it, multiplies every exact sum by 256 and
+ * lowers 2E by 8, so every floor and every word stays the same.
  */
 static int check_crs(void)
 {
-    static const int32_t y[4][2] = {{-524288, -524288}, {524287, 524287}, {200000, 100000}, {-300000, 250001}};
-    static const int32_t h[4][2] = {{524287, 0}, {524287, 0}, {100000, 300000}, {-49999, 524287}};
+    static const int32_t y[4][2] = {
+        {-8388608, -8388608}, {8388607, 8388607}, {3200000, 1600000}, {-4800000, 4000016}};
+    static const int32_t h[4][2] = {{8388607, 0}, {8388607, 0}, {1600000, 4800000}, {-799984, 8388607}};
     static mqr_crs_symbol_t symbol;
     uint32_t noise, rsrp, rssi;
     int32_t freq_re, freq_im, time_re, time_im;
-    int failures = 0, m;
+    int failures = 0, m, scale;
 
     for (m = 0; m < 4; m++) {
         int32_t h_re, h_im;
@@ -1616,37 +1937,44 @@ static int check_crs(void)
         }
     }
 
-    memset(&symbol, 0, sizeof symbol);
-    symbol.nrb = 6;
-    symbol.ports_code = 0;
-    symbol.group = 0;
-    symbol.exp[0] = -13;
-    symbol.exp[1] = -15;
-    for (m = 0; m < 12; m++) {
-        symbol.h_re[0][0][m] = m % 2 ? -400000 : 400000;
-        symbol.h_im[0][0][m] = -300001;
-        symbol.h_re[1][0][m] = 1001 * m * m;
-        symbol.h_im[1][0][m] = 3 * m;
-    }
-    noise = mqr_model_crs_noise_word(&symbol, 2);
-    mqr_model_crs_power(&symbol, 2, &rsrp, &rssi);
-    mqr_model_crs_stats(&symbol, NULL, 2, &freq_re, &freq_im, &time_re, &time_im);
-    if (noise != ((1u << 10) | 794u) || rsrp != 0xf7aec4e4u || rssi != rsrp || freq_re != 0 || freq_im != 0 ||
-        time_re != -366213 || time_im != -114442) {
-        printf("crs words: noise %#x, rsrp %#x, rssi %#x, freq (%d, %d), time (%d, %d), expected 0x71a, 0xf7aec4e4 "
-               "twice, (0, 0), (-366213, -114442)\n",
-               noise, rsrp, rssi, freq_re, freq_im, time_re, time_im);
-        failures++;
+    for (scale = 1; scale <= 16; scale += 15) {
+        int shift = scale == 1 ? 0 : 4;
+
+        memset(&symbol, 0, sizeof symbol);
+        symbol.nrb = 6;
+        symbol.ports_code = 0;
+        symbol.group = 0;
+        symbol.exp[0] = -13 - shift;
+        symbol.exp[1] = -15 - shift;
+        for (m = 0; m < 12; m++) {
+            symbol.h_re[0][0][m] = scale * (m % 2 ? -400000 : 400000);
+            symbol.h_im[0][0][m] = scale * -300001;
+            symbol.h_re[1][0][m] = scale * 1001 * m * m;
+            symbol.h_im[1][0][m] = scale * 3 * m;
+        }
+        noise = mqr_model_crs_noise_word(&symbol, 2);
+        mqr_model_crs_power(&symbol, 2, &rsrp, &rssi);
+        mqr_model_crs_stats(&symbol, NULL, 2, &freq_re, &freq_im, &time_re, &time_im);
+        if (noise != ((1u << 10) | 794u) || rsrp != 0xf7aec4e4u || rssi != rsrp || freq_re != 0 || freq_im != 0 ||
+            time_re != -366213 || time_im != -114442) {
+            printf("crs words at scale %d: noise %#x, rsrp %#x, rssi %#x, freq (%d, %d), time (%d, %d), expected "
+                   "0x71a, 0xf7aec4e4 twice, (0, 0), (-366213, -114442)\n",
+                   scale, noise, rsrp, rssi, freq_re, freq_im, time_re, time_im);
+            failures++;
+        }
     }
     printf("crs estimator: %d failures\n", failures);
     return failures;
 }
 
 /*
- * with adv 0 the products are 65536 x and 65536 y, so shift s rounds the bin by 2^s, half up.
- * adv 512 and 1024 at k 1 and N 2048 leave r 0 and turn by one and two quadrants. The last two
- * bins rotate by P = 111 (N 2048) and P = 1808 (N 512), against (418264.8, 17232.9) and
- * (-124797.5, 234576.8) exactly.
+ * with adv 0 the products are 2^26 x and 2^26 y, so shift s rounds the bin by 2^s, half up, and
+ * the first rows take each shift of 0 to 6 in turn, the last one saturated. adv 512 and 1024 at
+ * k 1 and N 2048 leave r 0 and turn by one and two quadrants. The last rows rotate by P = 111,
+ * 1808, 152, 848 and 1200 (quadrants 0, 3, 0, 1 and 2) against the exact rotations
+ * (6692237.07, 275726.97), (-1996764.95, 3753227.83), (-3551743.34, 6781518.31),
+ * (-6345057.11, -860400.03), (-3789099.84, 1759067.33) and (-89184.80, -6817.02), each more
+ * than (|x| + |y|) 2^-27 from a rounding tie at the CRS step and at the data RE's shift.
  */
 static int check_rb_ramp(void)
 {
@@ -1661,13 +1989,22 @@ static int check_rb_ramp(void)
         /* 131071.5 rounds to 131072 at s = 1 */
         {0, 0, 5, 262143, 0, 262143, 0, 2, 65536, 0},
         {0, 0, 5, -262146, 0, -262146, 0, 2, -65536, 0},
-        {0, 0, 5, 524287, -524288, 524287, -524288, 2, 131071, -131072},
+        {0, 0, 5, 524287, -524288, 524287, -524288, 3, 65536, -65536},
+        {0, 0, 5, 1048576, 7, 1048576, 7, 4, 65536, 0},
+        /* -131071.5 rounds up and fits at s = 4, but 131072.4 does not */
+        {0, 0, 5, -2097152, 2097151, -2097152, 2097151, 5, -65536, 65536},
+        {0, 0, 5, 4194303, -4194304, 4194303, -4194304, 6, 65536, -65536},
+        {0, 0, 5, 8388607, -8388608, 8388607, -8388608, 6, 131071, -131072},
         /* the turn makes -131072 into 131072, which takes s = 1 */
         {4, 512, 1, 5, -131072, 131072, 5, 1, 65536, 3},
-        {4, 512, 1, -524288, -524288, 524287, -524288, 2, 131071, -131072},
-        {4, 1024, 1, -524288, -524288, 524287, 524287, 2, 131071, 131071},
-        {4, 37, 3, 400001, -123457, 418262, 17234, 2, 104565, 4308},
-        {2, -77, 300, -250001, 90001, -124798, 234576, 1, -62399, 117288},
+        {4, 512, 1, -8388608, -8388608, 8388607, -8388608, 6, 131071, -131072},
+        {4, 1024, 1, -8388608, -8388608, 8388607, 8388607, 6, 131071, 131071},
+        {4, 37, 3, 6400016, -1975312, 6692237, 275727, 6, 104566, 4308},
+        {2, -77, 300, -4000019, 1440013, -1996765, 3753228, 5, -62399, 117288},
+        {3, 100, 11, -123456, 7654321, -3551743, 6781518, 6, -55496, 105961},
+        {1, -3, 50, 5000003, 4000001, -6345057, -860400, 6, -99142, -13444},
+        {4, 400, 3, 2345678, -3456789, -3789100, 1759067, 5, -118409, 54971},
+        {4, 400, 3, 80001, -40003, -89185, -6817, 0, -89185, -6817},
     };
     int failures = 0;
     unsigned i;
@@ -1772,7 +2109,7 @@ static int check_interp_wide(void)
 
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_ofdm() + check_fft_rounding() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_frontend() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
