@@ -565,6 +565,17 @@ removal from the exact products, in the order given there, and asserts the CRS
 RE, the stored word and that the stored shift is the smallest that fits. It
 is bound in every testbench that binds the checkers.
 
+The unit testbench writes only 1.4 MHz symbols, whose phases reach one table
+entry in 16. A second testbench, ``dv/rb/tb_rb_ramp.sv``, drives
+``mqr_rb_ramp`` alone with one bin per cycle. It first reads every entry of
+the table and compares it with the rule above, computed in the testbench.
+It then sends 400,000 bins with random FFT sizes (2,048 points for half of
+them, so that every entry is used), window advances over the whole field
+and parts of 16 to 24 bits or at a corner of the 24-bit word, and compares
+each CRS RE and stored word with the C model. The run fails unless every
+table entry, every quadrant and every shift was used and some CRS RE
+saturated. The ramp checker is bound in it.
+
 The ``boundary_early`` scenarios run over several seeds of the testbench's
 own generator, so their stalls are the same in every simulator. In every
 subframe but the last of an epoch, the sink stalls for 1,200 to 3,600
