@@ -145,13 +145,13 @@ and 794,000 steps, 28.6 to 20.5 dB below the full scale of 2^23 (FFT
 section, Scan and normalization). A CRS RE keeps the step of the bin, and
 its rounding adds 0.29 step rms per component, about 150/A LSB rms of the
 equalized-point word. A data RE takes a shift s ≥ 1 only when a component
-of its own reaches about 2^(16+s) steps, so its rounding error is at most
-2^−17 of its largest component, and most data REs of a full allocation take
-s of 2 to 4. Its share of the equalized-point error is about 150 · 2^s / A
-LSB rms. Because the rotation preserves the magnitude to within 2^−26, a
-saturation of step 4 acts only on a bin whose magnitude is within one step
-of 2^23 or above it, and that of step 5 only within 64 steps of 2^23 or
-above it.
+of its own reaches 2^(16+s) steps, so its rounding error is at most 2^−17
+of its largest component. The data REs of a full allocation take shifts of
+0 to 4, most of them 1 to 3, and a data RE of shift s adds about
+150 · 2^s / A LSB rms to the equalized point. Because the rotation
+preserves the magnitude to within 2^−26, a saturation of step 4 acts only
+on a bin whose magnitude is within one step of 2^23 or above it, and that
+of step 5 only within 64 steps of 2^23 or above it.
 
 Slot store
 ----------
