@@ -145,13 +145,13 @@ and 794,000 steps, 28.6 to 20.5 dB below the full scale of 2^23 (FFT
 section, Scan and normalization). A CRS RE keeps the step of the bin, and
 its rounding adds 0.29 step rms per component, about 150/A LSB rms of the
 equalized-point word. A data RE takes a shift s ≥ 1 only when a component
-of its own reaches about 2^(16+s) steps, so its rounding error is at most
-2^−17 of its largest component, and most data REs of a full allocation take
-s of 2 to 4. Its share of the equalized-point error is about 150 · 2^s / A
-LSB rms. Because the rotation preserves the magnitude to within 2^−26, a
-saturation of step 4 acts only on a bin whose magnitude is within one step
-of 2^23 or above it, and that of step 5 only within 64 steps of 2^23 or
-above it.
+of its own reaches 2^(16+s) steps, so its rounding error is at most 2^−17
+of its largest component. The data REs of a full allocation take shifts of
+0 to 4, most of them 1 to 3, and a data RE of shift s adds about
+150 · 2^s / A LSB rms to the equalized point. Because the rotation
+preserves the magnitude to within 2^−26, a saturation of step 4 acts only
+on a bin whose magnitude is within one step of 2^23 or above it, and that
+of step 5 only within 64 steps of 2^23 or above it.
 
 Slot store
 ----------
@@ -564,6 +564,17 @@ hangs. The checker ``mqr_rb_ramp_checker`` forms steps 1 to 5 of the ramp
 removal from the exact products, in the order given there, and asserts the CRS
 RE, the stored word and that the stored shift is the smallest that fits. It
 is bound in every testbench that binds the checkers.
+
+The unit testbench writes only 1.4 MHz symbols, whose phases reach one table
+entry in 16. A second testbench, ``dv/rb/tb_rb_ramp.sv``, drives
+``mqr_rb_ramp`` alone with one bin per cycle. It first reads every entry of
+the table and compares it with the rule above, computed in the testbench.
+It then sends 400,000 bins with random FFT sizes (2,048 points for half of
+them, so that every entry is used), window advances over the whole field
+and parts of 16 to 24 bits or at a corner of the 24-bit word, and compares
+each CRS RE and stored word with the C model. The run fails unless every
+table entry, every quadrant and every shift was used and some CRS RE
+saturated. The ramp checker is bound in it.
 
 The ``boundary_early`` scenarios run over several seeds of the testbench's
 own generator, so their stalls are the same in every simulator. In every
