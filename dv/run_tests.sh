@@ -112,6 +112,7 @@ fft_unit_small   unit  2   0
 eq_solve_unit    unit  1   0
 eq_gram_unit     unit  1   0
 rb_gate_unit     unit  1   0
+rb_ramp_unit     unit  1   0
 eq_rate_unit     unit  1   0
 eq_rate_unit_small unit 2  0
 eq_unit          unit  1   0
@@ -158,6 +159,7 @@ unit_words() {
     pss_abort_unit) echo "$root/dv/pss/tb_pss.f tb_pss $root/dv/pss/tb_pss.c $root/dv/model/mqr_model_pss.c +seed=1 +abort_eighth" ;;
     sss_unit) echo "$root/dv/sss/tb_sss.f tb_sss $tx_sources $(echo $model_sources) +seed=1" ;;
     rb_gate_unit) echo "$root/dv/rb/tb_rb_gate.f tb_rb_gate" ;;
+    rb_ramp_unit) echo "$root/dv/rb/tb_rb_ramp.f tb_rb_ramp $(echo $model_sources) -I$root/dv/model" ;;
     eq_gram_unit) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c" ;;
     eq_gram_unit_small) echo "$root/dv/eq_gram/tb_eq_gram.f tb_eq_gram $root/dv/eq_gram/gram_ref.c -G NA=2 -G ML=2 --two-state=random:2 --two-state-module mqr_eq_gram" ;;
     interp_unit) echo "$root/dv/interp/tb_interp.f tb_interp $root/dv/interp/tb_interp.c $root/dv/model/mqr_model_interp.c $root/dv/model/mqr_model_rb.c -I$root/dv/model" ;;
