@@ -61,14 +61,13 @@ module mqr_interp #(
   localparam integer LEVEL_W = $clog2(FIFO_DEPTH + 1);
   // weights and amplitudes carry FRAC_W fraction bits
   localparam integer FRAC_W = 24;
-  localparam integer B_W = 26;
-  localparam integer B_LOW_W = B_W / 2;
+  localparam integer B_W = 27;
   localparam integer GAMMA_W = 25;
   localparam integer GAMMA_T_W = 27;
-  localparam integer PART_W = GAMMA_W + B_LOW_W;
-  localparam integer GAMMA_B_W = GAMMA_W + B_W + 1;
-  localparam integer W1_W = 26;
+  localparam integer W_W = 26;
   localparam integer WEIGHT_W = 28;
+  // amplitude copies: one per port of the group and per weight
+  localparam integer GAMMA_COPIES = 4;
 
   // beat sideband carried through the pipeline
   localparam integer SIDE_W = NA * RE_W + NA * EXP_W + `MQR_SC_W + `MQR_TAG_W + 2 + `MQR_RE_LEFT_W;
@@ -237,6 +236,7 @@ module mqr_interp #(
   reg p0_valid_reg;
   reg p1_valid_reg;
   reg p2_valid_reg;
+  reg p3_valid_reg;
   reg f_valid_reg;
   reg s0_valid_reg;
   reg s1_valid_reg;
@@ -249,10 +249,12 @@ module mqr_interp #(
   reg s8_valid_reg;
   reg s9_valid_reg;
   reg s10_valid_reg;
+  reg s11_valid_reg;
 
   reg [SIDE_W-1:0] p0_side_reg;
   reg [SIDE_W-1:0] p1_side_reg;
   reg [SIDE_W-1:0] p2_side_reg;
+  reg [SIDE_W-1:0] p3_side_reg;
   reg [SIDE_W-1:0] f_side_reg;
   reg [SIDE_W-1:0] s0_side_reg;
   reg [SIDE_W-1:0] s1_side_reg;
@@ -265,10 +267,12 @@ module mqr_interp #(
   reg [SIDE_W-1:0] s8_side_reg;
   reg [SIDE_W-1:0] s9_side_reg;
   reg [SIDE_W-1:0] s10_side_reg;
+  reg [SIDE_W-1:0] s11_side_reg;
 
   reg [NP-1:0] p0_active_reg;
   reg [NP-1:0] p1_active_reg;
   reg [NP-1:0] p2_active_reg;
+  reg [NP-1:0] p3_active_reg;
   reg [NP-1:0] f_active_reg;
   reg [NP-1:0] s0_active_reg;
   reg [NP-1:0] s1_active_reg;
@@ -276,6 +280,7 @@ module mqr_interp #(
   reg [NP-1:0] s3_active_reg;
   reg [NUM_GROUPS-1:0] p1_two_reg;
   reg [NUM_GROUPS-1:0] p2_two_reg;
+  reg [NUM_GROUPS-1:0] p3_two_reg;
   reg [NUM_GROUPS-1:0] f_two_reg;
   reg [NUM_GROUPS-1:0] s0_two_reg;
   reg [NUM_GROUPS-1:0] s1_two_reg;
@@ -290,26 +295,29 @@ module mqr_interp #(
   reg [9:0] p0_half_reg;
   reg [9:0] p1_half_reg;
   reg [8:0] p1_q_reg;
-  // one amplitude copy per group; keep stops synthesis from joining them
+  // one amplitude copy per product; keep stops synthesis from joining them
   (* keep *)
-  reg [NUM_GROUPS*GAMMA_W-1:0] p1_gamma_reg;
-  reg [NUM_GROUPS*B_W-1:0] p1_b_reg;
-  reg [GAMMA_W-1:0] p2_gamma_reg;
+  reg [NUM_GROUPS*NUM_TAPS*GAMMA_W-1:0] p1_gamma_reg;
+  reg [NUM_GROUPS*B_W-1:0] p1_b0_reg;
+  reg [NUM_GROUPS*B_W-1:0] p1_b1_reg;
   reg [NB-1:0] p1_used_reg;
   reg [NB-1:0] p2_used_reg;
+  reg [NB-1:0] p3_used_reg;
   reg [NB-1:0] f_used_reg;
   reg [NB*SLOT_W-1:0] p1_slot_reg;
   reg [NB*SLOT_W-1:0] p2_slot_reg;
+  reg [NB*SLOT_W-1:0] p3_slot_reg;
   reg [NB*SLOT_W-1:0] f_slot_reg;
   reg [NB*3-1:0] p1_k0_reg;
-  reg [NUM_GROUPS*PART_W-1:0] p2_gamma_b_high_reg;
-  reg [NUM_GROUPS*PART_W-1:0] p2_gamma_b_low_reg;
   reg [NB*CRS_W-1:0] p2_m_reg;
   reg [NB*5-1:0] p2_t_reg;
   reg [NB-1:0] p2_d7_reg;
+  reg [NB*CRS_W-1:0] p3_m_reg;
+  reg [NB*5-1:0] p3_t_reg;
+  reg [NB-1:0] p3_d7_reg;
   reg [NB*CRS_W-1:0] f_m_reg;
-  reg [NB*W1_W-1:0] f_w1_reg;
-  reg [NUM_GROUPS*NUM_TAPS*GAMMA_T_W-1:0] f_gamma_reg;
+  reg [NB*W_W-1:0] f_w0_reg;
+  reg [NB*W_W-1:0] f_w1_reg;
   reg [NOISE_W-1:0] s4_noise_reg;
   reg [NOISE_W-1:0] s5_noise_reg;
   reg [NOISE_W-1:0] s6_noise_reg;
@@ -317,6 +325,7 @@ module mqr_interp #(
   reg [NOISE_W-1:0] s8_noise_reg;
   reg [NOISE_W-1:0] s9_noise_reg;
   reg [NOISE_W-1:0] s10_noise_reg;
+  reg [NOISE_W-1:0] s11_noise_reg;
 
   // credits for the output fifo, held from the read stage on
   reg [LEVEL_W-1:0] inflight_reg;
@@ -328,7 +337,8 @@ module mqr_interp #(
   wire f_move;
   wire f_reads_done;
   wire f_ready = !f_valid_reg || f_move;
-  wire p2_ready = !p2_valid_reg || f_ready;
+  wire p3_ready = !p3_valid_reg || f_ready;
+  wire p2_ready = !p2_valid_reg || p3_ready;
   wire p1_ready = !p1_valid_reg || p2_ready;
   wire p0_ready = !p0_valid_reg || p1_ready;
 
@@ -370,6 +380,7 @@ module mqr_interp #(
   // and first crs offset
   wire [`MQR_TAG_W-1:0] p0_tag = p0_side_reg[SIDE_TAG_LSB+:`MQR_TAG_W];
   wire [NUM_GROUPS-1:0] tap_two;
+  wire [NUM_GROUPS*B_W-1:0] tap_b0;
   wire [NUM_GROUPS*B_W-1:0] tap_b1;
   wire [NB-1:0] tap_used;
   wire [NB*SLOT_W-1:0] tap_slot;
@@ -386,6 +397,7 @@ module mqr_interp #(
       .vshift      (vshift_reg),
       .vshift3     (vshift3_reg),
       .two_taps    (tap_two),
+      .b0          (tap_b0),
       .b1          (tap_b1),
       .used        (tap_used),
       .slot        (tap_slot),
@@ -418,15 +430,17 @@ module mqr_interp #(
   endgenerate
 
   // frequency weights and amplitude ratio
-  wire [NB*W1_W-1:0] rom_w1;
+  wire [ NB*W_W-1:0] rom_w0;
+  wire [ NB*W_W-1:0] rom_w1;
   wire [GAMMA_W-1:0] rom_gamma;
 
   generate
     for (gp = 0; gp < NB; gp = gp + 1) begin : g_weight
       mqr_ip_weight_rom u_weight_rom (
-          .d7(p2_d7_reg[gp]),
-          .t (p2_t_reg[gp*5+:5]),
-          .w1(rom_w1[gp*W1_W+:W1_W])
+          .d7(p3_d7_reg[gp]),
+          .t (p3_t_reg[gp*5+:5]),
+          .w0(rom_w0[gp*W_W+:W_W]),
+          .w1(rom_w1[gp*W_W+:W_W])
       );
     end
   endgenerate
@@ -460,62 +474,90 @@ module mqr_interp #(
 
   assign est_release = est_release_reg;
 
-  // tap amplitudes: gamma * b1 as two partial products in stage p2 (b1 split
-  // at bit 13), then gamma_1 = (gamma * b1 + 2^23) >>> 24 and gamma_0 =
-  // gamma - gamma_1 in f, both from the partial products
-  localparam [GAMMA_B_W-1:0] HALF = {{(GAMMA_B_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
+  // tap amplitudes gamma_1 = (gamma * b1 + 2^23) >>> 24 and gamma_0 =
+  // gamma - gamma_1, the latter taken as (gamma * b0 + 2^23 - 1) >>> 24, over
+  // stages p2, p3 and f
+  wire [GAMMA_COPIES*NUM_GROUPS*GAMMA_T_W-1:0] f_gamma0;
+  wire [GAMMA_COPIES*NUM_GROUPS*GAMMA_T_W-1:0] f_gamma1;
+  wire [NUM_GROUPS*GAMMA_T_W-1:0] p1_gamma_x0;
+  wire [NUM_GROUPS*GAMMA_T_W-1:0] p1_gamma_x1;
 
-  reg [NUM_GROUPS*PART_W-1:0] gamma_b_high;
-  reg [NUM_GROUPS*PART_W-1:0] gamma_b_low;
-  reg [NUM_GROUPS*NUM_TAPS*GAMMA_T_W-1:0] gamma_tap;
-  reg signed [GAMMA_B_W-1:0] gamma_b;
-  reg signed [GAMMA_B_W-1:0] gamma_wide;
-  reg signed [GAMMA_B_W-1:0] gamma_sum0;
-  reg signed [GAMMA_B_W-1:0] gamma_sum1;
-
-  integer i;
-
-  always @(*) begin
-    for (i = 0; i < NUM_GROUPS; i = i + 1) begin
-      gamma_b_high[i*PART_W+:PART_W] = p1_gamma_reg[i*GAMMA_W+:GAMMA_W] * p1_b_reg[i*B_W+B_LOW_W+:B_W-B_LOW_W];
-      gamma_b_low[i*PART_W+:PART_W] = p1_gamma_reg[i*GAMMA_W+:GAMMA_W] * p1_b_reg[i*B_W+:B_LOW_W];
-      gamma_b = {1'b0, p2_gamma_b_high_reg[i*PART_W+:PART_W], {B_LOW_W{1'b0}}} +
-          {{(GAMMA_B_W - PART_W) {1'b0}}, p2_gamma_b_low_reg[i*PART_W+:PART_W]};
-      gamma_wide = {{(GAMMA_B_W - GAMMA_W - FRAC_W) {1'b0}}, p2_gamma_reg, {FRAC_W{1'b0}}};
-      gamma_sum1 = gamma_b + $signed(HALF);
-      gamma_sum0 = gamma_wide - gamma_b + $signed(HALF - 1'b1);
-      gamma_tap[(i*NUM_TAPS)*GAMMA_T_W+:GAMMA_T_W] = gamma_sum0[FRAC_W+:GAMMA_T_W];
-      gamma_tap[(i*NUM_TAPS+1)*GAMMA_T_W+:GAMMA_T_W] = gamma_sum1[FRAC_W+:GAMMA_T_W];
+  generate
+    for (gp = 0; gp < NUM_GROUPS; gp = gp + 1) begin : g_gamma_in
+      assign p1_gamma_x0[gp*GAMMA_T_W+:GAMMA_T_W] = {
+        {(GAMMA_T_W - GAMMA_W) {1'b0}}, p1_gamma_reg[(gp*NUM_TAPS)*GAMMA_W+:GAMMA_W]
+      };
+      assign p1_gamma_x1[gp*GAMMA_T_W+:GAMMA_T_W] = {
+        {(GAMMA_T_W - GAMMA_W) {1'b0}}, p1_gamma_reg[(gp*NUM_TAPS+1)*GAMMA_W+:GAMMA_W]
+      };
     end
-  end
+  endgenerate
 
-  // each bracket takes the amplitude of its group and tap
-  wire [NB*GAMMA_T_W-1:0] f_bracket_gamma;
+  mqr_ip_weights #(
+      .COUNT (NUM_GROUPS),
+      .X_W   (GAMMA_T_W),
+      .Y_W   (B_W),
+      .OUT_W (GAMMA_T_W),
+      .COPIES(GAMMA_COPIES),
+      .FRAC_W(FRAC_W)
+  ) u_amplitudes (
+      .clk   (clk),
+      .enable({f_ready, p3_ready, p2_ready}),
+      .used  ({NUM_GROUPS{1'b1}}),
+      .x0    (p1_gamma_x0),
+      .x1    (p1_gamma_x1),
+      .y0    (p1_b0_reg),
+      .y1    (p1_b1_reg),
+      .a0    (f_gamma0),
+      .a1    (f_gamma1)
+  );
+
+  // each bracket takes the amplitude of its group and tap, one copy for each
+  // of its two weights
+  wire [NB*GAMMA_T_W-1:0] f_bracket_gamma0;
+  wire [NB*GAMMA_T_W-1:0] f_bracket_gamma1;
 
   generate
     for (gp = 0; gp < NB; gp = gp + 1) begin : g_gamma
       localparam integer GROUP = gp / (2 * NUM_TAPS);
       localparam integer TAP = gp % NUM_TAPS;
-      assign f_bracket_gamma[gp*GAMMA_T_W+:GAMMA_T_W] = f_gamma_reg[(GROUP*NUM_TAPS+TAP)*GAMMA_T_W+:GAMMA_T_W];
+      localparam integer COPY0 = ((gp / NUM_TAPS) % 2) * 2;
+      localparam integer COPY1 = COPY0 + 1;
+      localparam integer BASE0 = (COPY0 * NUM_GROUPS + GROUP) * GAMMA_T_W;
+      localparam integer BASE1 = (COPY1 * NUM_GROUPS + GROUP) * GAMMA_T_W;
+      if (TAP == 0) begin : g_earlier
+        assign f_bracket_gamma0[gp*GAMMA_T_W+:GAMMA_T_W] = f_gamma0[BASE0+:GAMMA_T_W];
+        assign f_bracket_gamma1[gp*GAMMA_T_W+:GAMMA_T_W] = f_gamma0[BASE1+:GAMMA_T_W];
+      end else begin : g_later
+        assign f_bracket_gamma0[gp*GAMMA_T_W+:GAMMA_T_W] = f_gamma1[BASE0+:GAMMA_T_W];
+        assign f_bracket_gamma1[gp*GAMMA_T_W+:GAMMA_T_W] = f_gamma1[BASE1+:GAMMA_T_W];
+      end
     end
   endgenerate
 
+  // frequency weights a_t1 = (gamma_t * w1 + 2^23) >>> 24 and a_t0 = gamma_t -
+  // a_t1, the latter taken as (gamma_t * w0 + 2^23 - 1) >>> 24, over stages s0
+  // to s2
   wire [NB*WEIGHT_W-1:0] weight_a0;
   wire [NB*WEIGHT_W-1:0] weight_a1;
 
   mqr_ip_weights #(
-      .NUM_TAPS(NUM_TAPS),
-      .GAMMA_W (GAMMA_T_W),
-      .W1_W    (W1_W),
-      .WEIGHT_W(WEIGHT_W),
-      .FRAC_W  (FRAC_W)
+      .COUNT (NB),
+      .X_W   (GAMMA_T_W),
+      .Y_W   (W_W),
+      .OUT_W (WEIGHT_W),
+      .COPIES(1),
+      .FRAC_W(FRAC_W)
   ) u_weights (
-      .clk  (clk),
-      .used (f_used_reg),
-      .gamma(f_bracket_gamma),
-      .w1   (f_w1_reg),
-      .a0   (weight_a0),
-      .a1   (weight_a1)
+      .clk   (clk),
+      .enable(3'b111),
+      .used  (f_used_reg),
+      .x0    (f_bracket_gamma0),
+      .x1    (f_bracket_gamma1),
+      .y0    (f_w0_reg),
+      .y1    (f_w1_reg),
+      .a0    (weight_a0),
+      .a1    (weight_a1)
   );
 
   // pipeline valid bits
@@ -524,6 +566,7 @@ module mqr_interp #(
       p0_valid_reg  <= 1'b0;
       p1_valid_reg  <= 1'b0;
       p2_valid_reg  <= 1'b0;
+      p3_valid_reg  <= 1'b0;
       f_valid_reg   <= 1'b0;
       s0_valid_reg  <= 1'b0;
       s1_valid_reg  <= 1'b0;
@@ -536,6 +579,7 @@ module mqr_interp #(
       s8_valid_reg  <= 1'b0;
       s9_valid_reg  <= 1'b0;
       s10_valid_reg <= 1'b0;
+      s11_valid_reg <= 1'b0;
     end else begin
       if (p0_ready) begin
         p0_valid_reg <= in_keep;
@@ -546,8 +590,11 @@ module mqr_interp #(
       if (p2_ready) begin
         p2_valid_reg <= p1_valid_reg;
       end
+      if (p3_ready) begin
+        p3_valid_reg <= p2_valid_reg;
+      end
       if (f_ready) begin
-        f_valid_reg <= p2_valid_reg;
+        f_valid_reg <= p3_valid_reg;
       end
       s0_valid_reg  <= f_move;
       s1_valid_reg  <= s0_valid_reg;
@@ -560,6 +607,7 @@ module mqr_interp #(
       s8_valid_reg  <= s7_valid_reg;
       s9_valid_reg  <= s8_valid_reg;
       s10_valid_reg <= s9_valid_reg;
+      s11_valid_reg <= s10_valid_reg;
     end
   end
 
@@ -567,7 +615,7 @@ module mqr_interp #(
     if (!rst_n || flush) begin
       inflight_reg <= {LEVEL_W{1'b0}};
     end else begin
-      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, s10_valid_reg};
+      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, s11_valid_reg};
     end
   end
 
@@ -586,8 +634,9 @@ module mqr_interp #(
       p1_side_reg <= p0_side_reg;
       p1_active_reg <= p0_active_reg;
       p1_two_reg <= tap_two;
-      p1_b_reg <= tap_b1;
-      p1_gamma_reg <= {NUM_GROUPS{rom_gamma}};
+      p1_b0_reg <= tap_b0;
+      p1_b1_reg <= tap_b1;
+      p1_gamma_reg <= {(NUM_GROUPS * NUM_TAPS) {rom_gamma}};
       p1_used_reg <= tap_used;
       p1_slot_reg <= tap_slot;
       p1_k0_reg <= tap_k0;
@@ -602,22 +651,29 @@ module mqr_interp #(
       p2_two_reg <= p1_two_reg;
       p2_used_reg <= p1_used_reg;
       p2_slot_reg <= p1_slot_reg;
-      p2_gamma_reg <= p1_gamma_reg[GAMMA_W-1:0];
-      p2_gamma_b_high_reg <= gamma_b_high;
-      p2_gamma_b_low_reg <= gamma_b_low;
       p2_m_reg <= locate_m;
       p2_t_reg <= locate_t;
       p2_d7_reg <= locate_d7;
     end
+    if (p3_ready) begin
+      p3_side_reg <= p2_side_reg;
+      p3_active_reg <= p2_active_reg;
+      p3_two_reg <= p2_two_reg;
+      p3_used_reg <= p2_used_reg;
+      p3_slot_reg <= p2_slot_reg;
+      p3_m_reg <= p2_m_reg;
+      p3_t_reg <= p2_t_reg;
+      p3_d7_reg <= p2_d7_reg;
+    end
     if (f_ready) begin
-      f_side_reg <= p2_side_reg;
-      f_active_reg <= p2_active_reg;
-      f_two_reg <= p2_two_reg;
-      f_used_reg <= p2_used_reg;
-      f_slot_reg <= p2_slot_reg;
-      f_m_reg <= p2_m_reg;
+      f_side_reg <= p3_side_reg;
+      f_active_reg <= p3_active_reg;
+      f_two_reg <= p3_two_reg;
+      f_used_reg <= p3_used_reg;
+      f_slot_reg <= p3_slot_reg;
+      f_m_reg <= p3_m_reg;
+      f_w0_reg <= rom_w0;
       f_w1_reg <= rom_w1;
-      f_gamma_reg <= gamma_tap;
     end
     s0_side_reg <= f_side_reg;
     s0_active_reg <= f_active_reg;
@@ -647,13 +703,15 @@ module mqr_interp #(
     s9_noise_reg <= s8_noise_reg;
     s10_side_reg <= s9_side_reg;
     s10_noise_reg <= s9_noise_reg;
+    s11_side_reg <= s10_side_reg;
+    s11_noise_reg <= s10_noise_reg;
   end
 
   // channel values
   localparam integer SUM_W = `MQR_EST_W + WEIGHT_W + 2;
-  wire [NA*NP*2*SUM_W-1:0] s7_v;
-  wire [NA*NP*RE_W-1:0] s10_h;
-  wire [NA*EXP_W-1:0] s10_h_exp;
+  wire [NA*NP*2*SUM_W-1:0] s8_v;
+  wire [NA*NP*RE_W-1:0] s11_h;
+  wire [NA*EXP_W-1:0] s11_h_exp;
 
   generate
     for (ga = 0; ga < NA; ga = ga + 1) begin : g_antenna
@@ -677,7 +735,7 @@ module mqr_interp #(
             .tap0_exp(bracket_exp[(B0*NA+ga)*EXP_W+:EXP_W]),
             .tap1_exp(bracket_exp[(B1*NA+ga)*EXP_W+:EXP_W]),
             .port_exp(port_exp[gp*EXP_W+:EXP_W]),
-            .v       (s7_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W])
+            .v       (s8_v[(ga*NP+gp)*2*SUM_W+:2*SUM_W])
         );
       end
 
@@ -688,9 +746,9 @@ module mqr_interp #(
           .clk    (clk),
           .active (s3_active_reg),
           .exp_in (port_exp),
-          .v_in   (s7_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
-          .h_out  (s10_h[ga*NP*RE_W+:NP*RE_W]),
-          .exp_out(s10_h_exp[ga*EXP_W+:EXP_W])
+          .v_in   (s8_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
+          .h_out  (s11_h[ga*NP*RE_W+:NP*RE_W]),
+          .exp_out(s11_h_exp[ga*EXP_W+:EXP_W])
       );
     end
   endgenerate
@@ -702,7 +760,7 @@ module mqr_interp #(
   localparam integer CHUNKS = (OUT_W + CHUNK_W - 1) / CHUNK_W;
 
   wire [CHUNKS*CHUNK_W-1:0] fifo_in = {
-    {(CHUNKS * CHUNK_W - OUT_W) {1'b0}}, s10_noise_reg, s10_h_exp, s10_h, s10_side_reg
+    {(CHUNKS * CHUNK_W - OUT_W) {1'b0}}, s11_noise_reg, s11_h_exp, s11_h, s11_side_reg
   };
   wire [CHUNKS*CHUNK_W-1:0] fifo_word;
   wire [OUT_W-1:0] fifo_out = fifo_word[OUT_W-1:0];
@@ -722,7 +780,7 @@ module mqr_interp #(
           .clk    (clk),
           .rst_n  (rst_n),
           .clear  (1'b0),
-          .s_valid(s10_valid_reg),
+          .s_valid(s11_valid_reg),
           .s_ready(chunk_in_ready[gc]),
           .s_data (fifo_in[gc*CHUNK_W+:CHUNK_W]),
           .m_valid(chunk_out_valid[gc]),
@@ -747,7 +805,7 @@ module mqr_interp #(
   assign m_ch_h_exp = fifo_out[SIDE_W+NA*NP*RE_W+:NA*EXP_W];
   assign m_ch_noise = fifo_out[SIDE_W+NA*NP*RE_W+NA*EXP_W+:NOISE_W];
 
-  wire staged = p0_valid_reg || p1_valid_reg || p2_valid_reg || f_valid_reg;
+  wire staged = p0_valid_reg || p1_valid_reg || p2_valid_reg || p3_valid_reg || f_valid_reg;
 
   assign ip_busy = in_valid || staged || (inflight_reg != {LEVEL_W{1'b0}}) || m_ch_valid;
 

@@ -34,7 +34,7 @@ module mqr_ip_align #(
   localparam signed [E_W-1:0] SHIFT_MAX = SHIFT_MAX_INT[E_W-1:0];
   localparam [S_W-1:0] S_TOP = {1'b0, {(S_W - 1) {1'b1}}};
   localparam [S_W-1:0] S_BOTTOM = {1'b1, {(S_W - 1) {1'b0}}};
-  localparam integer DELAY = 4;
+  localparam integer DELAY = 5;
 
   integer p;
 

@@ -25,7 +25,9 @@ module mqr_ip_port #(
   localparam integer TAP_W = `MQR_EST_W + WEIGHT_W + 1;
   localparam integer SUM_W = TAP_W + 1;
   localparam integer SHIFT_W = 6;
-  localparam integer LOW_W = TAP_W / 2;
+  // the low part is summed behind the alignment shifter, the rest in the next
+  // cycle
+  localparam integer LOW_W = 16;
   localparam integer HIGH_W = TAP_W - LOW_W;
 
   wire [2*TAP_W-1:0] tap0_v;
@@ -63,17 +65,21 @@ module mqr_ip_port #(
 
   assign port_exp = exp_max;
 
-  // shifts wait for the tap sums, two cycles behind
+  // shifts wait for the tap sums, three cycles behind
   reg [SHIFT_W-1:0] shift0_reg;
   reg [SHIFT_W-1:0] shift1_reg;
+  reg [SHIFT_W-1:0] shift0_d1_reg;
+  reg [SHIFT_W-1:0] shift1_d1_reg;
   reg [SHIFT_W-1:0] shift0_d_reg;
   reg [SHIFT_W-1:0] shift1_d_reg;
 
   always @(posedge clk) begin
-    shift0_reg   <= shift0;
-    shift1_reg   <= shift1;
-    shift0_d_reg <= shift0_reg;
-    shift1_d_reg <= shift1_reg;
+    shift0_reg    <= shift0;
+    shift1_reg    <= shift1;
+    shift0_d1_reg <= shift0_reg;
+    shift1_d1_reg <= shift1_reg;
+    shift0_d_reg  <= shift0_d1_reg;
+    shift1_d_reg  <= shift1_d1_reg;
   end
 
   // a shift past the width leaves the sign

@@ -1,7 +1,7 @@
 `include "mqr_defs.vh"
 
 module mqr_ip_taps #(
-    parameter integer B_W = 26
+    parameter integer B_W = 27
 ) (
     input wire cp_ext,
     input wire [`MQR_SYM_W-1:0] sym,
@@ -12,6 +12,7 @@ module mqr_ip_taps #(
     input wire [2:0] vshift3,
 
     output wire [1:0] two_taps,
+    output wire [2*B_W-1:0] b0,
     output wire [2*B_W-1:0] b1,
     output reg [`MQR_MAX_PORTS*2-1:0] used,
     output reg [`MQR_MAX_PORTS*2*`MQR_EST_SLOT_W-1:0] slot,
@@ -35,6 +36,7 @@ module mqr_ip_taps #(
           .ordinal0    (ordinal0[gg*2+:2]),
           .ordinal1    (ordinal1[gg*2+:2]),
           .two_taps    (two_taps[gg]),
+          .b0          (b0[gg*B_W+:B_W]),
           .b1          (b1[gg*B_W+:B_W])
       );
     end

@@ -1,118 +1,180 @@
 `include "mqr_defs.vh"
 
 module mqr_ip_weights #(
-    parameter integer NUM_TAPS = 2,
-    parameter integer GAMMA_W  = 27,
-    parameter integer W1_W     = 26,
-    parameter integer WEIGHT_W = 28,
-    parameter integer FRAC_W   = 24
+    parameter integer COUNT  = 8,
+    parameter integer X_W    = 27,
+    parameter integer Y_W    = 26,
+    parameter integer OUT_W  = 28,
+    parameter integer COPIES = 1,
+    parameter integer FRAC_W = 24
 ) (
     input wire clk,
+    input wire [2:0] enable,
 
-    input wire [`MQR_MAX_PORTS*NUM_TAPS-1:0] used,
-    input wire [`MQR_MAX_PORTS*NUM_TAPS*GAMMA_W-1:0] gamma,
-    input wire [`MQR_MAX_PORTS*NUM_TAPS*W1_W-1:0] w1,
+    input wire [COUNT-1:0] used,
+    input wire [COUNT*X_W-1:0] x0,
+    input wire [COUNT*X_W-1:0] x1,
+    input wire [COUNT*Y_W-1:0] y0,
+    input wire [COUNT*Y_W-1:0] y1,
 
-    output reg [`MQR_MAX_PORTS*NUM_TAPS*WEIGHT_W-1:0] a0,
-    output reg [`MQR_MAX_PORTS*NUM_TAPS*WEIGHT_W-1:0] a1
+    output wire [COPIES*COUNT*OUT_W-1:0] a0,
+    output wire [COPIES*COUNT*OUT_W-1:0] a1
 );
 
-  localparam integer NB = `MQR_MAX_PORTS * NUM_TAPS;
-  // gamma * w1 from two partial products, gamma * w1[25:13] (signed) and
-  // gamma * w1[12:0] (unsigned)
-  localparam integer LOW_W = W1_W / 2;
-  localparam integer HIGH_W = W1_W - LOW_W;
-  localparam integer PART_HIGH_W = GAMMA_W + HIGH_W;
-  localparam integer PART_LOW_W = GAMMA_W + LOW_W + 1;
-  localparam integer PRODUCT_W = GAMMA_W + W1_W;
-  localparam integer SUM_W = PRODUCT_W + 1;
-  localparam [SUM_W-1:0] HALF = {{(SUM_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
+  // a1 = (x1 * y1 + 2^23) >>> 24 and a0 = (x0 * y0 + 2^23 - 1) >>> 24; with
+  // x0 = x1 and y0 + y1 = 2^24, a0 = x - a1 exactly. Each product is cut
+  // into four pieces and each sum into parts below and above bit 27, so that
+  // no carry runs over more than about 30 bits in a cycle
+  localparam integer XL_W = (X_W + 1) / 2;
+  localparam integer XH_W = X_W - XL_W;
+  localparam integer YL_W = (Y_W + 1) / 2;
+  localparam integer YH_W = Y_W - YL_W;
+  localparam integer SPLIT = XL_W + YL_W;
+  localparam integer LL_W = XL_W + YL_W;
+  localparam integer LH_W = XL_W + 1 + YH_W;
+  localparam integer HL_W = XH_W + YL_W + 1;
+  localparam integer HH_W = XH_W + YH_W;
+  localparam integer LOW_W = SPLIT + 2;
+  localparam integer HIGH_W = X_W + Y_W - SPLIT + 1;
+  localparam integer PIECES_W = LL_W + LH_W + HL_W + HH_W;
+  localparam integer WIDE_W = 64;
+  localparam integer ROUND_SHIFT = SPLIT - FRAC_W;
+  localparam [LOW_W-1:0] HALF = {{(LOW_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
+  localparam [LOW_W-1:0] HALF_DOWN = HALF - 1'b1;
 
-  integer b;
+  integer n;
+  integer c;
 
-  // stage s0: partial products
-  reg [NB*PART_HIGH_W-1:0] part_high;
-  reg [NB*PART_LOW_W-1:0] part_low;
-  reg [NB*PART_HIGH_W-1:0] s0_high_reg;
-  reg [NB*PART_LOW_W-1:0] s0_low_reg;
-  reg [NB*GAMMA_W-1:0] s0_gamma_reg;
-  reg [NB-1:0] s0_used_reg;
-  reg signed [GAMMA_W-1:0] tap_gamma;
-  reg [W1_W-1:0] tap_w1;
+  // four pieces of x * y, low pieces unsigned
+  function automatic [PIECES_W-1:0] pieces;
+    input [X_W-1:0] x;
+    input [Y_W-1:0] y;
+    reg [LL_W-1:0] ll;
+    reg signed [LH_W-1:0] lh;
+    reg signed [HL_W-1:0] hl;
+    reg signed [HH_W-1:0] hh;
+    begin
+      ll = x[XL_W-1:0] * y[YL_W-1:0];
+      lh = $signed({1'b0, x[XL_W-1:0]}) * $signed(y[Y_W-1:YL_W]);
+      hl = $signed(x[X_W-1:XL_W]) * $signed({1'b0, y[YL_W-1:0]});
+      hh = $signed(x[X_W-1:XL_W]) * $signed(y[Y_W-1:YL_W]);
+      pieces = {hh, hl, lh, ll};
+    end
+  endfunction
+
+  // the part of the sum below bit SPLIT, with the rounding constant, and the
+  // part above it; x * y + r = high * 2^SPLIT + low
+  function automatic [LOW_W+HIGH_W-1:0] parts;
+    input [PIECES_W-1:0] p;
+    input [LOW_W-1:0] r;
+    reg [LL_W-1:0] ll;
+    reg signed [LH_W-1:0] lh;
+    reg signed [HL_W-1:0] hl;
+    reg signed [HH_W-1:0] hh;
+    reg [LOW_W-1:0] low;
+    reg [HIGH_W-1:0] high;
+    reg signed [WIDE_W-1:0] lh_wide;
+    reg signed [WIDE_W-1:0] hl_wide;
+    reg signed [WIDE_W-1:0] hh_wide;
+    begin
+      {hh, hl, lh, ll} = p;
+      low = {{(LOW_W - LL_W) {1'b0}}, ll} +
+          {{(LOW_W - SPLIT) {1'b0}}, lh[XL_W-1:0], {YL_W{1'b0}}} +
+          {{(LOW_W - SPLIT) {1'b0}}, hl[YL_W-1:0], {XL_W{1'b0}}} + r;
+      lh_wide = {{(WIDE_W - LH_W) {lh[LH_W-1]}}, lh};
+      hl_wide = {{(WIDE_W - HL_W) {hl[HL_W-1]}}, hl};
+      hh_wide = {{(WIDE_W - HH_W) {hh[HH_W-1]}}, hh};
+      lh_wide = lh_wide >>> XL_W;
+      hl_wide = hl_wide >>> YL_W;
+      high = lh_wide[HIGH_W-1:0] + hl_wide[HIGH_W-1:0] + hh_wide[HIGH_W-1:0];
+      parts = {high, low};
+    end
+  endfunction
+
+  // stage 1: pieces
+  reg [COUNT*PIECES_W-1:0] pieces0_next;
+  reg [COUNT*PIECES_W-1:0] pieces1_next;
+  reg [COUNT*PIECES_W-1:0] pieces0_reg;
+  reg [COUNT*PIECES_W-1:0] pieces1_reg;
+  reg [COUNT-1:0] used1_reg;
 
   always @(*) begin
-    for (b = 0; b < NB; b = b + 1) begin
-      tap_gamma = gamma[b*GAMMA_W+:GAMMA_W];
-      tap_w1 = w1[b*W1_W+:W1_W];
-      part_high[b*PART_HIGH_W+:PART_HIGH_W] = tap_gamma * $signed(tap_w1[W1_W-1:LOW_W]);
-      part_low[b*PART_LOW_W+:PART_LOW_W] = tap_gamma * $signed({1'b0, tap_w1[LOW_W-1:0]});
+    for (n = 0; n < COUNT; n = n + 1) begin
+      pieces0_next[n*PIECES_W+:PIECES_W] = pieces(x0[n*X_W+:X_W], y0[n*Y_W+:Y_W]);
+      pieces1_next[n*PIECES_W+:PIECES_W] = pieces(x1[n*X_W+:X_W], y1[n*Y_W+:Y_W]);
     end
   end
 
   always @(posedge clk) begin
-    s0_high_reg  <= part_high;
-    s0_low_reg   <= part_low;
-    s0_gamma_reg <= gamma;
-    s0_used_reg  <= used;
+    if (enable[0]) begin
+      pieces0_reg <= pieces0_next;
+      pieces1_reg <= pieces1_next;
+      used1_reg   <= used;
+    end
   end
 
-  // stage s1: the product gamma * w1
-  reg [NB*PRODUCT_W-1:0] product_next;
-  reg [NB*PRODUCT_W-1:0] s1_product_reg;
-  reg [NB*GAMMA_W-1:0] s1_gamma_reg;
-  reg [NB-1:0] s1_used_reg;
-  reg signed [PRODUCT_W-1:0] high_wide;
-  reg signed [PRODUCT_W-1:0] low_wide;
+  // stage 2: low and high parts
+  reg [COUNT*(LOW_W+HIGH_W)-1:0] parts0_next;
+  reg [COUNT*(LOW_W+HIGH_W)-1:0] parts1_next;
+  reg [COUNT*(LOW_W+HIGH_W)-1:0] parts0_reg;
+  reg [COUNT*(LOW_W+HIGH_W)-1:0] parts1_reg;
+  reg [COUNT-1:0] used2_reg;
 
   always @(*) begin
-    for (b = 0; b < NB; b = b + 1) begin
-      high_wide = {
-        {(PRODUCT_W - PART_HIGH_W - LOW_W) {s0_high_reg[b*PART_HIGH_W+PART_HIGH_W-1]}},
-        s0_high_reg[b*PART_HIGH_W+:PART_HIGH_W],
-        {LOW_W{1'b0}}
-      };
-      low_wide = {
-        {(PRODUCT_W - PART_LOW_W) {s0_low_reg[b*PART_LOW_W+PART_LOW_W-1]}},
-        s0_low_reg[b*PART_LOW_W+:PART_LOW_W]
-      };
-      product_next[b*PRODUCT_W+:PRODUCT_W] = high_wide + low_wide;
+    for (n = 0; n < COUNT; n = n + 1) begin
+      parts0_next[n*(LOW_W+HIGH_W)+:LOW_W+HIGH_W] =
+          parts(pieces0_reg[n*PIECES_W+:PIECES_W], HALF_DOWN);
+      parts1_next[n*(LOW_W+HIGH_W)+:LOW_W+HIGH_W] = parts(pieces1_reg[n*PIECES_W+:PIECES_W], HALF);
     end
   end
 
   always @(posedge clk) begin
-    s1_product_reg <= product_next;
-    s1_gamma_reg   <= s0_gamma_reg;
-    s1_used_reg    <= s0_used_reg;
-  end
-
-  // stage s2: a1 = (p + 2^23) >>> 24 and a0 = gamma - a1, the latter formed
-  // as (gamma * 2^24 - p + 2^23 - 1) >>> 24 so that both adds run side by
-  // side; zero for an unused tap
-  reg [NB*WEIGHT_W-1:0] a0_next;
-  reg [NB*WEIGHT_W-1:0] a1_next;
-  reg signed [SUM_W-1:0] product;
-  reg signed [SUM_W-1:0] gamma_wide;
-  reg signed [SUM_W-1:0] sum0;
-  reg signed [SUM_W-1:0] sum1;
-
-  always @(*) begin
-    for (b = 0; b < NB; b = b + 1) begin
-      product = {s1_product_reg[b*PRODUCT_W+PRODUCT_W-1], s1_product_reg[b*PRODUCT_W+:PRODUCT_W]};
-      gamma_wide = {
-        {(SUM_W - GAMMA_W - FRAC_W) {s1_gamma_reg[b*GAMMA_W+GAMMA_W-1]}},
-        s1_gamma_reg[b*GAMMA_W+:GAMMA_W],
-        {FRAC_W{1'b0}}
-      };
-      sum1 = product + $signed(HALF);
-      sum0 = gamma_wide - product + $signed(HALF - 1'b1);
-      a1_next[b*WEIGHT_W+:WEIGHT_W] = s1_used_reg[b] ? sum1[FRAC_W+:WEIGHT_W] : {WEIGHT_W{1'b0}};
-      a0_next[b*WEIGHT_W+:WEIGHT_W] = s1_used_reg[b] ? sum0[FRAC_W+:WEIGHT_W] : {WEIGHT_W{1'b0}};
+    if (enable[1]) begin
+      parts0_reg <= parts0_next;
+      parts1_reg <= parts1_next;
+      used2_reg  <= used1_reg;
     end
   end
 
-  always @(posedge clk) begin
-    a0 <= a0_next;
-    a1 <= a1_next;
+  // stage 3: (high * 2^SPLIT + low) >>> FRAC_W, zero for an unused entry
+  reg [COUNT*OUT_W-1:0] a0_next;
+  reg [COUNT*OUT_W-1:0] a1_next;
+  reg signed [HIGH_W-1:0] high;
+  reg [LOW_W-1:0] low;
+  reg signed [WIDE_W-1:0] high_wide;
+  reg [OUT_W-1:0] sum;
+
+  always @(*) begin
+    for (n = 0; n < COUNT; n = n + 1) begin
+      {high, low} = parts0_reg[n*(LOW_W+HIGH_W)+:LOW_W+HIGH_W];
+      high_wide = {{(WIDE_W - HIGH_W) {high[HIGH_W-1]}}, high};
+      high_wide = high_wide <<< ROUND_SHIFT;
+      sum = high_wide[OUT_W-1:0] + {{(OUT_W - LOW_W + FRAC_W) {1'b0}}, low[LOW_W-1:FRAC_W]};
+      a0_next[n*OUT_W+:OUT_W] = used2_reg[n] ? sum : {OUT_W{1'b0}};
+      {high, low} = parts1_reg[n*(LOW_W+HIGH_W)+:LOW_W+HIGH_W];
+      high_wide = {{(WIDE_W - HIGH_W) {high[HIGH_W-1]}}, high};
+      high_wide = high_wide <<< ROUND_SHIFT;
+      sum = high_wide[OUT_W-1:0] + {{(OUT_W - LOW_W + FRAC_W) {1'b0}}, low[LOW_W-1:FRAC_W]};
+      a1_next[n*OUT_W+:OUT_W] = used2_reg[n] ? sum : {OUT_W{1'b0}};
+    end
   end
+
+  // one copy per group of readers; keep stops synthesis from joining them
+  (* keep *)
+  reg [COPIES*COUNT*OUT_W-1:0] a0_reg;
+  (* keep *)
+  reg [COPIES*COUNT*OUT_W-1:0] a1_reg;
+
+  always @(posedge clk) begin
+    if (enable[2]) begin
+      for (c = 0; c < COPIES; c = c + 1) begin
+        a0_reg[c*COUNT*OUT_W+:COUNT*OUT_W] <= a0_next;
+        a1_reg[c*COUNT*OUT_W+:COUNT*OUT_W] <= a1_next;
+      end
+    end
+  end
+
+  assign a0 = a0_reg;
+  assign a1 = a1_reg;
 
 endmodule

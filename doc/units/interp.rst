@@ -422,39 +422,46 @@ while any beat is in the pipeline or the FIFO. The input has a skid buffer,
 so ``s_re_ready`` comes from a register, gated low while ``rst_n`` is low,
 and the bound checker asserts that it is low in reset.
 
-The tap amplitudes ``γ_t`` are formed before the read stage, the partial
-products of γ with the high and low bits of b1 in one stage, and ``γ_1`` and
-``γ_0`` in the next. ``γ_0`` is formed from the same partial products as
-``γ - γ_1``. The estimates read for an RE are in its bracket registers four
-cycles after its last read (the three-cycle read latency of the estimate
-read port and the bracket register), so the frequency weights are computed
-in three stages and wait in the pipeline until then. The first forms the
-partial products of ``γ_t`` with the high and low bits of w1, the second
-their sum, and the third the rounding to ``a_t1`` and the difference
-``a_t0 = γ_t - a_t1``. The weights are registered beside the multipliers of
-each antenna, once for the real and once for the imaginary products, to
-keep the fan-out of a weight register low.
+Every product of the weights and of the channel value is formed from four
+pieces of its operands' halves, and every sum of them in a part below and a
+part above a split near bit 27, so that no carry runs over more than about 38
+bits in a cycle. Synthesis built the longer sums as ripple chains, which
+missed the clock at the slow corner. The complements are formed as products
+of their own, ``γ_0 = (γ·b0 + 2^23 - 1) >>> 24`` with ``b0 = 2^24 - b1``
+and ``a_t0 = (γ_t·w0 + 2^23 - 1) >>> 24`` with ``w0 = 2^24 - w1``, both
+from the tables. Rounded with halves down, they equal ``γ - γ_1`` and
+``γ_t - a_t1`` exactly, and no subtraction lies on a multiplier's input.
 
-In the cycle the estimates are in place, the partial products of each tap
-are registered, and in the next they are summed to ``v_t`` while the
+The tap amplitudes take three stages before the read stage: the pieces, the
+two parts, and their sum with the rounding. The estimates read for an RE are
+in its bracket registers four cycles after its last read (the three-cycle
+read latency of the estimate read port and the bracket register), so the
+frequency weights are computed in three stages after the read stage in the
+same way and wait in the pipeline until then. The weights are registered
+beside the multipliers of each antenna, once for the real and once for the
+imaginary products, to keep the fan-out of a weight register low, and the
+amplitudes are kept in one copy per port and weight for the same reason.
+
+In the cycle the estimates are in place, the pieces of each tap's products
+are registered, then the two parts of ``v_t``, then ``v_t``, while the
 alignment shifts ``E_ap - e_t`` are formed. The taps are shifted into
-alignment in the cycle after, which also sums their low halves, and the next
-cycle sums the high halves with the carry to v, because synthesis builds the
-add as one ripple chain, which misses the clock at the slow corner behind the
-shifter. The output exponent then takes three stages per antenna: the bit
-lengths ``λ_p`` and the sums ``λ_p + E_ap``, then X, c_0, c_min and the
-shifts ``k_0 - 1``, then the shift of every component to s. The choice
+alignment in the next cycle, which also sums their low 16 bits, and the
+cycle after sums the rest with the carry to v. The output exponent then
+takes three stages per antenna: the bit lengths ``λ_p`` and the sums
+``λ_p + E_ap``, then X, c_0 and the shifts ``k_0 - 1`` (``c_min`` is formed
+with the estimates), then the shift of every component to s. The choice
 between c_0 and c_0 + 1 and the rounding of s feed the output FIFO in the
 last cycle. Reads of the next RE are issued while earlier reads are in
 flight, and take effect in issue order.
 
 From the cycle a beat is accepted to the cycle it can appear on ``m_ch`` the
-latency is 17 cycles plus one for every read beyond the first. The FIFO
+latency is 19 cycles plus one for every read beyond the first. The FIFO
 credit is held only from the read stage on, so a read stage busy with the
 reads of one RE does not hold the credits of the REs behind it. With the
-six-beat FIFO, a beat holds its credit for 13 cycles when ``m_ch_ready``
-stays high, which limits the unit to one RE every 2.17 cycles. The lane needs
-one RE every four cycles with any port count.
+six-beat FIFO, a beat holds its credit for 14 cycles when ``m_ch_ready``
+stays high, which limits the unit to one RE every 2.33 cycles. The lane needs
+one RE every four cycles with any port count. The FIFO is cut into two
+arrays of at most 4096 bits, which are kept in flops.
 
 The rates below were measured by the unit testbench (``interp_unit`` in
 ``make test``) over one fully allocated 20 MHz symbol with ``m_ch_ready``
@@ -465,18 +472,18 @@ per RE of frequency interpolation alone.
 ===================================== ======= ================ =============
 case                                  taps    cycles per RE    limit
 ===================================== ======= ================ =============
-four ports, symbol 2                  2 and 2 2.167            4.00
-four ports, symbol 8                  2 and 1 2.165            4.00
-four ports, extended CP, symbol 10    2 and 2 2.167            4.00
-two ports, symbol 5                   2       2.163            3.25
-one port, symbol 2                    2       2.162            3.25
-one port, symbol 4                    1       2.162            3.25
+four ports, symbol 2                  2 and 2 2.333            4.00
+four ports, symbol 8                  2 and 1 2.331            4.00
+four ports, extended CP, symbol 10    2 and 2 2.333            4.00
+two ports, symbol 5                   2       2.329            3.25
+one port, symbol 2                    2       2.328            3.25
+one port, symbol 4                    1       2.328            3.25
 ===================================== ======= ================ =============
 
 The same testbench measures the latency of the first RE of a symbol, which
-reads every estimate of its brackets (20 cycles with one port and two taps,
-32 with four ports and two taps), and that of an RE without a read
-(17 cycles). It also checks that every estimate of every tap is read exactly
+reads every estimate of its brackets (22 cycles with one port and two taps,
+34 with four ports and two taps), and that of an RE without a read
+(19 cycles). It also checks that every estimate of every tap is read exactly
 once per symbol and nothing else is read, and compares the channel values,
 exponents and noise word of every beat with the model over an estimate store
 whose magnitudes and exponents differ from slot to slot. It checks on every

@@ -41,7 +41,7 @@ module mqr_interp_checker #(
     input logic [`MQR_MAX_PORTS*2*NUM_ANTENNAS*`MQR_EXP_W-1:0] est_exp_reg,
     input logic [`MQR_MAX_PORTS-1:0] s3_active,
     input logic [1:0] s3_two,
-    input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*2*SUM_W-1:0] s7_v,
+    input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*2*SUM_W-1:0] v_sum,
     input logic [NUM_ANTENNAS*`MQR_MAX_PORTS*`MQR_RE_W-1:0] out_h,
     input logic [NUM_ANTENNAS*`MQR_EXP_W-1:0] out_h_exp,
     input logic ip_busy
@@ -110,11 +110,11 @@ module mqr_interp_checker #(
   end
 
   // the channel value at the fifo input against the rule, from the exact
-  // port sums v of the beat three cycles earlier and its tap exponents seven
+  // port sums v of the beat three cycles earlier and its tap exponents eight
   // cycles earlier, in the bracket registers
   localparam int NP = `MQR_MAX_PORTS;
   localparam int EXP_W = `MQR_EXP_W;
-  localparam int EXP_DELAY = 7;
+  localparam int EXP_DELAY = 8;
   localparam int V_DELAY = 3;
   localparam longint V_LIMIT = 64'sd1 <<< 51;
   localparam longint H_LIMIT = 64'sd1 <<< 17;
@@ -133,7 +133,7 @@ module mqr_interp_checker #(
       active_delay[i] <= active_delay[i-1];
       two_delay[i] <= two_delay[i-1];
     end
-    v_delay[0] <= s7_v;
+    v_delay[0] <= v_sum;
     for (int i = 1; i < V_DELAY; i++) begin
       v_delay[i] <= v_delay[i-1];
     end
@@ -297,7 +297,7 @@ bind mqr_interp mqr_interp_checker #(
     .m_ch_tag      (m_ch_tag),
     .m_ch_last     (m_ch_last),
     .m_ch_eos      (m_ch_eos),
-    .out_valid     (s10_valid_reg),
+    .out_valid     (s11_valid_reg),
     .fifo_in_ready (fifo_in_ready),
     .fifo_level    (fifo_level),
     .inflight_reg  (inflight_reg),
@@ -319,8 +319,8 @@ bind mqr_interp mqr_interp_checker #(
     .est_exp_reg   (u_fetch.est_exp_reg),
     .s3_active     (s3_active_reg),
     .s3_two        (s3_two_reg),
-    .s7_v          (s7_v),
-    .out_h         (s10_h),
-    .out_h_exp     (s10_h_exp),
+    .v_sum         (s8_v),
+    .out_h         (s11_h),
+    .out_h_exp     (s11_h_exp),
     .ip_busy       (ip_busy)
 );

@@ -19,7 +19,7 @@ module tb_interp #(
   localparam int NSC = 12 * NRB;
   localparam int NCRS = 2 * NRB;
   localparam int EST_RD_LATENCY = 3;
-  localparam int BASE_LATENCY = 17;
+  localparam int BASE_LATENCY = 19;
   localparam int WATCHDOG_CYCLES = 200000;
 
   import "DPI-C" function int tb_interp_estimate(

@@ -3,11 +3,11 @@
 
 mqr_ip_weight_rom.v holds the frequency weight of the upper CRS estimate,
 round(2^24 * t / d), for a bracket of d = 6 bins (t = -5 to 11) or d = 7 bins
-(t = 0 to 6). mqr_ip_power_rom.v holds the PDSCH-to-CRS amplitude ratio of
+(t = 0 to 6), and that of the lower one, 2^24 minus it. mqr_ip_power_rom.v holds the PDSCH-to-CRS amplitude ratio of
 3GPP TS 36.213, section 5.2, divided by the square root of two, with 24
 fraction bits. mqr_ip_tap_rom.v holds the time taps of a port group for each
-data symbol: the ordinals of the one or two CRS symbols used and the weight b1
-of the later one, round(2^24 * tau), 0 with one tap.
+data symbol: the ordinals of the one or two CRS symbols used, the weight b1 of
+the later one, round(2^24 * tau), 0 with one tap, and b0 = 2^24 - b1.
 """
 
 import os
@@ -28,6 +28,22 @@ def round_fraction(value):
     scaled = Fraction(value) * (1 << FRAC)
     assert scaled.denominator == 1 or (scaled - scaled.numerator // scaled.denominator) != Fraction(1, 2)
     return (scaled + Fraction(1, 2)).__floor__()
+
+
+ONE = 1 << FRAC
+
+
+def signed_literal(width, value):
+    sign = "-" if value < 0 else ""
+    return f"{sign}{width}'sd{abs(value)}"
+
+
+def signed26(value):
+    return signed_literal(26, value)
+
+
+def signed27(value):
+    return signed_literal(27, value)
 
 
 def weight(d7, t):
@@ -72,7 +88,8 @@ def write_tap_rom(path):
     lines.append("    output reg         [1:0] ordinal0,")
     lines.append("    output reg         [1:0] ordinal1,")
     lines.append("    output reg               two_taps,")
-    lines.append("    output reg        [25:0] b1")
+    lines.append("    output reg signed [26:0] b0,")
+    lines.append("    output reg signed [26:0] b1")
     lines.append(");")
     lines.append("")
     lines.append("  always @(*) begin")
@@ -90,10 +107,13 @@ def write_tap_rom(path):
                     ordinals, later = taps(kept, sym)
                     second = ordinals[1] if len(ordinals) > 1 else 0
                     lines.append(
-                        f"      8'd{key}: {{ordinal0, ordinal1, two_taps, b1}} = "
-                        f"{{2'd{ordinals[0]}, 2'd{second}, 1'b{len(ordinals) - 1}, 26'd{later}}};"
+                        f"      8'd{key}: {{ordinal0, ordinal1, two_taps, b0, b1}} = "
+                        f"{{2'd{ordinals[0]}, 2'd{second}, 1'b{len(ordinals) - 1}, "
+                        f"{signed27(ONE - later)}, {signed27(later)}}};"
                     )
-    lines.append("      default: {ordinal0, ordinal1, two_taps, b1} = {2'd0, 2'd0, 1'b0, 26'd0};")
+    lines.append(
+        f"      default: {{ordinal0, ordinal1, two_taps, b0, b1}} = {{2'd0, 2'd0, 1'b0, {signed27(ONE)}, {signed27(0)}}};"
+    )
     lines.append("    endcase")
     lines.append("  end")
     lines.append("")
@@ -108,6 +128,7 @@ def write_weight_rom(path):
     lines.append("module mqr_ip_weight_rom (")
     lines.append("    input  wire              d7,")
     lines.append("    input  wire signed [4:0] t,")
+    lines.append("    output reg signed  [25:0] w0,")
     lines.append("    output reg signed  [25:0] w1")
     lines.append(");")
     lines.append("")
@@ -117,9 +138,8 @@ def write_weight_rom(path):
         for t in trange:
             key = (d7 << 5) | (t & 31)
             value = weight(d7, t)
-            sign = "-" if value < 0 else ""
-            lines.append(f"      6'd{key}: w1 = {sign}26'sd{abs(value)};")
-    lines.append("      default: w1 = 26'sd0;")
+            lines.append(f"      6'd{key}: {{w0, w1}} = {{{signed26(ONE - value)}, {signed26(value)}}};")
+    lines.append(f"      default: {{w0, w1}} = {{{signed26(ONE)}, {signed26(0)}}};")
     lines.append("    endcase")
     lines.append("  end")
     lines.append("")
