@@ -192,6 +192,9 @@ typedef struct {
 int mqr_model_eq_mode(int scheme, int ports_code);
 int mqr_model_eq_recip_table(int i);
 int64_t mqr_model_eq_recip(int x);
+/* the solver's reciprocal of a 20-bit x with bit 19 set, close to 2^40 / x */
+int mqr_model_eq_recip20_table(int i);
+int64_t mqr_model_eq_recip20(int x);
 void mqr_model_eq_sums(const mqr_eq_beat_t *beat, int num_antennas, int port_a, int port_b,
                        mqr_eq_sums_t *sums);
 void mqr_model_eq_scale(const int64_t *n, int xn, int64_t d, int ed, uint32_t noise, int32_t *x,

@@ -26,6 +26,22 @@ static int64_t saturate(int64_t v, int bits)
     return v;
 }
 
+/* v << k saturated to bits, for any k >= 0 */
+static int64_t shift_left(int64_t v, int k, int bits)
+{
+    int64_t hi = ((int64_t)1 << (bits - 1)) - 1;
+
+    if (v == 0)
+        return 0;
+    if (k >= bits)
+        return v > 0 ? hi : -hi - 1;
+    if (v > hi >> k)
+        return hi;
+    if (v < (-hi - 1) >> k)
+        return -hi - 1;
+    return v * ((int64_t)1 << k);
+}
+
 static int leading_one(uint64_t v)
 {
     int k = -1;
@@ -50,6 +66,21 @@ int64_t mqr_model_eq_recip(int x)
     int64_t delta = asr(((int64_t)1 << 32) - p, 12);
 
     return r0 + asr(r0 * delta + ((int64_t)1 << 19), 20);
+}
+
+int mqr_model_eq_recip20_table(int i)
+{
+    /* round(2^28 / (1025 + 2i)), never a tie */
+    return (int)(((int64_t)2 * 268435456 / (1025 + 2 * i) + 1) / 2);
+}
+
+int64_t mqr_model_eq_recip20(int x)
+{
+    int64_t r0 = mqr_model_eq_recip20_table((x >> 10) & 0x1ff);
+    int64_t p = (int64_t)x * r0;
+    int64_t delta = asr(((int64_t)1 << 37) - p, 14);
+
+    return 8 * r0 + asr(r0 * delta + ((int64_t)1 << 19), 20);
 }
 
 int mqr_model_eq_mode(int scheme, int ports_code)
@@ -130,19 +161,15 @@ void mqr_model_eq_scale(const int64_t *n, int xn, int64_t d, int ed, uint32_t no
     r = mqr_model_eq_recip((int)dn);
     s = kd + 17 - MQR_MODEL_EQ_FRAC + ed - xn;
     for (i = 0; i < 2; i++) {
-        int64_t np;
+        int64_t np, half;
 
-        int64_t half;
-
-        /* twice the target scale, floor, 23 bits; then rounded half up to 22 bits */
-        if (s >= 22)
-            half = saturate(asr(n[i], s - 22), 23);
-        else if (22 - s > 23)
-            half = n[i] == 0 ? 0 : saturate(n[i] > 0 ? INT64_MAX : INT64_MIN, 23);
+        /* twice the target scale, floor, 29 bits; then rounded half up to 28 bits */
+        if (s >= 28)
+            half = saturate(asr(n[i], s - 28), 29);
         else
-            half = saturate((int64_t)((uint64_t)n[i] << (22 - s)), 23);
-        np = saturate(asr(half + 1, 1), 22);
-        x[i] = (int32_t)saturate(asr(np * r + ((int64_t)1 << 20), 21), 16);
+            half = shift_left(n[i], 28 - s, 29);
+        np = saturate(asr(half + 1, 1), 28);
+        x[i] = (int32_t)saturate(asr(np * r + ((int64_t)1 << 26), 27), 16);
     }
 
     if (nm == 0) {

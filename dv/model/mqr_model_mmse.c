@@ -316,16 +316,28 @@ static int64_t sat(int64_t v, int bits)
     return v;
 }
 
+/* v << k saturated to bits, for any k >= 0 */
+static int64_t shift_left(int64_t v, int k, int bits)
+{
+    int64_t hi = ((int64_t)1 << (bits - 1)) - 1;
+
+    if (v == 0)
+        return 0;
+    if (k >= bits)
+        return v > 0 ? hi : -hi - 1;
+    if (v > hi >> k)
+        return hi;
+    if (v < (-hi - 1) >> k)
+        return -hi - 1;
+    return v * ((int64_t)1 << k);
+}
+
 /* half up; a left shift for s <= 0, saturating to bits */
 static int64_t round_shift(int64_t v, int s, int bits)
 {
     if (s > 0)
         return sat(asr(v + ((int64_t)1 << (s - 1)), s), bits);
-    if (v == 0)
-        return 0;
-    if (-s >= bits)
-        return sat(v > 0 ? INT64_MAX : INT64_MIN, bits);
-    return sat(v * ((int64_t)1 << -s), bits);
+    return shift_left(v, -s, bits);
 }
 
 static int leading_one(uint64_t v)
@@ -339,27 +351,41 @@ static int leading_one(uint64_t v)
     return k;
 }
 
-/* 16-bit mantissa with bit 15 set, x close to xn * 2^(k - 15) */
-static int64_t norm16(uint64_t x, int *k)
+/* mantissa of the given width with its top bit set, x close to xn * 2^(k - width + 1) */
+static int64_t normalize(uint64_t x, int width, int *k)
 {
     int64_t xn;
 
     *k = leading_one(x);
-    if (*k <= 15)
-        return (int64_t)(x << (15 - *k));
-    xn = (int64_t)(((x >> (*k - 16)) + 1) >> 1);
-    if (xn >> 16) {
-        xn = 1 << 15;
+    if (*k <= width - 1)
+        return (int64_t)(x << (width - 1 - *k));
+    xn = (int64_t)(((x >> (*k - width)) + 1) >> 1);
+    if (xn >> width) {
+        xn = (int64_t)1 << (width - 1);
         (*k)++;
     }
     return xn;
 }
 
-/* rounded product with 16 fraction bits */
+static int64_t norm16(uint64_t x, int *k)
+{
+    return normalize(x, 16, k);
+}
+
+static int64_t norm20(uint64_t x, int *k)
+{
+    return normalize(x, 20, k);
+}
+
+/* rounded product with 20 fraction bits */
+#define SOLVE_FRAC 20
+#define SOLVE_ONE ((int64_t)1 << SOLVE_FRAC)
+#define SOLVE_HALF ((int64_t)1 << (SOLVE_FRAC - 1))
+
 static void mr(int64_t ai, int64_t aq, int64_t bi, int64_t bq, int64_t *ri, int64_t *rq)
 {
-    *ri = asr(ai * bi - aq * bq + (1 << 15), 16);
-    *rq = asr(ai * bq + aq * bi + (1 << 15), 16);
+    *ri = asr(ai * bi - aq * bq + SOLVE_HALF, SOLVE_FRAC);
+    *rq = asr(ai * bq + aq * bi + SOLVE_HALF, SOLVE_FRAC);
 }
 
 int mqr_model_mmse_off_index(int i, int j)
@@ -383,7 +409,7 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
         for (j = 0; j < 4; j++) {
             int active = i < n && j < n;
 
-            b_re[i][j] = i == j ? 1 << 16 : 0;
+            b_re[i][j] = i == j ? SOLVE_ONE : 0;
             b_im[i][j] = 0;
             if (i == j) {
                 s_re[i][j] = active ? in->a_diag[i] : 0;
@@ -401,17 +427,17 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
     for (j = 0; j < 4; j++) {
         int64_t l_re[4], l_im[4];
         int64_t d = s_re[j][j] > 1 ? s_re[j][j] : 1;
-        int64_t dn = norm16((uint64_t)d, &kd[j]);
+        int64_t dn = norm20((uint64_t)d, &kd[j]);
 
-        rec[j] = mqr_model_eq_recip((int)dn);
+        rec[j] = mqr_model_eq_recip20((int)dn);
         for (i = j + 1; i < 4; i++) {
             l_re[i] = sat(asr(s_re[i][j] * rec[j] + ((int64_t)1 << kd[j]), kd[j] + 1), 24);
             l_im[i] = sat(asr(s_im[i][j] * rec[j] + ((int64_t)1 << kd[j]), kd[j] + 1), 24);
         }
         for (i = j + 1; i < 4; i++) {
             for (k = j + 1; k <= i; k++) {
-                int64_t ti = asr(l_re[i] * s_re[k][j] + l_im[i] * s_im[k][j] + (1 << 15), 16);
-                int64_t tq = asr(l_im[i] * s_re[k][j] - l_re[i] * s_im[k][j] + (1 << 15), 16);
+                int64_t ti = asr(l_re[i] * s_re[k][j] + l_im[i] * s_im[k][j] + SOLVE_HALF, SOLVE_FRAC);
+                int64_t tq = asr(l_im[i] * s_re[k][j] - l_re[i] * s_im[k][j] + SOLVE_HALF, SOLVE_FRAC);
 
                 s_re[i][k] = sat(s_re[i][k] - ti, 24);
                 if (i != k)
@@ -437,7 +463,7 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
         if (kd[i] < kmin)
             kmin = kd[i];
     for (i = 0; i < 4; i++) {
-        int h = 13 + kd[i] - kmin;
+        int h = 17 + kd[i] - kmin;
 
         v_re[i] = i < n ? sat(asr(w_re[i] * rec[i] + ((int64_t)1 << (h - 1)), h), 28) : 0;
         v_im[i] = i < n ? sat(asr(w_im[i] * rec[i] + ((int64_t)1 << (h - 1)), h), 28) : 0;
@@ -446,7 +472,7 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
     /* sigma^2 / d_i with 24 fraction bits */
     for (i = 0; i < n; i++) {
         int64_t p = (int64_t)nm * rec[i];
-        int t = kd[i] - ns - 7;
+        int t = kd[i] - ns - 3;
 
         if (t > 0)
             r[i] = t >= 62 ? 0 : (p + ((int64_t)1 << (t - 1))) >> t;
@@ -457,7 +483,7 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
     }
 
     for (l = 0; l < n; l++) {
-        int64_t sum_re = v_re[l] * 65536, sum_im = v_im[l] * 65536, q = r[l], beta, bn, rb;
+        int64_t sum_re = v_re[l] * SOLVE_ONE, sum_im = v_im[l] * SOLVE_ONE, q = r[l], beta, bn, rb;
         int64_t nl[2];
         int kb, s_l, e;
 
@@ -466,31 +492,31 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
 
             sum_re += b_re[i][l] * v_re[i] + b_im[i][l] * v_im[i];
             sum_im += b_re[i][l] * v_im[i] - b_im[i][l] * v_re[i];
-            m = (b_re[i][l] * b_re[i][l] + b_im[i][l] * b_im[i][l] + (1 << 15)) >> 16;
+            m = (b_re[i][l] * b_re[i][l] + b_im[i][l] * b_im[i][l] + ((int64_t)1 << 23)) >> 24;
             if (m > (1 << 24) - 1)
                 m = (1 << 24) - 1;
             q += (m * r[i] + (1 << 15)) >> 16;
         }
-        nl[0] = sat(asr(sum_re + (1 << 15), 16), 32);
-        nl[1] = sat(asr(sum_im + (1 << 15), 16), 32);
+        nl[0] = sat(asr(sum_re + SOLVE_HALF, SOLVE_FRAC), 32);
+        nl[1] = sat(asr(sum_im + SOLVE_HALF, SOLVE_FRAC), 32);
 
         /* a void layer leaves as zero */
         if (q >= (int64_t)1 << 24)
             continue;
         beta = ((int64_t)1 << 24) - q;
-        bn = norm16((uint64_t)beta, &kb);
-        rb = mqr_model_eq_recip((int)bn);
+        bn = norm20((uint64_t)beta, &kb);
+        rb = mqr_model_eq_recip20((int)bn);
 
         s_l = in->a_exp - in->z_exp + kmin + kb - 12;
         for (e = 0; e < 2; e++) {
             int64_t half, np;
 
-            if (s_l >= 22)
-                half = sat(asr(nl[e], s_l - 22), 23);
+            if (s_l >= 28)
+                half = sat(asr(nl[e], s_l - 28), 29);
             else
-                half = round_shift(nl[e], s_l - 22, 23);
-            np = sat(asr(half + 1, 1), 22);
-            (e ? x_im : x_re)[l] = (int32_t)sat(asr(np * rb + ((int64_t)1 << 20), 21), 16);
+                half = shift_left(nl[e], 28 - s_l, 29);
+            np = sat(asr(half + 1, 1), 28);
+            (e ? x_im : x_re)[l] = (int32_t)sat(asr(np * rb + ((int64_t)1 << 30), 31), 16);
         }
 
         if (q == 0) {
@@ -501,7 +527,7 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
             int64_t rq = mqr_model_eq_recip((int)qn);
             int64_t value;
 
-            u = 26 + kq - kb;
+            u = 30 + kq - kb;
             if (u <= 0)
                 value = 65535;
             else if (u >= 62)
@@ -592,7 +618,7 @@ int mqr_model_mmse_codebook_index(int scheme, int ports, int layers, int pmi)
 }
 
 /*
- * precoder of the RE as held by the equalizer, p[port * 4 + layer] with 15 fraction bits:
+ * precoder of the RE as held by the equalizer, p[port * 4 + layer] with 19 fraction bits:
  * P/2 with P = sqrt(ports) W(i) D(i) U, so every port carries unit power
  */
 void mqr_model_mmse_precoder(int scheme, int ports, int layers, int pmi, int index, int32_t *p_re,
@@ -605,14 +631,14 @@ void mqr_model_mmse_precoder(int scheme, int ports, int layers, int pmi, int ind
                                 mqr_model_mmse_codebook_index(scheme, ports, layers, pmi), index, w_re,
                                 w_im);
     for (e = 0; e < 16; e++) {
-        p_re[e] = (int32_t)floor(w_re[e] * half * 32768.0 + 0.5);
-        p_im[e] = (int32_t)floor(w_im[e] * half * 32768.0 + 0.5);
+        p_re[e] = (int32_t)floor(w_re[e] * half * 524288.0 + 0.5);
+        p_im[e] = (int32_t)floor(w_im[e] * half * 524288.0 + 0.5);
     }
 }
 
-static int64_t hold44(int64_t v)
+static int64_t hold54(int64_t v)
 {
-    int64_t span = (int64_t)1 << 44;
+    int64_t span = (int64_t)1 << 54;
     int64_t w = v & (span - 1);
 
     return w >= span / 2 ? w - span : w;
@@ -620,7 +646,8 @@ static int64_t hold44(int64_t v)
 
 /*
  * effective channel, gram matrix with the noise on its diagonal, and matched filter, with
- * the exponents EG and EX of the sums; heff carries the exponent eh + 1 of the table's P/2
+ * the exponents EG and EX of the sums; heff carries the exponent eh - 5, five fraction bits
+ * below the lsb of h and the factor 2 of the table's P/2
  */
 void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers,
                          const int32_t *p_re, const int32_t *p_im, mqr_mmse_gram_t *out)
@@ -646,8 +673,8 @@ void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers
                 vi += hi * p_re[p * 4 + l] - hq * p_im[p * 4 + l];
                 vq += hi * p_im[p * 4 + l] + hq * p_re[p * 4 + l];
             }
-            h_re[a][l] = l < layers ? sat(asr(vi + (1 << 14), 15), 20) : 0;
-            h_im[a][l] = l < layers ? sat(asr(vq + (1 << 14), 15), 20) : 0;
+            h_re[a][l] = l < layers ? sat(asr(vi + (1 << 12), 13), 26) : 0;
+            h_im[a][l] = l < layers ? sat(asr(vq + (1 << 12), 13), 26) : 0;
             out->heff_re[a][l] = (int32_t)h_re[a][l];
             out->heff_im[a][l] = (int32_t)h_im[a][l];
         }
@@ -666,21 +693,21 @@ void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers
         for (l = 0; l < layers; l++) {
             int64_t li = h_re[a][l], lq = h_im[a][l];
 
-            out->z_re[l] = hold44(out->z_re[l] + asr(li * yi + lq * yq, sx));
-            out->z_im[l] = hold44(out->z_im[l] + asr(li * yq - lq * yi, sx));
-            out->g_diag[l] = hold44(out->g_diag[l] + asr(li * li + lq * lq, sg));
+            out->z_re[l] = hold54(out->z_re[l] + asr(li * yi + lq * yq, sx));
+            out->z_im[l] = hold54(out->z_im[l] + asr(li * yq - lq * yi, sx));
+            out->g_diag[l] = hold54(out->g_diag[l] + asr(li * li + lq * lq, sg));
             for (m = 0; m < l; m++) {
                 int o = mqr_model_mmse_off_index(l, m);
                 int64_t mi = h_re[a][m], mq = h_im[a][m];
 
-                out->g_off_re[o] = hold44(out->g_off_re[o] + asr(li * mi + lq * mq, sg));
-                out->g_off_im[o] = hold44(out->g_off_im[o] + asr(li * mq - lq * mi, sg));
+                out->g_off_re[o] = hold54(out->g_off_re[o] + asr(li * mi + lq * mq, sg));
+                out->g_off_im[o] = hold54(out->g_off_im[o] + asr(li * mq - lq * mi, sg));
             }
         }
     }
 
-    out->ge = ge + 2;
-    out->xe = xe + 1;
+    out->ge = ge - 10;
+    out->xe = xe - 5;
 
     /* a layer without channel is void, whatever the noise */
     out->void_layers = 0;
@@ -694,9 +721,9 @@ void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers
         int64_t s;
 
         if (q >= 0) {
-            s = q >= 42 ? (nm ? ((int64_t)1 << 42) - 1 : 0) : (int64_t)nm << q;
-            if (s > ((int64_t)1 << 42) - 1)
-                s = ((int64_t)1 << 42) - 1;
+            s = q >= 52 ? (nm ? ((int64_t)1 << 52) - 1 : 0) : (int64_t)nm << q;
+            if (s > ((int64_t)1 << 52) - 1)
+                s = ((int64_t)1 << 52) - 1;
         } else
             s = -q >= 62 ? 0 : ((int64_t)nm + ((int64_t)1 << (-q - 1))) >> -q;
         out->g_diag[l] += s;

@@ -373,6 +373,21 @@ static int check_tables(void)
     printf("reciprocal worst error %.3f\n", worst);
     if (worst > 1.07)
         failures++;
+
+    /* recip20 within -2.68 and +0.50 of 2^40 / x */
+    {
+        double low = 0.0, high = 0.0;
+
+        for (x = 1 << 19; x < 1 << 20; x++) {
+            double err = (double)mqr_model_eq_recip20(x) - 1099511627776.0 / x;
+
+            low = fmin(low, err);
+            high = fmax(high, err);
+        }
+        printf("recip20 error from %.3f to %.3f\n", low, high);
+        if (low < -2.68 || high > 0.50)
+            failures++;
+    }
     return failures;
 }
 
@@ -807,7 +822,7 @@ static int check_mmse_precoders(void)
                                    {MQR_SCHEME_OLSM, 2, 2}, {MQR_SCHEME_OLSM, 4, 2}, {MQR_SCHEME_OLSM, 4, 3},
                                    {MQR_SCHEME_OLSM, 4, 4}};
     double w_re[16], w_im[16], h = 1.0 / sqrt(2.0);
-    int failures = 0, bad = 0;
+    int failures = 0, bad = 0, near_half;
     unsigned c;
     int pmi, index, i, j, p;
 
@@ -858,24 +873,27 @@ static int check_mmse_precoders(void)
     mqr_model_mmse_ref_precoder(MQR_SCHEME_OLSM, 2, 2, 0, 7, w_re, w_im);
     failures += !(near_entry(w_re, w_im, 0, 0, 0.5, 0) && near_entry(w_re, w_im, 0, 1, 0.5, 0) &&
                   near_entry(w_re, w_im, 1, 0, -0.5, 0) && near_entry(w_re, w_im, 1, 1, 0.5, 0));
-    /* the model's q15 table holds P/2 with P = sqrt(ports) W: two-layer pmi 0 on two ports is codebook
-       index 1, [1 1; 1 -1] / (2 sqrt(2)), one layer on two ports is [1 1] / 2, W_0 column 1 on four is 1/2 */
+    /* the model's table holds P/2 with 19 fraction bits and P = sqrt(ports) W: two-layer pmi 0 on two
+       ports is codebook index 1, [1 1; 1 -1] / (2 sqrt(2)), one layer on two ports is [1 1] / 2, W_0
+       column 1 on four is 1/2 */
     {
         int32_t p_re[16], p_im[16];
 
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 2, 0, 0, p_re, p_im);
-        failures += !(p_re[0] == 11585 && p_re[1] == 11585 && p_re[4] == 11585 && p_re[5] == -11585);
+        failures += !(p_re[0] == 185364 && p_re[1] == 185364 && p_re[4] == 185364 && p_re[5] == -185364);
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 2, 1, 0, p_re, p_im);
-        failures += !(p_re[0] == 11585 && p_re[1] == 11585 && p_im[4] == 11585 && p_im[5] == -11585);
+        failures += !(p_re[0] == 185364 && p_re[1] == 185364 && p_im[4] == 185364 && p_im[5] == -185364);
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 1, 0, 0, p_re, p_im);
-        failures += !(p_re[0] == 16384 && p_re[4] == 16384 && p_im[0] == 0 && p_im[4] == 0);
+        failures += !(p_re[0] == 262144 && p_re[4] == 262144 && p_im[0] == 0 && p_im[4] == 0);
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 4, 1, 0, 0, p_re, p_im);
         for (p = 0; p < 4; p++)
-            failures += p_re[p * 4] != 16384 || p_im[p * 4] != 0;
+            failures += p_re[p * 4] != 262144 || p_im[p * 4] != 0;
     }
 
-    /* every port of every table entry sends unit power: the row power of 2 P/2 is 1 */
+    /* every port of every table entry sends unit power: the row power of 2 P/2 is 1, and no component
+       lies near a half of the LSB, where the double precision could round it the wrong way */
     bad = 0;
+    near_half = 0;
     for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
         int scheme = cases[c][0], ports = cases[c][1], layers = cases[c][2];
         int pmis = scheme == MQR_SCHEME_OLSM ? 1 : ports == 4 ? 16 : layers == 1 ? 4 : 2;
@@ -884,19 +902,29 @@ static int check_mmse_precoders(void)
         for (pmi = 0; pmi < pmis; pmi++)
             for (index = 0; index < 24; index++) {
                 mqr_model_mmse_precoder(scheme, ports, layers, pmi, index, p_re, p_im);
+                mqr_model_mmse_ref_precoder(scheme, ports, layers,
+                                            mqr_model_mmse_codebook_index(scheme, ports, layers, pmi), index, w_re,
+                                            w_im);
+                for (i = 0; i < 16; i++) {
+                    double fr = w_re[i] * sqrt((double)ports) * 262144.0, fi = w_im[i] * sqrt((double)ports) * 262144.0;
+
+                    if (fabs(fr - floor(fr) - 0.5) < 1e-6 || fabs(fi - floor(fi) - 0.5) < 1e-6)
+                        near_half++;
+                }
                 for (p = 0; p < 4; p++) {
                     double power = 0.0;
 
                     for (i = 0; i < 4; i++)
                         power += ldexp((double)p_re[p * 4 + i] * p_re[p * 4 + i] +
-                                           (double)p_im[p * 4 + i] * p_im[p * 4 + i], -28);
-                    if (fabs(power - (p < ports ? 1.0 : 0.0)) > 1e-4)
+                                           (double)p_im[p * 4 + i] * p_im[p * 4 + i], -36);
+                    if (fabs(power - (p < ports ? 1.0 : 0.0)) > 1e-5)
                         bad++;
                 }
             }
     }
-    printf("mmse: q15 precoders, %d ports off unit power\n", bad);
-    failures += bad != 0;
+    printf("mmse: precoder table, %d ports off unit power, %d components within 1e-6 of a half\n", bad,
+           near_half);
+    failures += bad != 0 || near_half != 0;
     printf("mmse: reference precoders, %d failures\n", failures);
     return failures;
 }
@@ -1021,8 +1049,14 @@ static double qam_level(void)
     return (2.0 * (rng() % 16) - 15.0) / sqrt(170.0);
 }
 
+/* distance beyond the rounding of the exact value: |x - e| - |round(e) - e|, in LSB */
+static double beyond_rounding(int32_t x, double exact)
+{
+    return fabs(x - exact) - fabs(floor(exact + 0.5) - exact);
+}
+
 typedef struct {
-    double worst_quotient, worst_point, worst_sinr, worst_margin;
+    double worst_quotient, worst_point, worst_sinr, worst_margin, worst_excess, worst_low_snr;
     long layers, void_layers;
 } solver_stats_t;
 
@@ -1049,7 +1083,7 @@ static int solver_trial(int receivers, int layers, const double *sv, double scal
     }
     /* condition number of A, before the rounding of heff to integers */
     kappa = (largest * largest * scale * scale + sigma2) / (smallest * smallest * scale * scale + sigma2);
-    bound = kappa <= 4.0 ? 0.63 : 0.546 + 0.0195 * kappa;
+    bound = 0.504 + 0.0029 * kappa;
     random_unitary(receivers, u_re, u_im);
     random_unitary(layers, v_re, v_im);
     /* heff = u sv v^h on the first layers columns of u */
@@ -1128,8 +1162,17 @@ static int solver_trial(int receivers, int layers, const double *sv, double scal
         }
         stats->worst_quotient = fmax(stats->worst_quotient, eq);
         /* the budget is stated for points of at most 590 LSB per component */
-        if (fabs(512.0 * ref_re[j]) <= 590.0 && fabs(512.0 * ref_im[j]) <= 590.0)
-            stats->worst_margin = fmax(stats->worst_margin, eq - bound);
+        if (fabs(512.0 * ref_re[j]) <= 590.0 && fabs(512.0 * ref_im[j]) <= 590.0) {
+            double excess = fmax(beyond_rounding(x_re[j], 512.0 * ref_re[j]), beyond_rounding(x_im[j], 512.0 * ref_im[j]));
+
+            /* noisy REs are judged over the signal-to-noise ratios of the solver's unit bench, 5 dB and up */
+            if (nm == 0 || smallest * smallest * scale * scale >= sqrt(10.0) * sigma2)
+                stats->worst_margin = fmax(stats->worst_margin, eq - bound);
+            else
+                stats->worst_low_snr = fmax(stats->worst_low_snr, eq - bound);
+            /* the solver's rows of its error budget beyond the rounding into the word */
+            stats->worst_excess = fmax(stats->worst_excess, excess - (bound - 0.5));
+        }
         /* the rounding of y to integers alone is 0.013 LSB at a scale of 20000 */
         if (scale >= 20000.0)
             stats->worst_point = fmax(stats->worst_point, ep);
@@ -1234,7 +1277,7 @@ static int check_mmse_solver(void)
 {
     static const double scales[] = {3.0, 40.0, 900.0, 20000.0, 300000.0};
     int failures = 0, trial, k;
-    solver_stats_t noiseless = {0, 0, 0, 0, 0, 0}, noisy = {0, 0, 0, 0, 0, 0};
+    solver_stats_t noiseless = {0, 0, 0, -1.0, -1.0, -1.0, 0, 0}, noisy = {0, 0, 0, -1.0, -1.0, -1.0, 0, 0};
 
     /* condition number of A at most 3.5: singular values within sqrt(3.5) of each other */
     for (trial = 0; trial < 20000; trial++) {
@@ -1247,9 +1290,12 @@ static int check_mmse_solver(void)
         failures += solver_trial(receivers, layers, sv, scale, 0, 0, &noiseless);
     }
     printf("mmse: solver noiseless, condition <= 3.5, %ld layers, %ld void, worst %.3f LSB from the "
-           "exact quotient, %.3f LSB from the sent point at the two largest scales\n",
-           noiseless.layers, noiseless.void_layers, noiseless.worst_quotient, noiseless.worst_point);
-    failures += noiseless.void_layers != 0 || noiseless.worst_quotient > 0.63 || noiseless.worst_point > 1.0;
+           "exact quotient, %.4f LSB over 0.504 + 0.0029 kappa, %.4f LSB over 0.004 + 0.0029 kappa beyond the "
+           "rounding, %.3f LSB from the sent point at the two largest scales\n",
+           noiseless.layers, noiseless.void_layers, noiseless.worst_quotient, noiseless.worst_margin,
+           noiseless.worst_excess, noiseless.worst_point);
+    failures += noiseless.void_layers != 0 || noiseless.worst_margin > 0.0 || noiseless.worst_excess > 0.0 ||
+                noiseless.worst_point > 1.0;
 
     /* noise from 40 dB below the channel power to 10 dB above it */
     for (trial = 0; trial < 20000; trial++) {
@@ -1266,8 +1312,10 @@ static int check_mmse_solver(void)
         failures += solver_trial(receivers, layers, sv, scale, nm, ne, &noisy);
     }
     printf("mmse: solver with noise, %ld layers, %ld void, worst %.3f LSB from the exact quotient, "
-           "%.3f LSB over the bound of the condition number (points within 590 LSB), sinr worst relative error %.4f\n",
-           noisy.layers, noisy.void_layers, noisy.worst_quotient, noisy.worst_margin, noisy.worst_sinr);
+           "%.4f LSB over 0.504 + 0.0029 kappa (points within 590 LSB) at 5 dB and up, %.4f below 5 dB (not "
+           "judged), sinr worst relative error %.4f\n",
+           noisy.layers, noisy.void_layers, noisy.worst_quotient, noisy.worst_margin, noisy.worst_low_snr,
+           noisy.worst_sinr);
     failures += noisy.worst_margin > 0.0;
     /* the specification states no sinr tolerance; 1 % is this test's own bound */
     failures += noisy.void_layers != 0 || noisy.worst_sinr > 0.01;
@@ -2093,13 +2141,375 @@ static int check_interp_exponent(void)
     return failures;
 }
 
+/* a complex gaussian channel row, scaled into words whose largest component lies in [2^16, 2^17) */
+static int channel_words(int count, const double *re, const double *im, int32_t *w_re, int32_t *w_im)
+{
+    double largest = 0.0;
+    int k, e;
+
+    for (k = 0; k < count; k++)
+        largest = fmax(largest, fmax(fabs(re[k]), fabs(im[k])));
+    e = (int)floor(log2(largest)) - 16;
+    /* a largest component that rounds to 2^17 takes the next exponent */
+    if (lround(ldexp(largest, -e)) >= 131072)
+        e++;
+    for (k = 0; k < count; k++) {
+        w_re[k] = (int32_t)lround(ldexp(re[k], -e));
+        w_im[k] = (int32_t)lround(ldexp(im[k], -e));
+    }
+    return e;
+}
+
+typedef struct {
+    double worst_excess, worst_quotient, worst_sinr;
+    long symbols, other_word;
+} excess_stats_t;
+
+static void excess_add(excess_stats_t *stats, int32_t x, double exact)
+{
+    double excess = beyond_rounding(x, exact);
+
+    stats->symbols++;
+    stats->other_word += x != (int32_t)floor(exact + 0.5);
+    stats->worst_excess = fmax(stats->worst_excess, excess);
+    stats->worst_quotient = fmax(stats->worst_quotient, fabs(x - exact));
+}
+
+/* reciprocals and the mrc and sfbc symbol scaling on numbers worked out by hand */
+static int check_eq_hand(void)
+{
+    mqr_eq_beat_t beat;
+    int32_t x[2];
+    uint32_t sinr;
+    int failures = 0;
+
+    /*
+     * recip20: 2^19 takes T2[0] = 261888, p = 137304735744, delta = 134217728 >>> 14 = 8192 and
+     * R = 2095104 + floor(2146435072 / 2^20) = 2097150 = 2^21 - 2. 2^20 - 1 takes T2[511] =
+     * 131136: p = 137506684864... gives R = 1048577, and 2^40 / (2^20 - 1) = 1048577.000001.
+     */
+    if (mqr_model_eq_recip20_table(0) != 261888 || mqr_model_eq_recip20_table(511) != 131136 ||
+        mqr_model_eq_recip20(1 << 19) != 2097150 || mqr_model_eq_recip20((1 << 20) - 1) != 1048577) {
+        printf("recip20: table ends %d %d, R(2^19) %lld, R(2^20 - 1) %lld, expected 261888 131136 2097150 "
+               "1048577\n",
+               mqr_model_eq_recip20_table(0), mqr_model_eq_recip20_table(511),
+               (long long)mqr_model_eq_recip20(1 << 19), (long long)mqr_model_eq_recip20((1 << 20) - 1));
+        failures++;
+    }
+
+    /*
+     * mrc on two antennas, eh = -16 for both, ey = -15 and -14: h = (70000, -30000) and
+     * (-50000, 60000), y = (100000, 20000) and (-40000, 90000). c1 = (6400000000, 4400000000)
+     * and (7400000000, -2100000000), XE = -30, so antenna 0 is shifted by one: C1 =
+     * (10600000000, 100000000). G = 11900000000 at GE = -32, kD = 33, Dn = 45395 (45394.8),
+     * R = 94613 and S = 33 + 8 - 32 + 30 = 39. N2 = C1 >>> 11 = (5175781, 48828), N' =
+     * (2587891, 24414) and x = (1824, 17), against 1824.269 and 17.210 exactly.
+     */
+    memset(&beat, 0, sizeof beat);
+    beat.h_exp[0] = beat.h_exp[1] = -16;
+    beat.y_exp[0] = -15;
+    beat.y_exp[1] = -14;
+    beat.h_re[0][0] = 70000;
+    beat.h_im[0][0] = -30000;
+    beat.h_re[1][0] = -50000;
+    beat.h_im[1][0] = 60000;
+    beat.y_re[0] = 100000;
+    beat.y_im[0] = 20000;
+    beat.y_re[1] = -40000;
+    beat.y_im[1] = 90000;
+    mqr_model_eq_mrc(&beat, 2, x, &sinr);
+    if (x[0] != 1824 || x[1] != 17 || sinr != 65535) {
+        printf("eq mrc: x (%d, %d), sinr %u, expected (1824, 17) and 65535\n", x[0], x[1], sinr);
+        failures++;
+    }
+    printf("eq hand-worked values: %d failures\n", failures);
+    return failures;
+}
+
+/*
+ * the solver on the words of its unit bench's half-LSB case: a_00 = 2^22, a_11 = 5 2^19, z_0 = 0,
+ * z_1 = (3001, -1201), EZ - EA = 15, no noise. R_0 = recip20(2^19) = 2^21 - 2, so a_10 = -2^21
+ * gives L_10 = round(-2^19 + 1/2) = -524287, M_10 = 524287, and N_0 = round(524287 v_1 / 2^20)
+ * misses the half: with v_1 = (32011, -12811) (u_1 = z_1, kd_1 = 20, R_1 = 1398099, h = 17),
+ * N_0 = (16005.47, -6405.49) rounds to (16005, -6405). a_10 = -2^21 - 1 gives L_10 = -2^19
+ * exactly, M_10 = 2^19 and N_0 = v_1 / 2 = (16005.5, -6405.5), which rounds up to (16006, -6405).
+ * Layer 1 is v_1 in both, because beta = 1 and N'·(2^21 - 2) / 2^31 rounds back to N.
+ */
+static int check_mmse_hand(void)
+{
+    static const int a_10[2] = {-2097152, -2097153};
+    static const int want_0[2][2] = {{16005, -6405}, {16006, -6405}};
+    int failures = 0, c;
+
+    for (c = 0; c < 2; c++) {
+        mqr_mmse_in_t in;
+        int32_t x_re[4], x_im[4];
+        uint32_t sinr[4];
+
+        memset(&in, 0, sizeof in);
+        in.layers = 2;
+        in.a_diag[0] = 1 << 22;
+        in.a_diag[1] = 5 << 19;
+        in.a_off_re[0] = a_10[c];
+        in.z_re[1] = 3001;
+        in.z_im[1] = -1201;
+        in.a_exp = 0;
+        in.z_exp = 15;
+        mqr_model_mmse_solve(&in, x_re, x_im, sinr);
+        if (x_re[0] != want_0[c][0] || x_im[0] != want_0[c][1] || x_re[1] != 32011 || x_im[1] != -12811 ||
+            sinr[0] != 65535 || sinr[1] != 65535 || x_re[2] || x_im[3] || sinr[2]) {
+            printf("mmse half-LSB case, a_10 = %d: x (%d, %d) (%d, %d), expected (%d, %d) (32011, -12811)\n",
+                   a_10[c], x_re[0], x_im[0], x_re[1], x_im[1], want_0[c][0], want_0[c][1]);
+            failures++;
+        }
+    }
+    printf("mmse hand-worked values: %d failures\n", failures);
+    return failures;
+}
+
+/* one mrc, sfbc or sfbc-fstd pair of beats on channel words as the interpolator leaves them */
+static void sfbc_trial(int receivers, int mode, int pair, int noisy, excess_stats_t *stats)
+{
+    mqr_eq_beat_t beat[2];
+    double sent_re[2], sent_im[2], level = 0.4 + 0.6 * (rng() % 1000) / 999.0;
+    int port_a = mode == MQR_EQ_FSTD ? pair % 2 : 0, port_b = mode == MQR_EQ_FSTD ? 2 + pair % 2 : 1;
+    int32_t x[2][2];
+    uint32_t sinr[2];
+    int b, a, p, k;
+
+    memset(beat, 0, sizeof beat);
+    for (k = 0; k < 2; k++) {
+        sent_re[k] = qam_level();
+        sent_im[k] = qam_level();
+    }
+    for (b = 0; b < 2; b++)
+        for (a = 0; a < receivers; a++) {
+            double h_re[4], h_im[4], yr, yi;
+            int ey;
+
+            for (p = 0; p < 4; p++) {
+                h_re[p] = gauss() * level;
+                h_im[p] = gauss() * level;
+            }
+            beat[b].h_exp[a] = channel_words(4, h_re, h_im, beat[b].h_re[a], beat[b].h_im[a]);
+            /* r0 = hA x0 - hB conj(x1), r1 = hA' x1 + hB' conj(x0), from the words */
+            {
+                double ar = ldexp(beat[b].h_re[a][port_a], beat[b].h_exp[a]);
+                double ai = ldexp(beat[b].h_im[a][port_a], beat[b].h_exp[a]);
+                double br = mode == MQR_EQ_MRC ? 0.0 : ldexp(beat[b].h_re[a][port_b], beat[b].h_exp[a]);
+                double bi = mode == MQR_EQ_MRC ? 0.0 : ldexp(beat[b].h_im[a][port_b], beat[b].h_exp[a]);
+                double xr = sent_re[b], xi = sent_im[b], cr = sent_re[1 - b], ci = -sent_im[1 - b];
+                double sign = b ? 1.0 : -1.0;
+
+                yr = ar * xr - ai * xi + sign * (br * cr - bi * ci);
+                yi = ar * xi + ai * xr + sign * (br * ci + bi * cr);
+            }
+            ey = (int)floor(log2(fmax(fabs(yr), fabs(yi)))) - 16;
+            if (lround(ldexp(fmax(fabs(yr), fabs(yi)), -ey)) >= 131072)
+                ey++;
+            beat[b].y_exp[a] = ey;
+            beat[b].y_re[a] = (int32_t)lround(ldexp(yr, -ey));
+            beat[b].y_im[a] = (int32_t)lround(ldexp(yi, -ey));
+        }
+    if (noisy) {
+        int nm = 512 + (int)(rng() % 512), ne = -22 + (int)(rng() % 20);
+
+        beat[0].noise = beat[1].noise = (uint32_t)(nm | (ne & 0x3f) << 10);
+    }
+
+    /* exact quotient of the words */
+    {
+        double n_re[2] = {0.0, 0.0}, n_im[2] = {0.0, 0.0}, d = 0.0, g[2] = {0.0, 0.0};
+        double c1[2][2] = {{0.0, 0.0}, {0.0, 0.0}}, c2[2][2] = {{0.0, 0.0}, {0.0, 0.0}};
+
+        for (b = 0; b < 2; b++)
+            for (a = 0; a < receivers; a++) {
+                double s = ldexp(1.0, beat[b].h_exp[a] + beat[b].y_exp[a]), t = ldexp(1.0, 2 * beat[b].h_exp[a]);
+                double ar = beat[b].h_re[a][port_a], ai = beat[b].h_im[a][port_a];
+                double br = mode == MQR_EQ_MRC ? 0.0 : beat[b].h_re[a][port_b];
+                double bi = mode == MQR_EQ_MRC ? 0.0 : beat[b].h_im[a][port_b];
+                double yr = beat[b].y_re[a], yi = beat[b].y_im[a];
+
+                c1[b][0] += (ar * yr + ai * yi) * s;
+                c1[b][1] += (ar * yi - ai * yr) * s;
+                c2[b][0] += (br * yr + bi * yi) * s;
+                c2[b][1] += (bi * yr - br * yi) * s;
+                g[b] += (ar * ar + ai * ai + br * br + bi * bi) * t;
+            }
+        if (mode == MQR_EQ_MRC) {
+            mqr_model_eq_mrc(&beat[0], receivers, x[0], &sinr[0]);
+            n_re[0] = c1[0][0];
+            n_im[0] = c1[0][1];
+            d = g[0];
+        } else {
+            mqr_model_eq_pair(&beat[0], &beat[1], receivers, port_a, port_b, x[0], x[1], &sinr[0]);
+            n_re[0] = c1[0][0] + c2[1][0];
+            n_im[0] = c1[0][1] + c2[1][1];
+            n_re[1] = c1[1][0] - c2[0][0];
+            n_im[1] = c1[1][1] - c2[0][1];
+            d = (g[0] + g[1]) / 2.0;
+        }
+        for (k = 0; k < (mode == MQR_EQ_MRC ? 1 : 2); k++) {
+            double er = 512.0 * n_re[k] / d, ei = 512.0 * n_im[k] / d;
+
+            if (fabs(er) <= 590.0 && fabs(ei) <= 590.0) {
+                excess_add(stats, x[k][0], er);
+                excess_add(stats, x[k][1], ei);
+            }
+        }
+        if (noisy) {
+            int nm = (int)(beat[0].noise & 0x3ff), ne = (int)((beat[0].noise >> 10) & 0x3f);
+            double exact;
+
+            if (ne >= 32)
+                ne -= 64;
+            exact = 64.0 * d / ldexp(nm, ne);
+            if (exact < 65000.0)
+                stats->worst_sinr = fmax(stats->worst_sinr, (fabs(sinr[0] - exact) - 0.5) / exact);
+        }
+    }
+}
+
+/* mrc and sfbc within 0.02 LSB beyond the rounding of the exact quotient of their words */
+static int check_eq_sfbc(void)
+{
+    excess_stats_t mrc = {0.0, 0.0, 0.0, 0, 0}, pairs = {0.0, 0.0, 0.0, 0, 0}, noisy = {0.0, 0.0, 0.0, 0, 0};
+    int failures = 0, trial;
+
+    for (trial = 0; trial < 30000; trial++) {
+        int receivers = trial % 2 ? 4 : 2, mode = trial % 3 == 0 ? MQR_EQ_MRC : trial % 3 == 1 ? MQR_EQ_SFBC : MQR_EQ_FSTD;
+
+        sfbc_trial(receivers, mode, trial / 3, 0, mode == MQR_EQ_MRC ? &mrc : &pairs);
+        sfbc_trial(receivers, mode, trial / 3, 1, &noisy);
+    }
+    printf("eq mrc: %ld components, worst %.4f LSB beyond the rounding of the exact quotient, %ld on another "
+           "word\n",
+           mrc.symbols, mrc.worst_excess, mrc.other_word);
+    printf("eq sfbc and sfbc-fstd: %ld components, worst %.4f LSB beyond the rounding, %ld on another word\n",
+           pairs.symbols, pairs.worst_excess, pairs.other_word);
+    printf("eq with noise: worst %.4f LSB beyond the rounding, sinr worst relative error %.6f beyond half an "
+           "LSB\n",
+           noisy.worst_excess, noisy.worst_sinr);
+    failures += mrc.worst_excess > 0.02 || pairs.worst_excess > 0.02 || noisy.worst_excess > 0.02;
+    /* the specification states no sinr tolerance; 2^-14 is this test's own bound */
+    failures += noisy.worst_sinr > 1.0 / 16384.0 || mrc.symbols < 10000 || pairs.symbols < 20000;
+    printf("eq mrc and sfbc: %d failures\n", failures);
+    return failures;
+}
+
+/*
+ * the whole spatial path on four receive antennas against the exact zero-forcing solution of
+ * its words: channel words as the interpolator leaves them, each antenna's largest component
+ * in [2^16, 2^17), received words with 17 or 18 significant bits, and a channel whose singular
+ * values lie within a factor of 2, so that the condition number of A is at most 4
+ */
+static int check_mmse_budget(void)
+{
+    excess_stats_t stats = {0.0, 0.0, 0.0, 0, 0};
+    double worst_formula = -1.0;
+    int failures = 0, trial;
+
+    for (trial = 0; trial < 20000; trial++) {
+        double u_re[16], u_im[16], v_re[16], v_im[16], sv[4], h_re[16], h_im[16], w_re[16], w_im[16];
+        double y_re[4], y_im[4], sent_re[4], sent_im[4], ref_re[4], ref_im[4], ref_sinr[4];
+        double level = ldexp(1.0, -(int)(rng() % 12)), smallest = 4.0, largest = 0.0, kappa;
+        int scheme, ports, layers, pmi, index = (int)(rng() % 2400), a, p, l, k;
+        mqr_eq_beat_t beat;
+        int32_t x_re[4], x_im[4];
+        uint32_t sinr[4];
+
+        legal_spatial(4, &scheme, &ports, &layers, &pmi);
+        if (layers > ports)
+            layers = ports;
+        random_unitary(4, u_re, u_im);
+        random_unitary(ports, v_re, v_im);
+        for (k = 0; k < 4; k++) {
+            sv[k] = 1.0 + (rng() % 1000) / 999.0;
+            if (k < ports) {
+                smallest = fmin(smallest, sv[k]);
+                largest = fmax(largest, sv[k]);
+            }
+        }
+        kappa = largest * largest / (smallest * smallest);
+        memset(&beat, 0, sizeof beat);
+        for (a = 0; a < 4; a++) {
+            double row_re[4] = {0.0, 0.0, 0.0, 0.0}, row_im[4] = {0.0, 0.0, 0.0, 0.0};
+
+            /* h = u sv v^h over the ports */
+            for (p = 0; p < ports; p++)
+                for (k = 0; k < ports; k++) {
+                    row_re[p] += level * sv[k] * (u_re[a * 4 + k] * v_re[p * 4 + k] + u_im[a * 4 + k] * v_im[p * 4 + k]);
+                    row_im[p] += level * sv[k] * (u_im[a * 4 + k] * v_re[p * 4 + k] - u_re[a * 4 + k] * v_im[p * 4 + k]);
+                }
+            beat.h_exp[a] = channel_words(ports, row_re, row_im, beat.h_re[a], beat.h_im[a]);
+            for (p = 0; p < 4; p++) {
+                h_re[a * 4 + p] = ldexp(beat.h_re[a][p], beat.h_exp[a]);
+                h_im[a * 4 + p] = ldexp(beat.h_im[a][p], beat.h_exp[a]);
+            }
+        }
+        mqr_model_mmse_ref_precoder(scheme, ports, layers, mqr_model_mmse_codebook_index(scheme, ports, layers, pmi),
+                                    index, w_re, w_im);
+        for (p = 0; p < 16; p++) {
+            w_re[p] *= sqrt((double)ports);
+            w_im[p] *= sqrt((double)ports);
+        }
+        for (l = 0; l < layers; l++) {
+            sent_re[l] = qam_level();
+            sent_im[l] = qam_level();
+        }
+        for (a = 0; a < 4; a++) {
+            double er = 0.0, ei = 0.0;
+            int ey;
+
+            for (p = 0; p < ports; p++)
+                for (l = 0; l < layers; l++) {
+                    double cr = w_re[p * 4 + l] * sent_re[l] - w_im[p * 4 + l] * sent_im[l];
+                    double ci = w_re[p * 4 + l] * sent_im[l] + w_im[p * 4 + l] * sent_re[l];
+
+                    er += h_re[a * 4 + p] * cr - h_im[a * 4 + p] * ci;
+                    ei += h_re[a * 4 + p] * ci + h_im[a * 4 + p] * cr;
+                }
+            ey = (int)floor(log2(fmax(fabs(er), fabs(ei)))) - 16;
+            if (lround(ldexp(fmax(fabs(er), fabs(ei)), -ey)) >= 131072)
+                ey++;
+            beat.y_exp[a] = ey;
+            beat.y_re[a] = (int32_t)lround(ldexp(er, -ey));
+            beat.y_im[a] = (int32_t)lround(ldexp(ei, -ey));
+            y_re[a] = ldexp(beat.y_re[a], ey);
+            y_im[a] = ldexp(beat.y_im[a], ey);
+        }
+        mqr_model_eq_spatial(&beat, 4, scheme, ports == 4 ? 2 : 1, layers - 1, pmi, index, x_re, x_im, sinr);
+        if (mqr_model_mmse_ref(4, ports, layers, h_re, h_im, w_re, w_im, y_re, y_im, 0.0, ref_re, ref_im, ref_sinr) !=
+            0) {
+            failures++;
+            continue;
+        }
+        for (l = 0; l < layers; l++) {
+            double er = 512.0 * ref_re[l], ei = 512.0 * ref_im[l];
+            double limit = 0.004 + 0.0062 * sqrt(kappa) + 0.0029 * kappa;
+
+            if (fabs(er) > 590.0 || fabs(ei) > 590.0)
+                continue;
+            excess_add(&stats, x_re[l], er);
+            excess_add(&stats, x_im[l], ei);
+            worst_formula = fmax(worst_formula, fmax(beyond_rounding(x_re[l], er), beyond_rounding(x_im[l], ei)) - limit);
+        }
+    }
+    printf("mmse: four receivers, condition <= 4, noiseless: %ld components, worst %.4f LSB beyond the rounding "
+           "of the exact zero-forcing solution (%.4f beyond the derived bound), %ld on another word\n",
+           stats.symbols, stats.worst_excess, worst_formula, stats.other_word);
+    failures += stats.worst_excess > 0.03 || worst_formula > 0.0 || stats.symbols < 60000;
+    printf("mmse: precision, %d failures\n", failures);
+    return failures;
+}
+
 int main(void)
 {
     int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_values() + check_interp_exponent() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
-                   check_mmse_chain();
+                   check_mmse_chain() + check_eq_hand() + check_mmse_hand() + check_eq_sfbc() + check_mmse_budget();
 
     printf("model self-test: %d failures\n", failures);
     return failures ? 1 : 0;
