@@ -2141,6 +2141,12 @@ static int check_interp_exponent(void)
     return failures;
 }
 
+/* a point component anywhere in -1.15 to 1.15, so that its exact value often lies near a half LSB */
+static double point_level(void)
+{
+    return 1.15 * (2.0 * (rng() % 1048576) / 1048575.0 - 1.0);
+}
+
 /* a complex gaussian channel row, scaled into words whose largest component lies in [2^16, 2^17) */
 static int channel_words(int count, const double *re, const double *im, int32_t *w_re, int32_t *w_im)
 {
@@ -2279,8 +2285,8 @@ static void sfbc_trial(int receivers, int mode, int pair, int noisy, excess_stat
 
     memset(beat, 0, sizeof beat);
     for (k = 0; k < 2; k++) {
-        sent_re[k] = qam_level();
-        sent_im[k] = qam_level();
+        sent_re[k] = point_level();
+        sent_im[k] = point_level();
     }
     for (b = 0; b < 2; b++)
         for (a = 0; a < receivers; a++) {
@@ -2376,7 +2382,7 @@ static int check_eq_sfbc(void)
     excess_stats_t mrc = {0.0, 0.0, 0.0, 0, 0}, pairs = {0.0, 0.0, 0.0, 0, 0}, noisy = {0.0, 0.0, 0.0, 0, 0};
     int failures = 0, trial;
 
-    for (trial = 0; trial < 30000; trial++) {
+    for (trial = 0; trial < 60000; trial++) {
         int receivers = trial % 2 ? 4 : 2, mode = trial % 3 == 0 ? MQR_EQ_MRC : trial % 3 == 1 ? MQR_EQ_SFBC : MQR_EQ_FSTD;
 
         sfbc_trial(receivers, mode, trial / 3, 0, mode == MQR_EQ_MRC ? &mrc : &pairs);
@@ -2392,7 +2398,7 @@ static int check_eq_sfbc(void)
            noisy.worst_excess, noisy.worst_sinr);
     failures += mrc.worst_excess > 0.02 || pairs.worst_excess > 0.02 || noisy.worst_excess > 0.02;
     /* the specification states no sinr tolerance; 2^-14 is this test's own bound */
-    failures += noisy.worst_sinr > 1.0 / 16384.0 || mrc.symbols < 10000 || pairs.symbols < 20000;
+    failures += noisy.worst_sinr > 1.0 / 16384.0 || mrc.symbols < 20000 || pairs.symbols < 60000;
     printf("eq mrc and sfbc: %d failures\n", failures);
     return failures;
 }
@@ -2409,7 +2415,7 @@ static int check_mmse_budget(void)
     double worst_formula = -1.0;
     int failures = 0, trial;
 
-    for (trial = 0; trial < 20000; trial++) {
+    for (trial = 0; trial < 100000; trial++) {
         double u_re[16], u_im[16], v_re[16], v_im[16], sv[4], h_re[16], h_im[16], w_re[16], w_im[16];
         double y_re[4], y_im[4], sent_re[4], sent_im[4], ref_re[4], ref_im[4], ref_sinr[4];
         double level = ldexp(1.0, -(int)(rng() % 12)), smallest = 4.0, largest = 0.0, kappa;
@@ -2454,8 +2460,8 @@ static int check_mmse_budget(void)
             w_im[p] *= sqrt((double)ports);
         }
         for (l = 0; l < layers; l++) {
-            sent_re[l] = qam_level();
-            sent_im[l] = qam_level();
+            sent_re[l] = point_level();
+            sent_im[l] = point_level();
         }
         for (a = 0; a < 4; a++) {
             double er = 0.0, ei = 0.0;
@@ -2498,7 +2504,7 @@ static int check_mmse_budget(void)
     printf("mmse: four receivers, condition <= 4, noiseless: %ld components, worst %.4f LSB beyond the rounding "
            "of the exact zero-forcing solution (%.4f beyond the derived bound), %ld on another word\n",
            stats.symbols, stats.worst_excess, worst_formula, stats.other_word);
-    failures += stats.worst_excess > 0.03 || worst_formula > 0.0 || stats.symbols < 60000;
+    failures += stats.worst_excess > 0.03 || worst_formula > 0.0 || stats.symbols < 300000;
     printf("mmse: precision, %d failures\n", failures);
     return failures;
 }
