@@ -238,7 +238,7 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
 void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers,
                          const int32_t *p_re, const int32_t *p_im, mqr_mmse_gram_t *out);
 
-/* double precision: the precoder, which the q15 table is rounded from, and the self-test's mmse */
+/* double precision: the precoder, which the 19-bit table is rounded from, and the self-test's mmse */
 void mqr_model_mmse_ref_precoder(int scheme, int ports, int layers, int pmi, int index, double *w_re,
                                  double *w_im);
 int mqr_model_mmse_ref(int num_antennas, int ports, int layers, const double *h_re,
