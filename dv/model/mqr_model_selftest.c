@@ -1750,7 +1750,7 @@ static void interp_estimates(mqr_interp_in_t *in, int a, int p, int t, int e, in
     in->h1_im[a][p][t] = h1_im;
 }
 
-static int check_interp_values(void)
+static int check_interp_wide(void)
 {
     static const int flat_h[4][2] = {{1234567, -7654321}, {-3000000, 2500000}, {8000000, -8388608}, {5, -6}};
     static const int flat_want[4][2] = {{13624, -84469}, {-33106, 27589}, {11035, -11572}, {0, 0}};
@@ -1849,7 +1849,7 @@ static int check_interp_values(void)
                out.h_exp[2], out.h_re[2][0], out.h_im[2][0]);
         failures++;
     }
-    printf("interp hand-worked values: %d failures\n", failures);
+    printf("interp 24-bit estimates, hand-worked values: %d failures\n", failures);
     return failures;
 }
 
@@ -2511,11 +2511,11 @@ static int check_mmse_budget(void)
 
 int main(void)
 {
-    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_values() + check_interp_exponent() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
+    int failures = check_fft() + check_fft_sparse() + check_levels() + check_demap() + check_pss() + check_tables() + check_interp_taps() + check_interp_wide() + check_rb_ramp() + check_crs() + check_cordic() + check_oscillator() +
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
-                   check_mmse_chain() + check_eq_hand() + check_mmse_hand() + check_eq_sfbc() + check_mmse_budget();
+                   check_mmse_chain() + check_interp_exponent() + check_eq_hand() + check_mmse_hand() + check_eq_sfbc() + check_mmse_budget();
 
     printf("model self-test: %d failures\n", failures);
     return failures ? 1 : 0;
