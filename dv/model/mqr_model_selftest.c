@@ -6,13 +6,25 @@
 #include "mqr_model.h"
 
 static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
+/* a stream of its own, so that the draws of the other checks do not depend on these */
+static uint64_t interp_rng_state = 0x2545f4914f6cdd1dull;
+
+static uint32_t rng_next(uint64_t *state)
+{
+    *state ^= *state << 13;
+    *state ^= *state >> 7;
+    *state ^= *state << 17;
+    return (uint32_t)(*state >> 16);
+}
 
 static uint32_t rng(void)
 {
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return (uint32_t)(rng_state >> 16);
+    return rng_next(&rng_state);
+}
+
+static uint32_t interp_rng(void)
+{
+    return rng_next(&interp_rng_state);
 }
 
 /* sqnr of the model against a double-precision dft, in db */
@@ -274,42 +286,52 @@ static int check_pss(void)
 /* interpolator and equalizer constants against their tabulated values */
 static int check_tables(void)
 {
-    static const int w1_six[17] = {-54613, -43691, -32768, -21845, -10923, 0,      10923,  21845, 32768,
-                                   43691,  54613,  65536,  76459,  87381,  98304, 109227, 120149};
-    static const int w1_seven[7] = {0, 9362, 18725, 28087, 37449, 46811, 56174};
+    /* gamma = round(2^24 alpha / sqrt(2)) as the interpolator's specification tabulates it */
     static const int alpha[16][8] = {
-        {8211, 7345, 6361, 5193, 9181, 8211, 7111, 5806},
-        {9461, 8462, 7328, 5983, 10577, 9461, 8193, 6690},
-        {11599, 10374, 8985, 7336, 12968, 11599, 10045, 8202},
-        {13363, 11953, 10351, 8452, 14941, 13363, 11573, 9449},
-        {16384, 14654, 12691, 10362, 18318, 16384, 14189, 11585},
-        {18383, 16442, 14240, 11627, 20553, 18383, 15920, 12999},
-        {20626, 18449, 15977, 13045, 23061, 20626, 17863, 14585},
-        {23143, 20700, 17927, 14637, 25875, 23143, 20042, 16365},
-        {11613, 10387, 8995, 7345, 12983, 11613, 10057, 8211},
-        {13379, 11967, 10364, 8462, 14959, 13379, 11587, 9461},
-        {16403, 14672, 12706, 10374, 18340, 16403, 14206, 11599},
-        {18899, 16904, 14639, 11953, 21130, 18899, 16367, 13363},
-        {23170, 20724, 17948, 14654, 25905, 23170, 20066, 16384},
-        {25998, 23253, 20138, 16442, 29066, 25998, 22515, 18383},
-        {29170, 26090, 22595, 18449, 32613, 29170, 25262, 20626},
-        {32729, 29274, 25352, 20700, 36592, 32729, 28344, 23143}};
+        {5945726, 5318019, 4605540, 3760407, 6647524, 5945726, 5149150, 4204263},
+        {6850226, 6127028, 5306162, 4332463, 7658785, 6850226, 5932470, 4843841},
+        {8398561, 7511902, 6505498, 5311717, 9389877, 8398561, 7273367, 5938680},
+        {9676201, 8654658, 7495153, 6119767, 10818322, 9676201, 8379836, 6842108},
+        {11863283, 10610843, 9189260, 7502999, 13263554, 11863283, 10273905, 8388608},
+        {13310823, 11905562, 10310519, 8418503, 14881952, 13310823, 11527511, 9412173},
+        {14934989, 13358260, 11568592, 9445716, 16697825, 14934989, 12934080, 10560632},
+        {16757333, 14988214, 12980174, 10598268, 18735268, 16757333, 14512276, 11849224},
+        {8408526, 7520815, 6513217, 5318019, 9401018, 8408526, 7281998, 5945726},
+        {9687682, 8664927, 7504047, 6127028, 10831158, 9687682, 8389779, 6850226},
+        {11877359, 10623433, 9200163, 7511902, 13279291, 11877359, 10286095, 8398561},
+        {13684215, 12239534, 10599748, 8654658, 15299418, 13684215, 11850878, 9676201},
+        {16777216, 15005998, 12995576, 10610843, 18757498, 16777216, 14529495, 11863283},
+        {18824346, 16837007, 14581276, 11905562, 21046259, 18824346, 16302362, 13310823},
+        {21121264, 18891432, 16360460, 13358260, 23614291, 21121264, 18291551, 14934989},
+        {23698447, 21196536, 18356738, 14988214, 26495670, 23698447, 20523458, 16757333}};
     static const double pa_db[8] = {-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0};
     static const double one_port[4] = {1.0, 0.8, 0.6, 0.4};
     int failures = 0;
     int t, row, col, x;
     double worst = 0.0;
 
-    for (t = -5; t <= 11; t++)
-        if (mqr_model_interp_weight(t, 6) != w1_six[t + 5]) {
-            printf("w1(t=%d, d=6) = %d, table %d\n", t, mqr_model_interp_weight(t, 6), w1_six[t + 5]);
+    /* w1 = round(2^24 t / d), none of them near a half */
+    for (t = -5; t <= 11; t++) {
+        int want = (int)floor(16777216.0 * t / 6.0 + 0.5);
+
+        if (mqr_model_interp_weight(t, 6) != want) {
+            printf("w1(t=%d, d=6) = %d, expected %d\n", t, mqr_model_interp_weight(t, 6), want);
             failures++;
         }
-    for (t = 0; t <= 6; t++)
-        if (mqr_model_interp_weight(t, 7) != w1_seven[t]) {
-            printf("w1(t=%d, d=7) = %d, table %d\n", t, mqr_model_interp_weight(t, 7), w1_seven[t]);
+    }
+    for (t = 0; t <= 6; t++) {
+        int want = (int)floor(16777216.0 * t / 7.0 + 0.5);
+
+        if (mqr_model_interp_weight(t, 7) != want) {
+            printf("w1(t=%d, d=7) = %d, expected %d\n", t, mqr_model_interp_weight(t, 7), want);
             failures++;
         }
+    }
+    if (mqr_model_interp_weight(11, 6) != 30758229 || mqr_model_interp_weight(-5, 6) != -13981013) {
+        printf("w1 ends %d %d, expected 30758229 -13981013\n", mqr_model_interp_weight(11, 6),
+               mqr_model_interp_weight(-5, 6));
+        failures++;
+    }
 
     /* columns: ratio 1, one port pb 1..3, two or four ports pb 0..3 */
     for (row = 0; row < 16; row++) {
@@ -325,13 +347,13 @@ static int check_tables(void)
             if (four_port_txdiv)
                 ports_code = col < 4 && col != 0 ? -1 : 2;
             if (ports_code < 0)
-                value = (int)floor(16384.0 * sqrt(pow(10.0, pa_db[pa] / 10.0) * 2.0 * one_port[pb]) + 0.5);
+                value = (int)floor(16777216.0 * sqrt(pow(10.0, pa_db[pa] / 10.0) * one_port[pb]) + 0.5);
             else
                 value = mqr_model_interp_amplitude(pa, pb, ports_code,
                                                    four_port_txdiv ? MQR_SCHEME_TXDIV : MQR_SCHEME_SINGLE,
                                                    crs_symbol);
             if (value != alpha[row][col]) {
-                printf("alpha(pa=%d, g=%d, column %d) = %d, table %d\n", pa, four_port_txdiv + 1, col,
+                printf("gamma(pa=%d, g=%d, column %d) = %d, table %d\n", pa, four_port_txdiv + 1, col,
                        value, alpha[row][col]);
                 failures++;
             }
@@ -351,6 +373,21 @@ static int check_tables(void)
     printf("reciprocal worst error %.3f\n", worst);
     if (worst > 1.07)
         failures++;
+
+    /* recip20 within -2.68 and +0.50 of 2^40 / x */
+    {
+        double low = 0.0, high = 0.0;
+
+        for (x = 1 << 19; x < 1 << 20; x++) {
+            double err = (double)mqr_model_eq_recip20(x) - 1099511627776.0 / x;
+
+            low = fmin(low, err);
+            high = fmax(high, err);
+        }
+        printf("recip20 error from %.3f to %.3f\n", low, high);
+        if (low < -2.68 || high > 0.50)
+            failures++;
+    }
     return failures;
 }
 
@@ -785,7 +822,7 @@ static int check_mmse_precoders(void)
                                    {MQR_SCHEME_OLSM, 2, 2}, {MQR_SCHEME_OLSM, 4, 2}, {MQR_SCHEME_OLSM, 4, 3},
                                    {MQR_SCHEME_OLSM, 4, 4}};
     double w_re[16], w_im[16], h = 1.0 / sqrt(2.0);
-    int failures = 0, bad = 0;
+    int failures = 0, bad = 0, near_half;
     unsigned c;
     int pmi, index, i, j, p;
 
@@ -836,24 +873,27 @@ static int check_mmse_precoders(void)
     mqr_model_mmse_ref_precoder(MQR_SCHEME_OLSM, 2, 2, 0, 7, w_re, w_im);
     failures += !(near_entry(w_re, w_im, 0, 0, 0.5, 0) && near_entry(w_re, w_im, 0, 1, 0.5, 0) &&
                   near_entry(w_re, w_im, 1, 0, -0.5, 0) && near_entry(w_re, w_im, 1, 1, 0.5, 0));
-    /* the model's q15 table holds P/2 with P = sqrt(ports) W: two-layer pmi 0 on two ports is codebook
-       index 1, [1 1; 1 -1] / (2 sqrt(2)), one layer on two ports is [1 1] / 2, W_0 column 1 on four is 1/2 */
+    /* the model's table holds P/2 with 19 fraction bits and P = sqrt(ports) W: two-layer pmi 0 on two
+       ports is codebook index 1, [1 1; 1 -1] / (2 sqrt(2)), one layer on two ports is [1 1] / 2, W_0
+       column 1 on four is 1/2 */
     {
         int32_t p_re[16], p_im[16];
 
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 2, 0, 0, p_re, p_im);
-        failures += !(p_re[0] == 11585 && p_re[1] == 11585 && p_re[4] == 11585 && p_re[5] == -11585);
+        failures += !(p_re[0] == 185364 && p_re[1] == 185364 && p_re[4] == 185364 && p_re[5] == -185364);
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 2, 1, 0, p_re, p_im);
-        failures += !(p_re[0] == 11585 && p_re[1] == 11585 && p_im[4] == 11585 && p_im[5] == -11585);
+        failures += !(p_re[0] == 185364 && p_re[1] == 185364 && p_im[4] == 185364 && p_im[5] == -185364);
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 2, 1, 0, 0, p_re, p_im);
-        failures += !(p_re[0] == 16384 && p_re[4] == 16384 && p_im[0] == 0 && p_im[4] == 0);
+        failures += !(p_re[0] == 262144 && p_re[4] == 262144 && p_im[0] == 0 && p_im[4] == 0);
         mqr_model_mmse_precoder(MQR_SCHEME_CLSM, 4, 1, 0, 0, p_re, p_im);
         for (p = 0; p < 4; p++)
-            failures += p_re[p * 4] != 16384 || p_im[p * 4] != 0;
+            failures += p_re[p * 4] != 262144 || p_im[p * 4] != 0;
     }
 
-    /* every port of every table entry sends unit power: the row power of 2 P/2 is 1 */
+    /* every port of every table entry sends unit power: the row power of 2 P/2 is 1, and no component
+       lies near a half of the LSB, where the double precision could round it the wrong way */
     bad = 0;
+    near_half = 0;
     for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
         int scheme = cases[c][0], ports = cases[c][1], layers = cases[c][2];
         int pmis = scheme == MQR_SCHEME_OLSM ? 1 : ports == 4 ? 16 : layers == 1 ? 4 : 2;
@@ -862,19 +902,29 @@ static int check_mmse_precoders(void)
         for (pmi = 0; pmi < pmis; pmi++)
             for (index = 0; index < 24; index++) {
                 mqr_model_mmse_precoder(scheme, ports, layers, pmi, index, p_re, p_im);
+                mqr_model_mmse_ref_precoder(scheme, ports, layers,
+                                            mqr_model_mmse_codebook_index(scheme, ports, layers, pmi), index, w_re,
+                                            w_im);
+                for (i = 0; i < 16; i++) {
+                    double fr = w_re[i] * sqrt((double)ports) * 262144.0, fi = w_im[i] * sqrt((double)ports) * 262144.0;
+
+                    if (fabs(fr - floor(fr) - 0.5) < 1e-6 || fabs(fi - floor(fi) - 0.5) < 1e-6)
+                        near_half++;
+                }
                 for (p = 0; p < 4; p++) {
                     double power = 0.0;
 
                     for (i = 0; i < 4; i++)
                         power += ldexp((double)p_re[p * 4 + i] * p_re[p * 4 + i] +
-                                           (double)p_im[p * 4 + i] * p_im[p * 4 + i], -28);
-                    if (fabs(power - (p < ports ? 1.0 : 0.0)) > 1e-4)
+                                           (double)p_im[p * 4 + i] * p_im[p * 4 + i], -36);
+                    if (fabs(power - (p < ports ? 1.0 : 0.0)) > 1e-5)
                         bad++;
                 }
             }
     }
-    printf("mmse: q15 precoders, %d ports off unit power\n", bad);
-    failures += bad != 0;
+    printf("mmse: precoder table, %d ports off unit power, %d components within 1e-6 of a half\n", bad,
+           near_half);
+    failures += bad != 0 || near_half != 0;
     printf("mmse: reference precoders, %d failures\n", failures);
     return failures;
 }
@@ -999,8 +1049,14 @@ static double qam_level(void)
     return (2.0 * (rng() % 16) - 15.0) / sqrt(170.0);
 }
 
+/* distance beyond the rounding of the exact value: |x - e| - |round(e) - e|, in LSB */
+static double beyond_rounding(int32_t x, double exact)
+{
+    return fabs(x - exact) - fabs(floor(exact + 0.5) - exact);
+}
+
 typedef struct {
-    double worst_quotient, worst_point, worst_sinr, worst_margin;
+    double worst_quotient, worst_point, worst_sinr, worst_margin, worst_excess, worst_low_snr;
     long layers, void_layers;
 } solver_stats_t;
 
@@ -1027,7 +1083,7 @@ static int solver_trial(int receivers, int layers, const double *sv, double scal
     }
     /* condition number of A, before the rounding of heff to integers */
     kappa = (largest * largest * scale * scale + sigma2) / (smallest * smallest * scale * scale + sigma2);
-    bound = kappa <= 4.0 ? 0.63 : 0.546 + 0.0195 * kappa;
+    bound = 0.504 + 0.0029 * kappa;
     random_unitary(receivers, u_re, u_im);
     random_unitary(layers, v_re, v_im);
     /* heff = u sv v^h on the first layers columns of u */
@@ -1106,8 +1162,17 @@ static int solver_trial(int receivers, int layers, const double *sv, double scal
         }
         stats->worst_quotient = fmax(stats->worst_quotient, eq);
         /* the budget is stated for points of at most 590 LSB per component */
-        if (fabs(512.0 * ref_re[j]) <= 590.0 && fabs(512.0 * ref_im[j]) <= 590.0)
-            stats->worst_margin = fmax(stats->worst_margin, eq - bound);
+        if (fabs(512.0 * ref_re[j]) <= 590.0 && fabs(512.0 * ref_im[j]) <= 590.0) {
+            double excess = fmax(beyond_rounding(x_re[j], 512.0 * ref_re[j]), beyond_rounding(x_im[j], 512.0 * ref_im[j]));
+
+            /* noisy REs are judged over the signal-to-noise ratios of the solver's unit bench, 5 dB and up */
+            if (nm == 0 || smallest * smallest * scale * scale >= sqrt(10.0) * sigma2)
+                stats->worst_margin = fmax(stats->worst_margin, eq - bound);
+            else
+                stats->worst_low_snr = fmax(stats->worst_low_snr, eq - bound);
+            /* the solver's rows of its error budget beyond the rounding into the word */
+            stats->worst_excess = fmax(stats->worst_excess, excess - (bound - 0.5));
+        }
         /* the rounding of y to integers alone is 0.013 LSB at a scale of 20000 */
         if (scale >= 20000.0)
             stats->worst_point = fmax(stats->worst_point, ep);
@@ -1212,7 +1277,7 @@ static int check_mmse_solver(void)
 {
     static const double scales[] = {3.0, 40.0, 900.0, 20000.0, 300000.0};
     int failures = 0, trial, k;
-    solver_stats_t noiseless = {0, 0, 0, 0, 0, 0}, noisy = {0, 0, 0, 0, 0, 0};
+    solver_stats_t noiseless = {0, 0, 0, -1.0, -1.0, -1.0, 0, 0}, noisy = {0, 0, 0, -1.0, -1.0, -1.0, 0, 0};
 
     /* condition number of A at most 3.5: singular values within sqrt(3.5) of each other */
     for (trial = 0; trial < 20000; trial++) {
@@ -1225,9 +1290,12 @@ static int check_mmse_solver(void)
         failures += solver_trial(receivers, layers, sv, scale, 0, 0, &noiseless);
     }
     printf("mmse: solver noiseless, condition <= 3.5, %ld layers, %ld void, worst %.3f LSB from the "
-           "exact quotient, %.3f LSB from the sent point at the two largest scales\n",
-           noiseless.layers, noiseless.void_layers, noiseless.worst_quotient, noiseless.worst_point);
-    failures += noiseless.void_layers != 0 || noiseless.worst_quotient > 0.63 || noiseless.worst_point > 1.0;
+           "exact quotient, %.4f LSB over 0.504 + 0.0029 kappa, %.4f LSB over 0.004 + 0.0029 kappa beyond the "
+           "rounding, %.3f LSB from the sent point at the two largest scales\n",
+           noiseless.layers, noiseless.void_layers, noiseless.worst_quotient, noiseless.worst_margin,
+           noiseless.worst_excess, noiseless.worst_point);
+    failures += noiseless.void_layers != 0 || noiseless.worst_margin > 0.0 || noiseless.worst_excess > 0.0 ||
+                noiseless.worst_point > 1.0;
 
     /* noise from 40 dB below the channel power to 10 dB above it */
     for (trial = 0; trial < 20000; trial++) {
@@ -1244,8 +1312,10 @@ static int check_mmse_solver(void)
         failures += solver_trial(receivers, layers, sv, scale, nm, ne, &noisy);
     }
     printf("mmse: solver with noise, %ld layers, %ld void, worst %.3f LSB from the exact quotient, "
-           "%.3f LSB over the bound of the condition number (points within 590 LSB), sinr worst relative error %.4f\n",
-           noisy.layers, noisy.void_layers, noisy.worst_quotient, noisy.worst_margin, noisy.worst_sinr);
+           "%.4f LSB over 0.504 + 0.0029 kappa (points within 590 LSB) at 5 dB and up, %.4f below 5 dB (not "
+           "judged), sinr worst relative error %.4f\n",
+           noisy.layers, noisy.void_layers, noisy.worst_quotient, noisy.worst_margin, noisy.worst_low_snr,
+           noisy.worst_sinr);
     failures += noisy.worst_margin > 0.0;
     /* the specification states no sinr tolerance; 1 % is this test's own bound */
     failures += noisy.void_layers != 0 || noisy.worst_sinr > 0.01;
@@ -1478,37 +1548,38 @@ static int check_mmse_chain(void)
 /* time taps of every data symbol against the tabulated weights, and one two-tap value worked out by hand */
 static int check_interp_taps(void)
 {
-    /* b1 of the later tap per symbol, 0 where the symbol has one tap */
-    static const int normal0[14] = {0, 16384, 32768, 49152, 0, 21845, 43691, 0, 16384, 32768, 49152, 0, 81920, 98304};
-    static const int normal1[14] = {0, 0, 9362, 18725, 28087, 37449, 46811, 56174, 0, 74898, 84261, 93623, 102985, 112347};
-    static const int extended0[12] = {0, 21845, 43691, 0, 21845, 43691, 0, 21845, 43691, 0, 87381, 109227};
-    static const int extended1[12] = {0, 0, 10923, 21845, 32768, 43691, 54613, 0, 76459, 87381, 98304, 109227};
+    /* tau of the later tap per symbol over a denominator per table, 0 where the symbol has one tap */
+    static const int normal0[14] = {0, 3, 6, 9, 0, 4, 8, 0, 3, 6, 9, 0, 15, 18};
+    static const int normal1[14] = {0, 0, 1, 2, 3, 4, 5, 6, 0, 8, 9, 10, 11, 12};
+    static const int extended0[12] = {0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 4, 5};
+    static const int extended1[12] = {0, 0, 1, 2, 3, 4, 5, 0, 7, 8, 9, 10};
+    static const int denominator[2][2] = {{12, 7}, {3, 6}};
     const int *tables[2][2] = {{normal0, normal1}, {extended0, extended1}};
     mqr_interp_taps_t taps;
-    mqr_interp_in_t in;
-    mqr_interp_out_t out;
     int failures = 0, cpext, group, sym, ctx;
 
     for (cpext = 0; cpext < 2; cpext++)
         for (group = 0; group < 2; group++)
             for (ctx = 0; ctx < 4; ctx++)
                 for (sym = 1; sym < (cpext ? 12 : 14); sym++) {
-                    int want = tables[cpext][group][sym];
+                    int tau = tables[cpext][group][sym], den = denominator[cpext][group];
+                    int want = (int)floor(16777216.0 * tau / den + 0.5);
                     int count = mqr_model_interp_taps(group, cpext, cpext ? 12 : 14, ctx, sym, MQR_INTERP_EXTRAPOLATE,
                                                       &taps);
                     int base = group ? 2 * (ctx % 2) : 0;
-                    int bad = count != (want ? 2 : 1);
+                    int bad = count != (tau ? 2 : 1);
 
-                    if (want) {
+                    if (tau) {
                         /* the taps bracket the symbol, or are the last two crs symbols */
-                        bad |= taps.b[1] != want || taps.b[0] != 65536 - want || taps.sym[0] >= taps.sym[1] ||
+                        bad |= taps.b[1] != want || taps.b[0] != MQR_INTERP_ONE - want || taps.sym[0] >= taps.sym[1] ||
                                taps.slot[0] != base + taps.ordinal[0] || taps.slot[1] != base + taps.ordinal[1] ||
                                taps.ordinal[1] != taps.ordinal[0] + 1;
-                        bad |= want < 65536 ? !(taps.sym[0] < sym && sym < taps.sym[1]) : sym <= taps.sym[1];
+                        bad |= tau < den ? !(taps.sym[0] < sym && sym < taps.sym[1]) : sym <= taps.sym[1];
                     } else {
                         int is_crs = group ? (sym == 1 || sym == (cpext ? 7 : 8)) : sym % (cpext ? 6 : 7) == 0 ||
                                      sym % (cpext ? 6 : 7) == (cpext ? 3 : 4);
-                        bad |= taps.b[0] != 65536 || (is_crs ? taps.sym[0] != sym : taps.sym[0] != 1);
+                        bad |= taps.b[0] != MQR_INTERP_ONE || taps.b[1] != 0 ||
+                               (is_crs ? taps.sym[0] != sym : taps.sym[0] != 1);
                         bad |= taps.slot[0] != base + taps.ordinal[0];
                     }
                     if (bad) {
@@ -1521,64 +1592,27 @@ static int check_interp_taps(void)
 
     /* a shorter downlink part: group 0 has 0, 4 and 7, and symbol 8 extrapolates from 4 and 7 */
     mqr_model_interp_taps(0, 0, 9, 1, 8, MQR_INTERP_EXTRAPOLATE, &taps);
-    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 87381 || taps.slot[1] != 2) {
+    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 22369621 || taps.slot[1] != 2) {
         printf("interp taps: nsym 9, sym 8: %d taps, sym %d %d, b1 %d\n", taps.count, taps.sym[0], taps.sym[1],
                taps.b[1]);
         failures++;
     }
     /* eleven symbols leave 0, 4 and 7 to group 0, so symbol 10 extrapolates to twice the span */
     mqr_model_interp_taps(0, 0, 11, 0, 10, MQR_INTERP_EXTRAPOLATE, &taps);
-    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 131072 || taps.b[0] != -65536) {
+    if (taps.count != 2 || taps.sym[0] != 4 || taps.sym[1] != 7 || taps.b[1] != 33554432 ||
+        taps.b[0] != -16777216) {
         printf("interp taps: nsym 11, sym 10: %d taps, sym %d %d, b %d %d\n", taps.count, taps.sym[0], taps.sym[1],
                taps.b[0], taps.b[1]);
         failures++;
     }
     /* the hold rule keeps the last crs symbol alone */
     mqr_model_interp_taps(1, 0, 14, 3, 12, MQR_INTERP_HOLD, &taps);
-    if (taps.count != 1 || taps.sym[0] != 8 || taps.b[0] != 65536 || taps.slot[0] != 3) {
+    if (taps.count != 1 || taps.sym[0] != 8 || taps.b[0] != MQR_INTERP_ONE || taps.b[1] != 0 || taps.slot[0] != 3) {
         printf("interp taps: hold, group 1 sym 12: %d taps, sym %d, slot %d\n", taps.count, taps.sym[0],
                taps.slot[0]);
         failures++;
     }
 
-    /*
-     * sym 12, one port, 1.4 MHz, cell 0, P_A 1 dB (alpha 18383): taps 7 and 11 with b = -16384
-     * and 81920, alpha_t = round(-4595.75) = -4596 and round(22978.75) = 22979. sc 2 lies at
-     * t = 2 above CRS 0 of symbol 7 (k0 0, w1 21845) and at t = -1 below CRS 0 of symbol 11
-     * (k0 3, w1 -10923): a = (-12256, -6128) and (107236, -15320), S = 140940, so g = 2;
-     * a' = (-34665, -17333) and (303310, -43332). With E = -2 the first tap is shifted by one:
-     * v = (-55464600 >>> 1) + 788600400 = 760868100 for I and (100529400 >>> 1) + 121322600 =
-     * 171587300 for Q. L = 11 (3000), X = 11, ch_h_exp = -5, k = 15: h = (23220, 5236),
-     * against 725.612 and 163.635 exactly.
-     */
-    memset(&in, 0, sizeof in);
-    in.sc = 2;
-    in.sym = 12;
-    in.bw = 0;
-    in.ports_code = 0;
-    in.scheme = MQR_SCHEME_SINGLE;
-    in.pa = 5;
-    in.pb = 0;
-    mqr_model_interp_taps(0, 0, 14, 0, 12, MQR_INTERP_EXTRAPOLATE, &in.taps[0]);
-    in.exp[0][0][0] = -3;
-    in.h0_re[0][0][0] = 1000;
-    in.h0_im[0][0][0] = -2000;
-    in.h1_re[0][0][0] = 1200;
-    in.h1_im[0][0][0] = -1800;
-    in.exp[0][0][1] = -2;
-    in.h0_re[0][0][1] = 3000;
-    in.h0_im[0][0][1] = 500;
-    in.h1_re[0][0][1] = 2800;
-    in.h1_im[0][0][1] = 700;
-    mqr_model_interp(&in, 1, &out);
-    if (out.a0[0][0] != -34665 || out.a1[0][0] != -17333 || out.a0[0][1] != 303310 || out.a1[0][1] != -43332 ||
-        out.m[0][0] != 0 || out.m[0][1] != 0 || out.h_exp[0] != -5 || out.h_re[0][0] != 23220 ||
-        out.h_im[0][0] != 5236) {
-        printf("interp two taps: a' (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (-34665, -17333) "
-               "(303310, -43332), -5, (23220, 5236)\n",
-               out.a0[0][0], out.a1[0][0], out.a0[0][1], out.a1[0][1], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
-        failures++;
-    }
     printf("interp taps: %d failures\n", failures);
     return failures;
 }
@@ -1690,83 +1724,788 @@ static int check_rb_ramp(void)
     return failures;
 }
 
+static void interp_setup(mqr_interp_in_t *in, int sc, int sym, int bw, int ports_code, int scheme, int pa, int pb)
+{
+    int p;
+
+    memset(in, 0, sizeof *in);
+    in->sc = sc;
+    in->sym = sym;
+    in->bw = bw;
+    in->ports_code = ports_code;
+    in->scheme = scheme;
+    in->pa = pa;
+    in->pb = pb;
+    for (p = 0; p < MQR_MODEL_PORTS; p++)
+        mqr_model_interp_taps(p / 2, 0, 14, 0, sym, MQR_INTERP_EXTRAPOLATE, &in->taps[p]);
+}
+
+static void interp_estimates(mqr_interp_in_t *in, int a, int p, int t, int e, int h0_re, int h0_im, int h1_re,
+                             int h1_im)
+{
+    in->exp[a][p][t] = e;
+    in->h0_re[a][p][t] = h0_re;
+    in->h0_im[a][p][t] = h0_im;
+    in->h1_re[a][p][t] = h1_re;
+    in->h1_im[a][p][t] = h1_im;
+}
+
 static int check_interp_wide(void)
 {
+    static const int flat_h[4][2] = {{1234567, -7654321}, {-3000000, 2500000}, {8000000, -8388608}, {5, -6}};
+    static const int flat_want[4][2] = {{13624, -84469}, {-33106, 27589}, {11035, -11572}, {0, 0}};
     mqr_interp_in_t in;
     mqr_interp_out_t out;
-    int failures = 0, p;
+    int failures = 0, p, t;
 
     /*
-     * sym 0, one port, 1.4 MHz, cell 0, P_A +3 dB (alpha 23143), sc 3 midway between CRS 0 and 1:
-     * a = 46286 twice, a' = 130917 twice. H0 = (300000, -200000), H1 = (-100000, 262143) at e = -4:
-     * v = (26183400000, 8135575131), X = -4 + 18 + 1 = 15, so ch_h_exp = -1 (the bound E + 4 = 0
-     * does not act), k = 21 and h = (12485, 3879), against 6242.6 and 1939.7 for h / 2 exactly.
+     * sym 12, one port, 1.4 MHz, cell 0, P_A 1 dB: gamma 13310823, taps 7 and 11 with tau 5/4,
+     * b1 = 20971520, gamma_1 = round(16638528.75) = 16638529 and gamma_0 = -3327706. sc 2 lies
+     * at t = 2 above CRS 0 of symbol 7 (k0 0, w1 5592405) and at t = -1 below CRS 0 of symbol
+     * 11 (k0 3, w1 -2796203): a = (-2218471, -1109235) and (19411617, -2773088). At e = -3 and
+     * -2 the taps give v_t = (-3549553000000, 6433565000000) and (50470204600000,
+     * 7764646900000), so v = (48695428100000, 10981429400000) after the shift of the first by
+     * one. lambda = 46, X = 44, c_0 = 3, s = v >>> 28 = (181404, 40909) carries nowhere, so
+     * c = 3 and h = (90702, 20455), against 90702.300 and 20454.505 exactly.
      */
-    memset(&in, 0, sizeof in);
-    in.sc = 3;
-    in.sym = 0;
-    in.bw = 0;
-    in.ports_code = 0;
-    in.scheme = MQR_SCHEME_SINGLE;
-    in.pa = 7;
-    in.pb = 0;
-    mqr_model_interp_taps(0, 0, 14, 0, 0, MQR_INTERP_EXTRAPOLATE, &in.taps[0]);
-    in.exp[0][0][0] = -4;
-    in.h0_re[0][0][0] = 300000;
-    in.h0_im[0][0][0] = -200000;
-    in.h1_re[0][0][0] = -100000;
-    in.h1_im[0][0][0] = 262143;
+    interp_setup(&in, 2, 12, 0, 0, MQR_SCHEME_SINGLE, 5, 0);
+    interp_estimates(&in, 0, 0, 0, -3, 1000000, -2000000, 1200000, -1800000);
+    interp_estimates(&in, 0, 0, 1, -2, 3000000, 500000, 2800000, 700000);
     mqr_model_interp(&in, 1, &out);
-    if (out.a0[0][0] != 130917 || out.a1[0][0] != 130917 || out.h_exp[0] != -1 || out.h_re[0][0] != 12485 ||
-        out.h_im[0][0] != 3879) {
-        printf("interp 20-bit one tap: a' (%d, %d), exponent %d, h (%d, %d), expected (130917, 130917), -1, "
-               "(12485, 3879)\n",
-               out.a0[0][0], out.a1[0][0], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
-        failures++;
-    }
-
-    /*
-     * sym 12, four-port transmit diversity, P_A +3 dB (alpha 32729), sc 71 above the last CRS:
-     * tap 7 (b -16384, alpha_t -8182, k0 0, t 11, w1 120149) gives a' = (77140, -169709), and
-     * tap 11 (b 81920, alpha_t 40911, k0 3, t 8, w1 87381) gives a' = (-154282, 617138).
-     * S = 360012, so g = 3, and L = 18, so X - 16 = 0 lies above E + 4 = -1 and the bound
-     * holds ch_h_exp at -1 (k 22). Ports 1 to 3 carry zero estimates at e = -32.
-     * v = (-49678680000 >>> 1) + 126513940000 = 101674600000 for I and
-     * (42736030000 >>> 1) + 145028180000 = 166396195000 for Q: h = (24241, 39672).
-     */
-    memset(&in, 0, sizeof in);
-    in.sc = 71;
-    in.sym = 12;
-    in.bw = 0;
-    in.ports_code = 2;
-    in.scheme = MQR_SCHEME_TXDIV;
-    in.pa = 7;
-    in.pb = 1;
-    for (p = 0; p < 4; p++) {
-        mqr_model_interp_taps(p / 2, 0, 14, 0, 12, MQR_INTERP_EXTRAPOLATE, &in.taps[p]);
-        in.exp[0][p][0] = -32;
-        in.exp[0][p][1] = -32;
-    }
-    in.exp[0][0][0] = -6;
-    in.h0_re[0][0][0] = 500000;
-    in.h0_im[0][0][0] = -480000;
-    in.h1_re[0][0][0] = 520000;
-    in.h1_im[0][0][0] = -470000;
-    in.exp[0][0][1] = -5;
-    in.h0_re[0][0][1] = 260000;
-    in.h0_im[0][0][1] = 300000;
-    in.h1_re[0][0][1] = 270000;
-    in.h1_im[0][0][1] = 310000;
-    mqr_model_interp(&in, 1, &out);
-    if (out.a0[0][0] != 77140 || out.a1[0][0] != -169709 || out.a0[0][1] != -154282 || out.a1[0][1] != 617138 ||
-        out.h_exp[0] != -1 || out.h_re[0][0] != 24241 || out.h_im[0][0] != 39672 || out.h_re[0][1] != 0 ||
-        out.h_im[0][3] != 0) {
-        printf("interp 20-bit bound: a' (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (77140, -169709) "
-               "(-154282, 617138), -1, (24241, 39672)\n",
+    if (out.a0[0][0] != -2218471 || out.a1[0][0] != -1109235 || out.a0[0][1] != 19411617 ||
+        out.a1[0][1] != -2773088 || out.m[0][0] != 0 || out.m[0][1] != 0 || out.v_re[0][0] != 48695428100000LL ||
+        out.v_im[0][0] != 10981429400000LL || out.h_exp[0] != 3 || out.h_re[0][0] != 90702 ||
+        out.h_im[0][0] != 20455) {
+        printf("interp two taps: a (%d, %d) (%d, %d), exponent %d, h (%d, %d), expected (-2218471, -1109235) "
+               "(19411617, -2773088), 3, (90702, 20455)\n",
                out.a0[0][0], out.a1[0][0], out.a0[0][1], out.a1[0][1], out.h_exp[0], out.h_re[0][0], out.h_im[0][0]);
         failures++;
     }
-    printf("interp 20-bit estimates: %d failures\n", failures);
+
+    /*
+     * sym 0, one port, P_A 0 dB (gamma 11863283), sc 3 midway between CRS 0 and 1: w1 = 2^23,
+     * a = (5931641, 5931642). Antenna 0 holds (5931620, 1000) in both estimates at e = 0, so
+     * v = (70368486708460, 11863283000), lambda = 46 and c_0 = 5, where the top 18 bits of I
+     * are all ones (s = 2^18 - 1): at c_0 I would round to 131072, so c = 6 and h = (65536, 11),
+     * against 65535.96 and 11.05. Antenna 1 holds (0, -2965810): v_Q = -35184243354230,
+     * lambda = 45, c_0 = 4, s = -2^18, so c = 5 and h = (0, -65536), against -65535.96.
+     */
+    interp_setup(&in, 3, 0, 0, 0, MQR_SCHEME_SINGLE, 4, 0);
+    interp_estimates(&in, 0, 0, 0, 0, 5931620, 1000, 5931620, 1000);
+    interp_estimates(&in, 1, 0, 0, 0, 0, -2965810, 0, -2965810);
+    mqr_model_interp(&in, 2, &out);
+    if (out.a0[0][0] != 5931641 || out.a1[0][0] != 5931642 || out.h_exp[0] != 6 || out.h_re[0][0] != 65536 ||
+        out.h_im[0][0] != 11 || out.h_exp[1] != 5 || out.h_re[1][0] != 0 || out.h_im[1][0] != -65536) {
+        printf("interp carry: a (%d, %d), antenna 0 exponent %d h (%d, %d), antenna 1 exponent %d h (%d, %d), "
+               "expected 6 (65536, 11) and 5 (0, -65536)\n",
+               out.a0[0][0], out.a1[0][0], out.h_exp[0], out.h_re[0][0], out.h_im[0][0], out.h_exp[1],
+               out.h_re[1][0], out.h_im[1][0]);
+        failures++;
+    }
+
+    /*
+     * a flat channel, four-port transmit diversity at P_A +3 dB (gamma 23698447), sym 12 with
+     * both groups extrapolating: each port's estimates are one H at one exponent (-4 for ports
+     * 0 and 1, -7 for 2 and 3), so v = gamma H exactly. Port 2 sets X = 47 - 3 = 44, c = 3:
+     * h = (13624, -84469), (-33106, 27589), (11035, -11572) and (0, 0), against (13624.002,
+     * -84468.872), (-33106.348, 27588.623), (11035.449, -11571.507) and (0.007, -0.008).
+     */
+    interp_setup(&in, 40, 12, 0, 2, MQR_SCHEME_TXDIV, 7, 0);
+    for (p = 0; p < 4; p++)
+        for (t = 0; t < 2; t++)
+            interp_estimates(&in, 0, p, t, p < 2 ? -4 : -7, flat_h[p][0], flat_h[p][1], flat_h[p][0], flat_h[p][1]);
+    mqr_model_interp(&in, 1, &out);
+    if (out.h_exp[0] != 3) {
+        printf("interp flat four ports: exponent %d, expected 3\n", out.h_exp[0]);
+        failures++;
+    }
+    for (p = 0; p < 4; p++)
+        if (out.v_re[0][p] != 23698447LL * flat_h[p][0] || out.v_im[0][p] != 23698447LL * flat_h[p][1] ||
+            out.h_re[0][p] != flat_want[p][0] || out.h_im[0][p] != flat_want[p][1]) {
+            printf("interp flat four ports: port %d h (%d, %d), expected (%d, %d)\n", p, out.h_re[0][p],
+                   out.h_im[0][p], flat_want[p][0], flat_want[p][1]);
+            failures++;
+        }
+
+    /*
+     * the floors of the exponent, sym 0, one port, P_A 0 dB, sc 3 (a = 5931641 and 5931642).
+     * Zero estimates at e = 5 leave c at c_min = -18. Estimates (1001, -3) and (-1001, 3) at
+     * e = 0 cancel to v = (-1001, 3), lambda = 10, c_0 = -31 below c_min = -23, so c = -23,
+     * k = 1 and the ties -500.5 and 1.5 round up to (-500, 2). Estimates (1, -1) at e = -20
+     * give v = (11863283, -11863283) and c_0 = -37, below the field's -32: k = 12 and
+     * h = (2896, -2896), against 2896.31 and -2896.31.
+     */
+    interp_setup(&in, 3, 0, 0, 0, MQR_SCHEME_SINGLE, 4, 0);
+    interp_estimates(&in, 0, 0, 0, 5, 0, 0, 0, 0);
+    interp_estimates(&in, 1, 0, 0, 0, 1001, -3, -1001, 3);
+    interp_estimates(&in, 2, 0, 0, -20, 1, -1, 1, -1);
+    mqr_model_interp(&in, 3, &out);
+    if (out.h_exp[0] != -18 || out.h_re[0][0] != 0 || out.h_im[0][0] != 0 || out.h_exp[1] != -23 ||
+        out.h_re[1][0] != -500 || out.h_im[1][0] != 2 || out.h_exp[2] != -32 || out.h_re[2][0] != 2896 ||
+        out.h_im[2][0] != -2896) {
+        printf("interp exponent floors: %d (%d, %d), %d (%d, %d), %d (%d, %d), expected -18 (0, 0), "
+               "-23 (-500, 2), -32 (2896, -2896)\n",
+               out.h_exp[0], out.h_re[0][0], out.h_im[0][0], out.h_exp[1], out.h_re[1][0], out.h_im[1][0],
+               out.h_exp[2], out.h_re[2][0], out.h_im[2][0]);
+        failures++;
+    }
+    printf("interp 24-bit estimates, hand-worked values: %d failures\n", failures);
+    return failures;
+}
+
+typedef struct {
+    long trials, carries, floors, ties;
+    double worst_weight;
+} interp_stats_t;
+
+static int bit_length(int64_t v)
+{
+    uint64_t m = (uint64_t)(v >= 0 ? v : -v - 1);
+    int n = 0;
+
+    while (m) {
+        m >>= 1;
+        n++;
+    }
+    return n;
+}
+
+/* (x + 2^(k-1)) >>> k on 128 bits, 0 for a shift beyond the value */
+static int64_t round128(__int128 x, int k)
+{
+    if (k >= 120)
+        return 0;
+    return (int64_t)((x + ((__int128)1 << (k - 1))) >> k);
+}
+
+/*
+ * one RE of the model against the rules worked out independently: the weights against the
+ * exact amplitude, time and frequency weights, every h against the exact sum rounded once,
+ * and the exponent against the three steps that the unit uses in place of a search
+ */
+static int interp_judge(const mqr_interp_in_t *in, int num_antennas, const mqr_interp_out_t *out,
+                        interp_stats_t *stats)
+{
+    static const double pa_db[8] = {-6.0, -4.77, -3.0, -1.77, 0.0, 1.0, 2.0, 3.0};
+    static const double ratio_one_port[4] = {1.0, 0.8, 0.6, 0.4};
+    static const double ratio_more_ports[4] = {1.25, 1.0, 0.75, 0.5};
+    int ports = mqr_model_ports(in->ports_code);
+    int crs_symbol = mqr_model_interp_is_crs_symbol(in->ports_code, in->cpext, in->sym);
+    double ratio = crs_symbol ? (ports == 1 ? ratio_one_port[in->pb & 3] : ratio_more_ports[in->pb & 3]) : 1.0;
+    double g = ports == 4 && in->scheme == MQR_SCHEME_TXDIV ? 2.0 : 1.0;
+    double big_gamma = 16777216.0 * sqrt(pow(10.0, pa_db[in->pa & 7] / 10.0) * g * ratio / 2.0);
+    int gamma = mqr_model_interp_amplitude(in->pa, in->pb, in->ports_code, in->scheme, crs_symbol);
+    int failures = 0, a, p, t;
+
+    stats->trials++;
+    for (p = 0; p < ports; p++) {
+        const mqr_interp_taps_t *taps = &in->taps[p];
+        int64_t sum = 0;
+
+        for (t = 0; t < taps->count; t++) {
+            int k0 = mqr_model_interp_k0(p, in->cell_id, in->cpext, taps->sym[t]);
+            double tau = taps->count == 1 ? 1.0 : (double)(in->sym - taps->sym[0]) / (taps->sym[1] - taps->sym[0]);
+            double time = t ? tau : taps->count == 1 ? 1.0 : 1.0 - tau;
+            int m, tt, d;
+            double e0, e1;
+
+            mqr_model_interp_bracket(mqr_model_nrb(in->bw), k0, in->sc, &m, &tt, &d);
+            e0 = fabs(out->a0[p][t] - big_gamma * time * (1.0 - (double)tt / d));
+            e1 = fabs(out->a1[p][t] - big_gamma * time * (double)tt / d);
+            if (e0 > stats->worst_weight)
+                stats->worst_weight = e0;
+            if (e1 > stats->worst_weight)
+                stats->worst_weight = e1;
+            sum += (int64_t)out->a0[p][t] + out->a1[p][t];
+        }
+        if (sum != gamma) {
+            printf("interp judge: port %d weights sum to %lld, gamma %d\n", p, (long long)sum, gamma);
+            failures++;
+        }
+    }
+
+    for (a = 0; a < num_antennas; a++) {
+        int64_t v[MQR_MODEL_PORTS][2];
+        int e_port[MQR_MODEL_PORTS];
+        int e_max = -1000, x = -1000, c_min, c, c0, carry = 0, largest = 0;
+        int64_t h_short[MQR_MODEL_PORTS][2];
+
+        for (p = 0; p < ports; p++) {
+            const mqr_interp_taps_t *taps = &in->taps[p];
+            int e_low = 1000, part;
+
+            e_port[p] = -1000;
+            for (t = 0; t < taps->count; t++) {
+                if (in->exp[a][p][t] > e_port[p])
+                    e_port[p] = in->exp[a][p][t];
+                if (in->exp[a][p][t] < e_low)
+                    e_low = in->exp[a][p][t];
+            }
+            if (e_port[p] > e_max)
+                e_max = e_port[p];
+            for (part = 0; part < 2; part++) {
+                __int128 exact = 0;
+
+                for (t = 0; t < taps->count; t++) {
+                    int64_t h0 = part ? in->h0_im[a][p][t] : in->h0_re[a][p][t];
+                    int64_t h1 = part ? in->h1_im[a][p][t] : in->h1_re[a][p][t];
+
+                    exact += ((__int128)out->a0[p][t] * h0 + (__int128)out->a1[p][t] * h1)
+                             << (in->exp[a][p][t] - e_low);
+                }
+                /* the exact sum rounded once, at the model's exponent */
+                if (round128(exact, out->h_exp[a] + 24 - e_low) != (part ? out->h_im[a][p] : out->h_re[a][p])) {
+                    printf("interp judge: antenna %d port %d part %d h %d, exact sum rounds to %lld\n", a, p,
+                           part, part ? out->h_im[a][p] : out->h_re[a][p],
+                           (long long)round128(exact, out->h_exp[a] + 24 - e_low));
+                    failures++;
+                }
+                if (out->h_exp[a] + 24 - e_low >= 1 && out->h_exp[a] + 24 - e_low < 120) {
+                    __int128 half = (__int128)1 << (out->h_exp[a] + 23 - e_low);
+                    __int128 rest = (exact + half) % (2 * half);
+
+                    if (rest == 0)
+                        stats->ties++;
+                }
+                v[p][part] = (int64_t)(exact >> (e_port[p] - e_low));
+                if (v[p][part] != (part ? out->v_im[a][p] : out->v_re[a][p])) {
+                    printf("interp judge: antenna %d port %d part %d v %lld, expected %lld\n", a, p, part,
+                           (long long)(part ? out->v_im[a][p] : out->v_re[a][p]), (long long)v[p][part]);
+                    failures++;
+                }
+            }
+            part = bit_length(v[p][0]) > bit_length(v[p][1]) ? bit_length(v[p][0]) : bit_length(v[p][1]);
+            if (part > 0 && part + e_port[p] > x)
+                x = part + e_port[p];
+        }
+
+        /* steps 1 to 3 of the unit */
+        c_min = e_max - 23 < -32 ? -32 : e_max - 23;
+        c0 = x - 41;
+        if (x == -1000 || c0 < c_min) {
+            c = c_min;
+            for (p = 0; p < ports; p++) {
+                h_short[p][0] = round128(v[p][0], c + 24 - e_port[p]);
+                h_short[p][1] = round128(v[p][1], c + 24 - e_port[p]);
+            }
+        } else {
+            for (p = 0; p < ports; p++) {
+                int part;
+
+                for (part = 0; part < 2; part++) {
+                    int shift = c0 + 23 - e_port[p];
+                    int64_t s = shift >= 63 ? (v[p][part] < 0 ? -1 : 0) : v[p][part] >> shift;
+
+                    if (s < -262144 || s > 262143) {
+                        printf("interp judge: antenna %d port %d shifted component %lld beyond 19 bits\n", a, p,
+                               (long long)s);
+                        failures++;
+                    }
+                    if (s == 262143 || s == -262144)
+                        carry = 1;
+                    h_short[p][part] = s;
+                }
+            }
+            c = c0 + carry;
+            for (p = 0; p < ports; p++) {
+                int part;
+
+                for (part = 0; part < 2; part++)
+                    h_short[p][part] = carry ? ((h_short[p][part] >> 1) + 1) >> 1 : (h_short[p][part] + 1) >> 1;
+            }
+        }
+        stats->carries += carry;
+        stats->floors += c == c_min;
+        if (c != out->h_exp[a] || c_min != out->c_min[a]) {
+            printf("interp judge: antenna %d exponent %d (c_min %d), the unit's steps give %d (c_min %d)\n", a,
+                   out->h_exp[a], out->c_min[a], c, c_min);
+            failures++;
+        }
+        for (p = 0; p < MQR_MODEL_PORTS; p++) {
+            int64_t hr = p < ports ? h_short[p][0] : 0, hi = p < ports ? h_short[p][1] : 0;
+
+            if (hr != out->h_re[a][p] || hi != out->h_im[a][p]) {
+                printf("interp judge: antenna %d port %d h (%d, %d), the unit's steps give (%lld, %lld)\n", a, p,
+                       out->h_re[a][p], out->h_im[a][p], (long long)hr, (long long)hi);
+                failures++;
+            }
+            if (llabs(hr) > largest)
+                largest = (int)llabs(hr);
+            if (llabs(hi) > largest)
+                largest = (int)llabs(hi);
+        }
+        if (largest >= 131072 || (c != c_min && largest < 65536)) {
+            printf("interp judge: antenna %d largest component %d at exponent %d (c_min %d)\n", a, largest, c,
+                   c_min);
+            failures++;
+        }
+    }
+    return failures;
+}
+
+static int random_estimate(void)
+{
+    int bits = (int)(interp_rng() % 25);
+    int value = bits ? (int)(interp_rng() % (1u << bits)) - (int)(1u << (bits - 1)) : 0;
+
+    if (interp_rng() % 16 == 0)
+        value = interp_rng() & 1 ? 8388607 : -8388608;
+    return value;
+}
+
+static int check_interp_exponent(void)
+{
+    static const int schemes[4] = {MQR_SCHEME_SINGLE, MQR_SCHEME_TXDIV, MQR_SCHEME_CLSM, MQR_SCHEME_OLSM};
+    interp_stats_t stats = {0, 0, 0, 0, 0.0};
+    mqr_interp_in_t in;
+    mqr_interp_out_t out;
+    int failures = 0, trial, a, p, t;
+    long planted = 0, planted_carries = 0;
+
+    /* random REs: every port, tap and bandwidth, exponents -32 to 20, flat and arbitrary estimates */
+    for (trial = 0; trial < 100000 && failures < 10; trial++) {
+        int cpext = (int)(interp_rng() % 2), nsym = (cpext ? 12 : 14) - (int)(interp_rng() % 4);
+        int flat = interp_rng() % 4 == 0, shared = interp_rng() % 2, ctx = (int)(interp_rng() % 4);
+
+        memset(&in, 0, sizeof in);
+        in.bw = (int)(interp_rng() % 6);
+        in.cpext = cpext;
+        in.sym = (int)(interp_rng() % (cpext ? 12 : 14));
+        in.sc = (int)(interp_rng() % (12 * mqr_model_nrb(in.bw)));
+        in.cell_id = (int)(interp_rng() % 504);
+        in.ports_code = (int)(interp_rng() % 4);
+        in.scheme = schemes[interp_rng() % 4];
+        in.pa = (int)(interp_rng() % 8);
+        in.pb = (int)(interp_rng() % 4);
+        for (p = 0; p < MQR_MODEL_PORTS; p++)
+            mqr_model_interp_taps(p / 2, cpext, nsym, ctx, in.sym, MQR_INTERP_EXTRAPOLATE, &in.taps[p]);
+        for (a = 0; a < 4; a++)
+            for (p = 0; p < MQR_MODEL_PORTS; p++) {
+                int e = (int)(interp_rng() % 53) - 32, hr = random_estimate(), hi = random_estimate();
+
+                for (t = 0; t < 2; t++) {
+                    if (!shared)
+                        e = (int)(interp_rng() % 53) - 32;
+                    if (flat)
+                        interp_estimates(&in, a, p, t, e, hr, hi, hr, hi);
+                    else
+                        interp_estimates(&in, a, p, t, e, random_estimate(), random_estimate(), random_estimate(),
+                                         random_estimate());
+                }
+            }
+        mqr_model_interp(&in, 4, &out);
+        failures += interp_judge(&in, 4, &out, &stats);
+    }
+
+    /*
+     * planted carries: one tap at a CRS of the port (w1 = 0, so v = gamma H), with H chosen so
+     * that the top 18 bits of v are all ones, or v at the bottom of its bit length
+     */
+    for (trial = 0; trial < 4000 && failures < 10; trial++) {
+        int gamma, lambda, negative = (int)(interp_rng() % 2), e = (int)(interp_rng() % 53) - 32;
+        int64_t h;
+
+        interp_setup(&in, 0, 0, (int)(interp_rng() % 6), 0, MQR_SCHEME_SINGLE, (int)(interp_rng() % 8), (int)(interp_rng() % 4));
+        in.sc = 6 * (int)(interp_rng() % (2 * mqr_model_nrb(in.bw) - 1));
+        gamma = mqr_model_interp_amplitude(in.pa, in.pb, 0, MQR_SCHEME_SINGLE, 1);
+        lambda = bit_length(gamma) + 18 + (int)(interp_rng() % 5);
+        if (negative)
+            h = ((int64_t)1 << lambda) / gamma;
+        else
+            h = (((int64_t)1 << lambda) - ((int64_t)1 << (lambda - 18)) + gamma - 1) / gamma;
+        if (h > 8388607)
+            continue;
+        if (negative)
+            h = -h;
+        if (interp_rng() % 2)
+            interp_estimates(&in, 0, 0, 0, e, (int)h, random_estimate() >> 8, 0, 0);
+        else
+            interp_estimates(&in, 0, 0, 0, e, random_estimate() >> 8, (int)h, 0, 0);
+        mqr_model_interp(&in, 1, &out);
+        failures += interp_judge(&in, 1, &out, &stats);
+        planted++;
+        planted_carries += out.h_exp[0] == bit_length(negative ? -h * gamma : h * gamma) + e - 41 + 1;
+    }
+    printf("interp exponent: %ld REs, %ld carries (%ld of %ld planted), %ld held at c_min, %ld ties, weights "
+           "within %.2f of exact in units of 2^-24\n",
+           stats.trials, stats.carries, planted_carries, planted, stats.floors, stats.ties, stats.worst_weight);
+    if (planted_carries != planted || planted < 1000 || stats.floors == 0) {
+        printf("interp exponent: the planted carries or the c_min hold were not reached\n");
+        failures++;
+    }
+    if (stats.worst_weight > 7.3) {
+        printf("interp exponent: a weight %.2f from exact, beyond 7.3\n", stats.worst_weight);
+        failures++;
+    }
+    printf("interp exponent: %d failures\n", failures);
+    return failures;
+}
+
+/* a point component anywhere in -1.15 to 1.15, so that its exact value often lies near a half LSB */
+static double point_level(void)
+{
+    return 1.15 * (2.0 * (rng() % 1048576) / 1048575.0 - 1.0);
+}
+
+/* a complex gaussian channel row, scaled into words whose largest component lies in [2^16, 2^17) */
+static int channel_words(int count, const double *re, const double *im, int32_t *w_re, int32_t *w_im)
+{
+    double largest = 0.0;
+    int k, e;
+
+    for (k = 0; k < count; k++)
+        largest = fmax(largest, fmax(fabs(re[k]), fabs(im[k])));
+    e = (int)floor(log2(largest)) - 16;
+    /* a largest component that rounds to 2^17 takes the next exponent */
+    if (lround(ldexp(largest, -e)) >= 131072)
+        e++;
+    for (k = 0; k < count; k++) {
+        w_re[k] = (int32_t)lround(ldexp(re[k], -e));
+        w_im[k] = (int32_t)lround(ldexp(im[k], -e));
+    }
+    return e;
+}
+
+typedef struct {
+    double worst_excess, worst_quotient, worst_sinr;
+    long symbols, other_word;
+} excess_stats_t;
+
+static void excess_add(excess_stats_t *stats, int32_t x, double exact)
+{
+    double excess = beyond_rounding(x, exact);
+
+    stats->symbols++;
+    stats->other_word += x != (int32_t)floor(exact + 0.5);
+    stats->worst_excess = fmax(stats->worst_excess, excess);
+    stats->worst_quotient = fmax(stats->worst_quotient, fabs(x - exact));
+}
+
+/* reciprocals and the mrc and sfbc symbol scaling on numbers worked out by hand */
+static int check_eq_hand(void)
+{
+    mqr_eq_beat_t beat;
+    int32_t x[2];
+    uint32_t sinr;
+    int failures = 0;
+
+    /*
+     * recip20: 2^19 takes T2[0] = 261888, p = 137304735744, delta = 134217728 >>> 14 = 8192 and
+     * R = 2095104 + floor(2146435072 / 2^20) = 2097150 = 2^21 - 2. 2^20 - 1 takes T2[511] =
+     * 131136: p = 137506684864... gives R = 1048577, and 2^40 / (2^20 - 1) = 1048577.000001.
+     */
+    if (mqr_model_eq_recip20_table(0) != 261888 || mqr_model_eq_recip20_table(511) != 131136 ||
+        mqr_model_eq_recip20(1 << 19) != 2097150 || mqr_model_eq_recip20((1 << 20) - 1) != 1048577) {
+        printf("recip20: table ends %d %d, R(2^19) %lld, R(2^20 - 1) %lld, expected 261888 131136 2097150 "
+               "1048577\n",
+               mqr_model_eq_recip20_table(0), mqr_model_eq_recip20_table(511),
+               (long long)mqr_model_eq_recip20(1 << 19), (long long)mqr_model_eq_recip20((1 << 20) - 1));
+        failures++;
+    }
+
+    /*
+     * mrc on two antennas, eh = -16 for both, ey = -15 and -14: h = (70000, -30000) and
+     * (-50000, 60000), y = (100000, 20000) and (-40000, 90000). c1 = (6400000000, 4400000000)
+     * and (7400000000, -2100000000), XE = -30, so antenna 0 is shifted by one: C1 =
+     * (10600000000, 100000000). G = 11900000000 at GE = -32, kD = 33, Dn = 45395 (45394.8),
+     * R = 94613 and S = 33 + 8 - 32 + 30 = 39. N2 = C1 >>> 11 = (5175781, 48828), N' =
+     * (2587891, 24414) and x = (1824, 17), against 1824.269 and 17.210 exactly.
+     */
+    memset(&beat, 0, sizeof beat);
+    beat.h_exp[0] = beat.h_exp[1] = -16;
+    beat.y_exp[0] = -15;
+    beat.y_exp[1] = -14;
+    beat.h_re[0][0] = 70000;
+    beat.h_im[0][0] = -30000;
+    beat.h_re[1][0] = -50000;
+    beat.h_im[1][0] = 60000;
+    beat.y_re[0] = 100000;
+    beat.y_im[0] = 20000;
+    beat.y_re[1] = -40000;
+    beat.y_im[1] = 90000;
+    mqr_model_eq_mrc(&beat, 2, x, &sinr);
+    if (x[0] != 1824 || x[1] != 17 || sinr != 65535) {
+        printf("eq mrc: x (%d, %d), sinr %u, expected (1824, 17) and 65535\n", x[0], x[1], sinr);
+        failures++;
+    }
+    printf("eq hand-worked values: %d failures\n", failures);
+    return failures;
+}
+
+/*
+ * the solver on the words of its unit bench's half-LSB case: a_00 = 2^22, a_11 = 5 2^19, z_0 = 0,
+ * z_1 = (3001, -1201), EZ - EA = 15, no noise. R_0 = recip20(2^19) = 2^21 - 2, so a_10 = -2^21
+ * gives L_10 = round(-2^19 + 1/2) = -524287, M_10 = 524287, and N_0 = round(524287 v_1 / 2^20)
+ * misses the half: with v_1 = (32011, -12811) (u_1 = z_1, kd_1 = 20, R_1 = 1398099, h = 17),
+ * N_0 = (16005.47, -6405.49) rounds to (16005, -6405). a_10 = -2^21 - 1 gives L_10 = -2^19
+ * exactly, M_10 = 2^19 and N_0 = v_1 / 2 = (16005.5, -6405.5), which rounds up to (16006, -6405).
+ * Layer 1 is v_1 in both, because beta = 1 and N'·(2^21 - 2) / 2^31 rounds back to N.
+ */
+static int check_mmse_hand(void)
+{
+    static const int a_10[2] = {-2097152, -2097153};
+    static const int want_0[2][2] = {{16005, -6405}, {16006, -6405}};
+    int failures = 0, c;
+
+    for (c = 0; c < 2; c++) {
+        mqr_mmse_in_t in;
+        int32_t x_re[4], x_im[4];
+        uint32_t sinr[4];
+
+        memset(&in, 0, sizeof in);
+        in.layers = 2;
+        in.a_diag[0] = 1 << 22;
+        in.a_diag[1] = 5 << 19;
+        in.a_off_re[0] = a_10[c];
+        in.z_re[1] = 3001;
+        in.z_im[1] = -1201;
+        in.a_exp = 0;
+        in.z_exp = 15;
+        mqr_model_mmse_solve(&in, x_re, x_im, sinr);
+        if (x_re[0] != want_0[c][0] || x_im[0] != want_0[c][1] || x_re[1] != 32011 || x_im[1] != -12811 ||
+            sinr[0] != 65535 || sinr[1] != 65535 || x_re[2] || x_im[3] || sinr[2]) {
+            printf("mmse half-LSB case, a_10 = %d: x (%d, %d) (%d, %d), expected (%d, %d) (32011, -12811)\n",
+                   a_10[c], x_re[0], x_im[0], x_re[1], x_im[1], want_0[c][0], want_0[c][1]);
+            failures++;
+        }
+    }
+    printf("mmse hand-worked values: %d failures\n", failures);
+    return failures;
+}
+
+/* one mrc, sfbc or sfbc-fstd pair of beats on channel words as the interpolator leaves them */
+static void sfbc_trial(int receivers, int mode, int pair, int noisy, excess_stats_t *stats)
+{
+    mqr_eq_beat_t beat[2];
+    double sent_re[2], sent_im[2], level = 0.4 + 0.6 * (rng() % 1000) / 999.0;
+    int port_a = mode == MQR_EQ_FSTD ? pair % 2 : 0, port_b = mode == MQR_EQ_FSTD ? 2 + pair % 2 : 1;
+    int32_t x[2][2];
+    uint32_t sinr[2];
+    int b, a, p, k;
+
+    memset(beat, 0, sizeof beat);
+    for (k = 0; k < 2; k++) {
+        sent_re[k] = point_level();
+        sent_im[k] = point_level();
+    }
+    for (b = 0; b < 2; b++)
+        for (a = 0; a < receivers; a++) {
+            double h_re[4], h_im[4], yr, yi;
+            int ey;
+
+            for (p = 0; p < 4; p++) {
+                h_re[p] = gauss() * level;
+                h_im[p] = gauss() * level;
+            }
+            beat[b].h_exp[a] = channel_words(4, h_re, h_im, beat[b].h_re[a], beat[b].h_im[a]);
+            /* r0 = hA x0 - hB conj(x1), r1 = hA' x1 + hB' conj(x0), from the words */
+            {
+                double ar = ldexp(beat[b].h_re[a][port_a], beat[b].h_exp[a]);
+                double ai = ldexp(beat[b].h_im[a][port_a], beat[b].h_exp[a]);
+                double br = mode == MQR_EQ_MRC ? 0.0 : ldexp(beat[b].h_re[a][port_b], beat[b].h_exp[a]);
+                double bi = mode == MQR_EQ_MRC ? 0.0 : ldexp(beat[b].h_im[a][port_b], beat[b].h_exp[a]);
+                double xr = sent_re[b], xi = sent_im[b], cr = sent_re[1 - b], ci = -sent_im[1 - b];
+                double sign = b ? 1.0 : -1.0;
+
+                yr = ar * xr - ai * xi + sign * (br * cr - bi * ci);
+                yi = ar * xi + ai * xr + sign * (br * ci + bi * cr);
+            }
+            ey = (int)floor(log2(fmax(fabs(yr), fabs(yi)))) - 16;
+            if (lround(ldexp(fmax(fabs(yr), fabs(yi)), -ey)) >= 131072)
+                ey++;
+            beat[b].y_exp[a] = ey;
+            beat[b].y_re[a] = (int32_t)lround(ldexp(yr, -ey));
+            beat[b].y_im[a] = (int32_t)lround(ldexp(yi, -ey));
+        }
+    if (noisy) {
+        int nm = 512 + (int)(rng() % 512), ne = -22 + (int)(rng() % 20);
+
+        beat[0].noise = beat[1].noise = (uint32_t)(nm | (ne & 0x3f) << 10);
+    }
+
+    /* exact quotient of the words */
+    {
+        double n_re[2] = {0.0, 0.0}, n_im[2] = {0.0, 0.0}, d = 0.0, g[2] = {0.0, 0.0};
+        double c1[2][2] = {{0.0, 0.0}, {0.0, 0.0}}, c2[2][2] = {{0.0, 0.0}, {0.0, 0.0}};
+
+        for (b = 0; b < 2; b++)
+            for (a = 0; a < receivers; a++) {
+                double s = ldexp(1.0, beat[b].h_exp[a] + beat[b].y_exp[a]), t = ldexp(1.0, 2 * beat[b].h_exp[a]);
+                double ar = beat[b].h_re[a][port_a], ai = beat[b].h_im[a][port_a];
+                double br = mode == MQR_EQ_MRC ? 0.0 : beat[b].h_re[a][port_b];
+                double bi = mode == MQR_EQ_MRC ? 0.0 : beat[b].h_im[a][port_b];
+                double yr = beat[b].y_re[a], yi = beat[b].y_im[a];
+
+                c1[b][0] += (ar * yr + ai * yi) * s;
+                c1[b][1] += (ar * yi - ai * yr) * s;
+                c2[b][0] += (br * yr + bi * yi) * s;
+                c2[b][1] += (bi * yr - br * yi) * s;
+                g[b] += (ar * ar + ai * ai + br * br + bi * bi) * t;
+            }
+        if (mode == MQR_EQ_MRC) {
+            mqr_model_eq_mrc(&beat[0], receivers, x[0], &sinr[0]);
+            n_re[0] = c1[0][0];
+            n_im[0] = c1[0][1];
+            d = g[0];
+        } else {
+            mqr_model_eq_pair(&beat[0], &beat[1], receivers, port_a, port_b, x[0], x[1], &sinr[0]);
+            n_re[0] = c1[0][0] + c2[1][0];
+            n_im[0] = c1[0][1] + c2[1][1];
+            n_re[1] = c1[1][0] - c2[0][0];
+            n_im[1] = c1[1][1] - c2[0][1];
+            d = (g[0] + g[1]) / 2.0;
+        }
+        for (k = 0; k < (mode == MQR_EQ_MRC ? 1 : 2); k++) {
+            double er = 512.0 * n_re[k] / d, ei = 512.0 * n_im[k] / d;
+
+            if (fabs(er) <= 590.0 && fabs(ei) <= 590.0) {
+                excess_add(stats, x[k][0], er);
+                excess_add(stats, x[k][1], ei);
+            }
+        }
+        if (noisy) {
+            int nm = (int)(beat[0].noise & 0x3ff), ne = (int)((beat[0].noise >> 10) & 0x3f);
+            double exact;
+
+            if (ne >= 32)
+                ne -= 64;
+            exact = 64.0 * d / ldexp(nm, ne);
+            if (exact < 65000.0)
+                stats->worst_sinr = fmax(stats->worst_sinr, (fabs(sinr[0] - exact) - 0.5) / exact);
+        }
+    }
+}
+
+/* mrc and sfbc within 0.02 LSB beyond the rounding of the exact quotient of their words */
+static int check_eq_sfbc(void)
+{
+    excess_stats_t mrc = {0.0, 0.0, 0.0, 0, 0}, pairs = {0.0, 0.0, 0.0, 0, 0}, noisy = {0.0, 0.0, 0.0, 0, 0};
+    int failures = 0, trial;
+
+    for (trial = 0; trial < 60000; trial++) {
+        int receivers = trial % 2 ? 4 : 2, mode = trial % 3 == 0 ? MQR_EQ_MRC : trial % 3 == 1 ? MQR_EQ_SFBC : MQR_EQ_FSTD;
+
+        sfbc_trial(receivers, mode, trial / 3, 0, mode == MQR_EQ_MRC ? &mrc : &pairs);
+        sfbc_trial(receivers, mode, trial / 3, 1, &noisy);
+    }
+    printf("eq mrc: %ld components, worst %.4f LSB beyond the rounding of the exact quotient, %ld on another "
+           "word\n",
+           mrc.symbols, mrc.worst_excess, mrc.other_word);
+    printf("eq sfbc and sfbc-fstd: %ld components, worst %.4f LSB beyond the rounding, %ld on another word\n",
+           pairs.symbols, pairs.worst_excess, pairs.other_word);
+    printf("eq with noise: worst %.4f LSB beyond the rounding, sinr worst relative error %.6f beyond half an "
+           "LSB\n",
+           noisy.worst_excess, noisy.worst_sinr);
+    failures += mrc.worst_excess > 0.02 || pairs.worst_excess > 0.02 || noisy.worst_excess > 0.02;
+    /* the specification states no sinr tolerance; 2^-14 is this test's own bound */
+    failures += noisy.worst_sinr > 1.0 / 16384.0 || mrc.symbols < 20000 || pairs.symbols < 60000;
+    printf("eq mrc and sfbc: %d failures\n", failures);
+    return failures;
+}
+
+/*
+ * the whole spatial path on four receive antennas against the exact zero-forcing solution of
+ * its words: channel words as the interpolator leaves them, each antenna's largest component
+ * in [2^16, 2^17), received words with 17 or 18 significant bits, and a channel whose singular
+ * values lie within a factor of 2, so that the condition number of A is at most 4
+ */
+static int check_mmse_budget(void)
+{
+    excess_stats_t stats = {0.0, 0.0, 0.0, 0, 0};
+    double worst_formula = -1.0;
+    int failures = 0, trial;
+
+    for (trial = 0; trial < 100000; trial++) {
+        double u_re[16], u_im[16], v_re[16], v_im[16], sv[4], h_re[16], h_im[16], w_re[16], w_im[16];
+        double y_re[4], y_im[4], sent_re[4], sent_im[4], ref_re[4], ref_im[4], ref_sinr[4];
+        double level = ldexp(1.0, -(int)(rng() % 12)), smallest = 4.0, largest = 0.0, kappa;
+        int scheme, ports, layers, pmi, index = (int)(rng() % 2400), a, p, l, k;
+        mqr_eq_beat_t beat;
+        int32_t x_re[4], x_im[4];
+        uint32_t sinr[4];
+
+        legal_spatial(4, &scheme, &ports, &layers, &pmi);
+        if (layers > ports)
+            layers = ports;
+        random_unitary(4, u_re, u_im);
+        random_unitary(ports, v_re, v_im);
+        for (k = 0; k < 4; k++) {
+            sv[k] = 1.0 + (rng() % 1000) / 999.0;
+            if (k < ports) {
+                smallest = fmin(smallest, sv[k]);
+                largest = fmax(largest, sv[k]);
+            }
+        }
+        kappa = largest * largest / (smallest * smallest);
+        memset(&beat, 0, sizeof beat);
+        for (a = 0; a < 4; a++) {
+            double row_re[4] = {0.0, 0.0, 0.0, 0.0}, row_im[4] = {0.0, 0.0, 0.0, 0.0};
+
+            /* h = u sv v^h over the ports */
+            for (p = 0; p < ports; p++)
+                for (k = 0; k < ports; k++) {
+                    row_re[p] += level * sv[k] * (u_re[a * 4 + k] * v_re[p * 4 + k] + u_im[a * 4 + k] * v_im[p * 4 + k]);
+                    row_im[p] += level * sv[k] * (u_im[a * 4 + k] * v_re[p * 4 + k] - u_re[a * 4 + k] * v_im[p * 4 + k]);
+                }
+            beat.h_exp[a] = channel_words(ports, row_re, row_im, beat.h_re[a], beat.h_im[a]);
+            for (p = 0; p < 4; p++) {
+                h_re[a * 4 + p] = ldexp(beat.h_re[a][p], beat.h_exp[a]);
+                h_im[a * 4 + p] = ldexp(beat.h_im[a][p], beat.h_exp[a]);
+            }
+        }
+        mqr_model_mmse_ref_precoder(scheme, ports, layers, mqr_model_mmse_codebook_index(scheme, ports, layers, pmi),
+                                    index, w_re, w_im);
+        for (p = 0; p < 16; p++) {
+            w_re[p] *= sqrt((double)ports);
+            w_im[p] *= sqrt((double)ports);
+        }
+        for (l = 0; l < layers; l++) {
+            sent_re[l] = point_level();
+            sent_im[l] = point_level();
+        }
+        for (a = 0; a < 4; a++) {
+            double er = 0.0, ei = 0.0;
+            int ey;
+
+            for (p = 0; p < ports; p++)
+                for (l = 0; l < layers; l++) {
+                    double cr = w_re[p * 4 + l] * sent_re[l] - w_im[p * 4 + l] * sent_im[l];
+                    double ci = w_re[p * 4 + l] * sent_im[l] + w_im[p * 4 + l] * sent_re[l];
+
+                    er += h_re[a * 4 + p] * cr - h_im[a * 4 + p] * ci;
+                    ei += h_re[a * 4 + p] * ci + h_im[a * 4 + p] * cr;
+                }
+            ey = (int)floor(log2(fmax(fabs(er), fabs(ei)))) - 16;
+            if (lround(ldexp(fmax(fabs(er), fabs(ei)), -ey)) >= 131072)
+                ey++;
+            beat.y_exp[a] = ey;
+            beat.y_re[a] = (int32_t)lround(ldexp(er, -ey));
+            beat.y_im[a] = (int32_t)lround(ldexp(ei, -ey));
+            y_re[a] = ldexp(beat.y_re[a], ey);
+            y_im[a] = ldexp(beat.y_im[a], ey);
+        }
+        mqr_model_eq_spatial(&beat, 4, scheme, ports == 4 ? 2 : 1, layers - 1, pmi, index, x_re, x_im, sinr);
+        if (mqr_model_mmse_ref(4, ports, layers, h_re, h_im, w_re, w_im, y_re, y_im, 0.0, ref_re, ref_im, ref_sinr) !=
+            0) {
+            failures++;
+            continue;
+        }
+        for (l = 0; l < layers; l++) {
+            double er = 512.0 * ref_re[l], ei = 512.0 * ref_im[l];
+            double limit = 0.004 + 0.0062 * sqrt(kappa) + 0.0029 * kappa;
+
+            if (fabs(er) > 590.0 || fabs(ei) > 590.0)
+                continue;
+            excess_add(&stats, x_re[l], er);
+            excess_add(&stats, x_im[l], ei);
+            worst_formula = fmax(worst_formula, fmax(beyond_rounding(x_re[l], er), beyond_rounding(x_im[l], ei)) - limit);
+        }
+    }
+    printf("mmse: four receivers, condition <= 4, noiseless: %ld components, worst %.4f LSB beyond the rounding "
+           "of the exact zero-forcing solution (%.4f beyond the derived bound), %ld on another word\n",
+           stats.symbols, stats.worst_excess, worst_formula, stats.other_word);
+    failures += stats.worst_excess > 0.03 || worst_formula > 0.0 || stats.symbols < 300000;
+    printf("mmse: precision, %d failures\n", failures);
     return failures;
 }
 
@@ -1776,7 +2515,7 @@ int main(void)
                    check_sss_freq_est() + check_sss(0.0, 1) + check_sss(3300.0, 1) + check_sss(-5200.0, 1) +
                    check_sss(11500.0, 2) + check_sss(-6000.0, 0) + check_trk_loops() + check_mmse_precoders() +
                    check_mmse_ref() + check_mmse_solver() +
-                   check_mmse_chain();
+                   check_mmse_chain() + check_interp_exponent() + check_eq_hand() + check_mmse_hand() + check_eq_sfbc() + check_mmse_budget();
 
     printf("model self-test: %d failures\n", failures);
     return failures ? 1 : 0;
