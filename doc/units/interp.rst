@@ -345,7 +345,8 @@ active port, that k is at least 1, that ``|v| < 2^51``, that h is
 ``(v + 2^(k-1)) >>> k`` computed from the v of the beat, that every ``|h|`` is
 below 2^17, that c is at least ``c_min`` and at most 31, and that c equals
 ``c_min`` or some active component rounds to 2^17 or more in magnitude at
-``c - 1``. It also asserts that inactive ports carry zero and that every
+``c - 1``, and that the largest component is at least 2^16 unless c is
+``c_min`` or every component is zero. It also asserts that inactive ports carry zero and that every
 estimate exponent returned is at most 20.
 
 ``ch_noise`` is the noise word of port 0's first tap, which is its earlier
@@ -424,7 +425,7 @@ and the bound checker asserts that it is low in reset.
 
 Every product of the weights and of the channel value is formed from four
 pieces of its operands' halves, and every sum of them in a part below and a
-part above a split near bit 27, so that no carry runs over more than about 38
+part above a split at bit 26 to 28, so that no carry runs over more than 38
 bits in a cycle. Synthesis built the longer sums as ripple chains, which
 missed the clock at the slow corner. The complements are formed as products
 of their own, ``γ_0 = (γ·b0 + 2^23 - 1) >>> 24`` with ``b0 = 2^24 - b1``
