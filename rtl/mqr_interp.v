@@ -238,54 +238,41 @@ module mqr_interp #(
   reg p2_valid_reg;
   reg p3_valid_reg;
   reg f_valid_reg;
-  reg s0_valid_reg;
-  reg s1_valid_reg;
-  reg s2_valid_reg;
-  reg s3_valid_reg;
-  reg s4_valid_reg;
-  reg s5_valid_reg;
-  reg s6_valid_reg;
-  reg s7_valid_reg;
-  reg s8_valid_reg;
-  reg s9_valid_reg;
-  reg s10_valid_reg;
-  reg s11_valid_reg;
 
   reg [SIDE_W-1:0] p0_side_reg;
   reg [SIDE_W-1:0] p1_side_reg;
   reg [SIDE_W-1:0] p2_side_reg;
   reg [SIDE_W-1:0] p3_side_reg;
   reg [SIDE_W-1:0] f_side_reg;
-  reg [SIDE_W-1:0] s0_side_reg;
-  reg [SIDE_W-1:0] s1_side_reg;
-  reg [SIDE_W-1:0] s2_side_reg;
-  reg [SIDE_W-1:0] s3_side_reg;
-  reg [SIDE_W-1:0] s4_side_reg;
-  reg [SIDE_W-1:0] s5_side_reg;
-  reg [SIDE_W-1:0] s6_side_reg;
-  reg [SIDE_W-1:0] s7_side_reg;
-  reg [SIDE_W-1:0] s8_side_reg;
-  reg [SIDE_W-1:0] s9_side_reg;
-  reg [SIDE_W-1:0] s10_side_reg;
-  reg [SIDE_W-1:0] s11_side_reg;
+
+  // stages after the read stage, s0 to s11; the estimates of a beat are in
+  // its bracket registers in stage s3, EST_RD_LATENCY + 1 = 4 cycles after its
+  // last read
+  localparam integer POST = 12;
+  localparam integer EST_STAGE = 3;
+  localparam integer NOISE_STAGES = POST - EST_STAGE - 1;
+
+  reg [POST-1:0] post_valid_reg;
+  reg [POST*SIDE_W-1:0] post_side_reg;
+  reg [(EST_STAGE+1)*NP-1:0] post_active_reg;
+  reg [(EST_STAGE+1)*NUM_GROUPS-1:0] post_two_reg;
+  reg [NOISE_STAGES*NOISE_W-1:0] post_noise_reg;
+
+  wire [NP-1:0] s3_active = post_active_reg[EST_STAGE*NP+:NP];
+  wire [NUM_GROUPS-1:0] s3_two = post_two_reg[EST_STAGE*NUM_GROUPS+:NUM_GROUPS];
+  wire out_valid = post_valid_reg[POST-1];
+  wire [SIDE_W-1:0] out_side = post_side_reg[(POST-1)*SIDE_W+:SIDE_W];
+  wire [NOISE_W-1:0] out_noise = post_noise_reg[(NOISE_STAGES-1)*NOISE_W+:NOISE_W];
 
   reg [NP-1:0] p0_active_reg;
   reg [NP-1:0] p1_active_reg;
   reg [NP-1:0] p2_active_reg;
   reg [NP-1:0] p3_active_reg;
   reg [NP-1:0] f_active_reg;
-  reg [NP-1:0] s0_active_reg;
-  reg [NP-1:0] s1_active_reg;
-  reg [NP-1:0] s2_active_reg;
-  reg [NP-1:0] s3_active_reg;
   reg [NUM_GROUPS-1:0] p1_two_reg;
   reg [NUM_GROUPS-1:0] p2_two_reg;
   reg [NUM_GROUPS-1:0] p3_two_reg;
   reg [NUM_GROUPS-1:0] f_two_reg;
-  reg [NUM_GROUPS-1:0] s0_two_reg;
-  reg [NUM_GROUPS-1:0] s1_two_reg;
-  reg [NUM_GROUPS-1:0] s2_two_reg;
-  reg [NUM_GROUPS-1:0] s3_two_reg;
   reg [6:0] p0_amplitude_sel_reg;
   reg [NUM_GROUPS*2-1:0] p0_last_reg;
   reg [6:0] p0_nrb_m1_reg;
@@ -318,14 +305,6 @@ module mqr_interp #(
   reg [NB*CRS_W-1:0] f_m_reg;
   reg [NB*W_W-1:0] f_w0_reg;
   reg [NB*W_W-1:0] f_w1_reg;
-  reg [NOISE_W-1:0] s4_noise_reg;
-  reg [NOISE_W-1:0] s5_noise_reg;
-  reg [NOISE_W-1:0] s6_noise_reg;
-  reg [NOISE_W-1:0] s7_noise_reg;
-  reg [NOISE_W-1:0] s8_noise_reg;
-  reg [NOISE_W-1:0] s9_noise_reg;
-  reg [NOISE_W-1:0] s10_noise_reg;
-  reg [NOISE_W-1:0] s11_noise_reg;
 
   // credits for the output fifo, held from the read stage on
   reg [LEVEL_W-1:0] inflight_reg;
@@ -563,23 +542,12 @@ module mqr_interp #(
   // pipeline valid bits
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      p0_valid_reg  <= 1'b0;
-      p1_valid_reg  <= 1'b0;
-      p2_valid_reg  <= 1'b0;
-      p3_valid_reg  <= 1'b0;
-      f_valid_reg   <= 1'b0;
-      s0_valid_reg  <= 1'b0;
-      s1_valid_reg  <= 1'b0;
-      s2_valid_reg  <= 1'b0;
-      s3_valid_reg  <= 1'b0;
-      s4_valid_reg  <= 1'b0;
-      s5_valid_reg  <= 1'b0;
-      s6_valid_reg  <= 1'b0;
-      s7_valid_reg  <= 1'b0;
-      s8_valid_reg  <= 1'b0;
-      s9_valid_reg  <= 1'b0;
-      s10_valid_reg <= 1'b0;
-      s11_valid_reg <= 1'b0;
+      p0_valid_reg <= 1'b0;
+      p1_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+      p3_valid_reg <= 1'b0;
+      f_valid_reg <= 1'b0;
+      post_valid_reg <= {POST{1'b0}};
     end else begin
       if (p0_ready) begin
         p0_valid_reg <= in_keep;
@@ -596,18 +564,7 @@ module mqr_interp #(
       if (f_ready) begin
         f_valid_reg <= p3_valid_reg;
       end
-      s0_valid_reg  <= f_move;
-      s1_valid_reg  <= s0_valid_reg;
-      s2_valid_reg  <= s1_valid_reg;
-      s3_valid_reg  <= s2_valid_reg;
-      s4_valid_reg  <= s3_valid_reg;
-      s5_valid_reg  <= s4_valid_reg;
-      s6_valid_reg  <= s5_valid_reg;
-      s7_valid_reg  <= s6_valid_reg;
-      s8_valid_reg  <= s7_valid_reg;
-      s9_valid_reg  <= s8_valid_reg;
-      s10_valid_reg <= s9_valid_reg;
-      s11_valid_reg <= s10_valid_reg;
+      post_valid_reg <= {post_valid_reg[POST-2:0], f_move};
     end
   end
 
@@ -615,7 +572,7 @@ module mqr_interp #(
     if (!rst_n || flush) begin
       inflight_reg <= {LEVEL_W{1'b0}};
     end else begin
-      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, s11_valid_reg};
+      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, f_move} - {{(LEVEL_W - 1) {1'b0}}, out_valid};
     end
   end
 
@@ -675,36 +632,10 @@ module mqr_interp #(
       f_w0_reg <= rom_w0;
       f_w1_reg <= rom_w1;
     end
-    s0_side_reg <= f_side_reg;
-    s0_active_reg <= f_active_reg;
-    s0_two_reg <= f_two_reg;
-    s1_side_reg <= s0_side_reg;
-    s1_active_reg <= s0_active_reg;
-    s1_two_reg <= s0_two_reg;
-    s2_side_reg <= s1_side_reg;
-    s2_active_reg <= s1_active_reg;
-    s2_two_reg <= s1_two_reg;
-    // the bracket estimates of a beat are in place EST_RD_LATENCY + 1 = 4
-    // cycles after its last read, which is stage s3
-    s3_side_reg <= s2_side_reg;
-    s3_active_reg <= s2_active_reg;
-    s3_two_reg <= s2_two_reg;
-    s4_side_reg <= s3_side_reg;
-    s4_noise_reg <= bracket_noise;
-    s5_side_reg <= s4_side_reg;
-    s5_noise_reg <= s4_noise_reg;
-    s6_side_reg <= s5_side_reg;
-    s6_noise_reg <= s5_noise_reg;
-    s7_side_reg <= s6_side_reg;
-    s7_noise_reg <= s6_noise_reg;
-    s8_side_reg <= s7_side_reg;
-    s8_noise_reg <= s7_noise_reg;
-    s9_side_reg <= s8_side_reg;
-    s9_noise_reg <= s8_noise_reg;
-    s10_side_reg <= s9_side_reg;
-    s10_noise_reg <= s9_noise_reg;
-    s11_side_reg <= s10_side_reg;
-    s11_noise_reg <= s10_noise_reg;
+    post_side_reg <= {post_side_reg[(POST-1)*SIDE_W-1:0], f_side_reg};
+    post_active_reg <= {post_active_reg[EST_STAGE*NP-1:0], f_active_reg};
+    post_two_reg <= {post_two_reg[EST_STAGE*NUM_GROUPS-1:0], f_two_reg};
+    post_noise_reg <= {post_noise_reg[(NOISE_STAGES-1)*NOISE_W-1:0], bracket_noise};
   end
 
   // channel values
@@ -723,7 +654,7 @@ module mqr_interp #(
             .WEIGHT_W(WEIGHT_W)
         ) u_port (
             .clk     (clk),
-            .two_taps(s3_two_reg[gp/2]),
+            .two_taps(s3_two[gp/2]),
             .tap0_a0 (weight_a0[B0*WEIGHT_W+:WEIGHT_W]),
             .tap0_a1 (weight_a1[B0*WEIGHT_W+:WEIGHT_W]),
             .tap1_a0 (weight_a0[B1*WEIGHT_W+:WEIGHT_W]),
@@ -744,7 +675,7 @@ module mqr_interp #(
           .FRAC_W(FRAC_W)
       ) u_align (
           .clk    (clk),
-          .active (s3_active_reg),
+          .active (s3_active),
           .exp_in (port_exp),
           .v_in   (s8_v[ga*NP*2*SUM_W+:NP*2*SUM_W]),
           .h_out  (s11_h[ga*NP*RE_W+:NP*RE_W]),
@@ -760,7 +691,7 @@ module mqr_interp #(
   localparam integer CHUNKS = (OUT_W + CHUNK_W - 1) / CHUNK_W;
 
   wire [CHUNKS*CHUNK_W-1:0] fifo_in = {
-    {(CHUNKS * CHUNK_W - OUT_W) {1'b0}}, s11_noise_reg, s11_h_exp, s11_h, s11_side_reg
+    {(CHUNKS * CHUNK_W - OUT_W) {1'b0}}, out_noise, s11_h_exp, s11_h, out_side
   };
   wire [CHUNKS*CHUNK_W-1:0] fifo_word;
   wire [OUT_W-1:0] fifo_out = fifo_word[OUT_W-1:0];
@@ -780,7 +711,7 @@ module mqr_interp #(
           .clk    (clk),
           .rst_n  (rst_n),
           .clear  (1'b0),
-          .s_valid(s11_valid_reg),
+          .s_valid(out_valid),
           .s_ready(chunk_in_ready[gc]),
           .s_data (fifo_in[gc*CHUNK_W+:CHUNK_W]),
           .m_valid(chunk_out_valid[gc]),

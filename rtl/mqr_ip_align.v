@@ -96,66 +96,61 @@ module mqr_ip_align #(
     end
   endfunction
 
-  // stage 1: lambda_p + E_ap of every port
-  reg [NP*E_W-1:0] x_next;
-  reg [NP-1:0] nonzero_next;
+  // stage 1: the candidate c_0 = lambda_p + E_ap - 41 of every port that is
+  // active and not zero, and the offset k - 1 - c = 23 - E_ap
+  reg [NP*E_W-1:0] candidate_next;
+  reg [NP*E_W-1:0] offset_next;
   reg [LENGTH_W-1:0] length;
+  reg signed [E_W-1:0] e_wide;
 
   always @(*) begin
     for (p = 0; p < NP; p = p + 1) begin
       length =
           bit_length(magnitude(v_in[p*2*SUM_W+:SUM_W]) | magnitude(v_in[p*2*SUM_W+SUM_W+:SUM_W]));
-      nonzero_next[p] = v_active[p] && (length != {LENGTH_W{1'b0}});
-      x_next[p*E_W+:E_W] = $signed({{(E_W - EXP_W) {v_exp[p*EXP_W+EXP_W-1]}}, v_exp[p*EXP_W+:EXP_W]}
-          ) + $signed({{(E_W - LENGTH_W) {1'b0}}, length});
+      e_wide = $signed({{(E_W - EXP_W) {v_exp[p*EXP_W+EXP_W-1]}}, v_exp[p*EXP_W+:EXP_W]});
+      // a port that is inactive or zero never wins against c_min
+      if (v_active[p] && (length != {LENGTH_W{1'b0}})) begin
+        candidate_next[p*E_W+:E_W] = e_wide + $signed({{(E_W - LENGTH_W) {1'b0}}, length}) -
+            C0_OFFSET;
+      end else begin
+        candidate_next[p*E_W+:E_W] = EXP_FLOOR;
+      end
+      offset_next[p*E_W+:E_W] = K_OFFSET - e_wide;
     end
   end
 
-  reg [NP*E_W-1:0] x_reg;
-  reg [NP-1:0] nonzero_reg;
-  reg [NP*EXP_W-1:0] exp1_reg;
+  reg [NP*E_W-1:0] candidate_reg;
+  reg [NP*E_W-1:0] offset_reg;
   reg [NP-1:0] active1_reg;
   reg [E_W-1:0] c_min1_reg;
   reg [NP*2*SUM_W-1:0] v1_reg;
 
   always @(posedge clk) begin
-    x_reg       <= x_next;
-    nonzero_reg <= nonzero_next;
-    exp1_reg    <= v_exp;
-    active1_reg <= v_active;
-    c_min1_reg  <= v_c_min;
-    v1_reg      <= v_in;
+    candidate_reg <= candidate_next;
+    offset_reg    <= offset_next;
+    active1_reg   <= v_active;
+    c_min1_reg    <= v_c_min;
+    v1_reg        <= v_in;
   end
 
-  // stage 2: c_0 from the largest sum, c before the carry check, and the
-  // shift k - 1 of each port
-  reg signed [E_W-1:0] x_max;
+  // stage 2: c before the carry check, the largest of c_min and the
+  // candidates, and the shift k - 1 of each port
   reg signed [E_W-1:0] c_low;
   reg signed [E_W-1:0] shift;
   reg [NP*SHIFT_W-1:0] shift_next;
-  reg any_nonzero;
 
   always @(*) begin
-    x_max = EXP_FLOOR;
-    any_nonzero = 1'b0;
+    c_low = $signed(c_min1_reg);
     for (p = 0; p < NP; p = p + 1) begin
-      if (nonzero_reg[p]) begin
-        any_nonzero = 1'b1;
-        if ($signed(x_reg[p*E_W+:E_W]) > x_max) begin
-          x_max = $signed(x_reg[p*E_W+:E_W]);
-        end
+      if ($signed(candidate_reg[p*E_W+:E_W]) > c_low) begin
+        c_low = $signed(candidate_reg[p*E_W+:E_W]);
       end
     end
-    c_low = (!any_nonzero || (x_max - C0_OFFSET < $signed(c_min1_reg))) ? $signed(c_min1_reg) :
-        x_max - C0_OFFSET;
     for (p = 0; p < NP; p = p + 1) begin
-      shift = c_low + K_OFFSET -
-          $signed({{(E_W - EXP_W) {exp1_reg[p*EXP_W+EXP_W-1]}}, exp1_reg[p*EXP_W+:EXP_W]});
-      // at or past the width only the sign is left; a negative shift is an
-      // inactive port's
-      if (shift < 0) begin
-        shift_next[p*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
-      end else if (shift > SHIFT_MAX) begin
+      shift = c_low + $signed(offset_reg[p*E_W+:E_W]);
+      // at or past the width only the sign is left; the shift of an inactive
+      // port, whose output is zero, may wrap
+      if (shift > SHIFT_MAX) begin
         shift_next[p*SHIFT_W+:SHIFT_W] = SHIFT_MAX[SHIFT_W-1:0];
       end else begin
         shift_next[p*SHIFT_W+:SHIFT_W] = shift[SHIFT_W-1:0];

@@ -448,9 +448,10 @@ are registered, then the two parts of ``v_t``, then ``v_t``, while the
 alignment shifts ``E_ap - e_t`` are formed. The taps are shifted into
 alignment in the next cycle, which also sums their low 16 bits, and the
 cycle after sums the rest with the carry to v. The output exponent then
-takes three stages per antenna: the bit lengths ``λ_p`` and the sums
-``λ_p + E_ap``, then X, c_0 and the shifts ``k_0 - 1`` (``c_min`` is formed
-with the estimates), then the shift of every component to s. The choice
+takes three stages per antenna: the bit lengths ``λ_p`` and the candidates
+``λ_p + E_ap - 41``, then the largest of ``c_min`` and the candidates, which
+is ``max(c_0, c_min)``, and the shifts ``k_0 - 1`` (``c_min`` is formed with
+the estimates), then the shift of every component to s. The choice
 between c_0 and c_0 + 1 and the rounding of s feed the output FIFO in the
 last cycle. Reads of the next RE are issued while earlier reads are in
 flight, and take effect in issue order.
