@@ -204,6 +204,9 @@ typedef struct {
 int mqr_model_eq_mode(int scheme, int ports_code);
 int mqr_model_eq_recip_table(int i);
 int64_t mqr_model_eq_recip(int x);
+/* the solver's reciprocal of a 20-bit x with bit 19 set, close to 2^40 / x */
+int mqr_model_eq_recip20_table(int i);
+int64_t mqr_model_eq_recip20(int x);
 void mqr_model_eq_sums(const mqr_eq_beat_t *beat, int num_antennas, int port_a, int port_b,
                        mqr_eq_sums_t *sums);
 void mqr_model_eq_scale(const int64_t *n, int xn, int64_t d, int ed, uint32_t noise, int32_t *x,
@@ -247,7 +250,7 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
 void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers,
                          const int32_t *p_re, const int32_t *p_im, mqr_mmse_gram_t *out);
 
-/* double precision: the precoder, which the q15 table is rounded from, and the self-test's mmse */
+/* double precision: the precoder, which the 19-bit table is rounded from, and the self-test's mmse */
 void mqr_model_mmse_ref_precoder(int scheme, int ports, int layers, int pmi, int index, double *w_re,
                                  double *w_im);
 int mqr_model_mmse_ref(int num_antennas, int ports, int layers, const double *h_re,
