@@ -9,8 +9,8 @@ effective channel of layer i. The solver (``mqr_eq_solve``) factors A as
 ``L·D·Lᴴ`` with L unit lower triangular and D real diagonal, solves
 ``A·x̃ = z``, takes the diagonal of ``A⁻¹`` for the bias and the SINR of
 each layer, and scales the unbiased symbols to the ``eq`` word. Every
-division is a reciprocal from the table of the equalizer section, Reciprocal,
-so no square root and no divider is needed.
+division is a reciprocal of the equalizer section, Reciprocal, so no square
+root and no divider is needed.
 
 For layer l, with ``P = A⁻¹`` and ``q_l = σ²·P_ll``, the solver gives
 
@@ -22,7 +22,7 @@ Ports
 
 ``MAX_LAYERS`` is 2 in the small build and 4 in the large build. ``NOFF`` is
 ``MAX_LAYERS·(MAX_LAYERS - 1)/2``. The widths are named in ``rtl/mqr_defs.vh``
-(``MQR_GRAM_W`` = 24, ``MQR_GRAM_EXP_W`` = 8).
+(``MQR_GRAM_W`` = 24, ``MQR_GRAM_EXP_W`` = 8) and in ``rtl/mqr_eq_defs.vh``.
 
 ==================== ====== ====================== ==========================================
 port                 dir    width                  description
@@ -106,11 +106,11 @@ Notation
 ``x >>> s`` is an arithmetic right shift (floor). ``satN`` clamps to the
 range of an N-bit signed word, and is applied to I and Q separately. Every
 product and every sum below is exact before its rounding, so the order of a
-sum does not matter. For two complex values, the rounded product with 16
-fraction bits is
+sum does not matter. For two complex values, the rounded product with 20
+fraction bits (``MQR_EQ_SOLVE_FRAC``) is
 
-* ``mr(a, b).I = (a.I·b.I - a.Q·b.Q + 2^15) >>> 16``,
-* ``mr(a, b).Q = (a.I·b.Q + a.Q·b.I + 2^15) >>> 16``.
+* ``mr(a, b).I = (a.I·b.I - a.Q·b.Q + 2^19) >>> 20``,
+* ``mr(a, b).Q = (a.I·b.Q + a.Q·b.I + 2^19) >>> 20``.
 
 Normalization
 ~~~~~~~~~~~~~
@@ -127,43 +127,57 @@ This is the normalization of D in the equalizer section, Symbol scaling. The
 reciprocal ``recip(Xn)`` of the equalizer section, Reciprocal, is close to
 ``2^32/Xn``, so ``1/X ≈ recip(Xn)·2^(-17-k)``.
 
+``norm20(X)`` gives a 20-bit ``Xn`` with bit 19 set and a position k, so that
+``X ≈ Xn·2^(k-19)``, by the same rule with 19 and 20 in place of 15 and 16:
+
+* if k ≤ 19, ``Xn = X << (19 - k)``,
+* else ``Xn = ((X >> (k - 20)) + 1) >> 1``, and if that is 2^20 then
+  ``Xn = 2^19`` and k is counted one higher.
+
+With ``recip20`` of the equalizer section, Reciprocal,
+``1/X ≈ recip20(Xn)·2^(-21-k)``. The pivots and the bias take ``norm20``
+and ``recip20``, and the SINR takes ``norm16`` and ``recip``.
+
 Factorization
 -------------
 
 The solver keeps a working matrix S (lower triangle, 24-bit components, the
 diagonal real), a working vector w (24-bit components) and a unit lower
-triangular matrix B (24-bit components with 16 fraction bits). At the start
-``S = a``, ``w = z``, ``B_ii = 2^16`` and ``B_ic = 0`` for c < i. Then for
+triangular matrix B (24-bit components with 20 fraction bits). At the start
+``S = a``, ``w = z``, ``B_ii = 2^20`` and ``B_ic = 0`` for c < i. Then for
 each column j = 0 to MAX_LAYERS - 1 in turn, on the values left by column
 j - 1:
 
-1. Pivot. ``d_j = max(S_jj, 1)``, ``(Dn_j, kd_j) = norm16(d_j)`` and
-   ``R_j = recip(Dn_j)``.
+1. Pivot. ``d_j = max(S_jj, 1)``, ``(Dn_j, kd_j) = norm20(d_j)`` and
+   ``R_j = recip20(Dn_j)``.
 2. Column of L. For i > j, each component of ``L_ij`` is
-   ``sat24((S_ij·R_j + 2^kd_j) >>> (kd_j + 1))``. L has 16 fraction bits,
+   ``sat24((S_ij·R_j + 2^kd_j) >>> (kd_j + 1))``. L has 20 fraction bits,
    so ``L_ij ≈ S_ij/d_j``.
 3. Trailing update. For i ≥ k > j, ``S_ik = sat24(S_ik - t)`` with
-   ``t.I = (L.I·S.I + L.Q·S.Q + 2^15) >>> 16`` and
-   ``t.Q = (L.Q·S.I - L.I·S.Q + 2^15) >>> 16``, where L is ``L_ij`` and S
+   ``t.I = (L.I·S.I + L.Q·S.Q + 2^19) >>> 20`` and
+   ``t.Q = (L.Q·S.I - L.I·S.Q + 2^19) >>> 20``, where L is ``L_ij`` and S
    is ``S_kj``. This is ``L_ij·conj(S_kj)`` rounded. On the diagonal
    (i = k) only the I part is formed.
 4. Forward substitution. For i > j, ``w_i = sat24(w_i - mr(L_ij, w_j))``.
 5. Inverse factor. For i > j and c ≤ j,
    ``B_ic = sat24(B_ic - mr(L_ij, B_jc))``. For c = j this is ``-L_ij``
-   saturated, because ``B_jj = 2^16``.
+   saturated, because ``B_jj = 2^20``.
 
 Steps 2 to 5 of a column use the values from before the column's updates.
 The last column has only its pivot. After the last column, ``u_i = w_i`` is
-``L⁻¹z`` and ``M = B`` is ``L⁻¹`` with 16 fraction bits. ``d_j`` is the
+``L⁻¹z`` and ``M = B`` is ``L⁻¹`` with 20 fraction bits. ``d_j`` is the
 pivot ``D_jj``, which in exact arithmetic is at least σ². The floor of 1
 keeps the reciprocal defined for a singular A.
+
+L and B saturate beyond a magnitude of 8. Because
+``|L_ij| ≤ √(S_ii/d_j) ≤ √κ``, L saturates only for κ above 64.
 
 Substitution
 ------------
 
 The smallest pivot position of the active layers is
 ``kmin = min over i < n of kd_i``, where n is the layer count. For i < n,
-with ``h_i = 13 + kd_i - kmin``,
+with ``h_i = 17 + kd_i - kmin``,
 
     ``v_i = sat28((u_i·R_i + 2^(h_i-1)) >>> h_i)``
 
@@ -171,11 +185,11 @@ and ``v_i = 0`` for i ≥ n. So ``v_i ≈ (u_i/d_i)·2^(kmin+4)``. The scale is
 set by the smallest pivot because that layer has the largest quotient. Then
 for each layer l
 
-    ``N_l = sat32((Σ_{i ≥ l} c_il + 2^15) >>> 16)``
+    ``N_l = sat32((Σ_{i ≥ l} c_il + 2^19) >>> 20)``
 
 with ``c_il = conj(M_il)·v_i``, that is
 ``c.I = M.I·v.I + M.Q·v.Q`` and ``c.Q = M.I·v.Q - M.Q·v.I``, and
-``c_ll = v_l·2^16``. This is ``x̃ = Mᴴ·D⁻¹·M·z = A⁻¹z``, and
+``c_ll = v_l·2^20``. This is ``x̃ = Mᴴ·D⁻¹·M·z = A⁻¹z``, and
 ``x̃_l = N_l·2^(EZ - EA - kmin - 4)``.
 
 Inverse diagonal and bias
@@ -185,29 +199,29 @@ The diagonal of the inverse is ``P_ll = Σ_{i ≥ l} |M_il|²/d_i``. The solver
 forms ``q_l = σ²·P_ll`` with 24 fraction bits, in which 2^24 is 1.
 
 1. For i < n, ``r_i ≈ σ²/d_i``: ``p_i = nm·R_i`` and
-   ``t_i = kd_i - ns - 7``. If t_i > 0, ``r_i = (p_i + 2^(t_i-1)) >> t_i``,
+   ``t_i = kd_i - ns - 3``. If t_i > 0, ``r_i = (p_i + 2^(t_i-1)) >> t_i``,
    else ``r_i = p_i << -t_i``. Then ``r_i = min(r_i, 2^24)``.
-2. For l < i < n, ``m_il = min(2^24 - 1, (M_il.I² + M_il.Q² + 2^15) >> 16)``
+2. For l < i < n, ``m_il = min(2^24 - 1, (M_il.I² + M_il.Q² + 2^23) >> 24)``
    and ``g_il = (m_il·r_i + 2^15) >> 16``.
 3. ``q_l = r_l + Σ_{l < i < n} g_il``.
 
 If ``q_l ≥ 2^24`` the layer is void as well, and its symbol and SINR are
 zero.
-Otherwise ``β_l = 2^24 - q_l``, ``(bn_l, kb_l) = norm16(β_l)`` and
-``Rb_l = recip(bn_l)``.
+Otherwise ``β_l = 2^24 - q_l``, ``(bn_l, kb_l) = norm20(β_l)`` and
+``Rb_l = recip20(bn_l)``.
 
 Symbol scaling
 --------------
 
 With ``S_l = EA - EZ + kmin + kb_l - 12``, ``N_l`` is scaled to ``N'_l``
-(22 bits) by the two steps of the equalizer section, Symbol scaling, with S
+(28 bits) by the two steps of the equalizer section, Symbol scaling, with S
 replaced by ``S_l``, and
 
-    ``x_l = sat16((N'_l·Rb_l + 2^20) >>> 21)``
+    ``x_l = sat16((N'_l·Rb_l + 2^30) >>> 31)``
 
 for I and Q. This gives ``x̃_l/β_l`` with 9 fraction bits, because
-``N'_l·2^-21`` is ``N_l·2^-S_l`` and ``Rb_l·2^(7-kb_l)`` is close to
-``2^24/β_l``.
+``N'_l·2^-27`` is ``N_l·2^-S_l`` and ``Rb_l·2^(3-kb_l)`` is close to
+``2^24/β_l``. ``N'_l`` keeps at least 10 bits below the LSB of the symbol.
 
 SINR
 ----
@@ -215,7 +229,8 @@ SINR
 A void layer has an SINR of 0, and ``q_l = 0`` of a layer that is not void
 gives 65535. Otherwise
 ``(qn_l, kq_l) = norm16(q_l)``, ``Rq_l = recip(qn_l)`` and
-``U = 26 + kq_l - kb_l``:
+``U = 30 + kq_l - kb_l``, with ``bn_l`` and ``kb_l`` the 20-bit
+normalization of the bias:
 
 * U ≤ 0 gives 65535,
 * else ``SINR_l = min(65535, (bn_l·Rq_l + 2^(U-1)) >> U)``.
@@ -236,7 +251,7 @@ When Heff is singular, for example with two equal columns, the exact
 their exact SINR is about 1 (64 in the word). The pivot of that direction is
 the difference of two values near the largest diagonal entry, and the
 product ``L_ij·conj(S_kj)`` that forms it is rounded to the LSB of S from an
-L with 16 fraction bits, so its error grows to about 2^-17 of the largest
+L with 20 fraction bits, so its error grows to about 2^-21 of the largest
 diagonal entry. The SINR of such a layer is therefore only approximate. The
 unit bench requires it to stay at or below 2 (128 in the word) at
 signal-to-noise ratios of 20 to 40 dB.
@@ -286,7 +301,7 @@ multipliers.
 ===================== ======================================= =========================
 unit                  operations                              multipliers
 ===================== ======================================= =========================
-pivot                 floor, ``norm16`` and reciprocal of     2 (in the reciprocal)
+pivot                 floor, ``norm20`` and ``recip20`` of    2 (in the reciprocal)
                       every pivot of every column
 l                     one component of ``L_ij`` per cycle     1 per column, column 2
                                                               shares column 1's
@@ -395,46 +410,50 @@ two operations in one cycle.
 Error budget
 ------------
 
-On a noiseless, well-conditioned flat channel every equalized point must land
-within one LSB of the transmitted point. The solver's part of the budget is
-derived below for a point of at most 1.15 (590 LSB per component), in LSB of
-the word, for a condition number κ of A.
+On a noiseless flat channel an equalized point must land within 0.03 LSB
+beyond the rounding of the exact zero-forcing solution of the same ``ch``
+words, for a condition number κ of A up to 4 and every layer count. The
+budget is derived below for a point of at most 1.15 (590 LSB per component),
+in LSB of the word. The first two rows are those of the Gram stage and hold
+for four receive antennas when the largest component of each antenna's
+channel words is at least 2^15 in magnitude, as the interpolator delivers
+them. The other rows are the solver's own.
 
-============================================ =====================
-source                                       bound (LSB)
-============================================ =====================
-rounding of A and z to 24 bits               0.0005·κ
-pivot rounding in ``norm16``                 0.009·κ
-reciprocal of the pivot                      0.005·κ
-rounding of L, S and w (16 fraction bits)    0.005·κ
-rounding of v and N                          below 0.001
-bias (``norm16`` and reciprocal of β)        0.014
-rounding of N'                               0.031
-rounding into the word                       0.5
-============================================ =====================
+================================================ =====================
+source                                           bound (LSB)
+================================================ =====================
+precoder components (19 fraction bits)           0.0017·√κ
+rounding of heff (5 fraction bits)               0.0045·√κ
+rounding of A and z to 24 bits                   0.0005·κ
+pivot rounding in ``norm20``                     0.0006·κ
+reciprocal of the pivot (``recip20``)            0.0015·κ
+rounding of L, S and w (20 fraction bits)        0.0003·κ
+rounding of v and N                              below 0.001
+bias (``norm20`` and ``recip20`` of β)           0.002
+rounding of N'                                   0.0005
+rounding into the word                           0.5
+================================================ =====================
 
-For κ up to 4 the solver lands within 0.63 LSB of the exact quotient
-``x̃_l/β_l``, and for larger κ within ``0.546 + 0.0195·κ`` LSB. The stages
-ahead of the equalizer add to this. Over a unitary channel (κ = 1) with four
-ports and 256QAM they leave up to 0.652 LSB at input levels of 2,961 rms per
-component and above, and up to 1.019 LSB at 1,704 rms, where most of it comes
-from the 16-bit input (``make budget`` with ``BUDGET_CASES=spatial``,
-equalizer section, Error budget). The whole chain then
-lands within 0.955 LSB at 2,961 rms and above and up to 1.492 LSB at 1,704
-rms.
-With no noise word (nm = 0) ``q_l`` is 0 and the bias term is exact. The
-leakage ``σ²·P_lk·x_k`` from the other layers, which the bias removal
-leaves, is not in the table.
+The precoder row is the largest value of ``|(P⁺·δP·x)_l|`` over the 108
+matrices of the table, with δP the rounding of P, for a square channel. The
+heff row assumes that every rounding of heff (at most 2^-6 of the LSB of H per
+component) adds up in one direction. The solver's rows sum to
+``0.004 + 0.0029·κ`` beyond the rounding, and with the first two rows an
+equalized point lands within ``0.004 + 0.0062·√κ + 0.0029·κ`` LSB beyond
+the rounding of the exact solution, which is 0.028 LSB at κ = 4. With no
+noise word (nm = 0) ``q_l`` is 0, β is exactly 1 and only the reciprocal of
+``2^19`` (``2^21 - 2``) enters the bias row. The leakage ``σ²·P_lk·x_k``
+from the other layers, which the bias removal leaves, is not in the table.
+The share of the stages ahead of the equalizer is given in the equalizer
+section, Error budget.
 
 The unit bench of the solver (``eq_solve_unit`` and ``eq_solve_unit_small``
 in ``make test``) compares every result with the model bit for bit and checks
-these bounds against a double-precision solution of the same words. It
-drives noiseless REs with κ up to 4 (compared with the transmitted points),
-noisy REs with κ up to 16 at 5 to 35 dB (compared with the exact MMSE
-symbols, and the SINR within 1 + 1 % of the exact value), singular channels,
-and random words that saturate. The worst measured distance of a noiseless
-point from the transmitted point is 0.508 LSB, and of a noisy RE from the
-exact MMSE symbol 0.515 LSB.
+the solver's rows against a double-precision solution of the same words: a
+noiseless point within ``0.504 + 0.0029·κ`` LSB of it. It drives noiseless
+REs with κ up to 4, noisy REs with κ up to 16 at 5 to 35 dB (compared with
+the exact MMSE symbols, and the SINR within 1 + 1 % of the exact value),
+singular channels, and random words that saturate.
 
 The bench draws the layer count of every RE afresh and drives each RE at the
 closest spacing that section Input spacing allows for the first half of each
@@ -444,9 +463,9 @@ follows one of four 4 cycles later and the reverse 8 cycles later. Every
 later, by a reset of one cycle, as an epoch change gives it, and every RE
 still in the solver must then be gone. It also drives 16 REs built so that
 the symbol sum of layer 0 has a fraction of exactly one half ahead of its
-rounding by 16 fraction bits: ``a_00 = 2^22`` and ``a_10 = -2^21`` make
-``L_10 = -2^15`` and ``M_10 = 2^15``, so ``c_10 = 2^15·v_1``, and ``z_1`` is
-chosen from the reciprocal of the equalizer section, Reciprocal, so that
+rounding by 20 fraction bits: ``a_00 = 2^22`` and ``a_10 = -2^21`` make
+``L_10 = -2^19`` and ``M_10 = 2^19``, so ``c_10 = 2^19·v_1``, and ``z_1`` is
+chosen from ``recip20`` of the equalizer section, Reciprocal, so that
 both components of ``v_1`` are odd. With ``z_0 = 0``, ``a_11 = 5·2^19``, EZ
 - EA = 15 and no noise, one LSB of ``N_0`` is one LSB of the symbol, and the
 bench requires the model's symbols of layers 0 and 1 to be
