@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_gram #(
     parameter integer MAX_LAYERS = 4,
@@ -12,7 +13,7 @@ module mqr_eq_gram #(
     input wire item_first,
     input wire item_last,
     input wire item_half,
-    input wire [2*`MQR_HEFF_RE_W-1:0] item_heff,
+    input wire [2*`MQR_EQ_HEFF_RE_W-1:0] item_heff,
     input wire [`MQR_RE_W-1:0] item_y,
     input wire [5:0] item_cross_shift,
     input wire [5:0] item_energy_shift,
@@ -37,9 +38,9 @@ module mqr_eq_gram #(
 
   localparam integer RE_W = `MQR_RE_W;
   localparam integer BIN_W = `MQR_BIN_W;
-  localparam integer HRE_W = `MQR_HEFF_RE_W;
-  localparam integer HEFF_W = `MQR_HEFF_W;
-  localparam integer ACC_W = `MQR_GRAM_ACC_W;
+  localparam integer HRE_W = `MQR_EQ_HEFF_RE_W;
+  localparam integer HEFF_W = `MQR_EQ_HEFF_W;
+  localparam integer ACC_W = `MQR_EQ_GRAM_ACC_W;
   localparam integer OUT_W = `MQR_GRAM_W;
   localparam integer EXP_W = `MQR_GRAM_EXP_W;
   localparam integer NL = 4;
@@ -49,6 +50,14 @@ module mqr_eq_gram #(
   localparam integer PRE_W = OUT_W + 2;
   localparam integer TERM_LAT = 5;
   localparam integer INFO_W = `MQR_LAYER_W + `MQR_NOISE_W + 14 + SIDE_W;
+  localparam integer HEFF_FRAC = `MQR_EQ_HEFF_FRAC;
+  localparam integer G_EXP_OFFSET_INT = -2 * HEFF_FRAC;
+  localparam integer Z_EXP_OFFSET_INT = -HEFF_FRAC;
+  localparam integer NOISE_LIMIT_INT = ACC_W - 2;
+  localparam signed [7:0] G_EXP_OFFSET = G_EXP_OFFSET_INT[7:0];
+  localparam signed [8:0] A_EXP_OFFSET = G_EXP_OFFSET_INT[8:0];
+  localparam signed [8:0] Z_EXP_OFFSET = Z_EXP_OFFSET_INT[8:0];
+  localparam signed [7:0] NOISE_LIMIT = NOISE_LIMIT_INT[7:0];
 
   integer l;
 
@@ -235,7 +244,7 @@ module mqr_eq_gram #(
   wire term_last = last_reg[TERM_LAT-1];
   wire [INFO_W-1:0] term_info = info_reg[TERM_LAT-1];
 
-  // noise term in the lsb of g, exponent ge + 2
+  // noise term in the lsb of g, exponent ge - 10
   wire [9:0] term_nm = term_info[`MQR_LAYER_W+:10];
   wire signed [5:0] term_ne = term_info[`MQR_LAYER_W+10+:6];
   wire signed [6:0] term_ge = term_info[`MQR_LAYER_W+16+7+:7];
@@ -243,7 +252,7 @@ module mqr_eq_gram #(
       {term_ne[5], term_ne[5], term_ne}
   ) - $signed(
       {term_ge[6], term_ge}
-  ) - 8'sd2;
+  ) - G_EXP_OFFSET;
   wire [7:0] noise_right = -noise_q;
   reg [ACC_W-1:0] noise_term;
   reg [ACC_W+10:0] noise_wide;
@@ -251,7 +260,7 @@ module mqr_eq_gram #(
   always @(*) begin
     noise_wide = {(ACC_W + 11) {1'b0}};
     if (noise_q >= 8'sd0) begin
-      if (noise_q > 8'sd42) begin
+      if (noise_q > NOISE_LIMIT) begin
         noise_term = (term_nm == 10'd0) ? {ACC_W{1'b0}} : {2'b00, {(ACC_W - 2) {1'b1}}};
       end else begin
         noise_wide = {{(ACC_W + 1) {1'b0}}, term_nm} << noise_q[5:0];
@@ -513,17 +522,17 @@ module mqr_eq_gram #(
   wire signed [6:0] shift_a = $signed({1'b0, leading_one(max_diag_reg)}) - 7'sd22;
   wire signed [6:0] shift_z = $signed({1'b0, leading_one(or_z_reg)}) - 7'sd20;
 
-  // heff carries the exponent eh + 1, so g has ge + 2 and z has xe + 1
+  // heff carries the exponent eh - 5, so g has ge - 10 and z has xe - 5
   wire signed [8:0] a_exp_next = $signed(
       {exp_ge[6], exp_ge[6], exp_ge}
   ) + $signed(
       {shift_a[6], shift_a[6], shift_a}
-  ) + 9'sd2;
+  ) + A_EXP_OFFSET;
   wire signed [8:0] z_exp_next = $signed(
       {exp_xe[6], exp_xe[6], exp_xe}
   ) + $signed(
       {shift_z[6], shift_z[6], shift_z}
-  ) + 9'sd1;
+  ) + Z_EXP_OFFSET;
   wire signed [9:0] sigma_exp_next = $signed(
       {{4{exp_ne[5]}}, exp_ne}
   ) - $signed(

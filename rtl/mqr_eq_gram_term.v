@@ -1,25 +1,26 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_gram_term #(
     parameter integer DIAG = 0,
     parameter integer SWAP = 0,
-    parameter integer B_W  = `MQR_HEFF_W
+    parameter integer B_W  = `MQR_EQ_HEFF_W
 ) (
     input wire clk,
-    input wire [`MQR_HEFF_RE_W-1:0] a,
-    input wire [`MQR_HEFF_RE_W-1:0] b,
+    input wire [`MQR_EQ_HEFF_RE_W-1:0] a,
+    input wire [`MQR_EQ_HEFF_RE_W-1:0] b,
     input wire [5:0] shift,
-    output wire signed [`MQR_GRAM_ACC_W-1:0] term_i,
-    output wire signed [`MQR_GRAM_ACC_W-1:0] term_q
+    output wire signed [`MQR_EQ_GRAM_ACC_W-1:0] term_i,
+    output wire signed [`MQR_EQ_GRAM_ACC_W-1:0] term_q
 );
 
-  localparam integer HEFF_W = `MQR_HEFF_W;
-  localparam integer ACC_W = `MQR_GRAM_ACC_W;
+  localparam integer HEFF_W = `MQR_EQ_HEFF_W;
+  localparam integer ACC_W = `MQR_EQ_GRAM_ACC_W;
   localparam integer SUM_W = 2 * HEFF_W + 1;
 
   // operands registered per term, to keep the fan-out of the heff words low
-  reg [`MQR_HEFF_RE_W-1:0] a_reg;
-  reg [`MQR_HEFF_RE_W-1:0] b_reg;
+  reg [`MQR_EQ_HEFF_RE_W-1:0] a_reg;
+  reg [`MQR_EQ_HEFF_RE_W-1:0] b_reg;
   reg [5:0] shift_reg;
 
   always @(posedge clk) begin
@@ -35,7 +36,7 @@ module mqr_eq_gram_term #(
 
   // conj(a) b over four stages: quarter products, the four real products,
   // their I and Q sums, then the alignment; both factors are split in
-  // halves so that no product of the first stage is wider than 11 by 11 bits
+  // halves so that no product of the first stage is wider than 14 by 14 bits
   localparam integer SPLIT_A = HEFF_W / 2;
   localparam integer SPLIT_B = B_W / 2;
   localparam integer QUARTER_W = (HEFF_W - SPLIT_A + 1) + (B_W - SPLIT_B + 1);

@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_precode #(
     parameter integer ITEM_W = 1
@@ -11,20 +12,20 @@ module mqr_eq_precode #(
     input wire [`MQR_MAX_PORTS*`MQR_RE_W-1:0] item_h,
     input wire [ITEM_W-1:0] item_side,
     output wire heff_valid,
-    output wire [2*`MQR_HEFF_RE_W-1:0] heff,
+    output wire [2*`MQR_EQ_HEFF_RE_W-1:0] heff,
     output wire [ITEM_W-1:0] heff_side
 );
 
   localparam integer NP = `MQR_MAX_PORTS;
   localparam integer BIN_W = `MQR_BIN_W;
   localparam integer RE_W = `MQR_RE_W;
-  localparam integer COEF_W = `MQR_PRECODE_COEF_W;
-  localparam integer HEFF_W = `MQR_HEFF_W;
+  localparam integer COEF_W = `MQR_EQ_COEF_W;
+  localparam integer HEFF_W = `MQR_EQ_HEFF_W;
   localparam integer PROD_W = BIN_W + COEF_W;
   localparam integer PART_W = PROD_W + 1;
   localparam integer HALF_W = PROD_W + 2;
   localparam integer SUM_W = PROD_W + 3;
-  localparam integer DROP = COEF_W - 1;
+  localparam integer DROP = `MQR_EQ_COEF_FRAC - 1 - `MQR_EQ_HEFF_FRAC;
   localparam integer NE = 2 * NP;
 
   integer e;
@@ -144,7 +145,7 @@ module mqr_eq_precode #(
     end
   endfunction
 
-  reg [2*`MQR_HEFF_RE_W-1:0] heff_reg;
+  reg [2*`MQR_EQ_HEFF_RE_W-1:0] heff_reg;
 
   always @(posedge clk) begin
     heff_reg <= {

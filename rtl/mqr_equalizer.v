@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_equalizer #(
     parameter integer NUM_ANTENNAS = 4,
@@ -274,7 +275,7 @@ module mqr_equalizer #(
 
   // effective channel
   wire heff_valid;
-  wire [2*`MQR_HEFF_RE_W-1:0] heff;
+  wire [2*`MQR_EQ_HEFF_RE_W-1:0] heff;
   wire [ITEM_W-1:0] heff_side;
 
   mqr_eq_precode #(

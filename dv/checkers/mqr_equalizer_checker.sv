@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_equalizer_checker #(
     parameter int MAX_LAYERS = 4
@@ -36,7 +37,7 @@ module mqr_equalizer_checker #(
     input logic heff_last,
     input logic heff_half,
     input logic [5:0] heff_shift,
-    input logic [2*`MQR_HEFF_RE_W-1:0] heff,
+    input logic [2*`MQR_EQ_HEFF_RE_W-1:0] heff,
     input logic gram_valid,
     input logic [`MQR_LAYER_W-1:0] gram_layers,
     input logic [MAX_LAYERS-1:0] gram_void,
@@ -145,7 +146,7 @@ module mqr_equalizer_checker #(
   // void rule: a layer is void exactly when every antenna's energy term,
   // shifted to the exponent of the gram sum, is zero. the flags of each re
   // are formed here from the heff items and wait in order for the gram output
-  localparam int HW = `MQR_HEFF_W;
+  localparam int HW = `MQR_EQ_HEFF_W;
   localparam int VOID_DEPTH = 8;
 
   logic [3:0] energy_seen;
@@ -157,7 +158,7 @@ module mqr_equalizer_checker #(
   logic [$clog2(VOID_DEPTH)-1:0] queue_tail;
   logic [MAX_LAYERS-1:0] expected_void;
 
-  function automatic logic layer_energy(input logic [`MQR_HEFF_RE_W-1:0] value,
+  function automatic logic layer_energy(input logic [`MQR_EQ_HEFF_RE_W-1:0] value,
                                         input logic [5:0] shift);
     logic signed [2*HW+1:0] part_i;
     logic signed [2*HW+1:0] part_q;
@@ -171,8 +172,8 @@ module mqr_equalizer_checker #(
   // the first item of each layer pair (antenna 0) opens its two layers
   always_comb begin
     item_energy = 4'b0000;
-    item_energy[{heff_half, 1'b0}] = layer_energy(heff[0+:`MQR_HEFF_RE_W], heff_shift);
-    item_energy[{heff_half, 1'b1}] = layer_energy(heff[`MQR_HEFF_RE_W+:`MQR_HEFF_RE_W], heff_shift);
+    item_energy[{heff_half, 1'b0}] = layer_energy(heff[0+:`MQR_EQ_HEFF_RE_W], heff_shift);
+    item_energy[{heff_half, 1'b1}] = layer_energy(heff[`MQR_EQ_HEFF_RE_W+:`MQR_EQ_HEFF_RE_W], heff_shift);
     re_energy = energy_seen;
     if (heff_first) begin
       re_energy[{heff_half, 1'b0}] = 1'b0;

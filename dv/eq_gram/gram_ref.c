@@ -125,9 +125,10 @@ static void precoder(int ports4, int open_loop, int layers, int pmi, int k, int 
     }
 }
 
-static int64_t round_q15(double v)
+/* 19 fraction bits, halves up */
+static int64_t round_coef(double v)
 {
-    return (int64_t)floor(v * 32768.0 + 0.5);
+    return (int64_t)floor(ldexp(v, 19) + 0.5);
 }
 
 static int64_t asr(int64_t x, int s)
@@ -241,8 +242,8 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
     precoder(ports4, open_loop, layers, pmi, k, d, p);
     for (int r = 0; r < NP; r++) {
         for (int l = 0; l < NL; l++) {
-            pi[r][l] = round_q15(creal(p[r][l]) * half);
-            pq[r][l] = round_q15(cimag(p[r][l]) * half);
+            pi[r][l] = round_coef(creal(p[r][l]) * half);
+            pq[r][l] = round_coef(cimag(p[r][l]) * half);
         }
     }
 
@@ -256,8 +257,8 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
                 vi += xi * pi[r][l] - xq * pq[r][l];
                 vq += xi * pq[r][l] + xq * pi[r][l];
             }
-            hi_[a][l] = sat(asr(vi + 16384, 15), 20);
-            hq_[a][l] = sat(asr(vq + 16384, 15), 20);
+            hi_[a][l] = sat(asr(vi + 4096, 13), 26);
+            hq_[a][l] = sat(asr(vq + 4096, 13), 26);
         }
     }
 
@@ -285,8 +286,8 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
         }
     }
 
-    /* heff carries the exponent eh + 1, so the sums have EG = GE + 2 and EX = XE + 1 */
-    int eg = ge + 2, ex = xe + 1;
+    /* heff carries the exponent eh - 5, so the sums have EG = GE - 10 and EX = XE - 5 */
+    int eg = ge - 10, ex = xe - 5;
 
     /* a layer without channel is void */
     int void_layers = 0;
@@ -300,9 +301,9 @@ void gram_ref_case(int seed, int na, int max_layers, int cfg[6], int h[32], int 
     int q = ne - eg;
     int64_t s;
     if (q >= 0) {
-        s = (q > 42) ? (nm ? ((int64_t)1 << 42) - 1 : 0) : (int64_t)nm << q;
-        if (s > ((int64_t)1 << 42) - 1) {
-            s = ((int64_t)1 << 42) - 1;
+        s = (q > 52) ? (nm ? ((int64_t)1 << 52) - 1 : 0) : (int64_t)nm << q;
+        if (s > ((int64_t)1 << 52) - 1) {
+            s = ((int64_t)1 << 52) - 1;
         }
     } else {
         s = (-q >= 11) ? 0 : (((int64_t)nm + ((int64_t)1 << (-q - 1))) >> -q);

@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module tb_eq_gram #(
     parameter int NA = 4,
@@ -39,7 +40,7 @@ module tb_eq_gram #(
   logic [ITEM_W-1:0] item_side;
 
   wire heff_valid;
-  wire [2*`MQR_HEFF_RE_W-1:0] heff;
+  wire [2*`MQR_EQ_HEFF_RE_W-1:0] heff;
   wire [ITEM_W-1:0] heff_side;
 
   mqr_eq_precode #(
