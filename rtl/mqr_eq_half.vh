@@ -1,29 +1,34 @@
-// numerator n moved by 22 - s bits into a 23-bit word at twice the target
-// scale, saturated, then rounded to NPRIME_W bits; the includer declares
-// HALF_IN_W (the width of n), HALF_W and NPRIME_W as localparams
+// numerator n moved by NPRIME_W - s bits into a HALF_W-bit word at twice the
+// target scale, saturated, then rounded to NPRIME_W bits; the includer
+// declares HALF_IN_W (the width of n), HALF_W and NPRIME_W as localparams
+localparam signed [9:0] HALF_POINT = NPRIME_W[9:0];
+localparam signed [9:0] HALF_LEFT_MAX = HALF_W[9:0];
+localparam signed [63:0] HALF_MAX = (64'sd1 <<< (HALF_W - 1)) - 64'sd1;
+localparam signed [63:0] HALF_MIN = -(64'sd1 <<< (HALF_W - 1));
+
 function automatic [HALF_W-1:0] scale_half;
   input signed [HALF_IN_W-1:0] n;
   input signed [9:0] s;
   reg signed [63:0] wide;
   reg signed [63:0] moved;
-  reg signed [9:0] amount;
+  reg signed [ 9:0] amount;
   begin
     wide = {{(64 - HALF_IN_W) {n[HALF_IN_W-1]}}, n};
-    if (s >= 10'sd22) begin
-      amount = s - 10'sd22;
+    if (s >= HALF_POINT) begin
+      amount = s - HALF_POINT;
       moved  = (amount > 10'sd63) ? (wide >>> 63) : (wide >>> amount[5:0]);
     end else begin
-      amount = 10'sd22 - s;
-      if (amount > 10'sd23) begin
-        moved = (n == {HALF_IN_W{1'b0}}) ? 64'sd0 : (n[HALF_IN_W-1] ? -64'sd8388608 : 64'sd8388608);
+      amount = HALF_POINT - s;
+      if (amount > HALF_LEFT_MAX) begin
+        moved = (n == {HALF_IN_W{1'b0}}) ? 64'sd0 : (n[HALF_IN_W-1] ? HALF_MIN - 64'sd1 : HALF_MAX + 64'sd1);
       end else begin
-        moved = wide <<< amount[4:0];
+        moved = wide <<< amount[5:0];
       end
     end
-    if (moved > 64'sd4194303) begin
-      scale_half = 23'h3f_ffff;
-    end else if (moved < -64'sd4194304) begin
-      scale_half = 23'h40_0000;
+    if (moved > HALF_MAX) begin
+      scale_half = HALF_MAX[HALF_W-1:0];
+    end else if (moved < HALF_MIN) begin
+      scale_half = HALF_MIN[HALF_W-1:0];
     end else begin
       scale_half = moved[HALF_W-1:0];
     end

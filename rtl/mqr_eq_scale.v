@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_scale #(
     parameter integer NUM_W  = 42,
@@ -24,7 +25,9 @@ module mqr_eq_scale #(
 );
 
   localparam integer D_W = NUM_W - 1;
-  localparam integer NPRIME_W = 22;
+  localparam integer NPRIME_W = `MQR_EQ_NPRIME_W;
+  localparam integer SYM_W = NPRIME_W + 19;
+  localparam integer SYM_SHIFT = NPRIME_W - 1;
   localparam integer LATENCY = 10;
   localparam integer EQ_W = `MQR_EQ_W;
   localparam integer SINR_W = `MQR_SINR_W;
@@ -146,8 +149,7 @@ module mqr_eq_scale #(
       .r  (recip_noise)
   );
 
-  // t3: numerator scaled to 23 bits at twice the target scale, floor;
-  // t4: rounded to 22 bits, N' = sat22((half + 1) >>> 1)
+  // t3: numerator at twice the target scale, floor; t4: rounded to N'
   localparam integer HALF_W = NPRIME_W + 1;
 
   localparam integer HALF_IN_W = NUM_W;
@@ -217,8 +219,8 @@ module mqr_eq_scale #(
   end
 
   // t9: full products
-  reg signed [NPRIME_W+18:0] sym_i_reg;
-  reg signed [NPRIME_W+18:0] sym_q_reg;
+  reg signed [SYM_W-1:0] sym_i_reg;
+  reg signed [SYM_W-1:0] sym_q_reg;
   reg [34:0] t9_sinr_half_reg;
   reg t9_sinr_max_reg;
   reg t9_zero_reg;
@@ -233,12 +235,12 @@ module mqr_eq_scale #(
 
   // t10: round and saturate
   function automatic [EQ_W-1:0] round_symbol;
-    input signed [NPRIME_W+18:0] value;
-    reg signed [NPRIME_W+18:0] rounded;
-    reg signed [ NPRIME_W-3:0] scaled;
+    input signed [SYM_W-1:0] value;
+    reg signed [SYM_W-1:0] rounded;
+    reg signed [SYM_W-SYM_SHIFT-1:0] scaled;
     begin
-      rounded = value + 41'sd1048576;
-      scaled  = rounded[NPRIME_W+18:21];
+      rounded = value + $signed({{(SYM_W - SYM_SHIFT) {1'b0}}, 1'b1, {(SYM_SHIFT - 1) {1'b0}}});
+      scaled  = rounded[SYM_W-1:SYM_SHIFT];
       if (scaled > 20'sd32767) begin
         round_symbol = 16'h7fff;
       end else if (scaled < -20'sd32768) begin
