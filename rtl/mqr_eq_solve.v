@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_solve #(
     parameter integer MAX_LAYERS = 4,
@@ -29,12 +30,12 @@ module mqr_eq_solve #(
 
   localparam integer GW = `MQR_GRAM_W;
   localparam integer CW = 2 * GW;
-  localparam integer RW = `MQR_SOLVE_R_W;
+  localparam integer RW = `MQR_EQ_RECIP_W;
   localparam integer KD_W = `MQR_SOLVE_KD_W;
   localparam integer EW = `MQR_GRAM_EXP_W;
   localparam integer MW = `MQR_SIGMA_MANT_W;
   localparam integer LW = `MQR_LAYER_W;
-  localparam integer FRAC = `MQR_SOLVE_FRAC;
+  localparam integer FRAC = `MQR_EQ_SOLVE_FRAC;
   localparam integer QF = `MQR_SOLVE_Q_FRAC;
   localparam integer NW = `MQR_SOLVE_N_W;
   localparam integer EQ_W = `MQR_EQ_W;

@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_solve_col #(
     parameter integer MAX_LAYERS = 4,
@@ -11,10 +12,10 @@ module mqr_eq_solve_col #(
     input wire [MAX_LAYERS*MAX_LAYERS*2*`MQR_GRAM_W-1:0] in_s,
     input wire [MAX_LAYERS*2*`MQR_GRAM_W-1:0] in_w,
     input wire [MAX_LAYERS*MAX_LAYERS*2*`MQR_GRAM_W-1:0] in_b,
-    input wire [`MQR_SOLVE_R_W-1:0] in_recip,
+    input wire [`MQR_EQ_RECIP_W-1:0] in_recip,
     input wire [`MQR_SOLVE_KD_W-1:0] in_kd,
-    input wire [`MQR_GRAM_W+`MQR_SOLVE_R_W+`MQR_SOLVE_KD_W:0] in_l_guest,
-    output wire [`MQR_GRAM_W+`MQR_SOLVE_R_W+`MQR_SOLVE_KD_W:0] out_l_guest,
+    input wire [`MQR_GRAM_W+`MQR_EQ_RECIP_W+`MQR_SOLVE_KD_W:0] in_l_guest,
+    output wire [`MQR_GRAM_W+`MQR_EQ_RECIP_W+`MQR_SOLVE_KD_W:0] out_l_guest,
     input wire [`MQR_GRAM_W-1:0] in_l_word,
     output wire [`MQR_GRAM_W-1:0] out_l_word,
     output wire [MAX_LAYERS*MAX_LAYERS*2*`MQR_GRAM_W-1:0] out_s,
@@ -26,10 +27,10 @@ module mqr_eq_solve_col #(
 
   localparam integer GW = `MQR_GRAM_W;
   localparam integer CW = 2 * GW;
-  localparam integer RW = `MQR_SOLVE_R_W;
+  localparam integer RW = `MQR_EQ_RECIP_W;
   localparam integer KD_W = `MQR_SOLVE_KD_W;
   localparam integer LW = `MQR_LAYER_W;
-  localparam integer FRAC = `MQR_SOLVE_FRAC;
+  localparam integer FRAC = `MQR_EQ_SOLVE_FRAC;
   localparam integer MAT_W = MAX_LAYERS * MAX_LAYERS * CW;
   localparam integer VEC_W = MAX_LAYERS * CW;
   localparam integer PL = SCHED_PIVOT_LAT;

@@ -1,11 +1,12 @@
 `include "mqr_defs.vh"
 
 module mqr_eq_solve_norm #(
-    parameter integer X_W = 24
+    parameter integer X_W  = 24,
+    parameter integer XN_W = 16
 ) (
     input wire clk,
     input wire [X_W-1:0] x,
-    output wire [15:0] xn,
+    output wire [XN_W-1:0] xn,
     output wire [5:0] k
 );
 
@@ -26,19 +27,19 @@ module mqr_eq_solve_norm #(
   localparam [5:0] TOP = TOP_INT[5:0];
 
   wire [5:0] lead = leading_one(x);
-  wire [X_W+16:0] x_up = {x, 17'd0} << (TOP - lead);
+  wire [X_W+XN_W:0] x_up = {x, {(XN_W + 1) {1'b0}}} << (TOP - lead);
 
-  // 17 bits from the leading one down, rounded to 16; all ones carry into
-  // a new leading one
-  wire [16:0] top17 = x_up[X_W+16-:17];
-  wire carry = &top17;
-  wire [16:0] rounded = {1'b0, top17[16:1]} + {16'd0, top17[0]};
+  // one bit more than the mantissa from the leading one down, rounded; all
+  // ones carry into a new leading one
+  wire [XN_W:0] top = x_up[X_W+XN_W-:XN_W+1];
+  wire carry = &top;
+  wire [XN_W:0] rounded = {1'b0, top[XN_W:1]} + {{XN_W{1'b0}}, top[0]};
 
-  reg [15:0] xn_reg;
+  reg [XN_W-1:0] xn_reg;
   reg [5:0] k_reg;
 
   always @(posedge clk) begin
-    xn_reg <= carry ? 16'h8000 : rounded[15:0];
+    xn_reg <= carry ? {1'b1, {(XN_W - 1) {1'b0}}} : rounded[XN_W-1:0];
     k_reg  <= lead + {5'd0, carry};
   end
 

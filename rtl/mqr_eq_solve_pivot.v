@@ -1,9 +1,10 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_solve_pivot (
     input wire clk,
     input wire signed [`MQR_GRAM_W-1:0] diag,
-    output wire [`MQR_SOLVE_R_W-1:0] recip,
+    output wire [`MQR_EQ_RECIP_W-1:0] recip,
     output wire [`MQR_SOLVE_KD_W-1:0] kd
 );
 
@@ -19,11 +20,12 @@ module mqr_eq_solve_pivot (
         diag[GW-2:0];
   end
 
-  wire [15:0] pivot_n;
-  wire [ 5:0] pivot_k;
+  wire [`MQR_EQ_NORM_W-1:0] pivot_n;
+  wire [5:0] pivot_k;
 
   mqr_eq_solve_norm #(
-      .X_W(GW - 1)
+      .X_W (GW - 1),
+      .XN_W(`MQR_EQ_NORM_W)
   ) u_norm (
       .clk(clk),
       .x  (pivot_reg),
@@ -31,7 +33,9 @@ module mqr_eq_solve_pivot (
       .k  (pivot_k)
   );
 
-  mqr_eq_recip u_recip (
+  mqr_eq_recip #(
+      .X_W(`MQR_EQ_NORM_W)
+  ) u_recip (
       .clk(clk),
       .x  (pivot_n),
       .r  (recip)

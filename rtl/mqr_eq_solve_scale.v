@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_solve_scale (
     input wire clk,
@@ -13,7 +14,9 @@ module mqr_eq_solve_scale (
     output wire [`MQR_SINR_W-1:0] out_sinr
 );
 
-  localparam integer RW = `MQR_SOLVE_R_W;
+  localparam integer RW = `MQR_EQ_RECIP_W;
+  localparam integer BN_W = `MQR_EQ_NORM_W;
+  localparam integer RQ_W = 18;
   localparam integer KD_W = `MQR_SOLVE_KD_W;
   localparam integer NW = `MQR_SOLVE_N_W;
   localparam integer QF = `MQR_SOLVE_Q_FRAC;
@@ -22,16 +25,17 @@ module mqr_eq_solve_scale (
   localparam integer LW = `MQR_LAYER_W;
   localparam integer EQ_W = `MQR_EQ_W;
   localparam integer SINR_W = `MQR_SINR_W;
-  localparam integer NPRIME_W = 22;
+  localparam integer NPRIME_W = `MQR_EQ_NPRIME_W;
   localparam integer HALF_W = NPRIME_W + 1;
   localparam integer XP_W = NPRIME_W + RW + 1;
-  localparam integer SP_W = 16 + RW + 2;
+  localparam integer X_SHIFT = NPRIME_W + RW - 19;
+  localparam integer SP_W = BN_W + RQ_W + 2;
   localparam signed [SW-1:0] SHIFT_TWELVE = 12;
   localparam [QF:0] R_ONE = 1 << QF;
   localparam [QF+9:0] Q_ONE = 1 << QF;
-  localparam signed [XP_W-1:0] X_HALF = 1 << 20;
-  localparam signed [XP_W-22:0] X_MAX = 32767;
-  localparam signed [XP_W-22:0] X_MIN = -32768;
+  localparam signed [XP_W-1:0] X_HALF = 1 << (X_SHIFT - 1);
+  localparam signed [XP_W-X_SHIFT-1:0] X_MAX = 32767;
+  localparam signed [XP_W-X_SHIFT-1:0] X_MIN = -32768;
   localparam [SP_W-1:0] SINR_MAX = 65535;
 
   // one layer per cycle; stages counted from the arrival of q, and n
@@ -51,11 +55,11 @@ module mqr_eq_solve_scale (
 
   function automatic [EQ_W-1:0] round_symbol;
     input signed [XP_W-1:0] value;
-    reg signed [ XP_W-1:0] rounded;
-    reg signed [XP_W-22:0] scaled;
+    reg signed [XP_W-1:0] rounded;
+    reg signed [XP_W-X_SHIFT-1:0] scaled;
     begin
       rounded = value + X_HALF;
-      scaled  = rounded[XP_W-1:21];
+      scaled  = rounded[XP_W-1:X_SHIFT];
       if (scaled > X_MAX) begin
         round_symbol = 16'h7fff;
       end else if (scaled < X_MIN) begin
@@ -110,13 +114,14 @@ module mqr_eq_solve_scale (
     q_low_reg <= q_in[QF-1:0];
   end
 
-  wire [15:0] bn;
-  wire [ 5:0] kb;
+  wire [BN_W-1:0] bn;
+  wire [5:0] kb;
   wire [15:0] qn;
-  wire [ 5:0] kq;
+  wire [5:0] kq;
 
   mqr_eq_solve_norm #(
-      .X_W(QF + 1)
+      .X_W (QF + 1),
+      .XN_W(BN_W)
   ) u_beta_norm (
       .clk(clk),
       .x  (beta_reg),
@@ -133,10 +138,12 @@ module mqr_eq_solve_scale (
       .k  (kq)
   );
 
-  wire [RW-1:0] recip_b;
-  wire [RW-1:0] recip_q;
+  wire [  RW-1:0] recip_b;
+  wire [RQ_W-1:0] recip_q;
 
-  mqr_eq_recip u_recip_b (
+  mqr_eq_recip #(
+      .X_W(BN_W)
+  ) u_recip_b (
       .clk(clk),
       .x  (bn),
       .r  (recip_b)
@@ -157,7 +164,7 @@ module mqr_eq_solve_scale (
   // scale exponents
   reg signed [SW-1:0] s_reg;
   reg signed [7:0] u_reg;
-  reg [15:0] bn_reg;
+  reg [BN_W-1:0] bn_reg;
   reg [1:0] flags_shift_reg;
 
   always @(posedge clk) begin
@@ -170,7 +177,7 @@ module mqr_eq_solve_scale (
     ) + $signed(
         {{(SW - 6) {1'b0}}, kb}
     ) - SHIFT_TWELVE;
-    u_reg <= 8'sd26 + $signed({2'b00, kq}) - $signed({2'b00, kb});
+    u_reg <= 8'sd30 + $signed({2'b00, kq}) - $signed({2'b00, kb});
     bn_reg <= bn;
     flags_shift_reg <= flags_norm_reg;
   end
@@ -186,7 +193,7 @@ module mqr_eq_solve_scale (
       .out(s_at_n)
   );
 
-  // n scaled to 22 bits as in the single-layer path
+  // n scaled to N' as in the single-layer path
   reg  [  2*HALF_W-1:0] half_reg;
   reg  [2*NPRIME_W-1:0] nprime_reg;
   wire [2*NPRIME_W-1:0] nprime_at_x;
@@ -205,14 +212,14 @@ module mqr_eq_solve_scale (
       .out(nprime_at_x)
   );
 
-  wire [15:0] bn_at_x;
+  wire [BN_W-1:0] bn_at_x;
   wire [RW-1:0] recip_b_at_x;
-  wire [RW-1:0] recip_q_at_x;
+  wire [RQ_W-1:0] recip_q_at_x;
   wire signed [7:0] u_at_prod;
   wire [1:0] flags_at_prod;
 
   mqr_eq_solve_delay #(
-      .W    (16),
+      .W    (BN_W),
       .DEPTH(ST_XIN - ST_NORM - 1)
   ) u_bn_x (
       .clk(clk),
@@ -221,7 +228,7 @@ module mqr_eq_solve_scale (
   );
 
   mqr_eq_solve_delay #(
-      .W    (2 * RW),
+      .W    (RW + RQ_W),
       .DEPTH(ST_XIN - ST_RECIP)
   ) u_recip_x (
       .clk(clk),
@@ -264,8 +271,8 @@ module mqr_eq_solve_scale (
   );
 
   mqr_eq_solve_mul #(
-      .A_W(17),
-      .B_W(RW + 1)
+      .A_W(BN_W + 1),
+      .B_W(RQ_W + 1)
   ) u_sinr (
       .clk(clk),
       .a  ({1'b0, bn_at_x}),

@@ -1,4 +1,5 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_solve_subst #(
     parameter integer MAX_LAYERS = 4
@@ -8,7 +9,7 @@ module mqr_eq_solve_subst #(
     input wire in_valid,
     input wire [MAX_LAYERS*2*`MQR_GRAM_W-1:0] in_u,
     input wire [MAX_LAYERS*MAX_LAYERS*2*`MQR_GRAM_W-1:0] in_m,
-    input wire [MAX_LAYERS*`MQR_SOLVE_R_W-1:0] in_recip,
+    input wire [MAX_LAYERS*`MQR_EQ_RECIP_W-1:0] in_recip,
     input wire [MAX_LAYERS*`MQR_SOLVE_KD_W-1:0] in_kd,
     input wire [`MQR_LAYER_W-1:0] in_layers,
     input wire [`MQR_SIGMA_MANT_W-1:0] in_sigma_mant,
@@ -28,9 +29,9 @@ module mqr_eq_solve_subst #(
 
   localparam integer GW = `MQR_GRAM_W;
   localparam integer CW = 2 * GW;
-  localparam integer RW = `MQR_SOLVE_R_W;
+  localparam integer RW = `MQR_EQ_RECIP_W;
   localparam integer KD_W = `MQR_SOLVE_KD_W;
-  localparam integer FRAC = `MQR_SOLVE_FRAC;
+  localparam integer FRAC = `MQR_EQ_SOLVE_FRAC;
   localparam integer VW = `MQR_SOLVE_V_W;
   localparam integer NW = `MQR_SOLVE_N_W;
   localparam integer QF = `MQR_SOLVE_Q_FRAC;
@@ -45,9 +46,14 @@ module mqr_eq_solve_subst #(
   localparam integer SUM_W = C_W + 3;
   localparam integer MR_W = 2 * QF + 3;
   localparam integer META_W = LW + KD_W + 2 * EW;
-  localparam signed [SW-1:0] SHIFT_SEVEN = 7;
-  localparam [2*GW-FRAC:0] MAG_MAX = (1 << QF) - 1;
-  localparam [MR_W-1:0] G_HALF = 1 << (FRAC - 1);
+  localparam integer M_FRAC = 16;
+  localparam integer SQ_SHIFT = 2 * FRAC - M_FRAC;
+  localparam integer R_SHIFT_INT = 23 - `MQR_EQ_NORM_W;
+  localparam integer H_BASE_INT = `MQR_EQ_NORM_W - 3;
+  localparam signed [SW-1:0] R_SHIFT = R_SHIFT_INT[SW-1:0];
+  localparam [5:0] H_BASE = H_BASE_INT[5:0];
+  localparam [2*GW-SQ_SHIFT:0] MAG_MAX = (1 << QF) - 1;
+  localparam [MR_W-1:0] G_HALF = 1 << (M_FRAC - 1);
   localparam [SUM_W-1:0] N_HALF = 1 << (FRAC - 1);
 
   // pairs (i, l), i > l, in the packing order of the off-diagonal entries
@@ -195,7 +201,7 @@ module mqr_eq_solve_subst #(
           {{(SW - KD_W) {1'b0}}, in_kd[j*KD_W+:KD_W]}
       ) - $signed(
           {{(SW - EW) {in_sigma_exp[EW-1]}}, in_sigma_exp}
-      ) - SHIFT_SEVEN;
+      ) - R_SHIFT;
     end
   end
 
@@ -220,7 +226,7 @@ module mqr_eq_solve_subst #(
       .taps(layers_at)
   );
 
-  // h = 13 + kd - kmin, one cycle after kmin
+  // h = 17 + kd - kmin, one cycle after kmin
   wire [MAX_LAYERS*KD_W-1:0] kd_at_one;
 
   mqr_eq_solve_delay #(
@@ -234,7 +240,7 @@ module mqr_eq_solve_subst #(
 
   always @(posedge clk) begin
     for (jh = 0; jh < MAX_LAYERS; jh = jh + 1) begin
-      h_reg[jh*6+:6] <= 6'd13 + {1'b0, kd_at_one[jh*KD_W+:KD_W]} - {1'b0, kmin_reg};
+      h_reg[jh*6+:6] <= H_BASE + {1'b0, kd_at_one[jh*KD_W+:KD_W]} - {1'b0, kmin_reg};
     end
   end
 
@@ -442,7 +448,7 @@ module mqr_eq_solve_subst #(
       mqr_eq_solve_dot #(
           .A_W  (PA_W),
           .B_W  (VW),
-          .ROUND(FRAC)
+          .ROUND(SQ_SHIFT)
       ) u_dot (
           .clk  (clk),
           .x1   (x1_reg),
@@ -489,7 +495,7 @@ module mqr_eq_solve_subst #(
       localparam integer SUM_AGE = pool_tap(e, AGE);
       wire active = valid_at[AGE] && (ROW <= layers_at[AGE*LW+:LW]);
       wire [C_W-1:0] square = pool_results[((e%NDP)*(POOL_DEPTH+1)+SUM_AGE)*C_W+:C_W];
-      wire [2*GW-FRAC:0] square_round = square[2*GW:FRAC];
+      wire [2*GW-SQ_SHIFT:0] square_round = square[2*GW:SQ_SHIFT];
       wire [QF-1:0] mag = (square_round > MAG_MAX) ? {QF{1'b1}} : square_round[QF-1:0];
       wire [QF:0] r = r_at[(AGE-(V_TIME+ROW))*(QF+1)+:QF+1];
 
@@ -511,16 +517,19 @@ module mqr_eq_solve_subst #(
 
   generate
     if (G_ON_POOL != 0) begin : g_pool_mr
-      // m r + 2^15 as a dot product with one term
+      // m r + 2^15 as a dot product, the half as its second term, because
+      // the pool's own rounding sits at the position of the squares
       wire [QF-1:0] mag = mr_pick[0+:QF];
       wire [QF:0] r = mr_pick[QF+:QF+1];
       wire any = |mr_busy;
       wire [C_W-1:0] sum_now = pool_results[0+:C_W];
+      wire [VW-1:0] one = {{(VW - 1) {1'b0}}, 1'b1};
+      wire [PA_W-1:0] g_half = {{(PA_W - M_FRAC) {1'b0}}, 1'b1, {(M_FRAC - 1) {1'b0}}};
 
       assign pool_extra = any ? {
-        1'b1, 1'b0, {VW{1'b0}}, {PA_W{1'b0}}, {{(VW - QF - 1) {1'b0}}, r}, {1'b0, mag}
+        1'b0, 1'b0, one, g_half, {{(VW - QF - 1) {1'b0}}, r}, {1'b0, mag}
       } : {P_OPND_W{1'b0}};
-      assign g_word = sum_now[FRAC+:QF+8];
+      assign g_word = sum_now[M_FRAC+:QF+8];
     end else begin : g_own_mr
       reg [QF-1:0] mag_reg;
       reg [QF:0] mr_r_reg;
@@ -543,7 +552,7 @@ module mqr_eq_solve_subst #(
       );
 
       always @(posedge clk) begin
-        g_reg <= mr_round[FRAC+:QF+8];
+        g_reg <= mr_round[M_FRAC+:QF+8];
       end
 
       assign pool_extra = {P_OPND_W{1'b0}};
@@ -587,7 +596,7 @@ module mqr_eq_solve_subst #(
           assign c_q[i*SUM_W+:SUM_W] = keep ? {{(SUM_W - C_W) {p_q[C_W-1]}}, p_q} : {SUM_W{1'b0}};
           assign g[i*(QF+8)+:QF+8] = keep ? g_at[G_AGE*(QF+8)+:QF+8] : {(QF + 8) {1'b0}};
         end else if (i == l) begin : g_diag
-          // conj(m_ll) v_l = v_l 2^16
+          // conj(m_ll) v_l = v_l 2^20
           localparam integer V_AGE = AGE - (V_TIME + l);
           wire signed [VW-1:0] v_i = v_at[V_AGE*2*VW+:VW];
           wire signed [VW-1:0] v_q = v_at[V_AGE*2*VW+VW+:VW];

@@ -1,8 +1,9 @@
 `include "mqr_defs.vh"
+`include "mqr_eq_defs.vh"
 
 module mqr_eq_solve_vr (
     input wire clk,
-    input wire [2*`MQR_GRAM_W+`MQR_SOLVE_R_W+`MQR_SIGMA_MANT_W+6+`MQR_SOLVE_SHIFT_W:0] in_pick,
+    input wire [2*`MQR_GRAM_W+`MQR_EQ_RECIP_W+`MQR_SIGMA_MANT_W+6+`MQR_SOLVE_SHIFT_W:0] in_pick,
     output wire [2*`MQR_SOLVE_V_W-1:0] out_v,
     output wire [`MQR_SOLVE_Q_FRAC:0] out_r
 );
@@ -10,7 +11,7 @@ module mqr_eq_solve_vr (
   `include "mqr_eq_solve_sched.vh"
 
   localparam integer GW = `MQR_GRAM_W;
-  localparam integer RW = `MQR_SOLVE_R_W;
+  localparam integer RW = `MQR_EQ_RECIP_W;
   localparam integer VW = `MQR_SOLVE_V_W;
   localparam integer QF = `MQR_SOLVE_Q_FRAC;
   localparam integer SW = `MQR_SOLVE_SHIFT_W;
@@ -25,7 +26,7 @@ module mqr_eq_solve_vr (
   localparam [P_W:0] R_ONE_P = 1 << QF;
   localparam [P_W+QF:0] R_ONE_WIDE = 1 << QF;
 
-  // v in two steps: the shift by h - 1 (h is at least 13), then the
+  // v in two steps: the shift by h - 1 (h is at least 17), then the
   // rounding and the saturation
   function automatic [UR_W-1:0] shift_v;
     input signed [UR_W-1:0] product;

@@ -127,23 +127,25 @@ static double qam_level(int order)
     return (double)(2 * (int)(rng() % (uint32_t)levels) - (levels - 1));
 }
 
-/* recip(X) of the specification (Equalizer, Reciprocal), written from its
+/* recip20(X) of the specification (Equalizer, Reciprocal), written from its
    text for the directed cases below */
-static int64_t spec_recip(int64_t x)
+static int64_t spec_recip20(int64_t x)
 {
-    int64_t i = (x >> 7) & 0xff;
-    int64_t r0 = round_half_up(131072.0 / (1.0 + (2.0 * (double)i + 1.0) / 512.0));
-    int64_t delta = (((int64_t)1 << 32) - x * r0) >> 12;
+    int64_t i = (x >> 10) & 0x1ff;
+    int64_t r0 = round_half_up(262144.0 / (1.0 + (2.0 * (double)i + 1.0) / 1024.0));
+    int64_t delta = (((int64_t)1 << 37) - x * r0) >> 14;
 
-    return r0 + ((r0 * delta + ((int64_t)1 << 19)) >> 20);
+    return 8 * r0 + ((r0 * delta + ((int64_t)1 << 19)) >> 20);
 }
 
 /* the sum of layer 0 with a fraction of exactly one half: L_10 = -1/2 makes
-   M_10 = 2^15, so c_10 = 2^15 v_1 has a fraction of one half for every odd
-   component of v_1. With a_00 = 2^22, a_10 = -2^21 and a_11 = 5 2^19 the
-   pivots are 2^22 and 3 2^19 (kmin = 20, h_1 = 13), z_0 = 0 gives u_1 = z_1
-   and v_0 = 0, and EZ - EA = 15 with no noise makes one LSB of N one LSB of
-   the symbol word, so x_0 = (v_1 + 1)/2 and x_1 = v_1 */
+   M_10 = 2^19, so c_10 = 2^19 v_1 has a fraction of one half for every odd
+   component of v_1. a_00 = 2^22 has the reciprocal 2^21 - 2, so
+   a_10 = -(2^21 + 1) is needed for L_10 = -2^19. With a_11 = 5 2^19 the
+   pivots are 2^22 and 3 2^19 - 1, both normalized to 2^19 and 3 2^18
+   (kmin = 20, h_1 = 17), z_0 = 0 gives u_1 = z_1 and v_0 = 0, and
+   EZ - EA = 15 with no noise makes one LSB of N one LSB of the symbol word,
+   so x_0 = (v_1 + 1)/2 and x_1 = v_1 */
 static int half_misses;
 static int half_cases;
 
@@ -154,7 +156,7 @@ int tb_eq_solve_half_misses(void)
 
 static void half_case(mqr_mmse_in_t *in, int32_t *expect_re, int32_t *expect_im)
 {
-    int64_t r1 = spec_recip(3 << 14);
+    int64_t r1 = spec_recip20(3 << 18);
     int64_t v[2];
     int32_t z[2];
     int part;
@@ -163,7 +165,7 @@ static void half_case(mqr_mmse_in_t *in, int32_t *expect_re, int32_t *expect_im)
     in->layers = 2;
     in->a_diag[0] = 1 << 22;
     in->a_diag[1] = 5 << 19;
-    in->a_off_re[0] = -(1 << 21);
+    in->a_off_re[0] = -(1 << 21) - 1;
     in->a_exp = 0;
     in->z_exp = 15;
     for (part = 0; part < 2; part++) {
@@ -172,7 +174,7 @@ static void half_case(mqr_mmse_in_t *in, int32_t *expect_re, int32_t *expect_im)
         int32_t zc = sign * (100 + (int32_t)(rng() % 2000));
 
         for (;;) {
-            v[part] = ((int64_t)zc * r1 + (1 << 12)) >> 13;
+            v[part] = ((int64_t)zc * r1 + (1 << 16)) >> 17;
             if (v[part] & 1)
                 break;
             zc += sign;
@@ -188,7 +190,7 @@ static void half_case(mqr_mmse_in_t *in, int32_t *expect_re, int32_t *expect_im)
 }
 
 /* one case: the solver words, the model's words, and the double-precision
-   reference (transmitted points for KIND_POINTS, exact mmse otherwise) */
+   reference, the exact solution of the solver's own words */
 void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_diag,
                       int *a_off_re, int *a_off_im, int *a_exp, int *z_re, int *z_im, int *z_exp,
                       int *sigma_mant, int *sigma_exp, int *model_x_re, int *model_x_im,
@@ -369,13 +371,7 @@ void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_di
         a_off_im[i] = in.a_off_im[i];
     }
 
-    if (kind == KIND_POINTS) {
-        for (j = 0; j < n; j++) {
-            ref_x_re[j] = creal(x[j]) * 512.0;
-            ref_x_im[j] = cimag(x[j]) * 512.0;
-            ref_sinr[j] = -1.0;
-        }
-    } else if (kind != KIND_RAW && kind != KIND_HALF) {
+    if (kind != KIND_RAW && kind != KIND_HALF) {
         /* exact mmse on the solver's own words */
         cplx aw[4][4], ainv[4][4], xt[4];
         double s2 = (double)in.sigma_mant * ldexp(1.0, in.sigma_exp);

@@ -23,9 +23,8 @@ module tb_eq_solve;
   localparam int HALF_CASES = 16;
 
   // budgets of the specification, section Error budget, in LSB
-  localparam real POINTS_BOUND = 0.63;
-  localparam real BUDGET_FIXED = 0.546;
-  localparam real BUDGET_PER_KAPPA = 0.0195;
+  localparam real BUDGET_FIXED = 0.504;
+  localparam real BUDGET_PER_KAPPA = 0.0029;
   localparam real SINR_ABS = 1.0;
   localparam real SINR_REL = 0.01;
   // a layer of a singular pair (exact sinr about 1) must stay below 2
@@ -192,7 +191,7 @@ module tb_eq_solve;
             if ((xq - e.ref_x_im[l]) < 0 ? e.ref_x_im[l] - xq > err : xq - e.ref_x_im[l] > err) begin
               err = (xq - e.ref_x_im[l]) < 0 ? e.ref_x_im[l] - xq : xq - e.ref_x_im[l];
             end
-            bound = (e.kind == KIND_POINTS) ? POINTS_BOUND : BUDGET_FIXED + BUDGET_PER_KAPPA * e.kappa;
+            bound = BUDGET_FIXED + BUDGET_PER_KAPPA * e.kappa;
             checked_layers[e.kind]++;
             if (e.kind != KIND_SINGULAR) begin
               if (err > worst_err[e.kind]) worst_err[e.kind] = err;
@@ -456,10 +455,10 @@ module tb_eq_solve;
     $display("  %0d flushes dropped %0d REs in flight; %0d directed REs with a half in a sum",
              flushes, flushed_res, HALF_CASES);
     $display(
-        "  noiseless points, kappa <= 4: worst %0.3f LSB from the transmitted point (bound %0.2f), %0d layers",
-        worst_err[KIND_POINTS], POINTS_BOUND, checked_layers[KIND_POINTS]);
+        "  noiseless, kappa <= 4: worst %0.4f LSB from the exact solution (bound %0.3f + %0.4f kappa), %0d layers",
+        worst_err[KIND_POINTS], BUDGET_FIXED, BUDGET_PER_KAPPA, checked_layers[KIND_POINTS]);
     $display(
-        "  noisy, kappa <= 16: worst %0.3f LSB from exact mmse, worst sinr error %0.5f relative, %0d layers",
+        "  noisy, kappa <= 16: worst %0.4f LSB from exact mmse, worst sinr error %0.5f relative, %0d layers",
         worst_err[KIND_NOISY], worst_sinr_rel[KIND_NOISY], checked_layers[KIND_NOISY]);
     $display("  singular: %0d layers of singular pairs, highest sinr word %0d (limit %0.0f)",
              checked_singular, worst_singular, SINGULAR_LIMIT);
