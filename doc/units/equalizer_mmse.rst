@@ -463,10 +463,11 @@ follows one of four 4 cycles later and the reverse 8 cycles later. Every
 later, by a reset of one cycle, as an epoch change gives it, and every RE
 still in the solver must then be gone. It also drives 16 REs built so that
 the symbol sum of layer 0 has a fraction of exactly one half ahead of its
-rounding by 20 fraction bits: ``a_00 = 2^22`` and ``a_10 = -2^21`` make
-``L_10 = -2^19`` and ``M_10 = 2^19``, so ``c_10 = 2^19·v_1``, and ``z_1`` is
-chosen from ``recip20`` of the equalizer section, Reciprocal, so that
-both components of ``v_1`` are odd. With ``z_0 = 0``, ``a_11 = 5·2^19``, EZ
-- EA = 15 and no noise, one LSB of ``N_0`` is one LSB of the symbol, and the
+rounding by 20 fraction bits: ``a_00 = 2^22`` and ``a_10 = -(2^21 + 1)``
+make ``L_10 = -2^19`` (the reciprocal of 2^19 is ``2^21 - 2``) and
+``M_10 = 2^19``, so ``c_10 = 2^19·v_1``, and ``z_1`` is chosen from
+``recip20`` of the equalizer section, Reciprocal, so that both components
+of ``v_1`` are odd. With ``z_0 = 0``, ``a_11 = 5·2^19``, EZ - EA = 15 and
+no noise, one LSB of ``N_0`` is one LSB of the symbol, and the
 bench requires the model's symbols of layers 0 and 1 to be
 ``(v_1 + 1)/2`` and ``v_1``.
