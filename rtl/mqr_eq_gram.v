@@ -277,6 +277,11 @@ module mqr_eq_gram #(
   end
 
   // accumulation over the antennas
+  localparam integer ADD_W = ACC_W;
+  localparam integer ADD_LOW_W = ACC_W / 2;
+
+  `include "mqr_eq_split_add.vh"
+
   reg signed [ACC_W-1:0] diag_acc_reg[0:NL-1];
   reg signed [ACC_W-1:0] off_i_acc_reg[0:NOFF-1];
   reg signed [ACC_W-1:0] off_q_acc_reg[0:NOFF-1];
@@ -319,34 +324,52 @@ module mqr_eq_gram #(
 
   always @(posedge clk) begin
     if (low_en_reg) begin
-      diag_acc_reg[0]  <= low_keep_reg ? diag_acc_reg[0] + diag_low_i : diag_low_i;
-      diag_acc_reg[1]  <= low_keep_reg ? diag_acc_reg[1] + diag_high_i : diag_high_i;
-      off_i_acc_reg[0] <= low_keep_reg ? off_i_acc_reg[0] + pair_i : pair_i;
-      off_q_acc_reg[0] <= low_keep_reg ? off_q_acc_reg[0] + pair_q : pair_q;
-      z_i_acc_reg[0]   <= low_keep_reg ? z_i_acc_reg[0] + z_low_i : z_low_i;
-      z_q_acc_reg[0]   <= low_keep_reg ? z_q_acc_reg[0] + z_low_q : z_low_q;
-      z_i_acc_reg[1]   <= low_keep_reg ? z_i_acc_reg[1] + z_high_i : z_high_i;
-      z_q_acc_reg[1]   <= low_keep_reg ? z_q_acc_reg[1] + z_high_q : z_high_q;
+      diag_acc_reg[0] <= low_keep_reg ? split_add(diag_acc_reg[0], diag_low_i, 1'b0) : diag_low_i;
+      diag_acc_reg[1] <= low_keep_reg ? split_add(diag_acc_reg[1], diag_high_i, 1'b0) : diag_high_i;
+      off_i_acc_reg[0] <= low_keep_reg ? split_add(off_i_acc_reg[0], pair_i, 1'b0) : pair_i;
+      off_q_acc_reg[0] <= low_keep_reg ? split_add(off_q_acc_reg[0], pair_q, 1'b0) : pair_q;
+      z_i_acc_reg[0] <= low_keep_reg ? split_add(z_i_acc_reg[0], z_low_i, 1'b0) : z_low_i;
+      z_q_acc_reg[0] <= low_keep_reg ? split_add(z_q_acc_reg[0], z_low_q, 1'b0) : z_low_q;
+      z_i_acc_reg[1] <= low_keep_reg ? split_add(z_i_acc_reg[1], z_high_i, 1'b0) : z_high_i;
+      z_q_acc_reg[1] <= low_keep_reg ? split_add(z_q_acc_reg[1], z_high_q, 1'b0) : z_high_q;
     end
     if (high_en_reg) begin
-      diag_acc_reg[2]  <= high_keep_reg ? diag_acc_reg[2] + diag_low_i : diag_low_i;
-      diag_acc_reg[3]  <= high_keep_reg ? diag_acc_reg[3] + diag_high_i : diag_high_i;
-      off_i_acc_reg[5] <= high_keep_reg ? off_i_acc_reg[5] + pair_i : pair_i;
-      off_q_acc_reg[5] <= high_keep_reg ? off_q_acc_reg[5] + pair_q : pair_q;
-      z_i_acc_reg[2]   <= high_keep_reg ? z_i_acc_reg[2] + z_low_i : z_low_i;
-      z_q_acc_reg[2]   <= high_keep_reg ? z_q_acc_reg[2] + z_low_q : z_low_q;
-      z_i_acc_reg[3]   <= high_keep_reg ? z_i_acc_reg[3] + z_high_i : z_high_i;
-      z_q_acc_reg[3]   <= high_keep_reg ? z_q_acc_reg[3] + z_high_q : z_high_q;
+      diag_acc_reg[2] <= high_keep_reg ? split_add(diag_acc_reg[2], diag_low_i, 1'b0) : diag_low_i;
+      diag_acc_reg[3] <= high_keep_reg ? split_add(
+          diag_acc_reg[3], diag_high_i, 1'b0
+      ) : diag_high_i;
+      off_i_acc_reg[5] <= high_keep_reg ? split_add(off_i_acc_reg[5], pair_i, 1'b0) : pair_i;
+      off_q_acc_reg[5] <= high_keep_reg ? split_add(off_q_acc_reg[5], pair_q, 1'b0) : pair_q;
+      z_i_acc_reg[2] <= high_keep_reg ? split_add(z_i_acc_reg[2], z_low_i, 1'b0) : z_low_i;
+      z_q_acc_reg[2] <= high_keep_reg ? split_add(z_q_acc_reg[2], z_low_q, 1'b0) : z_low_q;
+      z_i_acc_reg[3] <= high_keep_reg ? split_add(z_i_acc_reg[3], z_high_i, 1'b0) : z_high_i;
+      z_q_acc_reg[3] <= high_keep_reg ? split_add(z_q_acc_reg[3], z_high_q, 1'b0) : z_high_q;
     end
     if (cross_en_reg) begin
-      off_i_acc_reg[1] <= cross_keep_reg ? off_i_acc_reg[1] + cross_i[0] : cross_i[0];
-      off_q_acc_reg[1] <= cross_keep_reg ? off_q_acc_reg[1] + cross_q[0] : cross_q[0];
-      off_i_acc_reg[2] <= cross_keep_reg ? off_i_acc_reg[2] + cross_i[1] : cross_i[1];
-      off_q_acc_reg[2] <= cross_keep_reg ? off_q_acc_reg[2] + cross_q[1] : cross_q[1];
-      off_i_acc_reg[3] <= cross_keep_reg ? off_i_acc_reg[3] + cross_i[2] : cross_i[2];
-      off_q_acc_reg[3] <= cross_keep_reg ? off_q_acc_reg[3] + cross_q[2] : cross_q[2];
-      off_i_acc_reg[4] <= cross_keep_reg ? off_i_acc_reg[4] + cross_i[3] : cross_i[3];
-      off_q_acc_reg[4] <= cross_keep_reg ? off_q_acc_reg[4] + cross_q[3] : cross_q[3];
+      off_i_acc_reg[1] <= cross_keep_reg ? split_add(
+          off_i_acc_reg[1], cross_i[0], 1'b0
+      ) : cross_i[0];
+      off_q_acc_reg[1] <= cross_keep_reg ? split_add(
+          off_q_acc_reg[1], cross_q[0], 1'b0
+      ) : cross_q[0];
+      off_i_acc_reg[2] <= cross_keep_reg ? split_add(
+          off_i_acc_reg[2], cross_i[1], 1'b0
+      ) : cross_i[1];
+      off_q_acc_reg[2] <= cross_keep_reg ? split_add(
+          off_q_acc_reg[2], cross_q[1], 1'b0
+      ) : cross_q[1];
+      off_i_acc_reg[3] <= cross_keep_reg ? split_add(
+          off_i_acc_reg[3], cross_i[2], 1'b0
+      ) : cross_i[2];
+      off_q_acc_reg[3] <= cross_keep_reg ? split_add(
+          off_q_acc_reg[3], cross_q[2], 1'b0
+      ) : cross_q[2];
+      off_i_acc_reg[4] <= cross_keep_reg ? split_add(
+          off_i_acc_reg[4], cross_i[3], 1'b0
+      ) : cross_i[3];
+      off_q_acc_reg[4] <= cross_keep_reg ? split_add(
+          off_q_acc_reg[4], cross_q[3], 1'b0
+      ) : cross_q[3];
     end
     if (term_valid && term_last) begin
       noise_term_reg <= noise_term;
@@ -405,9 +428,13 @@ module mqr_eq_gram #(
 
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
-      norm_diag_reg[l] <= active(acc_layers, l) ? diag_acc_reg[l] + noise_term_reg : {ACC_W{1'b0}};
-      norm_z_i_reg[l]  <= active(acc_layers, l) ? z_i_acc_reg[l] : {ACC_W{1'b0}};
-      norm_z_q_reg[l]  <= active(acc_layers, l) ? z_q_acc_reg[l] : {ACC_W{1'b0}};
+      norm_diag_reg[l] <= active(
+          acc_layers, l
+      ) ? split_add(
+          diag_acc_reg[l], noise_term_reg, 1'b0
+      ) : {ACC_W{1'b0}};
+      norm_z_i_reg[l] <= active(acc_layers, l) ? z_i_acc_reg[l] : {ACC_W{1'b0}};
+      norm_z_q_reg[l] <= active(acc_layers, l) ? z_q_acc_reg[l] : {ACC_W{1'b0}};
     end
     for (l = 0; l < NOFF; l = l + 1) begin
       norm_off_i_reg[l] <= active(acc_layers, off_row(l)) ? off_i_acc_reg[l] : {ACC_W{1'b0}};

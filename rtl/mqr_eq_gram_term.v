@@ -131,9 +131,14 @@ module mqr_eq_gram_term #(
   wire signed [SUM_W-1:0] iq_x = {{(SUM_W - PROD_W) {iq_reg[PROD_W-1]}}, iq_reg};
   wire signed [SUM_W-1:0] qi_x = {{(SUM_W - PROD_W) {qi_reg[PROD_W-1]}}, qi_reg};
 
+  localparam integer ADD_W = SUM_W;
+  localparam integer ADD_LOW_W = SUM_W / 2;
+
+  `include "mqr_eq_split_add.vh"
+
   always @(posedge clk) begin
-    sum_i_reg <= ii_x + qq_x;
-    sum_q_reg <= (SWAP != 0) ? qi_x - iq_x : iq_x - qi_x;
+    sum_i_reg <= split_add(ii_x, qq_x, 1'b0);
+    sum_q_reg <= (SWAP != 0) ? split_add(qi_x, ~iq_x, 1'b1) : split_add(iq_x, ~qi_x, 1'b1);
     shift_m3_reg <= shift_m2_reg;
   end
 

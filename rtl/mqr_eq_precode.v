@@ -27,6 +27,10 @@ module mqr_eq_precode #(
   localparam integer SUM_W = PROD_W + 3;
   localparam integer DROP = `MQR_EQ_COEF_FRAC - 1 - `MQR_EQ_HEFF_FRAC;
   localparam integer NE = 2 * NP;
+  localparam integer LOW_W = COEF_W / 2 - 1;
+  localparam integer HIGH_W = COEF_W - LOW_W;
+  localparam integer HIGH_PROD_W = BIN_W + HIGH_W;
+  localparam integer LOW_PROD_W = BIN_W + LOW_W + 1;
 
   integer e;
 
@@ -56,42 +60,88 @@ module mqr_eq_precode #(
     side_reg[3] <= side_reg[2];
   end
 
-  // operands
-  reg [NP*RE_W-1:0] h_reg;
-  reg [8*2*COEF_W-1:0] coef_reg;
+  // operands, one copy for each half of the products, so that no register
+  // drives more than two multipliers. the second copies load only with an
+  // item, which keeps synthesis from joining them with the first
+  reg [NP*RE_W-1:0] h_low_reg;
+  reg [NP*RE_W-1:0] h_high_reg;
+  reg [8*2*COEF_W-1:0] coef_i_reg;
+  reg [8*2*COEF_W-1:0] coef_q_reg;
 
   always @(posedge clk) begin
-    h_reg <= item_h;
-    coef_reg <= rom_coef;
+    h_low_reg  <= item_h;
+    coef_i_reg <= rom_coef;
+    if (item_valid) begin
+      h_high_reg <= item_h;
+      coef_q_reg <= rom_coef;
+    end
   end
 
-  // products, entry e is port e % 4 of layer e / 4
-  reg signed [PROD_W-1:0] ii_reg[0:NE-1];
-  reg signed [PROD_W-1:0] qq_reg[0:NE-1];
-  reg signed [PROD_W-1:0] iq_reg[0:NE-1];
-  reg signed [PROD_W-1:0] qi_reg[0:NE-1];
+  // products, entry e is port e % 4 of layer e / 4; each coefficient is
+  // split into a signed upper and an unsigned lower part, whose products
+  // are joined in the next stage
+  reg signed [HIGH_PROD_W-1:0] ii_high_reg[0:NE-1];
+  reg signed [HIGH_PROD_W-1:0] qq_high_reg[0:NE-1];
+  reg signed [HIGH_PROD_W-1:0] iq_high_reg[0:NE-1];
+  reg signed [HIGH_PROD_W-1:0] qi_high_reg[0:NE-1];
+  reg signed [LOW_PROD_W-1:0] ii_low_reg[0:NE-1];
+  reg signed [LOW_PROD_W-1:0] qq_low_reg[0:NE-1];
+  reg signed [LOW_PROD_W-1:0] iq_low_reg[0:NE-1];
+  reg signed [LOW_PROD_W-1:0] qi_low_reg[0:NE-1];
   reg signed [BIN_W-1:0] h_i[0:NE-1];
   reg signed [BIN_W-1:0] h_q[0:NE-1];
-  reg signed [COEF_W-1:0] p_i[0:NE-1];
-  reg signed [COEF_W-1:0] p_q[0:NE-1];
+  reg signed [HIGH_W-1:0] p_i_high[0:NE-1];
+  reg signed [HIGH_W-1:0] p_q_high[0:NE-1];
+  reg signed [LOW_W:0] p_i_low[0:NE-1];
+  reg signed [LOW_W:0] p_q_low[0:NE-1];
+  reg signed [HIGH_W-1:0] p_i_high_q[0:NE-1];
+  reg signed [HIGH_W-1:0] p_q_high_q[0:NE-1];
+  reg signed [LOW_W:0] p_i_low_q[0:NE-1];
+  reg signed [LOW_W:0] p_q_low_q[0:NE-1];
 
+  // h of layers 0 and 1 from one copy, of layers 2 and 3 from the other;
+  // coefficients times h.I from one copy, times h.Q from the other
   always @(*) begin
     for (e = 0; e < NE; e = e + 1) begin
-      h_i[e] = h_reg[(e%NP)*RE_W+:BIN_W];
-      h_q[e] = h_reg[(e%NP)*RE_W+BIN_W+:BIN_W];
-      p_i[e] = coef_reg[e*2*COEF_W+:COEF_W];
-      p_q[e] = coef_reg[e*2*COEF_W+COEF_W+:COEF_W];
+      if (e < NP) begin
+        h_i[e] = h_low_reg[(e%NP)*RE_W+:BIN_W];
+        h_q[e] = h_low_reg[(e%NP)*RE_W+BIN_W+:BIN_W];
+      end else begin
+        h_i[e] = h_high_reg[(e%NP)*RE_W+:BIN_W];
+        h_q[e] = h_high_reg[(e%NP)*RE_W+BIN_W+:BIN_W];
+      end
+      p_i_high[e] = coef_i_reg[e*2*COEF_W+LOW_W+:HIGH_W];
+      p_q_high[e] = coef_i_reg[e*2*COEF_W+COEF_W+LOW_W+:HIGH_W];
+      p_i_low[e] = {1'b0, coef_i_reg[e*2*COEF_W+:LOW_W]};
+      p_q_low[e] = {1'b0, coef_i_reg[e*2*COEF_W+COEF_W+:LOW_W]};
+      p_i_high_q[e] = coef_q_reg[e*2*COEF_W+LOW_W+:HIGH_W];
+      p_q_high_q[e] = coef_q_reg[e*2*COEF_W+COEF_W+LOW_W+:HIGH_W];
+      p_i_low_q[e] = {1'b0, coef_q_reg[e*2*COEF_W+:LOW_W]};
+      p_q_low_q[e] = {1'b0, coef_q_reg[e*2*COEF_W+COEF_W+:LOW_W]};
     end
   end
 
   always @(posedge clk) begin
     for (e = 0; e < NE; e = e + 1) begin
-      ii_reg[e] <= h_i[e] * p_i[e];
-      qq_reg[e] <= h_q[e] * p_q[e];
-      iq_reg[e] <= h_i[e] * p_q[e];
-      qi_reg[e] <= h_q[e] * p_i[e];
+      ii_high_reg[e] <= h_i[e] * p_i_high[e];
+      iq_high_reg[e] <= h_i[e] * p_q_high[e];
+      ii_low_reg[e]  <= h_i[e] * p_i_low[e];
+      iq_low_reg[e]  <= h_i[e] * p_q_low[e];
+      qq_high_reg[e] <= h_q[e] * p_q_high_q[e];
+      qi_high_reg[e] <= h_q[e] * p_i_high_q[e];
+      qq_low_reg[e]  <= h_q[e] * p_q_low_q[e];
+      qi_low_reg[e]  <= h_q[e] * p_i_low_q[e];
     end
   end
+
+  function automatic signed [PART_W-1:0] joined;
+    input signed [HIGH_PROD_W-1:0] high;
+    input signed [LOW_PROD_W-1:0] low;
+    begin
+      joined = $signed({high[HIGH_PROD_W-1], high, {LOW_W{1'b0}}}) +
+          $signed({{(PART_W - LOW_PROD_W) {low[LOW_PROD_W-1]}}, low});
+    end
+  endfunction
 
   // port pairs, ports 0 and 1 then 2 and 3 of each layer
   reg signed [HALF_W-1:0] half_i_reg[0:3];
@@ -101,10 +151,8 @@ module mqr_eq_precode #(
 
   always @(*) begin
     for (e = 0; e < NE; e = e + 1) begin
-      part_i[e] = $signed({ii_reg[e][PROD_W-1], ii_reg[e]}) -
-          $signed({qq_reg[e][PROD_W-1], qq_reg[e]});
-      part_q[e] = $signed({iq_reg[e][PROD_W-1], iq_reg[e]}) +
-          $signed({qi_reg[e][PROD_W-1], qi_reg[e]});
+      part_i[e] = joined(ii_high_reg[e], ii_low_reg[e]) - joined(qq_high_reg[e], qq_low_reg[e]);
+      part_q[e] = joined(iq_high_reg[e], iq_low_reg[e]) + joined(qi_high_reg[e], qi_low_reg[e]);
     end
   end
 

@@ -192,16 +192,19 @@ module mqr_eq_scale #(
     end
   endfunction
 
-  // t8: partial products, the reciprocal split in two halves
+  // t8: partial products, the reciprocal split in three parts of six bits
   wire [2*NPRIME_W-1:0] nprime = nprime_pipe_reg[RECIP_DELAY-2];
   wire signed [NPRIME_W-1:0] nprime_i = nprime[0+:NPRIME_W];
   wire signed [NPRIME_W-1:0] nprime_q = nprime[NPRIME_W+:NPRIME_W];
-  wire signed [9:0] recip_high = $signed({1'b0, recip_d[17:9]});
-  wire signed [9:0] recip_low = $signed({1'b0, recip_d[8:0]});
-  reg signed [NPRIME_W+9:0] sym_i_high_reg;
-  reg signed [NPRIME_W+9:0] sym_i_low_reg;
-  reg signed [NPRIME_W+9:0] sym_q_high_reg;
-  reg signed [NPRIME_W+9:0] sym_q_low_reg;
+  wire signed [6:0] recip_high = $signed({1'b0, recip_d[17:12]});
+  wire signed [6:0] recip_mid = $signed({1'b0, recip_d[11:6]});
+  wire signed [6:0] recip_low = $signed({1'b0, recip_d[5:0]});
+  reg signed [NPRIME_W+6:0] sym_i_high_reg;
+  reg signed [NPRIME_W+6:0] sym_i_mid_reg;
+  reg signed [NPRIME_W+6:0] sym_i_low_reg;
+  reg signed [NPRIME_W+6:0] sym_q_high_reg;
+  reg signed [NPRIME_W+6:0] sym_q_mid_reg;
+  reg signed [NPRIME_W+6:0] sym_q_low_reg;
   reg [33:0] sinr_prod_reg;
   reg signed [9:0] t8_u_reg;
   reg t8_zero_reg;
@@ -209,8 +212,10 @@ module mqr_eq_scale #(
 
   always @(posedge clk) begin
     sym_i_high_reg <= nprime_i * recip_high;
+    sym_i_mid_reg <= nprime_i * recip_mid;
     sym_i_low_reg <= nprime_i * recip_low;
     sym_q_high_reg <= nprime_q * recip_high;
+    sym_q_mid_reg <= nprime_q * recip_mid;
     sym_q_low_reg <= nprime_q * recip_low;
     sinr_prod_reg <= dn_pipe_reg[RECIP_DELAY-1] * recip_noise;
     t8_u_reg <= u_pipe_reg[RECIP_DELAY-1];
@@ -226,8 +231,10 @@ module mqr_eq_scale #(
   reg t9_zero_reg;
 
   always @(posedge clk) begin
-    sym_i_reg <= {sym_i_high_reg, 9'd0} + {{9{sym_i_low_reg[NPRIME_W+9]}}, sym_i_low_reg};
-    sym_q_reg <= {sym_q_high_reg, 9'd0} + {{9{sym_q_low_reg[NPRIME_W+9]}}, sym_q_low_reg};
+    sym_i_reg <= {sym_i_high_reg, 12'd0} + {{6{sym_i_mid_reg[NPRIME_W+6]}}, sym_i_mid_reg, 6'd0} +
+        {{12{sym_i_low_reg[NPRIME_W+6]}}, sym_i_low_reg};
+    sym_q_reg <= {sym_q_high_reg, 12'd0} + {{6{sym_q_mid_reg[NPRIME_W+6]}}, sym_q_mid_reg, 6'd0} +
+        {{12{sym_q_low_reg[NPRIME_W+6]}}, sym_q_low_reg};
     t9_sinr_half_reg <= sinr_shift(sinr_prod_reg, t8_u_reg);
     t9_sinr_max_reg <= t8_noise_zero_reg || (t8_u_reg <= 10'sd0);
     t9_zero_reg <= t8_zero_reg;
