@@ -192,31 +192,40 @@ module mqr_eq_scale #(
     end
   endfunction
 
-  // t8: partial products, the reciprocal split in three parts of six bits
+  // t8: partial products of N' in two halves and the reciprocal in three
+  // parts of six bits, so that no product needs a long carry chain
+  localparam integer NP_LOW_W = NPRIME_W / 2;
+  localparam integer NP_HIGH_W = NPRIME_W - NP_LOW_W;
+  localparam integer HIGH_PROD_W = NP_HIGH_W + 7;
+  localparam integer LOW_PROD_W = NP_LOW_W + 8;
+
   wire [2*NPRIME_W-1:0] nprime = nprime_pipe_reg[RECIP_DELAY-2];
-  wire signed [NPRIME_W-1:0] nprime_i = nprime[0+:NPRIME_W];
-  wire signed [NPRIME_W-1:0] nprime_q = nprime[NPRIME_W+:NPRIME_W];
-  wire signed [6:0] recip_high = $signed({1'b0, recip_d[17:12]});
-  wire signed [6:0] recip_mid = $signed({1'b0, recip_d[11:6]});
-  wire signed [6:0] recip_low = $signed({1'b0, recip_d[5:0]});
-  reg signed [NPRIME_W+6:0] sym_i_high_reg;
-  reg signed [NPRIME_W+6:0] sym_i_mid_reg;
-  reg signed [NPRIME_W+6:0] sym_i_low_reg;
-  reg signed [NPRIME_W+6:0] sym_q_high_reg;
-  reg signed [NPRIME_W+6:0] sym_q_mid_reg;
-  reg signed [NPRIME_W+6:0] sym_q_low_reg;
+  wire signed [NP_HIGH_W-1:0] nprime_i_high = nprime[NP_LOW_W+:NP_HIGH_W];
+  wire signed [NP_LOW_W:0] nprime_i_low = {1'b0, nprime[0+:NP_LOW_W]};
+  wire signed [NP_HIGH_W-1:0] nprime_q_high = nprime[NPRIME_W+NP_LOW_W+:NP_HIGH_W];
+  wire signed [NP_LOW_W:0] nprime_q_low = {1'b0, nprime[NPRIME_W+:NP_LOW_W]};
+  wire signed [6:0] recip_part[0:2];
+
+  assign recip_part[0] = $signed({1'b0, recip_d[5:0]});
+  assign recip_part[1] = $signed({1'b0, recip_d[11:6]});
+  assign recip_part[2] = $signed({1'b0, recip_d[17:12]});
+
+  reg signed [HIGH_PROD_W-1:0] sym_i_high_reg[0:2];
+  reg signed [LOW_PROD_W-1:0] sym_i_low_reg[0:2];
+  reg signed [HIGH_PROD_W-1:0] sym_q_high_reg[0:2];
+  reg signed [LOW_PROD_W-1:0] sym_q_low_reg[0:2];
   reg [33:0] sinr_prod_reg;
   reg signed [9:0] t8_u_reg;
   reg t8_zero_reg;
   reg t8_noise_zero_reg;
 
   always @(posedge clk) begin
-    sym_i_high_reg <= nprime_i * recip_high;
-    sym_i_mid_reg <= nprime_i * recip_mid;
-    sym_i_low_reg <= nprime_i * recip_low;
-    sym_q_high_reg <= nprime_q * recip_high;
-    sym_q_mid_reg <= nprime_q * recip_mid;
-    sym_q_low_reg <= nprime_q * recip_low;
+    for (k = 0; k < 3; k = k + 1) begin
+      sym_i_high_reg[k] <= nprime_i_high * recip_part[k];
+      sym_i_low_reg[k]  <= nprime_i_low * recip_part[k];
+      sym_q_high_reg[k] <= nprime_q_high * recip_part[k];
+      sym_q_low_reg[k]  <= nprime_q_low * recip_part[k];
+    end
     sinr_prod_reg <= dn_pipe_reg[RECIP_DELAY-1] * recip_noise;
     t8_u_reg <= u_pipe_reg[RECIP_DELAY-1];
     t8_zero_reg <= zero_pipe_reg[RECIP_DELAY-1];
@@ -224,6 +233,27 @@ module mqr_eq_scale #(
   end
 
   // t9: full products
+  function automatic signed [SYM_W-1:0] join_parts;
+    input signed [HIGH_PROD_W-1:0] high_0;
+    input signed [HIGH_PROD_W-1:0] high_1;
+    input signed [HIGH_PROD_W-1:0] high_2;
+    input signed [LOW_PROD_W-1:0] low_0;
+    input signed [LOW_PROD_W-1:0] low_1;
+    input signed [LOW_PROD_W-1:0] low_2;
+    reg signed [SYM_W-1:0] wide_high[0:2];
+    reg signed [SYM_W-1:0] wide_low [0:2];
+    begin
+      wide_high[0] = {{(SYM_W - HIGH_PROD_W) {high_0[HIGH_PROD_W-1]}}, high_0};
+      wide_high[1] = {{(SYM_W - HIGH_PROD_W) {high_1[HIGH_PROD_W-1]}}, high_1};
+      wide_high[2] = {{(SYM_W - HIGH_PROD_W) {high_2[HIGH_PROD_W-1]}}, high_2};
+      wide_low[0] = {{(SYM_W - LOW_PROD_W) {low_0[LOW_PROD_W-1]}}, low_0};
+      wide_low[1] = {{(SYM_W - LOW_PROD_W) {low_1[LOW_PROD_W-1]}}, low_1};
+      wide_low[2] = {{(SYM_W - LOW_PROD_W) {low_2[LOW_PROD_W-1]}}, low_2};
+      join_parts = (wide_high[2] <<< (NP_LOW_W + 12)) + (wide_high[1] <<< (NP_LOW_W + 6)) +
+          (wide_high[0] <<< NP_LOW_W) + (wide_low[2] <<< 12) + (wide_low[1] <<< 6) + wide_low[0];
+    end
+  endfunction
+
   reg signed [SYM_W-1:0] sym_i_reg;
   reg signed [SYM_W-1:0] sym_q_reg;
   reg [34:0] t9_sinr_half_reg;
@@ -231,10 +261,22 @@ module mqr_eq_scale #(
   reg t9_zero_reg;
 
   always @(posedge clk) begin
-    sym_i_reg <= {sym_i_high_reg, 12'd0} + {{6{sym_i_mid_reg[NPRIME_W+6]}}, sym_i_mid_reg, 6'd0} +
-        {{12{sym_i_low_reg[NPRIME_W+6]}}, sym_i_low_reg};
-    sym_q_reg <= {sym_q_high_reg, 12'd0} + {{6{sym_q_mid_reg[NPRIME_W+6]}}, sym_q_mid_reg, 6'd0} +
-        {{12{sym_q_low_reg[NPRIME_W+6]}}, sym_q_low_reg};
+    sym_i_reg <= join_parts(
+        sym_i_high_reg[0],
+        sym_i_high_reg[1],
+        sym_i_high_reg[2],
+        sym_i_low_reg[0],
+        sym_i_low_reg[1],
+        sym_i_low_reg[2]
+    );
+    sym_q_reg <= join_parts(
+        sym_q_high_reg[0],
+        sym_q_high_reg[1],
+        sym_q_high_reg[2],
+        sym_q_low_reg[0],
+        sym_q_low_reg[1],
+        sym_q_low_reg[2]
+    );
     t9_sinr_half_reg <= sinr_shift(sinr_prod_reg, t8_u_reg);
     t9_sinr_max_reg <= t8_noise_zero_reg || (t8_u_reg <= 10'sd0);
     t9_zero_reg <= t8_zero_reg;
