@@ -170,7 +170,7 @@ pivot ``D_jj``, which in exact arithmetic is at least σ². The floor of 1
 keeps the reciprocal defined for a singular A.
 
 L and B saturate beyond a magnitude of 8. Because
-``|L_ij| ≤ √(S_ii/d_j) ≤ √κ``, L saturates only for κ above 64.
+``|L_ij| ≤ √(S_ii/d_j) ≤ √κ``, L cannot saturate for κ below 64.
 
 Substitution
 ------------
