@@ -453,7 +453,17 @@ the solver's rows against a double-precision solution of the same words: a
 noiseless point within ``0.504 + 0.0029·κ`` LSB of it. It drives noiseless
 REs with κ up to 4, noisy REs with κ up to 16 at 5 to 35 dB (compared with
 the exact MMSE symbols, and the SINR within 1 + 1 % of the exact value),
-singular channels, and random words that saturate.
+singular channels, and random words that saturate. A further 1,500 noiseless
+REs start from channel and data words as the ``ch`` stream carries them
+(the largest channel component of each antenna in 2^16 to 2^17, κ up to 4,
+symbols anywhere in -1.15 to 1.15 per component, so that some exact values
+lie near a half LSB). Their solver words come from the model's precoding and
+Gram stages, which the equalizer bench holds to the RTL, and every point
+must lie within 0.53 LSB of the exact zero-forcing solution of the channel
+and data words with the precoder in double precision. The worst point of
+the noiseless REs lies 0.4924 LSB from the exact solution of its words, that
+of the REs from channel words 0.5005 LSB (0.5007 LSB in the small build), and
+that of the noisy REs 0.5017 LSB from the exact MMSE symbol.
 
 The bench draws the layer count of every RE afresh and drives each RE at the
 closest spacing that section Input spacing allows for the first half of each

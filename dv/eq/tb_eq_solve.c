@@ -12,6 +12,7 @@
 #define KIND_SINGULAR 2
 #define KIND_RAW 3
 #define KIND_HALF 4
+#define KIND_CHANNEL 5
 
 typedef double complex cplx;
 
@@ -189,8 +190,166 @@ static void half_case(mqr_mmse_in_t *in, int32_t *expect_re, int32_t *expect_im)
     expect_im[1] = (int32_t)v[1];
 }
 
+/* a random unitary matrix of order n, by gram-schmidt on gaussian columns */
+static void unitary(int n, cplx u[4][4])
+{
+    int i, j, k;
+
+    for (j = 0; j < n; j++) {
+        double norm = 0.0;
+
+        for (i = 0; i < n; i++)
+            u[i][j] = (gauss() + I * gauss()) / sqrt(2.0);
+        for (k = 0; k < j; k++) {
+            cplx d = 0.0;
+
+            for (i = 0; i < n; i++)
+                d += conj(u[i][k]) * u[i][j];
+            for (i = 0; i < n; i++)
+                u[i][j] -= d * u[i][k];
+        }
+        for (i = 0; i < n; i++)
+            norm += creal(u[i][j] * conj(u[i][j]));
+        for (i = 0; i < n; i++)
+            u[i][j] /= sqrt(norm);
+    }
+}
+
+/* 18-bit word of v with exponent e, halves up */
+static int32_t word_of(double v, int e)
+{
+    return (int32_t)sat(round_half_up(ldexp(v, -e)), 18);
+}
+
+/*
+ * a noiseless re of spatial multiplexing as the ch stream carries it: channel words with the
+ * largest component of each antenna in [2^16, 2^17), data words of 16 to 17 bits (sometimes
+ * fewer), a codebook or large-delay cdd precoder and a condition number of at most 4. the
+ * solver words come from the model's precoding and gram stages, and the reference is the exact
+ * zero-forcing solution of the channel and data words with the precoder in double precision
+ */
+static void channel_case(int max_layers, mqr_mmse_in_t *in, double *ref_re, double *ref_im,
+                         double *kappa)
+{
+    int na = max_layers > 2 ? 4 : 2;
+    mqr_eq_beat_t beat;
+    mqr_mmse_gram_t gram;
+    int32_t p_re[16], p_im[16];
+    double w_re[16], w_im[16];
+    cplx h[4][4], heff[4][4], y[4], x[4], g[4][4], ginv[4][4], zz[4], u[4][4], v[4][4];
+    int ports, scheme, layers, pmi, index, a, p, l, i, j;
+
+    for (;;) {
+        double s[4], amp = ldexp(1.0 + uniform(), (int)(rng() % 17) - 8), gain;
+
+        ports = rng() % 2 ? 4 : 2;
+        scheme = rng() % 2 ? MQR_SCHEME_CLSM : MQR_SCHEME_OLSM;
+        layers = 1 + (int)(rng() % (uint32_t)(max_layers < ports ? max_layers : ports));
+        if (scheme == MQR_SCHEME_OLSM && layers == 1)
+            layers = 2;
+        if (layers > na)
+            layers = na;
+        pmi = ports == 2 ? (layers == 1 ? (int)(rng() % 4) : (int)(rng() % 2)) : (int)(rng() % 16);
+        index = (int)(rng() % 1200);
+        gain = sqrt((double)ports);
+
+        /* h = u s v^h with singular values 1 to 2 */
+        unitary(na, u);
+        unitary(ports, v);
+        for (i = 0; i < 4; i++)
+            s[i] = 1.0 + uniform();
+        memset(h, 0, sizeof h);
+        for (a = 0; a < na; a++)
+            for (p = 0; p < ports; p++)
+                for (i = 0; i < (na < ports ? na : ports); i++)
+                    h[a][p] += amp * s[i] * u[a][i] * conj(v[p][i]);
+
+        /* channel words */
+        memset(&beat, 0, sizeof beat);
+        for (a = 0; a < na; a++) {
+            double top = 0.0;
+
+            for (p = 0; p < ports; p++) {
+                top = fmax(top, fabs(creal(h[a][p])));
+                top = fmax(top, fabs(cimag(h[a][p])));
+            }
+            beat.h_exp[a] = (int)floor(log2(top)) - 16;
+            for (p = 0; p < ports; p++) {
+                beat.h_re[a][p] = word_of(creal(h[a][p]), beat.h_exp[a]);
+                beat.h_im[a][p] = word_of(cimag(h[a][p]), beat.h_exp[a]);
+                h[a][p] = ldexp(beat.h_re[a][p], beat.h_exp[a]) + I * ldexp(beat.h_im[a][p], beat.h_exp[a]);
+            }
+        }
+
+        /* effective channel of the words, its gram matrix and condition */
+        mqr_model_mmse_ref_precoder(scheme, ports, layers,
+                                    mqr_model_mmse_codebook_index(scheme, ports, layers, pmi), index,
+                                    w_re, w_im);
+        for (a = 0; a < na; a++)
+            for (l = 0; l < layers; l++) {
+                heff[a][l] = 0.0;
+                for (p = 0; p < ports; p++)
+                    heff[a][l] += h[a][p] * gain * (w_re[p * 4 + l] + I * w_im[p * 4 + l]);
+            }
+        for (i = 0; i < layers; i++)
+            for (j = 0; j < layers; j++) {
+                g[i][j] = 0.0;
+                for (a = 0; a < na; a++)
+                    g[i][j] += conj(heff[a][i]) * heff[a][j];
+            }
+        if (!invert(layers, g, ginv))
+            continue;
+        *kappa = condition(layers, g, ginv);
+        if (*kappa <= 4.0)
+            break;
+    }
+
+    /* data words from the exact received values */
+    /* symbols anywhere in the span of the constellations, so that some exact values lie near a
+       half lsb, which constellation points avoid */
+    for (l = 0; l < layers; l++)
+        x[l] = 1.15 * (2.0 * uniform() - 1.0) + I * 1.15 * (2.0 * uniform() - 1.0);
+    for (a = 0; a < na; a++) {
+        double top;
+        int e;
+
+        y[a] = 0.0;
+        for (l = 0; l < layers; l++)
+            y[a] += heff[a][l] * x[l];
+        top = fmax(fabs(creal(y[a])), fabs(cimag(y[a])));
+        e = (int)floor(log2(top)) - 15 - (int)(rng() % 2) + (rng() % 8 == 0 ? (int)(rng() % 5) : 0);
+        beat.y_exp[a] = e;
+        beat.y_re[a] = word_of(creal(y[a]), e);
+        beat.y_im[a] = word_of(cimag(y[a]), e);
+        y[a] = ldexp(beat.y_re[a], e) + I * ldexp(beat.y_im[a], e);
+    }
+
+    /* exact zero-forcing solution of the words */
+    for (i = 0; i < layers; i++) {
+        zz[i] = 0.0;
+        for (a = 0; a < na; a++)
+            zz[i] += conj(heff[a][i]) * y[a];
+    }
+    for (i = 0; i < 4; i++) {
+        cplx sum = 0.0;
+
+        for (j = 0; j < layers && i < layers; j++)
+            sum += ginv[i][j] * zz[j];
+        ref_re[i] = creal(sum) * 512.0;
+        ref_im[i] = cimag(sum) * 512.0;
+    }
+
+    /* the solver words of the model's precoding and gram stages */
+    mqr_model_mmse_precoder(scheme, ports, layers, pmi, index, p_re, p_im);
+    mqr_model_mmse_gram(&beat, na, layers, p_re, p_im, &gram);
+    mqr_model_mmse_normalize(layers, gram.g_diag, gram.g_off_re, gram.g_off_im, gram.ge, gram.z_re,
+                             gram.z_im, gram.xe, 0, in);
+    mqr_model_mmse_void_words(gram.void_layers, in);
+}
+
 /* one case: the solver words, the model's words, and the double-precision
-   reference, the exact solution of the solver's own words */
+   reference, the exact solution of the solver's own words (of the channel
+   words for KIND_CHANNEL) */
 void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_diag,
                       int *a_off_re, int *a_off_im, int *a_exp, int *z_re, int *z_im, int *z_exp,
                       int *sigma_mant, int *sigma_exp, int *model_x_re, int *model_x_im,
@@ -205,6 +364,7 @@ void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_di
     int n, i, j, a, ea, ez, ns = 0, nm = 0;
     int qam = 0;
     int32_t half_re[2], half_im[2];
+    double channel_re[4], channel_im[4];
 
     rng_state = (uint64_t)seed * 0x9e3779b97f4a7c15ULL + 12345u;
     rng();
@@ -215,6 +375,9 @@ void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_di
 
     if (kind == KIND_HALF) {
         half_case(&in, half_re, half_im);
+    } else if (kind == KIND_CHANNEL) {
+        channel_case(max_layers, &in, channel_re, channel_im, kappa);
+        n = in.layers;
     } else if (kind == KIND_RAW) {
         /* any words at all, including indefinite and saturating ones */
         in.layers = n;
@@ -371,7 +534,13 @@ void tb_eq_solve_case(int seed, int kind, int max_layers, int *layers, int *a_di
         a_off_im[i] = in.a_off_im[i];
     }
 
-    if (kind != KIND_RAW && kind != KIND_HALF) {
+    if (kind == KIND_CHANNEL) {
+        for (i = 0; i < n; i++) {
+            ref_x_re[i] = channel_re[i];
+            ref_x_im[i] = channel_im[i];
+            ref_sinr[i] = -1.0;
+        }
+    } else if (kind != KIND_RAW && kind != KIND_HALF) {
         /* exact mmse on the solver's own words */
         cplx aw[4][4], ainv[4][4], xt[4];
         double s2 = (double)in.sigma_mant * ldexp(1.0, in.sigma_exp);

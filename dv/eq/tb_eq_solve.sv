@@ -19,12 +19,16 @@ module tb_eq_solve;
   localparam int KIND_SINGULAR = 2;
   localparam int KIND_RAW = 3;
   localparam int KIND_HALF = 4;
-  localparam int KINDS = 5;
+  localparam int KIND_CHANNEL = 5;
+  localparam int KINDS = 6;
   localparam int HALF_CASES = 16;
+  localparam int CHANNEL_CASES = 1500;
 
   // budgets of the specification, section Error budget, in LSB
   localparam real BUDGET_FIXED = 0.504;
   localparam real BUDGET_PER_KAPPA = 0.0029;
+  // channel words to the point, kappa up to 4 and no noise
+  localparam real CHANNEL_BOUND = 0.53;
   localparam real SINR_ABS = 1.0;
   localparam real SINR_REL = 0.01;
   // a layer of a singular pair (exact sinr about 1) must stay below 2
@@ -191,7 +195,7 @@ module tb_eq_solve;
             if ((xq - e.ref_x_im[l]) < 0 ? e.ref_x_im[l] - xq > err : xq - e.ref_x_im[l] > err) begin
               err = (xq - e.ref_x_im[l]) < 0 ? e.ref_x_im[l] - xq : xq - e.ref_x_im[l];
             end
-            bound = BUDGET_FIXED + BUDGET_PER_KAPPA * e.kappa;
+            bound = (e.kind == KIND_CHANNEL) ? CHANNEL_BOUND : BUDGET_FIXED + BUDGET_PER_KAPPA * e.kappa;
             checked_layers[e.kind]++;
             if (e.kind != KIND_SINGULAR) begin
               if (err > worst_err[e.kind]) worst_err[e.kind] = err;
@@ -203,7 +207,7 @@ module tb_eq_solve;
                 ok = 1'b0;
               end
             end
-            if (e.kind != KIND_POINTS) begin
+            if (e.kind != KIND_POINTS && e.kind != KIND_CHANNEL) begin
               real target;
               real rel;
               target = e.ref_sinr[l] > 65535.0 ? 65535.0 : e.ref_sinr[l];
@@ -313,6 +317,10 @@ module tb_eq_solve;
 
   int full_layers = 0;
 
+  function automatic int cases_of(input int kind);
+    return (kind == KIND_HALF) ? HALF_CASES : (kind == KIND_CHANNEL) ? CHANNEL_CASES : CASES;
+  endfunction
+
   task automatic issue(input int seed, input int kind);
     expect_t e;
     int a_diag[4];
@@ -380,7 +388,7 @@ module tb_eq_solve;
     rst_n <= 1'b1;
     @(posedge clk);
     for (int kind = 0; kind < KINDS; kind++) begin
-      for (int c = 0; c < ((kind == KIND_HALF) ? HALF_CASES : CASES); c++) begin
+      for (int c = 0; c < cases_of(kind); c++) begin
         issue(seed, kind);
         seed++;
         // an epoch change drops every RE in the solver, wherever it is
@@ -391,7 +399,7 @@ module tb_eq_solve;
         // random gaps.
         // s_valid is cleared only ahead of a gap, because Verilator 5.052
         // keeps the first of two non-blocking writes in one time step here
-        if (c >= ((kind == KIND_HALF) ? HALF_CASES : CASES) / 2) begin
+        if (c >= cases_of(kind) / 2) begin
           int gap;
           gap = $urandom_range(0, 8);
           if (gap > 0) s_valid <= 1'b0;
@@ -457,6 +465,9 @@ module tb_eq_solve;
     $display(
         "  noiseless, kappa <= 4: worst %0.4f LSB from the exact solution (bound %0.3f + %0.4f kappa), %0d layers",
         worst_err[KIND_POINTS], BUDGET_FIXED, BUDGET_PER_KAPPA, checked_layers[KIND_POINTS]);
+    $display(
+        "  channel words, kappa <= 4: worst %0.4f LSB from the exact solution (bound %0.2f), %0d layers",
+        worst_err[KIND_CHANNEL], CHANNEL_BOUND, checked_layers[KIND_CHANNEL]);
     $display(
         "  noisy, kappa <= 16: worst %0.4f LSB from exact mmse, worst sinr error %0.5f relative, %0d layers",
         worst_err[KIND_NOISY], worst_sinr_rel[KIND_NOISY], checked_layers[KIND_NOISY]);
