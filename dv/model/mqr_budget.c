@@ -539,6 +539,8 @@ static mqr_tx *transmit(const plan_t *plan, int seed, double backoff_db, double 
 
 #define MAX_PLANS 64
 #define LEVELS 8
+/* the word that the acquisition leaves on a channel without offset */
+#define ACQUISITION_WORD 32
 /* the unrounded peak aimed at where the rms alone would pass 30,000 */
 #define PEAK_AIM 29990.0
 
@@ -712,8 +714,11 @@ int main(int argc, char **argv)
                 num_plans++;
             }
     } else if (full) {
-        /* the same cases at 3,500 rms and aimed at 6,000, each lowered where a peak would pass 30,000 */
+        /* the same cases at 3,500 rms and aimed at 6,000, each lowered where a peak would pass 30,000.
+           On a channel without offset the acquisition of the top-level tests takes the angle 1
+           (2^-16 turn) and leaves the word at 32, which the receiver's word keeps here. */
         antennas = 4;
+        word_error += ACQUISITION_WORD;
         for (m = 0; m < 2; m++)
             for (c = 0; c < 24; c++) {
                 plan_t *plan = &plans[num_plans];
