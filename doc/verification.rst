@@ -696,7 +696,7 @@ Error budget
 ~~~~~~~~~~~~
 
 ``make budget`` builds ``dv/model/mqr_budget.c`` with the model and the
-transmitter and runs one of two sets of subframes, each subframe from a
+transmitter and runs one of three sets of subframes, each subframe from a
 transmitter of its own over a noiseless channel. ``BUDGET_CASES=sfbc``, the
 default, runs the 24 settings of flat_points and flat_backoff (cell, port
 count, modulation and backoff) with two receive antennas, single port and
@@ -704,33 +704,75 @@ SFBC. ``BUDGET_CASES=spatial`` runs four receive antennas and four CRS ports
 over the unitary channel, 256QAM on every RB, NSYM 14 and window backoff 4,
 in eight cases of closed- and open-loop spatial multiplexing with 2 to 4
 layers, P_A 0 and +3 dB and P_B 1 to 3, each at eight input levels from
-4,480 to 1,700 rms per component in 1.2 dB steps. The level is set by a
-second transmission at a backoff corrected from the rms of the first.
-``BUDGET_CFO`` sets a frequency offset in hertz and ``BUDGET_WORD_ERROR``
-how far the receiver's frequency word misses it, both 0 by default.
+4,480 to 1,700 rms per component in 1.2 dB steps. ``BUDGET_CASES=full`` runs
+the cases of large_power_full on the same channel: 24 subframes at P_A +3 dB,
+closed loop with three layers at PMI 3, 10, 2 and drawn PMIs by turns with
+open loop with four or two layers, at CFI 1 and 2 and P_B 0 to 3, once at
+3,500 rms per component and once aimed at 6,000 rms, each lowered where an
+input component would pass 30,000. Its receiver's frequency word is 32, as
+the acquisition leaves it on a channel without offset (the angle of the CP
+correlation is taken as 1), while the transmitter has no offset. The level is
+set by a second transmission at a backoff corrected from the rms of the
+first. ``BUDGET_CFO`` sets a frequency offset in hertz and
+``BUDGET_WORD_ERROR`` how far the receiver's frequency word misses it, both
+0 by default.
 
 Each subframe runs through a chain of the receiver written in double
 precision, with the first few stages replaced by the model one at a time:
 the 16-bit input, the oscillator, the FFT, the ramp removal, the CRS
-estimate, the interpolator and the equalizer. The exact chain equalizes
-SFBC pairs directly and spatial multiplexing by zero forcing of the channel
-times the transmitter's precoder, scaled by √N. The program prints, per
-stage, the rms and largest change of the equalized points and their rms and
-largest distance from the transmitted points, in LSB of the equalized-point
-word, the count of data REs per ramp-removal shift, and for every subframe
-its worst point with every stage fixed and with the 16-bit input alone (with
-symbol, subcarrier and layer) and its saturated FFT symbols, in the spatial
-set with its input rms, peak and FFT exponents. The spatial set also prints, per input level,
-the worst point with every stage fixed, with every stage ahead of the
-equalizer fixed and with the input alone, and its subframes beyond one LSB.
+estimate, the interpolator and the equalizer. The double-precision stages
+are those of the exact computation (``dv/model/mqr_model_exact.c``), which
+equalizes SFBC pairs directly and spatial multiplexing by zero forcing of
+the channel times the transmitter's precoder, scaled by √N. One more run
+gives the exact computation of the rule (Equalizer, section Error budget):
+the 16-bit input, derotated by exactly the angle θ that the receiver's
+oscillator gives each sample, and every later stage exact.
+
+The program prints, per stage, the rms and largest change of the equalized
+points and their rms and largest distance from the transmitted points, in
+LSB of the equalized-point word. Against the exact computation of the rule
+it prints the chain's own error with every stage ahead of the equalizer
+fixed and the equalizer exact (rms, largest, and the count of components
+beyond 0.05 LSB), the count of points with every stage fixed that round to
+another word than the exact computation, and the counts of covered and
+uncovered points with the worst covered point. It also prints the count of
+data REs per ramp-removal shift, and for every subframe its worst point with
+every stage fixed and with the 16-bit input alone (with symbol, subcarrier
+and layer), its saturated FFT symbols, its worst covered point, its points
+not covered and its worst exact distance, in the spatial and full sets with
+its input rms, peak and FFT exponents. These two sets also print, per input
+level, the worst point with every stage fixed, with every stage ahead of the
+equalizer fixed and with the input alone, the worst covered point, the
+points not covered and the subframes with a point beyond one LSB. Every
+covered point beyond one LSB is printed with both distances, and so is
+every point beyond one LSB that the rule does not cover.
 
 The program exits non-zero when the chain with no model stage misses the
-transmitted points by more than 10^-3 LSB, when an input sample clips at 16
-bits, and, in the ``sfbc`` set, when a point with every stage fixed lands
-beyond one LSB. The spatial set fails that limit below 2,961 rms (equalizer
-section, Error budget), so for it the count of subframes beyond one LSB is
-printed and does not decide the exit status. The equalizer section's error
-budget comes from this target.
+transmitted points by more than 10^-3 LSB, when an input component clips at
+16 bits, and, in every set, when a covered point with every stage fixed
+lands beyond one LSB. The equalizer section's error budget comes from this
+target.
+
+The top-level tests that check the layer points of the ``eq`` stream
+(mmse_flat_points, the ``power_*`` tests, large_power_ramp and
+large_power_full) apply the same rule. The testbench keeps the 16-bit
+samples that the driver sent and the transmitter's unrounded ones, and takes
+for each symbol the window from the tag's ``adv`` and the oscillator phase
+of its first sample and its frequency word from the tracking reference. After
+the run it computes every subframe exactly from both and judges every layer
+point. A point beyond one LSB fails unless the exact computation of the
+16-bit samples lies half an LSB or more from the transmitted point, and such
+a point is printed as not covered by the rule with both distances. The test
+fails when the exact computation of the unrounded samples misses a
+transmitted point by more than 10^-3 LSB, when the window start of a symbol
+that the tag gives differs from the one that the tracking reference saw, and
+when the CRS REs on the ``crs`` stream lie less than 60 dB, relative to the
+mean RE power of their symbol, from the exact ones. That limit checks the
+window, phase and gain, which a window one sample off or a phase ramp of
+10^-3 rad over the subframe would miss by far. Every subframe prints its
+self-check distance, this CRS ratio, its worst covered point, its uncovered
+points and its worst exact distance. DC_SHIFT must be 0, because the exact
+computation has no DC removal.
 
 Time rule
 ~~~~~~~~~
