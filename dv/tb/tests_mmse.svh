@@ -319,8 +319,8 @@
   // to the mean RE power of their symbol. The limit checks the assumed window,
   // phase and gain, not the precision: a window one sample off or a phase
   // ramp of 10^-3 rad over the subframe lands far below it, while the
-  // rounding of the chain with 16-bit derotated samples stays above 74 dB
-  // at 3,500 rms.
+  // rounding of a chain with 16-bit derotated samples stays above 70 dB at
+  // the input levels of these tests.
   localparam real EXACT_CRS_LIMIT_DB = 60.0;
 
   bit sm_check_points = 0;
