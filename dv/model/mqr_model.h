@@ -40,17 +40,22 @@ void mqr_model_ctx_unpack(const uint32_t *words, mqr_ctx_t *ctx);
 int mqr_model_nrb(int bw);
 int mqr_model_ports(int ports_code);
 
-/* front end */
-int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc);
+/* front end: the 19-bit conditioned component, and the 16-bit one of the half-band chain in search */
+int mqr_model_fe_condition(int x, int fill, int shift, int gain, int32_t *acc, int *search);
 int mqr_model_fe_halfband_stages(int rate);
 int mqr_model_fe_halfband_delay(int rate);
 int mqr_model_fe_halfband(const int *w);
 uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta);
 
-/* tracking */
+/* tracking; the derotator takes and gives 19-bit components */
 void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq);
-/* correction D[m] of the fine phase index m, angle scaled by 2^23 */
-int mqr_model_trk_fine(int m);
+/* cosine and sine of the derotator at a phase, 27-bit, in units of 2^-25 */
+void mqr_model_trk_cos_sin(uint32_t phase, int32_t *cos_theta, int32_t *sin_theta);
+/* eighth-wave pair Tc[k], Ts[k], and the fine tables F[m], E[m] */
+void mqr_model_trk_coarse(int k, int *tc, int *ts);
+void mqr_model_trk_fine(int m, int *f, int *e);
+/* the correlator's 16-bit sample of a td word, bits 18:3 of each part, I low */
+uint32_t mqr_model_trk_corr_sample(uint64_t word);
 /* vectoring cordic of (x, y), 24-bit signed inputs, angle in 2^-16 turn */
 int mqr_model_trk_angle(int32_t x, int32_t y);
 
@@ -75,11 +80,18 @@ int mqr_model_trk_stat_taken(int corrected, uint32_t fill_windows, int sym);
 int mqr_model_trk_loop_update(mqr_trk_loop_t *loop, int ef, int et, int slip, int gains);
 int mqr_model_trk_freq_word(int freq_init, int cfo, int cf);
 
-/* fft */
+/* conditioned sample word of the fe and td streams: 19-bit I in bits 18:0, Q in bits 37:19 */
+int32_t mqr_model_cond_i(uint64_t word);
+int32_t mqr_model_cond_q(uint64_t word);
+uint64_t mqr_model_cond_pack(int32_t i_part, int32_t q_part);
+
+/* fft; in holds td words, the bins leave with six fraction bits */
 /* mqr_model_fft is mqr_model_fft_sparse with an occupancy term of 0 */
-int mqr_model_fft(int nsize, const uint32_t *in, int32_t *out_re, int32_t *out_im);
-int mqr_model_fft_sparse(int nsize, int occupancy, const uint32_t *in, int32_t *out_re, int32_t *out_im);
-int mqr_model_fft_shift(int n, int occupancy, const uint32_t *in);
+int mqr_model_fft(int nsize, const uint64_t *in, int32_t *out_re, int32_t *out_im);
+int mqr_model_fft_sparse(int nsize, int occupancy, const uint64_t *in, int32_t *out_re, int32_t *out_im);
+int mqr_model_fft_shift(int n, int occupancy, const uint64_t *in);
+/* v / 2^k rounded half to even */
+int64_t mqr_model_fft_round(int64_t v, int k);
 int mqr_model_fft_rb_count(const uint32_t *rb);
 int mqr_model_fft_occupancy(int bw, int ports_code, int cfi, int rb_count, int tdd, int cpext, int sf,
                             int sym);
@@ -90,8 +102,8 @@ extern int mqr_model_fft_saturated;
 
 /* re buffer */
 int mqr_model_rb_sc(int nsize, int nrb, int k);
-/* ramp removal of bin k in place: the 20-bit crs re at the tag exponent less 2, and the
-   18-bit data re, which returns its shift s for an exponent of the tag's less 2 plus s */
+/* ramp removal of 24-bit bin k in place: the 24-bit crs re at the tag exponent less 6, and the
+   18-bit data re, which returns its shift s of 0 to 6 for an exponent of the tag's less 6 plus s */
 void mqr_model_rb_ramp_crs(int nsize, int adv, int k, int32_t *re, int32_t *im);
 int mqr_model_rb_ramp_data(int nsize, int adv, int k, int32_t *re, int32_t *im);
 int mqr_model_crs_group(int ports_code, int cpext, int sym);
@@ -102,7 +114,7 @@ int mqr_model_rb_data_symbol(int cfi, int sym);
 int mqr_model_rb_is_data(const mqr_ctx_t *ctx, int cell_id, int cpext, int tdd, int sym, int sc);
 int mqr_model_est_slot(int port, int ctx_number, int cpext, int sym);
 
-/* crs estimator; exp is the exponent of the estimate word, the symbol's less 2 */
+/* crs estimator; 24-bit estimates, exp is the exponent of the estimate word, the symbol's less 6 */
 typedef struct {
     int nrb;
     int ports_code;
@@ -129,8 +141,11 @@ void mqr_model_crs_stats(const mqr_crs_symbol_t *symbol, const mqr_crs_symbol_t 
 /* one tap after the last crs symbol of a group, for the comparison of the two rules only */
 #define MQR_INTERP_HOLD 1
 
-/* time taps of a port group for one data symbol: crs symbol, weight b (65536 is one),
-   ordinal among the group's crs symbols and estimate slot */
+/* one in the weights of the interpolator: time, frequency and amplitude */
+#define MQR_INTERP_ONE (1 << 24)
+
+/* time taps of a port group for one data symbol: crs symbol, weight b (MQR_INTERP_ONE is
+   one; b[1] is 0 with one tap), ordinal among the group's crs symbols and estimate slot */
 typedef struct {
     int count;
     int sym[2], b[2], ordinal[2], slot[2];
@@ -139,16 +154,20 @@ typedef struct {
 typedef struct {
     int sc, sym, cpext, cell_id, bw, ports_code, scheme, pa, pb;
     mqr_interp_taps_t taps[MQR_MODEL_PORTS];
-    /* per antenna, port and tap: estimate word exponent, 20-bit estimates of crs m and m + 1 of the tap's bracket */
+    /* per antenna, port and tap: estimate word exponent, 24-bit estimates of crs m and m + 1 of the tap's bracket */
     int exp[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
     int32_t h0_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h0_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
     int32_t h1_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2], h1_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS][2];
 } mqr_interp_in_t;
 
+/* weights a0 and a1 of each port and tap with 24 fraction bits; v the exact tap sum of each
+   antenna and port in units of 2^(E_ap - 24); h_exp the channel exponent c, at least c_min */
 typedef struct {
     int m[MQR_MODEL_PORTS][2];
     int w1[MQR_MODEL_PORTS][2];
     int32_t a0[MQR_MODEL_PORTS][2], a1[MQR_MODEL_PORTS][2];
+    int64_t v_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], v_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
+    int c_min[MQR_MODEL_ANTENNAS];
     int h_exp[MQR_MODEL_ANTENNAS];
     int32_t h_re[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS], h_im[MQR_MODEL_ANTENNAS][MQR_MODEL_PORTS];
 } mqr_interp_out_t;
@@ -156,7 +175,9 @@ typedef struct {
 int mqr_model_interp_crs_symbol(int port, int cpext, int sym);
 int mqr_model_interp_k0(int port, int cell_id, int cpext, int sym);
 void mqr_model_interp_bracket(int nrb, int k0, int sc, int *m_out, int *t_out, int *d_out);
+/* round(2^24 t / d) */
 int mqr_model_interp_weight(int t, int d);
+/* gamma, the amplitude over root two with 24 fraction bits */
 int mqr_model_interp_amplitude(int pa, int pb, int ports_code, int scheme, int crs_symbol);
 int mqr_model_interp_is_crs_symbol(int ports_code, int cpext, int sym);
 /* nsym is the context's number of downlink symbols; returns the tap count */
@@ -183,6 +204,9 @@ typedef struct {
 int mqr_model_eq_mode(int scheme, int ports_code);
 int mqr_model_eq_recip_table(int i);
 int64_t mqr_model_eq_recip(int x);
+/* the solver's reciprocal of a 20-bit x with bit 19 set, close to 2^40 / x */
+int mqr_model_eq_recip20_table(int i);
+int64_t mqr_model_eq_recip20(int x);
 void mqr_model_eq_sums(const mqr_eq_beat_t *beat, int num_antennas, int port_a, int port_b,
                        mqr_eq_sums_t *sums);
 void mqr_model_eq_scale(const int64_t *n, int xn, int64_t d, int ed, uint32_t noise, int32_t *x,
@@ -226,7 +250,7 @@ void mqr_model_mmse_solve(const mqr_mmse_in_t *in, int32_t *x_re, int32_t *x_im,
 void mqr_model_mmse_gram(const mqr_eq_beat_t *beat, int num_antennas, int layers,
                          const int32_t *p_re, const int32_t *p_im, mqr_mmse_gram_t *out);
 
-/* double precision: the precoder, which the q15 table is rounded from, and the self-test's mmse */
+/* double precision: the precoder, which the 19-bit table is rounded from, and the self-test's mmse */
 void mqr_model_mmse_ref_precoder(int scheme, int ports, int layers, int pmi, int index, double *w_re,
                                  double *w_im);
 int mqr_model_mmse_ref(int num_antennas, int ports, int layers, const double *h_re,

@@ -19,10 +19,10 @@ typedef struct {
 
 static crs_state_t crs_state[CARRIERS];
 
-int mqr_dpi_fe_condition(int x, int fill, int shift, int gain, int *acc)
+int mqr_dpi_fe_condition(int x, int fill, int shift, int gain, int *acc, int *search)
 {
     int32_t a = *acc;
-    int out = mqr_model_fe_condition(x, fill, shift, gain, &a);
+    int out = mqr_model_fe_condition(x, fill, shift, gain, &a, search);
 
     *acc = a;
     return out;
@@ -48,13 +48,18 @@ int mqr_dpi_fe_time_add(int stamp, int delta)
     return (int)mqr_model_fe_time_add((uint32_t)stamp, delta);
 }
 
-int mqr_dpi_trk_rotate(int phase, int word)
+long long mqr_dpi_trk_rotate(int phase, long long word)
 {
     int yi, yq;
 
-    mqr_model_trk_rotate((uint32_t)phase, (int16_t)(word & 0xffff), (int16_t)((unsigned)word >> 16),
-                         &yi, &yq);
-    return (int)(((unsigned)yq & 0xffff) << 16 | ((unsigned)yi & 0xffff));
+    mqr_model_trk_rotate((uint32_t)phase, mqr_model_cond_i((uint64_t)word), mqr_model_cond_q((uint64_t)word), &yi,
+                         &yq);
+    return (long long)mqr_model_cond_pack(yi, yq);
+}
+
+int mqr_dpi_trk_corr_sample(long long word)
+{
+    return (int)mqr_model_trk_corr_sample((uint64_t)word);
 }
 
 void mqr_dpi_trk_corr(long long *sum_re, long long *sum_im, int y, int s)
@@ -114,9 +119,9 @@ int mqr_dpi_trk_freq_word(int freq_init, int cfo, int cf)
     return mqr_model_trk_freq_word(freq_init, cfo, cf);
 }
 
-int mqr_dpi_fft_sparse(int nsize, int occupancy, const int *in, int *out_re, int *out_im)
+int mqr_dpi_fft_sparse(int nsize, int occupancy, const long long *in, int *out_re, int *out_im)
 {
-    return mqr_model_fft_sparse(nsize, occupancy, (const uint32_t *)in, (int32_t *)out_re,
+    return mqr_model_fft_sparse(nsize, occupancy, (const uint64_t *)in, (int32_t *)out_re,
                                 (int32_t *)out_im);
 }
 
@@ -197,7 +202,7 @@ void mqr_dpi_crs_clear(int carrier)
     memset(&crs_state[carrier & 1], 0, sizeof crs_state[0]);
 }
 
-/* h_re and h_im are 20-bit estimates, exp the exponent of the estimate word */
+/* h_re and h_im are 24-bit estimates, exp the exponent of the estimate word */
 void mqr_dpi_crs_put(int carrier, int antenna, int port, int m, int h_re, int h_im, int exp)
 {
     mqr_crs_symbol_t *symbol = &crs_state[carrier & 1].current;
@@ -338,7 +343,7 @@ void mqr_dpi_interp_recent(int num_antennas, int sc, int sym, int cpext, int cel
         recent = taps.count == 2 && taps.sym[1] <= sym;
         in.taps[p].count = 1;
         in.taps[p].sym[0] = taps.sym[recent];
-        in.taps[p].b[0] = 65536;
+        in.taps[p].b[0] = MQR_INTERP_ONE;
         for (a = 0; a < MQR_MODEL_ANTENNAS; a++) {
             int i = a * 8 + p * 2 + recent;
 
