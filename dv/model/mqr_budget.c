@@ -15,6 +15,10 @@
 #define LAYERS MQR_MODEL_LAYERS
 #define SYMBOLS 14
 #define SAMPLES 30720
+/* fraction bits of the conditioned samples and of the bins, CRS REs and estimates */
+#define COND_FRAC 3
+#define BIN_FRAC 6
+#define SHIFTS 7
 
 /* chain v runs its first v stages in fixed point and the rest exactly */
 enum { STAGE_INPUT, STAGE_OSC, STAGE_FFT, STAGE_RAMP, STAGE_CRS, STAGE_INTERP, STAGE_EQ, STAGES };
@@ -76,7 +80,7 @@ static int antennas = 2;
 static int fixed_count;
 static int saturated_symbols;
 static int exp_low, exp_high;
-static long shifted_res[3];
+static long shifted_res[SHIFTS];
 static uint32_t freq_word;
 static int32_t word_error;
 static int seed_base;
@@ -117,7 +121,7 @@ static int ports_code_of(const plan_t *plan)
 /* window, oscillator, fft and ramp removal of one symbol and antenna */
 static void front(int64_t subframe_index, int sym, int rx, int backoff)
 {
-    static uint32_t words[NFFT];
+    static uint64_t words[NFFT];
     static double x[NFFT][2];
     static int32_t bin_re[NFFT], bin_im[NFFT];
     int cp = (sym == 0 || sym == 7) ? 160 : 144;
@@ -132,12 +136,15 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
         uint32_t received = (uint32_t)((freq_word + (uint32_t)word_error) * (uint64_t)m);
 
         if (is_fixed(STAGE_OSC)) {
-            int yi, yq;
+            int32_t acc = 0;
+            int search, yi, yq;
+            int xi = mqr_model_fe_condition(in_fix[rx][first + p][0], 0, 0, 4096, &acc, &search);
+            int xq = mqr_model_fe_condition(in_fix[rx][first + p][1], 0, 0, 4096, &acc, &search);
 
-            mqr_model_trk_rotate(received, in_fix[rx][first + p][0], in_fix[rx][first + p][1], &yi, &yq);
-            words[p] = (uint32_t)(yi & 0xffff) | ((uint32_t)(yq & 0xffff) << 16);
-            x[p][0] = yi;
-            x[p][1] = yq;
+            mqr_model_trk_rotate(received, xi, xq, &yi, &yq);
+            words[p] = mqr_model_cond_pack(yi, yq);
+            x[p][0] = ldexp(yi, -COND_FRAC);
+            x[p][1] = ldexp(yq, -COND_FRAC);
         } else {
             double sample[2];
 
@@ -158,8 +165,8 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
         if (e > exp_high)
             exp_high = e;
         for (p = 0; p < NFFT; p++) {
-            x[p][0] = scaled(bin_re[p], e - 2);
-            x[p][1] = scaled(bin_im[p], e - 2);
+            x[p][0] = scaled(bin_re[p], e - BIN_FRAC);
+            x[p][1] = scaled(bin_im[p], e - BIN_FRAC);
         }
     } else {
         mqr_exact_dft(x);
@@ -180,12 +187,12 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
         chain.re_fix[sym][rx][sc][0] = re;
         chain.re_fix[sym][rx][sc][1] = im;
         chain.re_shift[sym][rx][sc] = (int8_t)shift;
-        chain.data->re[sym][rx][sc][0] = scaled(re, e - 2 + shift);
-        chain.data->re[sym][rx][sc][1] = scaled(im, e - 2 + shift);
+        chain.data->re[sym][rx][sc][0] = scaled(re, e - BIN_FRAC + shift);
+        chain.data->re[sym][rx][sc][1] = scaled(im, e - BIN_FRAC + shift);
         chain.crs_fix[sym][rx][sc][0] = crs_re;
         chain.crs_fix[sym][rx][sc][1] = crs_im;
-        chain.crs->re[sym][rx][sc][0] = scaled(crs_re, e - 2);
-        chain.crs->re[sym][rx][sc][1] = scaled(crs_im, e - 2);
+        chain.crs->re[sym][rx][sc][0] = scaled(crs_re, e - BIN_FRAC);
+        chain.crs->re[sym][rx][sc][1] = scaled(crs_im, e - BIN_FRAC);
         if (fixed_count == STAGES)
             shifted_res[shift]++;
     }
@@ -212,8 +219,8 @@ static void estimate(const plan_t *plan, int sf, int sym)
                              chain.crs_fix[sym][rx][sc][1], &hr, &hi);
             chain.h_fix[sym][rx][port][m][0] = hr;
             chain.h_fix[sym][rx][port][m][1] = hi;
-            chain.crs->h[sym][rx][port][m][0] = scaled(hr, chain.re_exp[sym][rx] - 2);
-            chain.crs->h[sym][rx][port][m][1] = scaled(hi, chain.re_exp[sym][rx] - 2);
+            chain.crs->h[sym][rx][port][m][0] = scaled(hr, chain.re_exp[sym][rx] - BIN_FRAC);
+            chain.crs->h[sym][rx][port][m][1] = scaled(hi, chain.re_exp[sym][rx] - BIN_FRAC);
         }
     }
 }
@@ -246,7 +253,7 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
         out->y[rx][1] = chain.data->re[sym][rx][sc][1];
         out->beat.y_re[rx] = chain.re_fix[sym][rx][sc][0];
         out->beat.y_im[rx] = chain.re_fix[sym][rx][sc][1];
-        out->beat.y_exp[rx] = chain.re_exp[sym][rx] - 2 + chain.re_shift[sym][rx][sc];
+        out->beat.y_exp[rx] = chain.re_exp[sym][rx] - BIN_FRAC + chain.re_shift[sym][rx][sc];
     }
     out->beat.noise = 0;
     if (!is_fixed(STAGE_INTERP))
@@ -264,7 +271,7 @@ static void channel(const plan_t *plan, int sym, int sc, re_t *out)
 
             mqr_model_interp_bracket(NRB, k0, sc, &m, &tt, &d);
             for (rx = 0; rx < antennas; rx++) {
-                in.exp[rx][p][t] = chain.re_exp[source][rx] - 2;
+                in.exp[rx][p][t] = chain.re_exp[source][rx] - BIN_FRAC;
                 in.h0_re[rx][p][t] = chain.h_fix[source][rx][p][m][0];
                 in.h0_im[rx][p][t] = chain.h_fix[source][rx][p][m][1];
                 in.h1_re[rx][p][t] = chain.h_fix[source][rx][p][m + 1][0];
@@ -840,8 +847,10 @@ int main(int argc, char **argv)
     printf("worst covered point %.3f LSB, covered points beyond 1 LSB: %ld, worst exact distance %.3f LSB\n",
            rule_all.covered_worst, rule_all.covered_over, rule_all.exact_worst);
 
-    printf("\ndata REs with shift 0, 1 and 2, every stage fixed: %ld, %ld, %ld\n", shifted_res[0], shifted_res[1],
-           shifted_res[2]);
+    printf("\ndata REs with shift 0 to %d, every stage fixed:", SHIFTS - 1);
+    for (m = 0; m < SHIFTS; m++)
+        printf(" %ld", shifted_res[m]);
+    printf("\n");
     printf("\nworst point per subframe (symbol, subcarrier, layer): every stage fixed, and the 16-bit input alone;\n");
     printf("then the worst covered point, the points not covered and the worst exact distance\n");
     for (t = 0; t < num_plans; t++) {
