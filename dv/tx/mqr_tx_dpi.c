@@ -79,13 +79,10 @@ void *mqr_tx_dpi_new(int seed, int bw, int cp_ext, int cell_id, int num_rx, int 
     recorder_t *r = recorder_of(NULL);
     int i;
 
-    if (!tx)
-        return NULL;
-    if (!r) {
-        /* every slot taken: reuse the first */
-        r = &recorders[0];
-        recorder_clear(r);
-    }
+    /* with every slot taken the transmitter keeps no samples, and the exact computation of
+       its subframes reports that */
+    if (!tx || !r)
+        return tx;
     r->handle = tx;
     r->num_rx = num_rx;
     for (i = 0; i < SUBFRAMES_MAX; i++)
