@@ -26,18 +26,12 @@
 
 // precoding and gram accumulation
 `define MQR_PRECODE_ADDR_W 9
-`define MQR_PRECODE_COEF_W 16
-`define MQR_HEFF_W 20
-`define MQR_HEFF_RE_W 40
-`define MQR_GRAM_ACC_W 44
 
 // mmse solver
 `define MQR_GRAM_W 24
 `define MQR_GRAM_EXP_W 8
 `define MQR_SIGMA_MANT_W 10
-`define MQR_SOLVE_FRAC 16
 `define MQR_SOLVE_KD_W 5
-`define MQR_SOLVE_R_W 18
 `define MQR_SOLVE_V_W 28
 `define MQR_SOLVE_N_W 32
 `define MQR_SOLVE_Q_FRAC 24
