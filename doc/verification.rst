@@ -200,8 +200,12 @@ interp_unit       (unit)  the interpolator alone over an estimate store of the b
                           two and four ports, normal and extended CP and NSYM 11: every
                           estimate of every tap read once per symbol and nothing else, the
                           channel values, exponents and noise word of every beat against the
-                          model, output stalls, and the rate and latency of the interpolator
-                          specification
+                          model, the largest component of every antenna in [2^16, 2^17) unless
+                          its exponent is held at its lower bound, both the exponent carry and
+                          that hold reached, output stalls, a rate of at least one RE every
+                          four cycles (3.25 with one or two ports) and the latency of 19 cycles
+                          plus one per read beyond the first (Interpolator, section Flow
+                          control, drain and latency)
 crs_unit\*        (unit)  ``crs_unit`` (one carrier, two antennas) and ``crs_unit_large`` (two
                           and four): the CRS estimator alone, every estimate, exponent, noise
                           word, loop statistic and power sum against the model, with a cell ID
@@ -226,24 +230,36 @@ pss_unit          (unit)  the PSS searcher alone on a transmitted PSS over two a
                           ranks and ``pss_done`` after the last, every correlator output and
                           every candidate against the model
 fft_unit\*        (unit)  ``fft_unit`` with the large build's parameters and ``fft_unit_small``
-                          with the small build's: every symbol against a double-precision DFT
-                          and the model, the SQNR limits, the saturation count and the token
-                          order (FFT specification, section Testbench)
-rb_gate_unit      (unit)  the RE buffer alone with one carrier and two antennas at 1.4 MHz: data
-                          REs, read gating, the estimate guard and its held references, takes
-                          of the next slot while the present symbol is written, also across
-                          the subframe boundary with 1, 2 and 4 ports, both CP types, sink
-                          stalls drawn from several seeds and drained epochs between, and
-                          the estimates every symbol reads (RE buffer specification, section
+                          with the small build's: every symbol of 19-bit samples against a
+                          double-precision DFT and the model, an SQNR of at least 110 dB for
+                          OFDM-like symbols of every bandwidth and 60 dB for random input, the
+                          saturation count and the token order (FFT specification, section
                           Testbench)
+rb_gate_unit      (unit)  the RE buffer alone with one carrier and two antennas at 1.4 MHz: data
+                          REs of every shift from 0 to 6, read gating, the estimate guard and
+                          its held references, takes of the next slot while the present
+                          symbol is written, also across the subframe boundary with 1, 2 and 4
+                          ports, both CP types, sink stalls drawn from several seeds and
+                          drained epochs between, and the estimates every symbol reads (RE
+                          buffer specification, section Testbench)
+rb_ramp_unit      (unit)  the ramp removal alone, one bin per cycle: every entry of its table
+                          against the rule of the RE buffer section Ramp removal, then 400,000
+                          bins of every FFT size and window advance, with parts of 16 to 24
+                          bits and at the corners of the 24-bit word, each CRS RE and stored
+                          word against the model; every table entry, quadrant and shift must
+                          be used and some CRS RE must saturate
 eq_gram_unit\*    (unit)  ``eq_gram_unit`` (four antennas, four layers) and
                           ``eq_gram_unit_small`` (two and two): the precoding and Gram stages
                           against ``dv/eq_gram/gram_ref.c``, a reference written from the
                           equalizer specification, over 4,000 cases
 eq_solve_unit\*   (unit)  ``eq_solve_unit`` (four layers) and ``eq_solve_unit_small`` (two): the
                           MMSE solver against the model bit for bit and against a
-                          double-precision solution, with resets as an epoch change gives them
-                          (Equalizer: spatial multiplexing, section Error budget)
+                          double-precision solution, with resets as an epoch change gives them:
+                          every noiseless point within 0.504 + 0.0029·κ LSB of the exact
+                          solution of its words (κ up to 4), and 1,500 REs built from channel
+                          and data words as the ``ch`` stream carries them within 0.53 LSB of
+                          the exact zero-forcing solution of those words (Equalizer: spatial
+                          multiplexing, section Error budget)
 eq_rate_unit\*    (unit)  ``eq_rate_unit`` (four antennas, four layers) and
                           ``eq_rate_unit_small`` (two and two): the MMSE RE rate, order and
                           latency at the equalizer's ports (Equalizer, section Rates and
@@ -299,8 +315,9 @@ sparse_control    small   flat noiseless channel at cell 150, CFI 3, every RB, a
 power_*           both    power_schemes (small) and large_power_schemes (large): noiseless flat
                           channel, two and four ports, every RB, 256QAM, subframes of
                           closed-loop spatial multiplexing with PMI 0 to 3 beside transmit
-                          diversity at the same P_A and P_B, NSYM 6, CFI 1; every equalized
-                          point within one LSB, no sign error, no transmitted part clipped.
+                          diversity at the same P_A and P_B, NSYM 6, CFI 1; every layer point
+                          judged by the rule of section Error budget, no sign error, no
+                          transmitted part clipped.
                           power_layers and large_power_layers: the same over one to four
                           layers, closed and open loop and P_A up to +3 dB (large_power_layers
                           is a listed known issue)
@@ -313,10 +330,20 @@ large_power_ramp  large   carrier 0, four receive antennas, a noiseless unitary 
                           on two and then four ports, open loop with 4 layers of 64QAM and
                           256QAM at P_B 1 while the sink drops ready on 25 % of its cycles, and
                           closed loop with 3 layers at PMI 8; every subframe's input within
-                          0.25 dB of its level and below a peak of 30,000, every equalized point
-                          within one LSB, no sign error, no transmitted part clipped, no input
-                          overflow, and the worst point of every subframe printed; a listed
-                          known issue
+                          0.25 dB of its level and below a peak of 30,000, every layer point
+                          judged by the rule of section Error budget, no sign error, no
+                          transmitted part clipped, no input overflow, and the worst point of
+                          every subframe printed; a listed known issue
+large_power_full  large   carrier 0, four receive antennas, a noiseless unitary channel, P_A
+                          +3 dB, 256QAM on every RB, NSYM 14, BACKOFF 4, LLR_SCALE 1, GAIN 4096,
+                          LOOP_GAIN 0xFFFF: twelve four-port subframes of closed loop with 3
+                          layers (PMI 3 twice, 10, 2 and two drawn at random) by turns with open
+                          loop with 4 or 2 layers, at CFI 1 and 2 and P_B 0 to 3, six at 3,500
+                          rms per component and six aimed at 6,000 rms, each lowered where its
+                          peak would pass 30,000; every subframe's input within 0.05 dB of its
+                          planned level and at most 30,000, every layer point judged by the
+                          rule of section Error budget, no sign error, no transmitted part
+                          clipped, no input overflow
 zero_channel      small   GAIN 0 with two- and four-port cells, transmit diversity, closed- and
                           open-loop spatial multiplexing, 16QAM to 256QAM on every RB: every
                           LLR and SINR 0 and MEAS_SINR 0; large_zero_channel, the same on the
@@ -450,8 +477,8 @@ mmse_port_change  both    single port, SFBC, two-layer closed loop, SFBC-FSTD, o
 mmse_rank_one     both    two to four layers over the rank-one profile at 30 dB SNR after a
                           one-layer reference subframe
 mmse_flat_points  both    closed and open loop, every layer count of the build, over the
-                          noiseless unitary profile; every layer of every equalized RE within
-                          one LSB of its transmitted point
+                          noiseless unitary profile; every layer of every equalized RE judged
+                          by the rule of section Error budget
 mmse_latency      large   both carriers aligned, four ports, four layers of 256QAM on both
                           codewords, the latency of every subframe printed
 mmse_ol3          large   open loop on four ports with three layers, 16QAM on codeword 0 in
@@ -542,7 +569,9 @@ the ``re`` stream, and, up to the last LLR, the cycles in which each lane's
 ``re`` stream and each demapper output waited on their ready and those in
 which the LLR port waited on the sink.
 
-In the run analysed here the worst subframe ends at T + 28,181, on carrier 1. The eight
+In the run analysed here, made before the interpolator took its present
+latency (5 cycles longer), the worst subframe ends at T + 28,181, on
+carrier 1. The eight
 symbol-13 items of the two carriers start 2,048 cycles apart from
 T + 1,960, each carrier's end-of-subframe token takes two cycles
 (T + 10,152 and T + 18,346), and carrier 1's last antenna leaves the FFT at
@@ -558,9 +587,24 @@ nothing to the tail.
 
 mmse_flat_points compares every beat of the ``eq`` stream of every carrier
 with the transmitted RE of the transmitter's records, as flat_points does,
-on every layer: I and Q of each layer below the layer count within one LSB,
-and the layers above it zero. It fails if a subframe has an RE that was
+on every layer. The layers above the layer count must lie within one LSB of
+zero at once, and the layers below it are judged after the run by the rule
+of section Error budget. The test fails if a subframe has an RE that was
 never equalized.
+
+large_power_full sets the level of each subframe from a first pass of its
+transmitter over the unrounded samples, because the channel is linear. Its
+run by ``dv/run_tests.sh`` on this RTL passed. Subframes 1 to 6 came in at
+3,500 rms per component and subframes 7 to 12 at 4,784 to 6,000 rms, with
+peaks up to 29,990. Of the 499,872 layer points, the worst covered point lay
+0.806 LSB from its transmitted point, and one point, which the exact
+computation places 0.667 LSB off, was not covered and landed within one
+LSB. The worst exact distance per subframe was 0.236 to 0.667 LSB, every
+point lay within 0.533 LSB of the exact computation's, the CRS REs lay 93.2
+to 98.3 dB from the exact ones and the self check within 5.2·10^-11 LSB. No
+sign error was made in 3,998,976 bits, no FFT symbol saturated, every unit
+monitor agreed with the model, and the run ended at cycle 3,757,796 of its
+budget of 4,700,000 (272 s of processor time).
 
 The hold tests give the carrier one subframe of two-layer closed-loop spatial
 multiplexing, so that a group has two beats. The signs of that subframe are
@@ -617,22 +661,26 @@ REs with one port and 416 with two, and the levels of 4.30 dB and 1.45 dB
 above that of the flat tests put it 0.10 dB below the top of the window on
 both antennas. For every subframe the test prints that position, the
 ``fft_sat`` marks of each symbol and the number of CRS estimates whose
-least-squares products leave 20 bits, with the reference symbols taken from
-the C model, and it prints the sign-error rates of each level apart.
+least-squares products leave the 24-bit estimate word, with the reference
+symbols taken from the C model, and it prints the sign-error rates of each
+level apart.
 
-On this RTL no symbol saturated in the FFT, ``FFT_SAT`` read 0, and no CRS
-estimate saturated at either level. No sign error was made, the worst
-equalized point lay 0.726 LSB from its transmitted point (16QAM), and every
-unit monitor agreed with the C model bit for bit. On the flat channel the
-bins of symbol 0 stay near 2^16.6, 2.4 bits inside the 20-bit bin word, so
-the test does not reach a symbol that the FFT itself saturates.
+In its run by ``dv/run_tests.sh`` on this RTL no symbol saturated in the FFT,
+``FFT_SAT`` read 0, and no CRS estimate saturated at either level. No sign
+error was made, the worst equalized point lay 0.583 LSB from its transmitted
+point (256QAM), and every unit monitor agreed with the C model bit for bit.
+At the top of the FFT window the bin components have an RMS 22.6 times below
+the full scale of the bin word (FFT section, Scan and normalization), so on
+the flat channel the test does not reach a symbol that the FFT itself
+saturates.
 
 headroom_multipath places the CRS symbols of its first subframe within
 0.5 dB of the top of the FFT window by the same rule, and the two later
-subframes 2 dB and 4 dB lower. On this RTL no symbol saturated in the FFT,
-no CRS estimate saturated and no sign error was made at any level. The
-equalized points lay up to 1.02 LSB from the transmitted points at every
-level, and 2.02 LSB in symbol 7 at the top level. The one-LSB limit is that
+subframes 2 dB and 4 dB lower. In its run by ``dv/run_tests.sh`` on this RTL
+no symbol saturated in the FFT, no CRS estimate saturated and no sign error
+was made at any level. The equalized points lay up to 1.023 LSB from the
+transmitted points at every level, and 2.023 LSB in symbol 7 at the top
+level. The one-LSB limit is that
 of a flat channel. Over five equal paths the REs next to a null of the
 channel lie up to about 50 dB below its mean power, where the errors of the
 interpolated estimate and of the RE rounding are large against the channel
@@ -691,6 +739,12 @@ the bound holds on the worst RE of every symbol. The test prints the worst
 error of every subframe, the number of symbols with an RE beyond one LSB and
 the overall worst, and fails if a subframe had no point checked or a
 transmitted point was never equalized.
+
+The same plain limit of one LSB on every point applies in sparse_control,
+headroom_sfbc4 and large_headroom_sfbc4. The tests that check the layer points of spatial
+multiplexing (mmse_flat_points, the ``power_*`` tests, large_power_ramp and
+large_power_full) judge them instead by the rule of section Error budget,
+against the exact computation of the same 16-bit samples.
 
 Error budget
 ~~~~~~~~~~~~
@@ -940,8 +994,10 @@ bound checker's assertions of the rules fire on it.
 
 Run under Verilator with line and branch coverage, as ``make coverage``
 runs a unit bench (``dv/verilator.sh``), both runs drive the same beats and
-pass as in the simulator. ``dv/coverage_report.py`` on their counts gives
-the equalizer (the files ``mqr_eq*``) these figures:
+pass as in the simulator. ``dv/coverage_report.py`` on their counts gave
+the equalizer (the files ``mqr_eq*``) the figures below, before its precoder,
+Gram and solver words were widened. They have not been taken again, so
+the counts and line numbers below are those of the earlier files:
 
 ================================ ==================== ====================
 runs                             lines                branches
@@ -1015,18 +1071,23 @@ The bit-exact model lives in ``dv/model`` as plain C99, one file per unit,
 with the declarations in ``mqr_model.h``. It is written from the unit
 sections of this specification alone. Every function is a pure computation
 on the values that one transaction carries, except the CRS phase statistics,
-which keep the previous port-0 CRS symbol of each carrier. Tables that the
-RTL takes from generated files (twiddles, the ramp table, replicas, SSS
-tables, reciprocal seeds, weights and amplitudes) are computed inside the
+which keep the previous port-0 CRS symbol of each carrier, and the exact
+computation, which works on a whole subframe. Tables that the RTL takes from
+generated files (twiddles, the derotator's tables, the ramp table, replicas,
+SSS tables, reciprocal seeds, weights and amplitudes) are computed inside the
 model from their defining formulas and never read from the generated files.
 
 =========================== ==================================================
 file                        contents
 =========================== ==================================================
-``mqr_model_fe.c``          DC removal and gain, half-band stage, time stamps
-``mqr_model_trk.c``         CP correlation and its angle, loop statistics to
-                            frequency and timing errors, loop update with its
-                            slip decision, frequency word
+``mqr_model_fe.c``          DC removal and gain into the 19-bit conditioned
+                            sample and its 16-bit search copy, half-band
+                            stage, time stamps
+``mqr_model_trk.c``         derotator (eighth-wave table, fine rotation and
+                            the rotation of one sample), CP correlation and
+                            its angle, loop statistics to frequency and timing
+                            errors, loop update with its slip decision,
+                            frequency word
 ``mqr_model_fft.c``         occupancy term, normalization scan, radix-2²
                             stages, twiddle table, bins, exponent and
                             saturation mark of one symbol
@@ -1037,7 +1098,7 @@ file                        contents
                             statistics, CRS power words
 ``mqr_model_interp.c``      time taps of a port group, CRS bracket and
                             distance, frequency weights, amplitude ratio,
-                            channel of one RE
+                            channel of one RE and its exponent per antenna
 ``mqr_model_eq.c``          per-beat sums, SFBC pair step, reciprocal, symbol
                             scaling and SINR, and the spatial path of one
                             beat
@@ -1046,6 +1107,11 @@ file                        contents
                             bias removal and SINR, and a double-precision
                             reference that the self-test uses
 ``mqr_model_demap.c``       layer-to-codeword map, Gray levels, max-log LLRs
+``mqr_model_exact.c``       the exact computation: the receiver's algorithms in
+                            double precision for 20 MHz and normal CP, from
+                            the windowed samples to the equalized points,
+                            which ``make budget`` and the point check of the
+                            top-level tests use (section Error budget)
 ``mqr_model_pss.c``         replica generation, correlator, whole PSS search
 ``mqr_model_sss.c``         SSS sequences, captures, derotation, 62-bin
                             transform, hypothesis metrics, selection
@@ -1062,8 +1128,8 @@ file                        contents
                             own that ``make time-rule`` builds
 =========================== ==================================================
 
-``mqr_model_fft`` takes N words with I in bits 15:0 and Q in bits 31:16 and
-returns the bins in natural order and the symbol exponent for an occupancy
+``mqr_model_fft`` takes N words with the 19-bit I in bits 18:0 and Q in bits
+37:19 and returns the bins in natural order, with six fraction bits, and the symbol exponent for an occupancy
 term of 0, and ``mqr_model_fft_sparse`` does the same for a given term, which
 ``mqr_model_fft_occupancy`` forms from the fields of the FFT section's
 Occupancy subsection. The top-level monitor counts the RB bitmap of the
@@ -1073,38 +1139,100 @@ shows as a mismatch wherever it changes the term. ``mqr_pss_corr``, ``mqr_pss_se
 detector sections. ``mqr_sss_detect`` converts the arming delay of a capture
 from cycles to instants at 160 cycles an instant.
 
-The self-test is built with any C99 compiler and ``-lm`` and exits non-zero
-on a failure. It checks the FFT against a double-precision DFT at every size
-(full-scale random input, a full-scale tone, a 5-bit input and a constant at
-the negative limit). Random input must reach 60 dB SQNR without saturation,
-and any other input below 60 dB must be marked saturated. For sparse symbols
-it compares the occupancy term of 17 contexts and symbols, and the shift and
-exponent of ten symbols of known power and peak under occupancy terms of 0
-to 11, with values worked out by hand from the FFT section. It compares the
-oscillator's correction table with the values printed in the Tracking
-section, and its rotation with the exact phase over 200,000 phases against a
-bound of 4·10^-5 of full scale rms. It compares the time taps of every data symbol, both CP types, both port
-groups and every context with the weights printed in the Interpolator
-section, and checks a shorter downlink part of nine and of eleven symbols.
-One two-tap channel value (an extrapolation with two exponents and a
-weight sum that gives g = 2) is checked against its intermediate values
-worked out by hand from that section. Two values from 20-bit estimates
-with a leading one at bit 18 are checked against intermediate values worked
-out from the same section: one tap with g = 1, and a four-port
-extrapolation with g = 3 whose exponent is held at E + 4. The
-ramp removal of twelve bins is compared with CRS REs, data REs and shifts
-worked out from the RE buffer section: the shift edges of a bin without
-rotation, including a component that rounds up out of 18 bits, components
-that a quadrant turn negates out of range, the corners of the 20-bit word
-and two rotated bins. Four least-squares estimates at the 20-bit limits
-are compared with values from a Gold sequence generated apart from the
-model, and the noise word, the power words and the time statistic of a
-two-antenna symbol at word exponents of −13 and −15 with values worked out
-from the CRS estimator section. It compares the weight and amplitude
-tables with the values
-printed in the Interpolator section and the reciprocal with its error bound
-of 1.07, and it runs a whole PSS search and a whole SSS detection on
-synthetic signals. Eleven layers are demapped against LLRs worked out by
+The self-test (``model_selftest`` in ``make test``) is built with any C99
+compiler and ``-lm`` and exits non-zero on a failure. Its checks are given
+below, with the figures that one run of it printed in parentheses.
+
+The FFT is compared with a double-precision DFT of its 19-bit input at every
+size. Full-scale random input must reach 60 dB SQNR without saturation
+(113.5 to 117.0 dB), and a full-scale tone, a 5-bit input and a constant at
+the negative limit must be marked saturated wherever they fall below 60 dB
+(the tone and the 5-bit input at 1,024 and 2,048 points). OFDM-like symbols
+of every bandwidth, 60 per size with QPSK, 16QAM and 256QAM at 24 to 12 dB
+below full scale, must reach 110 dB on the first 12 of them (112.4 to
+113.6 dB) and never saturate. Over all 60, the mean error of the 48 used
+bins next to DC must lie within four standard errors of zero, which a
+rounding half up would not meet (−0.012 to +0.009 LSB of the bin word,
+standard errors 0.005 to 0.006). The rounding rnd_k is checked on ties and
+near-ties at k = 1, 2 and 20, and seven twiddle entries (W(0), W(1),
+W(256), W(512), W(768), W(1024) and W(1535)) against values worked out from
+the formula of the FFT section with 20 fraction bits. For sparse symbols it
+compares the occupancy term of 17 contexts and symbols, and the shift and
+exponent of twelve symbols of known power and peak under occupancy terms of
+0 to 11, including the cap of the shift, with values worked out by hand,
+and an impulse of one LSB whose 128 bins must all be 2^16 at exponent −13.
+
+The front end is checked on nine cases worked out by hand from its section:
+the 19-bit conditioned word and the 16-bit search copy at unit gain, a gain
+that leaves a tie of 3.5 and −3.5 conditioned LSB (rounded half up to 4 and
+−3, while the copy reads 0), both words saturated at either end, a DC shift
+with its accumulator, and a fill sample. The derotator's fine tables F and
+E at four entries and the eighth-wave table at its first and last entry are
+compared with values worked out from the tracking section, and six
+rotations, two of which saturate, with the exact rotation rounded once. Its
+cosine and sine at every one of the 65,536 phase steps must stay within the
+tracking section's 6.0·10^-8 worst and 2.7·10^-8 rms of the exact values
+(6.00·10^-8 and 2.72·10^-8, with limits of 6.05·10^-8 and 2.75·10^-8), and
+200,000 full-scale samples at random phases must land within 0.522 LSB of
+the exact rotation (0.513 LSB). The vectoring CORDIC of the tracking loops
+must stay within 9 units of 2^-16 turn of atan2 over 2,000 inputs (3.54).
+
+The ramp removal of 20 bins is compared with CRS REs, data REs and shifts
+worked out from the RE buffer section: bins without rotation that take each
+shift of 0 to 6 in turn, including components that round up out of 18 bits
+and the saturated corner of the 24-bit word, quadrant turns that negate a
+component out of range, and six rotated bins, each farther from a rounding
+tie than the table's error can reach. Four least-squares estimates at the
+limits of the 24-bit word are compared with values from a Gold sequence
+generated apart from the model, and the noise word, the power words and
+the time statistic of a two-antenna symbol at word exponents of −13 and −15
+with values worked out from the CRS estimator section. The same symbol with
+every estimate 16 times larger at exponents 4 lower must give the same
+words.
+
+For the interpolator it compares the time taps of every data symbol, both
+CP types, both port groups and every context with the weights of the
+Interpolator section, checks a shorter downlink part of nine and of eleven
+symbols and the hold rule, and compares the weight and amplitude tables
+(24 fraction bits) with the values printed there. Four cases of channel
+values are checked against intermediate values worked out by hand from that section: a
+two-tap extrapolation, a value whose top 18 bits are all ones, so that the
+exponent is raised by one, a flat four-port channel at P_A +3 dB, and the
+lower bounds of the exponent (the hold at c_min and the field's −32).
+100,000 random REs of every port count, tap, bandwidth and exponent from
+−32 to 20, and 4,000 REs built to carry the exponent, are then judged
+against an independent computation of the same section: the weights within
+7.3 units of 2^-24 of their exact values (2.99), every channel component
+the exact sum rounded once at the model's exponent, and the largest
+component of every antenna in [2^16, 2^17) unless its exponent is held.
+The run must reach every planted carry and the hold (4,000 of 4,000
+carries, 7,093 exponents held at c_min).
+
+For the equalizer it compares the reciprocal with its error bound of 1.07
+(1.062) and ``recip20`` with its range of −2.68 to +0.50 (−2.674 to
++0.499), and one MRC RE and two solver REs at a half LSB with values worked
+out by hand. MRC, SFBC and SFBC-FSTD on channel words normalized as the
+interpolator leaves them, with points anywhere in −1.15 to 1.15 per
+component so that the exact value often lies near a half LSB, must land
+within 0.02 LSB beyond the rounding of the exact quotient of their words,
+with and without noise (0.0126 LSB for MRC, 0.0140 for the pairs and
+0.0175 with noise, over 60,000 trials without and 60,000 with noise), and
+the SINR within 2^-14 relative beyond half an LSB. The spatial
+path of 100,000 noiseless REs on four receive antennas with a condition
+number up to 4 must land within 0.03 LSB, and within
+0.004 + 0.0062·√κ + 0.0029·κ LSB, beyond the rounding of the exact
+zero-forcing solution of its words (0.0031 LSB worst over 451,144
+components, 0.011 LSB inside the bound). The solver alone, on 20,000
+noiseless REs with a condition number up to 3.5, must land within
+0.504 + 0.0029·κ LSB of the exact solution of its words (0.502 LSB worst,
+0.006 LSB inside), and on noisy REs from 40 dB below to 10 dB above the
+channel power within the same bound at 5 dB and above, with the SINR
+within 1 %. The whole beat chain on two and four
+receive antennas must put every noiseless point within one LSB of the sent
+point (0.508 LSB). The self-test also checks the precoders, the
+double-precision reference solver, singular and void layers.
+
+Eleven layers are demapped against LLRs worked out by
 hand from the demapper section. The six QPSK layers give products of +512
 and −512 that round to 0 and take their signs, products at the rounding
 edges of −2^15 and +2^15, an exact 0 from a zero metric and from a zero
@@ -1113,7 +1241,8 @@ and one 256QAM layer give products of both signs that round to 0, on the
 sign bits and on the bits of the inner levels, an exact 0 from the sign bit
 of a zero grid value and from a weight that rounds to 0 at a non-zero SINR,
 a 256QAM product of exactly −2^15, and 256QAM LLRs of 5 and −1 that need no
-sign rule. The unused LLR bytes must be 0. For the tracking loops it derives
+sign rule. The unused LLR bytes must be 0. It runs a whole PSS search and a
+whole SSS detection on synthetic signals. For the tracking loops it derives
 the frequency and timing gains from the symbol distances and FFT sizes,
 checks that one sample of delay gives an error of 256 and a frequency word
 its own value, takes the angle of statistics and of a CP correlation at a
@@ -1150,11 +1279,12 @@ when they reach the head of their queue.
 ====================== ========================= =============================================
 monitor                input transaction         output transaction and what is compared
 ====================== ========================= =============================================
-``frontend``           every sample accepted on  per lane in order on ``fe``: the conditioned
-                       ``s_axis_rx``, a drop     value, ``fill`` for each dropped sample and
-                       marked by ``fe_overflow`` the time stamp; the antennas of a group
-                                                 consecutive; per antenna on ``srch``: the
-                                                 half-band chain output and its stamp
+``frontend``           every sample accepted on  per lane in order on ``fe``: the 19-bit
+                       ``s_axis_rx``, a drop     conditioned value, ``fill`` for each dropped
+                       marked by ``fe_overflow`` sample and the time stamp; the antennas of a
+                                                 group consecutive; per antenna on ``srch``:
+                                                 the half-band chain output of the 16-bit
+                                                 search copy and its stamp
 ``tracking``           every ``fe`` beat of a    each ``td`` sample of a window: equal to the
                        receiving carrier,        derotated ``fe`` sample, the samples of a
                        derotated by the model's  window consecutive; the distance between the
@@ -1559,7 +1689,7 @@ task                  unit, size and method          properties
                       covers to 24 cycles            watched word, reached in step 23
                       (``smtbmc``)
 ``re_ramp``           ``mqr_rb_ramp``, unbounded     the CRS RE and the stored word of every bin
-                      (k-induction of depth 3,       equal steps 1 to 5 of the ramp removal (RE
+                      (k-induction of depth 4,       equal steps 1 to 5 of the ramp removal (RE
                       ``smtbmc`` on bitwuzla)        buffer, section Ramp removal) as
                                                      ``mqr_rb_ramp_checker`` forms them from the
                                                      exact products, and the stored shift is the
@@ -1611,7 +1741,7 @@ The output of the ramp removal is cut free, because ``re_ramp`` proves its
 last stage and the model checks its arithmetic in simulation, and the proof
 follows the stored word from the write stage to the beat. ``re_ramp`` cuts the
 products free and bounds each sum that the checker forms from them below
-2^36 in magnitude, as a 20-bit bin and table entries of at most 2^16 give, and the
+2^50 in magnitude, as a 24-bit bin and table entries of at most 2^26 give, and the
 checker asserts that bound in simulation. Each RAM of the slot stores is replaced by a model
 (``dv/formal/mqr_ram_sp_watch.sv``) that keeps the word of one freely chosen
 address and returns a free value for every other read, and the proof ties
@@ -1674,7 +1804,7 @@ task                  processor time   wall time
 ``re_ports_last``     212 s            253 s
 ``re_ports_progress`` 160 s            289 s
 ``re_cover``          187 s            251 s
-``re_ramp``           1 s              1 s
+``re_ramp``           7 s              8 s
 ``re_count``          668 s (yices)    2,182 s
 ``re_order``          441 s (yices)    1,942 s
 ===================== ================ =========
@@ -1881,9 +2011,11 @@ unit monitor mismatches              0            0
 run time                                          744 s on a shared machine
 ==================================== ============ ===============================================
 
-These figures were taken on the RTL of this release with time
-interpolation, the FFT's token outside its size rule, the folded solver and
-the banked estimate store. Before time interpolation, at 2 ppm, the worst
+These figures were taken on the RTL with time interpolation, the FFT's token
+outside its size rule, the folded solver and the banked estimate store, but
+before the chain carried 19-bit samples and 24-bit bins. ``make throughput``
+has not been run on the present RTL, whose interpolator has a latency 5
+cycles longer. Before time interpolation, at 2 ppm, the worst
 latency was 30,145 cycles, and at 10 ppm the 256QAM sign-error rate of the
 short form was 3.55·10^-2, above its limit.
 
@@ -2019,7 +2151,9 @@ time rules.
 The FFT_SAT registers read at the end of a run must equal the number of
 ``fft_sat`` marks on the bin stream, or the script fails. A CRS estimate is
 counted as saturated when the CRS estimator's least-squares rule, applied to
-the design's CRS RE, leaves 20 bits. A run fails when its simulation fails,
+the design's CRS RE, leaves 20 bits. That is the width of an earlier
+estimate word, not of the present 24-bit one, so the script's count of
+saturated estimates does not match the design's. A run fails when its simulation fails,
 when a file is missing or cannot be parsed, or when the beats of a subframe
 differ from its records in number or order.
 
@@ -2037,9 +2171,9 @@ and their unit power, and three amplitude ratios.
 Results
 ~~~~~~~
 
-The figures below come from ``make accuracy`` on commit f3c151f, whose RTL
-is described here. SINRs
-are in dB, one value per layer. Every unit monitor compared its unit with
+The figures below come from ``make accuracy`` on commit f3c151f, whose
+chain carried 16-bit samples to the FFT and 20-bit bins. The target has not
+been run on the present RTL. SINRs are in dB, one value per layer. Every unit monitor compared its unit with
 the C model throughout the runs and found no mismatch.
 
 ====== ====== ============================= ============================= =============== ===================== ========= ===========
@@ -2152,8 +2286,10 @@ above it, as the SNR of 40 dB requires.
 Results
 ~~~~~~~
 
-Over the subframes that large_mmse_multipath checks, seed 76 gives 619,872
-bits of 64QAM and 309,248 of 256QAM. QPSK and 16QAM make no error at any
+The figures of this section were taken before the chain carried 19-bit
+samples and 24-bit bins, and ``make stage-swap`` has not been run on the
+present RTL. Over the subframes that large_mmse_multipath checks, seed 76
+gives 619,872 bits of 64QAM and 309,248 of 256QAM. QPSK and 16QAM make no error at any
 stage. SINR is the post-equalization SINR of section Model over the REs of the
 modulation.
 
