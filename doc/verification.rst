@@ -1129,128 +1129,124 @@ file                        contents
 =========================== ==================================================
 
 ``mqr_model_fft`` takes N words with the 19-bit I in bits 18:0 and Q in bits
-37:19 and returns the bins in natural order, with six fraction bits, and the symbol exponent for an occupancy
-term of 0, and ``mqr_model_fft_sparse`` does the same for a given term, which
-``mqr_model_fft_occupancy`` forms from the fields of the FFT section's
-Occupancy subsection. The top-level monitor counts the RB bitmap of the
-context itself instead of reading the control unit's count, so a wrong count
-shows as a mismatch wherever it changes the term. ``mqr_pss_corr``, ``mqr_pss_search`` and
-``mqr_sss_detect`` follow the model interfaces of the PSS searcher and SSS
-detector sections. ``mqr_sss_detect`` converts the arming delay of a capture
-from cycles to instants at 160 cycles an instant.
+37:19 and returns the bins in natural order, with six fraction bits, and the
+symbol exponent for an occupancy term of 0, and ``mqr_model_fft_sparse`` does
+the same for a given term, which ``mqr_model_fft_occupancy`` forms from the
+fields of the FFT section's Occupancy subsection. The top-level monitor counts
+the RB bitmap of the context itself instead of reading the control unit's
+count, so a wrong count shows as a mismatch wherever it changes the term.
+``mqr_pss_corr``, ``mqr_pss_search`` and ``mqr_sss_detect`` follow the model
+interfaces of the PSS searcher and SSS detector sections. ``mqr_sss_detect``
+converts the arming delay of a capture from cycles to instants at 160 cycles
+an instant.
 
 The self-test (``model_selftest`` in ``make test``) is built with any C99
 compiler and ``-lm`` and exits non-zero on a failure. Its checks are given
 below, with the figures that one run of it printed in parentheses.
 
 The FFT is compared with a double-precision DFT of its 19-bit input at every
-size. Full-scale random input must reach 60 dB SQNR without saturation
-(113.5 to 117.0 dB), and a full-scale tone, a 5-bit input and a constant at
-the negative limit must be marked saturated wherever they fall below 60 dB
-(the tone and the 5-bit input at 1,024 and 2,048 points). OFDM-like symbols
-of every bandwidth, 60 per size with QPSK, 16QAM and 256QAM at 24 to 12 dB
-below full scale, must reach 110 dB on the first 12 of them (112.4 to
-113.6 dB) and never saturate. Over all 60, the mean error of the 48 used
-bins next to DC must lie within four standard errors of zero, which a
-rounding half up would not meet (−0.012 to +0.009 LSB of the bin word,
+size. Full-scale random input must reach 60 dB SQNR without saturation (113.5
+to 117.0 dB), and a full-scale tone, a 5-bit input and a constant at the
+negative limit must be marked saturated wherever they fall below 60 dB (the
+tone and the 5-bit input at 1,024 and 2,048 points). OFDM-like symbols of
+every bandwidth, 60 per size with QPSK, 16QAM and 256QAM at 24 to 12 dB below
+full scale, must reach 110 dB on the first 12 of them (112.4 to 113.6 dB) and
+never saturate. Over all 60, the mean error of the 48 used bins next to DC
+must lie within four standard errors of zero, so that the bias of a rounding
+half up, which gathers there, is caught (−0.012 to +0.009 LSB of the bin word,
 standard errors 0.005 to 0.006). The rounding rnd_k is checked on ties and
-near-ties at k = 1, 2 and 20, and seven twiddle entries (W(0), W(1),
-W(256), W(512), W(768), W(1024) and W(1535)) against values worked out from
-the formula of the FFT section with 20 fraction bits. For sparse symbols it
+near-ties at k = 1, 2 and 20, and seven twiddle entries (W(0), W(1), W(256),
+W(512), W(768), W(1024) and W(1535)) against values worked out from the
+formula of the FFT section with 20 fraction bits. For sparse symbols it
 compares the occupancy term of 17 contexts and symbols, and the shift and
-exponent of twelve symbols of known power and peak under occupancy terms of
-0 to 11, including the cap of the shift, with values worked out by hand,
-and an impulse of one LSB whose 128 bins must all be 2^16 at exponent −13.
+exponent of twelve symbols of known power and peak under occupancy terms of 0
+to 11, including the cap of the shift, with values worked out by hand, and an
+impulse of one LSB whose 128 bins must all be 2^16 at exponent −13.
 
 The front end is checked on nine cases worked out by hand from its section:
 the 19-bit conditioned word and the 16-bit search copy at unit gain, a gain
 that leaves a tie of 3.5 and −3.5 conditioned LSB (rounded half up to 4 and
 −3, while the copy reads 0), both words saturated at either end, a DC shift
-with its accumulator, and a fill sample. The derotator's fine tables F and
-E at four entries and the eighth-wave table at its first and last entry are
-compared with values worked out from the tracking section, and six
-rotations, two of which saturate, with the exact rotation rounded once. Its
-cosine and sine at every one of the 65,536 phase steps must stay within the
-tracking section's 6.0·10^-8 worst and 2.7·10^-8 rms of the exact values
-(6.00·10^-8 and 2.72·10^-8, with limits of 6.05·10^-8 and 2.75·10^-8), and
-200,000 full-scale samples at random phases must land within 0.522 LSB of
-the exact rotation (0.513 LSB). The vectoring CORDIC of the tracking loops
-must stay within 9 units of 2^-16 turn of atan2 over 2,000 inputs (3.54).
+with its accumulator, and a fill sample. The derotator's fine tables F and E
+at four entries and the eighth-wave table at its first and last entry are
+compared with values worked out from the tracking section, and six rotations,
+two of which saturate, with the exact rotation rounded once. Its cosine and
+sine at every one of the 65,536 phase steps must stay within the tracking
+section's 6.0·10^-8 worst and 2.7·10^-8 rms of the exact values (6.00·10^-8
+and 2.72·10^-8, with limits of 6.05·10^-8 and 2.75·10^-8), and 200,000
+full-scale samples at random phases must land within 0.522 LSB of the exact
+rotation (0.513 LSB). The vectoring CORDIC of the tracking loops must stay
+within 9 units of 2^-16 turn of atan2 over 2,000 inputs (3.54).
 
 The ramp removal of 20 bins is compared with CRS REs, data REs and shifts
 worked out from the RE buffer section: bins without rotation that take each
-shift of 0 to 6 in turn, including components that round up out of 18 bits
-and the saturated corner of the 24-bit word, quadrant turns that negate a
-component out of range, and six rotated bins, each farther from a rounding
-tie than the table's error can reach. Four least-squares estimates at the
-limits of the 24-bit word are compared with values from a Gold sequence
-generated apart from the model, and the noise word, the power words and
-the time statistic of a two-antenna symbol at word exponents of −13 and −15
-with values worked out from the CRS estimator section. The same symbol with
-every estimate 16 times larger at exponents 4 lower must give the same
-words.
+shift of 0 to 6 in turn, including components that round up out of 18 bits and
+the saturated corner of the 24-bit word, quadrant turns that negate a
+component out of range, and six rotated bins, each farther from a rounding tie
+than the table's error can reach. Four least-squares estimates at the limits
+of the 24-bit word are compared with values from a Gold sequence generated
+apart from the model, and the noise word, the power words and the time
+statistic of a two-antenna symbol at word exponents of −13 and −15 with values
+worked out from the CRS estimator section. The same symbol with every estimate
+16 times larger at exponents 4 lower must give the same words.
 
-For the interpolator it compares the time taps of every data symbol, both
-CP types, both port groups and every context with the weights of the
-Interpolator section, checks a shorter downlink part of nine and of eleven
-symbols and the hold rule, and compares the weight and amplitude tables
-(24 fraction bits) with the values printed there. Four cases of channel
-values are checked against intermediate values worked out by hand from that section: a
-two-tap extrapolation, a value whose top 18 bits are all ones, so that the
-exponent is raised by one, a flat four-port channel at P_A +3 dB, and the
-lower bounds of the exponent (the hold at c_min and the field's −32).
-100,000 random REs of every port count, tap, bandwidth and exponent from
-−32 to 20, and 4,000 REs built to carry the exponent, are then judged
-against an independent computation of the same section: the weights within
-7.3 units of 2^-24 of their exact values (2.99), every channel component
-the exact sum rounded once at the model's exponent, and the largest
-component of every antenna in [2^16, 2^17) unless its exponent is held.
-The run must reach every planted carry and the hold (4,000 of 4,000
-carries, 7,093 exponents held at c_min).
+For the interpolator it compares the time taps of every data symbol, both CP
+types, both port groups and every context with the weights of the Interpolator
+section, checks a shorter downlink part of nine and of eleven symbols and the
+hold rule, and compares the weight and amplitude tables (24 fraction bits)
+with the values printed there. Four cases of channel values are checked
+against intermediate values worked out by hand from that section: a two-tap
+extrapolation, a value whose top 18 bits are all ones, so that the exponent is
+raised by one, a flat four-port channel at P_A +3 dB, and the lower bounds of
+the exponent (the hold at c_min and the field's −32). 100,000 random REs of
+every port count, tap, bandwidth and exponent from −32 to 20, and 4,000 REs
+built to carry the exponent, are then judged against an independent
+computation of the same section: the weights within 7.3 units of 2^-24 of
+their exact values (2.99), every channel component the exact sum rounded once
+at the model's exponent, and the largest component of every antenna in [2^16,
+2^17) unless its exponent is held. The run must reach every planted carry and
+the hold (4,000 of 4,000 carries, 7,093 exponents held at c_min).
 
 For the equalizer it compares the reciprocal with its error bound of 1.07
-(1.062) and ``recip20`` with its range of −2.68 to +0.50 (−2.674 to
-+0.499), and one MRC RE and two solver REs at a half LSB with values worked
-out by hand. MRC, SFBC and SFBC-FSTD on channel words normalized as the
-interpolator leaves them, with points anywhere in −1.15 to 1.15 per
-component so that the exact value often lies near a half LSB, must land
-within 0.02 LSB beyond the rounding of the exact quotient of their words,
-with and without noise (0.0126 LSB for MRC, 0.0140 for the pairs and
-0.0175 with noise, over 60,000 trials without and 60,000 with noise), and
-the SINR within 2^-14 relative beyond half an LSB. The spatial
-path of 100,000 noiseless REs on four receive antennas with a condition
-number up to 4 must land within 0.03 LSB, and within
-0.004 + 0.0062·√κ + 0.0029·κ LSB, beyond the rounding of the exact
-zero-forcing solution of its words (0.0031 LSB worst over 451,144
-components, 0.011 LSB inside the bound). The solver alone, on 20,000
-noiseless REs with a condition number up to 3.5, must land within
-0.504 + 0.0029·κ LSB of the exact solution of its words (0.502 LSB worst,
-0.006 LSB inside), and on noisy REs from 40 dB below to 10 dB above the
-channel power within the same bound at 5 dB and above, with the SINR
-within 1 %. The whole beat chain on two and four
-receive antennas must put every noiseless point within one LSB of the sent
-point (0.508 LSB). The self-test also checks the precoders, the
-double-precision reference solver, singular and void layers.
+(1.062) and ``recip20`` with its range of −2.68 to +0.50 (−2.674 to +0.499),
+and one MRC RE and two solver REs at a half LSB with values worked out by
+hand. MRC, SFBC and SFBC-FSTD on channel words normalized as the interpolator
+leaves them, with points anywhere in −1.15 to 1.15 per component so that the
+exact value often lies near a half LSB, must land within 0.02 LSB beyond the
+rounding of the exact quotient of their words, with and without noise (0.0126
+LSB for MRC, 0.0140 for the pairs and 0.0175 with noise, over 60,000 trials
+without and 60,000 with noise), and the SINR within 2^-14 relative beyond half
+an LSB. The spatial path of 100,000 noiseless REs on four receive antennas
+with a condition number up to 4 must land within 0.03 LSB, and within 0.004 +
+0.0062·√κ + 0.0029·κ LSB, beyond the rounding of the exact zero-forcing
+solution of its words (0.0031 LSB worst over 451,144 components, 0.011 LSB
+inside the bound). The solver alone, on 20,000 noiseless REs with a condition
+number up to 3.5, must land within 0.504 + 0.0029·κ LSB of the exact solution
+of its words (0.502 LSB worst, 0.006 LSB inside), and on noisy REs from 40 dB
+below to 10 dB above the channel power within the same bound at 5 dB and
+above, with the SINR within 1 %. The whole beat chain on two and four receive
+antennas must put every noiseless point within one LSB of the sent point
+(0.508 LSB). The self-test also checks the precoders, the double-precision
+reference solver, singular and void layers.
 
-Eleven layers are demapped against LLRs worked out by
-hand from the demapper section. The six QPSK layers give products of +512
-and −512 that round to 0 and take their signs, products at the rounding
-edges of −2^15 and +2^15, an exact 0 from a zero metric and from a zero
-weight, and a product that rounds to ±3. Three 16QAM layers, one 64QAM layer
-and one 256QAM layer give products of both signs that round to 0, on the
-sign bits and on the bits of the inner levels, an exact 0 from the sign bit
-of a zero grid value and from a weight that rounds to 0 at a non-zero SINR,
-a 256QAM product of exactly −2^15, and 256QAM LLRs of 5 and −1 that need no
-sign rule. The unused LLR bytes must be 0. It runs a whole PSS search and a
-whole SSS detection on synthetic signals. For the tracking loops it derives
-the frequency and timing gains from the symbol distances and FFT sizes,
-checks that one sample of delay gives an error of 256 and a frequency word
-its own value, takes the angle of statistics and of a CP correlation at a
-known offset, steps the loop through
-its reference, slip thresholds and saturations, and closes both loops at the
-recommended gains 0x4162 over 40 subframes of 20 ppm drift and a 500-word
-offset, requiring the slips within one sample of the drift and the frequency
-within 32 words.
+Eleven layers are demapped against LLRs worked out by hand from the demapper
+section. The six QPSK layers give products of +512 and −512 that round to 0
+and take their signs, products at the rounding edges of −2^15 and +2^15, an
+exact 0 from a zero metric and from a zero weight, and a product that rounds
+to ±3. Three 16QAM layers, one 64QAM layer and one 256QAM layer give products
+of both signs that round to 0, on the sign bits and on the bits of the inner
+levels, an exact 0 from the sign bit of a zero grid value and from a weight
+that rounds to 0 at a non-zero SINR, a 256QAM product of exactly −2^15, and
+256QAM LLRs of 5 and −1 that need no sign rule. The unused LLR bytes must be
+0. It runs a whole PSS search and a whole SSS detection on synthetic signals.
+For the tracking loops it derives the frequency and timing gains from the
+symbol distances and FFT sizes, checks that one sample of delay gives an error
+of 256 and a frequency word its own value, takes the angle of statistics and
+of a CP correlation at a known offset, steps the loop through its reference,
+slip thresholds and saturations, and closes both loops at the recommended
+gains 0x4162 over 40 subframes of 20 ppm drift and a 500-word offset,
+requiring the slips within one sample of the drift and the frequency within 32
+words.
 
 Monitors
 --------
