@@ -190,7 +190,9 @@ every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
 lists three, ``large_power_ramp``, ``large_power_layers`` and
-``drift_pos_multipath``.
+``drift_pos_multipath``. The first two passed when the runner ran them on
+this RTL, under the rule of section Error budget, so their entries are out
+of date.
 
 ================= ======= ======================================================================
 test              build   content
@@ -605,6 +607,15 @@ to 98.3 dB from the exact ones and the self check within 5.2·10^-11 LSB. No
 sign error was made in 3,998,976 bits, no FFT symbol saturated, every unit
 monitor agreed with the model, and the run ended at cycle 3,757,796 of its
 budget of 4,700,000 (272 s of processor time).
+
+In the run of large_power_ramp on this RTL the worst covered point lay
+0.971 LSB from its transmitted point. 27 points were not covered by the
+rule, 11 of them beyond one LSB (up to 1.045 LSB, in symbols 12 and 13 of
+the four-layer open-loop subframe of 64QAM and 256QAM and of the
+three-layer subframe at PMI 8), where the exact computation places them
+0.525 to 0.629 LSB off. large_power_layers, power_layers and
+mmse_flat_points covered every point, at worst 0.731, 0.880 and 0.583 LSB
+from the transmitted points.
 
 The hold tests give the carrier one subframe of two-layer closed-loop spatial
 multiplexing, so that a group has two beats. The signs of that subframe are
