@@ -11,7 +11,7 @@ import numpy as np
 
 import mqr_np_model as model
 
-RE_LIMIT = 2 ** 19
+RE_LIMIT = 2 ** 23
 EQ_LSB = 2.0 ** -9
 SINR_LSB = 2.0 ** -6
 SINR_WORD_MAX = 65535 * SINR_LSB
