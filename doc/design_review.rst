@@ -528,17 +528,39 @@ RTL before its fix.
        coarser than the bins, and points landed up to 1.12 LSB from the
        transmitted points (1.508 over the spatial set of ``make budget``).
      - medium
-     - The ramp removal keeps the bin's two fraction bits. CRS REs and
-       estimates are 20 bits, and a data RE is stored with the smallest shift
-       of 0 to 2 that fits it into 18 bits, which its exponent carries. Below
-       about 2,961 rms, three and four layers at P_A +3 dB still miss one LSB
-       on some points, because the 16-bit input's own rounding, carried by
-       single-RE estimates that are extrapolated in time and at the band
-       edges, takes up the margin (Equalizer, section Error budget). This
-       remains a known issue.
-     - ``large_power_ramp`` and ``large_power_layers`` (known issues),
-       ``large_power_schemes``, ``rb_gate_unit``, the proof ``re_ramp``,
-       ``crs_unit``, ``interp_unit``, ``make budget BUDGET_CASES=spatial``
+     - The ramp removal keeps the fraction bits of the bin in CRS REs and
+       estimates, and stores a data RE with the smallest shift that fits it
+       into 18 bits, which its exponent carries.
+     - ``large_power_ramp``, ``large_power_layers``,
+       ``large_power_schemes``, ``rb_gate_unit``, ``rb_ramp_unit``, the proof
+       ``re_ramp``, ``crs_unit``, ``interp_unit``, ``make budget
+       BUDGET_CASES=spatial``
+   * - Four-port spatial multiplexing of 256QAM at P_A +3 dB on a noiseless
+       unitary channel, at 3,500 to 6,000 rms per component. Points landed
+       1.02 to 1.05 LSB from the transmitted points where the same
+       algorithms, computed exactly from the same 16-bit samples, place them
+       0.12 to 0.46 LSB off. The FFT's halving stages and its rounding to the
+       bin word rounded half up, a bias that the later stages gathered into
+       the bins next to DC (up to 0.6 LSB at the point). Beyond it the
+       chain's own rounding was of the order of the input's: 16-bit
+       derotated samples, a 24-bit FFT word with 18-bit twiddles, 20-bit
+       bins, channel values of 15 to 17 significant bits, and in the
+       equalizer a 20-bit effective channel and a 22-bit N'. Single-RE
+       estimates extrapolated in time and at the band edges and summed over
+       four ports amplify both alike.
+     - medium
+     - Every stage keeps more precision than the 16-bit input: conditioned
+       and derotated samples of 19 bits with three fraction bits, a 28-bit
+       FFT word with 22-bit twiddles and half-to-even rounding, 24-bit bins,
+       CRS REs and estimates, data REs with a shift of 0 to 6, channel values
+       normalized per antenna to 17 or 18 significant bits, and in the
+       equalizer 20-bit precoder components, a 26-bit effective channel,
+       54-bit Gram sums, 20 fraction bits in the solver and a 28-bit N'. The
+       point check of the top-level tests and ``make budget`` judge the
+       points by the rule of the Equalizer, section Error budget.
+     - ``large_power_full``, ``large_power_ramp``, ``large_power_layers``,
+       ``fft_unit``, ``rb_ramp_unit``, ``interp_unit``, ``eq_solve_unit``,
+       ``make budget BUDGET_CASES=full``
    * - The PSS searcher's checker fired ``a_cand_then_done`` when a search
        was aborted in the cycle of its eighth candidate, which the
        specification allows.
