@@ -138,8 +138,6 @@ search_level_low        small 66  27000000
 
 # expected to fail now: name, then the reason
 known_issues="
-large_power_ramp 97 layer points beyond 1 LSB, limit 1 LSB, in five of its ten subframes, the worst 1.343 LSB in symbol 13 of the four-layer open-loop subframe of 64QAM and 256QAM at P_A +3 dB and 2,407 rms, and 1.045 LSB in symbols 10 to 13 of the others; the 16-bit input's rounding carried by single-RE estimates extrapolated in time and at the band edges (Equalizer, section Error budget), and every unit agrees bit for bit with the model
-large_power_layers one QPSK point 1.039 LSB off, limit 1 LSB, in symbol 13 of carrier 1's four-layer open-loop subframe at P_A +3 dB and P_B 3, for the same cause; the test passed at 0.955 LSB before the ramp removal kept the bins' fraction bits, and every unit agrees bit for bit with the model
 drift_pos_multipath the window slips sum to -3 for a drift of -4.17 samples counted from the loop's reference, one subframe after the acquisition subframe, which is 1.17 samples and beyond the one sample allowed; the model's loops make the same slips, and the large build's form of the test makes 4
 "
 
