@@ -354,6 +354,12 @@
     return a > b ? a - b : b - a;
   endfunction
 
+  function automatic real sm_pow2(int e);
+    real v = 1.0;
+    for (int i = 0; i < (e < 0 ? -e : e); i++) v = e < 0 ? v / 2.0 : v * 2.0;
+    return v;
+  endfunction
+
   function automatic int sm_useful_start(int sym);
     int starts[14] = '{0, 2208, 4400, 6592, 8784, 10976, 13168, 15360, 17568, 19760, 21952, 24144, 26336, 28528};
     return starts[sym % 14] + (sym % 7 == 0 ? 160 : 144);
@@ -402,7 +408,7 @@
       seq = sm_seq_of(c, int'(`MQR_TAG_SF(tag)));
       if (sm_points_checked.exists(c * 16 + seq)) begin
         sm_note_window(c, seq, tag);
-        scale = 2.0 ** (int'($signed(`MQR_TAG_EXP(tag))) - `MQR_FFT_BIN_FRAC);
+        scale = sm_pow2(int'($signed(`MQR_TAG_EXP(tag))) - `MQR_FFT_BIN_FRAC);
         mqr_tx_dpi_crs(tx[c], seq, int'(`MQR_TAG_SYM(tag)), int'(`MQR_TAG_ANT(tag)), int'(dut.u_rx.crs_port),
                        int'(dut.u_rx.crs_idx), real'($signed(dut.u_rx.crs_data[`MQR_EST_W-1:0])) * scale,
                        real'($signed(dut.u_rx.crs_data[2*`MQR_EST_W-1:`MQR_EST_W])) * scale);
