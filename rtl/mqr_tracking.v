@@ -117,7 +117,7 @@ module mqr_tracking #(
   wire [                NC-1:0] walk_sf_start;
   wire [     NC*`MQR_TAG_W-1:0] walk_tag;
   wire [     NC*`MQR_SYM_W-1:0] walk_nsym;
-  wire [             NC*16-1:0] walk_phase;
+  wire [             NC*32-1:0] walk_phase;
   wire [                NC-1:0] walk_start;
   wire [                NC-1:0] walk_close;
   wire [                NC-1:0] walk_apply_loop;
@@ -250,7 +250,7 @@ module mqr_tracking #(
   reg rec_tail_reg;
   reg [6:0] rec_index_reg;
   reg [`MQR_TAG_W-1:0] rec_tag_reg;
-  reg [15:0] rec_phase_reg;
+  reg [31:0] rec_phase_reg;
 
   wire head_emit = walk_emit[carrier_slot(NC, s2_carrier)];
   wire head_first = walk_first[carrier_slot(NC, s2_carrier)];
@@ -259,7 +259,7 @@ module mqr_tracking #(
   wire head_freeze = walk_freeze[carrier_slot(NC, s2_carrier)];
   wire head_window = walk_window[carrier_slot(NC, s2_carrier)];
   wire [`MQR_TAG_W-1:0] head_tag = walk_tag[carrier_slot(NC, s2_carrier)*`MQR_TAG_W+:`MQR_TAG_W];
-  wire [15:0] head_phase = walk_phase[carrier_slot(NC, s2_carrier)*16+:16];
+  wire [31:0] head_phase = walk_phase[carrier_slot(NC, s2_carrier)*32+:32];
 
   wire g_emit = s2_head ? head_emit : rec_emit_reg;
   wire g_first = s2_head ? head_first : rec_first_reg;
@@ -270,7 +270,7 @@ module mqr_tracking #(
   wire g_tail = s2_head ? s2_tail : rec_tail_reg;
   wire [6:0] g_index = s2_head ? s2_index : rec_index_reg;
   wire [`MQR_TAG_W-1:0] g_tag = s2_head ? head_tag : rec_tag_reg;
-  wire [15:0] g_phase = s2_head ? head_phase : rec_phase_reg;
+  wire [31:0] g_phase = s2_head ? head_phase : rec_phase_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -355,7 +355,7 @@ module mqr_tracking #(
       .rst_n  (rst_n),
       .s_valid(rot_valid),
       .s_data (token_pend_reg ? {`MQR_COND_SAMPLE_W{1'b0}} : s2_data_reg),
-      .s_phase(token_pend_reg ? 16'd0 : g_phase),
+      .s_phase(token_pend_reg ? 32'd0 : g_phase),
       .s_side (rot_side_in),
       .m_valid(rot_out_valid),
       .m_data (rot_out_data),
@@ -511,7 +511,7 @@ module mqr_tracking #(
           .dec_window(walk_window[c]),
           .dec_tag(walk_tag[c*`MQR_TAG_W+:`MQR_TAG_W]),
           .dec_nsym(walk_nsym[c*`MQR_SYM_W+:`MQR_SYM_W]),
-          .dec_phase(walk_phase[c*16+:16]),
+          .dec_phase(walk_phase[c*32+:32]),
           .hold(walk_hold[c]),
           .receiving(walk_receiving[c]),
           .rate(rate)

@@ -8,7 +8,7 @@ module mqr_trk_rotator #(
 
     input wire                          s_valid,
     input wire [`MQR_COND_SAMPLE_W-1:0] s_data,
-    input wire [                  15:0] s_phase,
+    input wire [                  31:0] s_phase,
     input wire [            SIDE_W-1:0] s_side,
 
     output wire                          m_valid,
@@ -24,6 +24,11 @@ module mqr_trk_rotator #(
   localparam integer SHORT_W = TABLE_W - TRUNCATE + 1;
   localparam integer FINE_W = 21;
   localparam integer VERSINE_W = 10;
+  localparam integer CROSS_W = 12;
+  localparam integer CROSS_SHIFT = 20;
+  localparam integer RESIDUE_W = 16;
+  localparam integer RESIDUE_SHIFT = 11;
+  localparam signed [RESIDUE_SHIFT+1:0] RESIDUE_SCALE = 3217;
   localparam integer CORR_W = SHORT_W + FINE_W + 1;
   localparam integer FINE_SHIFT = 23;
   localparam integer STEP_W = CORR_W - FINE_SHIFT;
@@ -68,6 +73,18 @@ module mqr_trk_rotator #(
     end
   endfunction
 
+  function signed [CROSS_W-1:0] cross_table;
+    input [3:0] index;
+    reg signed [CROSS_W-1:0] value;
+    begin
+      case (index)
+        `include "mqr_trk_cross_table.vh"
+        default: value = {CROSS_W{1'b0}};
+      endcase
+      cross_table = value;
+    end
+  endfunction
+
   // the fraction bits of the rounded sum are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   function signed [COND_W-1:0] round_sat;
@@ -92,39 +109,54 @@ module mqr_trk_rotator #(
   // signs, because a negation after the table does not fit the cycle. The
   // later stages fold the signs in exactly: for a negative C, C >>> 6 is
   // -(|C| >> 6) less 1 when |C| has bits below bit 6.
-  wire        [          1:0] quadrant = s_phase[15:14];
-  wire                        upper = s_phase[13];
-  wire        [          8:0] index = upper ? ~s_phase[12:4] : s_phase[12:4];
-  wire        [2*TABLE_W-1:0] entry = octant_table(index);
-  wire        [  TABLE_W-1:0] entry_cos = entry[TABLE_W+:TABLE_W];
-  wire        [  TABLE_W-1:0] entry_sin = entry[0+:TABLE_W];
-  wire                        swap = quadrant[0] ^ upper;
-  wire        [  TABLE_W-1:0] cos_mag = swap ? entry_sin : entry_cos;
-  wire        [  TABLE_W-1:0] sin_mag = swap ? entry_cos : entry_sin;
-  wire                        cos_neg = quadrant[1] ^ quadrant[0];
-  wire                        sin_neg = quadrant[1];
-  wire                        cos_low = |cos_mag[TRUNCATE-1:0];
-  wire                        sin_low = |sin_mag[TRUNCATE-1:0];
-  wire signed [VERSINE_W-1:0] versine_word = versine_table(s_phase[3:0]);
-  wire signed [   FINE_W-1:0] fine_word = fine_table(s_phase[3:0]);
-  wire signed [  VERSINE_W:0] versine = {versine_word[VERSINE_W-1], versine_word};
-  wire signed [     FINE_W:0] fine = {fine_word[FINE_W-1], fine_word};
+  wire [15:0] phase = s_phase[31:16];
+  wire [1:0] quadrant = phase[15:14];
+  wire upper = phase[13];
+  wire [8:0] index = upper ? ~phase[12:4] : phase[12:4];
+  wire [2*TABLE_W-1:0] entry = octant_table(index);
+  wire [TABLE_W-1:0] entry_cos = entry[TABLE_W+:TABLE_W];
+  wire [TABLE_W-1:0] entry_sin = entry[0+:TABLE_W];
+  wire swap = quadrant[0] ^ upper;
+  wire [TABLE_W-1:0] cos_mag = swap ? entry_sin : entry_cos;
+  wire [TABLE_W-1:0] sin_mag = swap ? entry_cos : entry_sin;
+  wire cos_neg = quadrant[1] ^ quadrant[0];
+  wire sin_neg = quadrant[1];
+  wire cos_low = |cos_mag[TRUNCATE-1:0];
+  wire sin_low = |sin_mag[TRUNCATE-1:0];
 
-  reg                         v1_reg;
-  reg         [ SAMPLE_W-1:0] data1_reg;
-  reg         [   SIDE_W-1:0] side1_reg;
-  reg         [  TABLE_W-1:0] cos_mag1_reg;
-  reg         [  TABLE_W-1:0] sin_mag1_reg;
-  reg                         cos_neg1_reg;
-  reg                         sin_neg1_reg;
-  reg signed  [  VERSINE_W:0] cos_versine1_reg;
-  reg signed  [  VERSINE_W:0] sin_versine1_reg;
-  reg signed  [     FINE_W:0] cos_fine1_reg;
-  reg signed  [     FINE_W:0] sin_fine1_reg;
-  reg signed  [  VERSINE_W:0] cos_versine_low1_reg;
-  reg signed  [  VERSINE_W:0] sin_versine_low1_reg;
-  reg signed  [     FINE_W:0] cos_fine_low1_reg;
-  reg signed  [     FINE_W:0] sin_fine_low1_reg;
+  // residue below the 16-bit phase, as r = 2 pi u / 2^32 in units of 2^-30
+  // added to the fine sine and r sin d added to the fine versine
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [RESIDUE_W-1:0] residue = {~s_phase[15], s_phase[14:0]};
+  wire signed [CROSS_W-1:0] cross_word = cross_table(phase[3:0]);
+  wire signed [RESIDUE_SHIFT+FINE_W-1:0] residue_scaled = residue * RESIDUE_SCALE
+      + (1 <<< (RESIDUE_SHIFT - 1));
+  wire signed [CROSS_SHIFT+VERSINE_W-1:0] cross_scaled = residue * cross_word
+      + (1 <<< (CROSS_SHIFT - 1));
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [FINE_W-1:0] residue_angle = residue_scaled[RESIDUE_SHIFT+:FINE_W];
+  wire signed [VERSINE_W-1:0] cross_term = cross_scaled[CROSS_SHIFT+:VERSINE_W];
+
+  wire signed [VERSINE_W-1:0] versine_word = versine_table(phase[3:0]) + cross_term;
+  wire signed [FINE_W-1:0] fine_word = fine_table(phase[3:0]) + residue_angle;
+  wire signed [VERSINE_W:0] versine = {versine_word[VERSINE_W-1], versine_word};
+  wire signed [FINE_W:0] fine = {fine_word[FINE_W-1], fine_word};
+
+  reg v1_reg;
+  reg [SAMPLE_W-1:0] data1_reg;
+  reg [SIDE_W-1:0] side1_reg;
+  reg [TABLE_W-1:0] cos_mag1_reg;
+  reg [TABLE_W-1:0] sin_mag1_reg;
+  reg cos_neg1_reg;
+  reg sin_neg1_reg;
+  reg signed [VERSINE_W:0] cos_versine1_reg;
+  reg signed [VERSINE_W:0] sin_versine1_reg;
+  reg signed [FINE_W:0] cos_fine1_reg;
+  reg signed [FINE_W:0] sin_fine1_reg;
+  reg signed [VERSINE_W:0] cos_versine_low1_reg;
+  reg signed [VERSINE_W:0] sin_versine_low1_reg;
+  reg signed [FINE_W:0] cos_fine_low1_reg;
+  reg signed [FINE_W:0] sin_fine_low1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

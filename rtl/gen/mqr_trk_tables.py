@@ -11,13 +11,17 @@ F[m] = round(2^30 * sin(d)) for m = 0 .. 15, with d = 2 * pi * (2m - 15) / 2^17.
 rtl/mqr_trk_versine_table.vh: case items of the fine versine,
 E[m] = round(2^30 * (1 - cos(d))) for the same d.
 
+rtl/mqr_trk_cross_table.vh: case items of the cross term of the phase
+correction, H[m] = round(2^20 * (pi / 2) * sin(d)) for the same d.
+
 rtl/mqr_trk_atan_table.vh: case items of the CORDIC arctangent table,
 A[i] = round(65536 * atan(2^-i) / (2 * pi)) for i = 0 .. 13, in units of 2^-16 turn.
 
 Rounding is half up in every table. The script also checks that no table value
 lies within 10^-6 of a rounding boundary, so that any double-precision
 evaluation of the same formulas gives the same integers, and prints the error
-of the derotator's cosine and sine over every phase and of its rotation over
+of the derotator's cosine and sine against the oscillator phase 2 * pi * phi / 2^32
+over every coarse phase and a sample of fine phases, and of its rotation over
 random full-scale samples.
 """
 import math
@@ -32,6 +36,11 @@ PAIR_BITS = 25
 FINE_BITS = 30
 TRUNCATE = 6
 FINE_SHIFT = FINE_BITS + TABLE_BITS - TRUNCATE - PAIR_BITS
+CROSS_BITS = 20
+CROSS_W = 12
+RESIDUE_CONST = 3217
+RESIDUE_SHIFT = 11
+FINE_SAMPLES = 5
 COND_MAX = 2**18 - 1
 COND_MIN = -(2**18)
 
@@ -81,34 +90,56 @@ def coarse_pair(cos_table, sin_table, coarse):
     return [(a, b), (-b, a), (-a, -b), (b, -a)][quadrant]
 
 
-def oscillator(tables, phase):
-    cos_table, sin_table, fine, versine = tables
+def oscillator(tables, phi):
+    cos_table, sin_table, fine, versine, cross = tables
+    phase = phi >> 16
+    residue = (phi & 0xFFFF) - 2**15
     c, s = coarse_pair(cos_table, sin_table, phase >> 4)
     m = phase & 15
+    r = (residue * RESIDUE_CONST + (1 << (RESIDUE_SHIFT - 1))) >> RESIDUE_SHIFT
+    g = (residue * cross[m] + (1 << (CROSS_BITS - 1))) >> CROSS_BITS
+    sin_word = fine[m] + r
+    versine_word = versine[m] + g
     ch = c >> TRUNCATE
     sh = s >> TRUNCATE
     half = 1 << (FINE_SHIFT - 1)
-    cosine = (c << (PAIR_BITS - TABLE_BITS)) - ((ch * versine[m] + sh * fine[m] + half) >> FINE_SHIFT)
-    sine = (s << (PAIR_BITS - TABLE_BITS)) - ((sh * versine[m] - ch * fine[m] + half) >> FINE_SHIFT)
-    return cosine, sine
+    cosine = (c << (PAIR_BITS - TABLE_BITS)) - ((ch * versine_word + sh * sin_word + half) >> FINE_SHIFT)
+    sine = (s << (PAIR_BITS - TABLE_BITS)) - ((sh * versine_word - ch * sin_word + half) >> FINE_SHIFT)
+    return cosine, sine, sin_word, versine_word
 
 
 def saturate(value):
     return max(COND_MIN, min(COND_MAX, value))
 
 
+def oscillator_angle(phi):
+    return 2 * math.pi * phi / 2.0**32
+
+
 def pair_error(tables):
+    rng = random.Random(2)
     worst = 0.0
     total = 0.0
+    count = 0
     largest = 0
+    sin_largest = 0
+    versine_low = 0
+    versine_high = 0
     for phase in range(65536):
-        angle = 2 * math.pi * (phase + 0.5) / 65536
-        c, s = oscillator(tables, phase)
-        largest = max(largest, abs(c), abs(s))
-        error = math.hypot(c / 2.0**PAIR_BITS - math.cos(angle), s / 2.0**PAIR_BITS - math.sin(angle))
-        worst = max(worst, error)
-        total += error * error
-    return worst, math.sqrt(total / 65536), largest
+        fine_phases = [0, 2**15, 2**16 - 1] + [rng.getrandbits(16) for _ in range(FINE_SAMPLES)]
+        for low in fine_phases:
+            phi = (phase << 16) | low
+            angle = oscillator_angle(phi)
+            c, s, sin_word, versine_word = oscillator(tables, phi)
+            largest = max(largest, abs(c), abs(s))
+            sin_largest = max(sin_largest, abs(sin_word))
+            versine_low = min(versine_low, versine_word)
+            versine_high = max(versine_high, versine_word)
+            error = math.hypot(c / 2.0**PAIR_BITS - math.cos(angle), s / 2.0**PAIR_BITS - math.sin(angle))
+            worst = max(worst, error)
+            total += error * error
+            count += 1
+    return worst, math.sqrt(total / count), count, largest, sin_largest, versine_low, versine_high
 
 
 def rotation_error(tables, trials):
@@ -117,12 +148,13 @@ def rotation_error(tables, trials):
     worst_exact = 0.0
     total_exact = 0.0
     worst_out = 0.0
+    taken = 0
     for _ in range(trials):
-        phase = rng.getrandbits(16)
+        phi = rng.getrandbits(32)
         xi = rng.randint(COND_MIN, COND_MAX)
         xq = rng.randint(COND_MIN, COND_MAX)
-        angle = 2 * math.pi * (phase + 0.5) / 65536
-        c, s = oscillator(tables, phase)
+        angle = oscillator_angle(phi)
+        c, s, _, _ = oscillator(tables, phi)
         exact_i = xi * math.cos(angle) + xq * math.sin(angle)
         exact_q = xq * math.cos(angle) - xi * math.sin(angle)
         if not (COND_MIN <= exact_i <= COND_MAX and COND_MIN <= exact_q <= COND_MAX):
@@ -135,7 +167,8 @@ def rotation_error(tables, trials):
         worst_exact = max(worst_exact, error)
         total_exact += error * error
         worst_out = max(worst_out, abs(yi - exact_i), abs(yq - exact_q))
-    return worst_exact, math.sqrt(total_exact / trials), worst_out
+        taken += 1
+    return worst_exact, math.sqrt(total_exact / taken), worst_out, taken
 
 
 def main():
@@ -144,8 +177,9 @@ def main():
     raw_sin = [2.0**TABLE_BITS * math.sin(a) for a in angles]
     raw_fine = [2.0**FINE_BITS * math.sin(fine_angle(m)) for m in range(16)]
     raw_versine = [2.0**FINE_BITS * (1 - math.cos(fine_angle(m))) for m in range(16)]
+    raw_cross = [2.0**CROSS_BITS * (math.pi / 2) * math.sin(fine_angle(m)) for m in range(16)]
     raw_atan = [65536 * math.atan(2.0**-i) / (2 * math.pi) for i in range(14)]
-    margin = boundary_distance(raw_cos + raw_sin + raw_fine + raw_versine + raw_atan)
+    margin = boundary_distance(raw_cos + raw_sin + raw_fine + raw_versine + raw_cross + raw_atan)
     if margin < 1e-6:
         sys.exit("a table value lies %.1e from a rounding boundary" % margin)
 
@@ -153,24 +187,29 @@ def main():
     sin_table = [round_half_up(v) for v in raw_sin]
     fine = [round_half_up(v) for v in raw_fine]
     versine = [round_half_up(v) for v in raw_versine]
+    cross = [round_half_up(v) for v in raw_cross]
     atan = [round_half_up(v) for v in raw_atan]
+    if RESIDUE_CONST != round_half_up(2.0**RESIDUE_SHIFT * math.pi / 2):
+        sys.exit("residue constant is not round(2^%d * pi / 2)" % RESIDUE_SHIFT)
     if max(cos_table + sin_table) >= 2**TABLE_BITS:
         sys.exit("octant table exceeds %d bits" % TABLE_BITS)
 
     write_pairs("mqr_trk_octant_table.vh", TABLE_BITS, 9, cos_table, sin_table)
     write_case("mqr_trk_fine_table.vh", 21, 4, fine)
     write_case("mqr_trk_versine_table.vh", 10, 4, versine)
+    write_case("mqr_trk_cross_table.vh", CROSS_W, 4, cross)
     write_case("mqr_trk_atan_table.vh", 16, 4, atan)
 
-    tables = (cos_table, sin_table, fine, versine)
-    worst, rms, largest = pair_error(tables)
+    tables = (cos_table, sin_table, fine, versine, cross)
+    worst, rms, count, largest, sin_largest, versine_low, versine_high = pair_error(tables)
     print("nearest rounding boundary: %.1e" % margin)
-    print("cosine and sine over all 65536 phases: worst %.3e (2^%.2f), rms %.3e, largest |word| %d"
-          % (worst, math.log2(worst), rms, largest))
-    worst_exact, rms_exact, worst_out = rotation_error(tables, 200000)
-    print("rotation of 200000 random full-scale samples, in output LSB: sum against exact worst %.4f"
-          " rms %.4f, output against exact worst %.4f" % (worst_exact, rms_exact, worst_out))
-
+    print("cosine and sine against 2 pi phi / 2^32 over %d phases (every coarse phase, %d fine phases each):"
+          " worst %.3e (2^%.2f), rms %.3e, largest |word| %d" % (count, count // 65536, worst, math.log2(worst),
+                                                                 rms, largest))
+    print("corrected fine words: |sine| up to %d, versine %d to %d" % (sin_largest, versine_low, versine_high))
+    worst_exact, rms_exact, worst_out, taken = rotation_error(tables, 200000)
+    print("rotation of %d random full-scale samples at random 32-bit phases, in output LSB: sum against exact"
+          " worst %.4f rms %.4f, output against exact worst %.4f" % (taken, worst_exact, rms_exact, worst_out))
 
 if __name__ == "__main__":
     main()
