@@ -196,12 +196,15 @@ module mqr_trk_loop_checker (
 endmodule
 
 module mqr_trk_rotator_checker (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          s_valid,
-    input logic [`MQR_COND_SAMPLE_W-1:0] s_data,
-    input logic                          m_valid,
-    input logic [`MQR_COND_SAMPLE_W-1:0] m_data
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 s_valid,
+    input logic        [`MQR_COND_SAMPLE_W-1:0] s_data,
+    input logic        [                  31:0] s_phase,
+    input logic signed [                   9:0] versine_word,
+    input logic signed [                  20:0] fine_word,
+    input logic                                 m_valid,
+    input logic        [`MQR_COND_SAMPLE_W-1:0] m_data
 );
 
   localparam int LATENCY = 6;
@@ -223,7 +226,13 @@ module mqr_trk_rotator_checker (
   a_latency :
   assert property (##LATENCY 1'b1 |-> m_valid == $past(s_valid, LATENCY));
 
-  // the rotation keeps the magnitude: each part lies within 0.522 LSB of the
+  // corrected fine words inside the ranges of the table generator
+  a_versine_range :
+  assert property (s_valid |-> versine_word >= -10'sd1 && versine_word <= 10'sd315);
+  a_fine_range :
+  assert property (s_valid |-> fine_word >= -21'sd823550 && fine_word <= 21'sd823550);
+
+  // the rotation keeps the magnitude: each part lies within 0.524 LSB of the
   // exact rotation, so the magnitudes differ by less than t = 3/4 LSB, which
   // for |x| >= 1 is (16 D - 9)^2 <= 576 |x|^2 with D = |y|^2 - |x|^2
   logic signed [63:0] power_pipe_reg[LATENCY];
@@ -245,6 +254,50 @@ module mqr_trk_rotator_checker (
   assert property (m_valid && !clipped && x_power != 0 |-> excess * excess <= 128'sd576 * 128'(x_power));
   a_zero :
   assert property (m_valid |-> (x_power == 0) == (m_data == '0));
+
+  // against the exact rotation by 2 pi phi / 2^32, each part within half an
+  // LSB plus 8e-8 |x|, a margin above the 6.3e-8 worst error of the cosine
+  // and sine that the table generator measures
+  localparam real TWO_PI = 6.283185307179586;
+  localparam real ANGLE_ERROR = 8.0e-8;
+
+  logic [31:0] phase_pipe_reg[LATENCY];
+  logic [`MQR_COND_SAMPLE_W-1:0] data_pipe_reg[LATENCY];
+
+  always_ff @(posedge clk) begin
+    phase_pipe_reg[0] <= s_phase;
+    data_pipe_reg[0]  <= s_data;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      phase_pipe_reg[stage] <= phase_pipe_reg[stage-1];
+      data_pipe_reg[stage]  <= data_pipe_reg[stage-1];
+    end
+  end
+
+  function automatic real part(input logic [`MQR_COND_SAMPLE_W-1:0] data, input bit quadrature);
+    logic signed [COND_W-1:0] value = quadrature ? data[COND_W+:COND_W] : data[0+:COND_W];
+    return real'(value);
+  endfunction
+
+  function automatic bit rotation_near(input logic [`MQR_COND_SAMPLE_W-1:0] x,
+                                       input logic [31:0] phase,
+                                       input logic [`MQR_COND_SAMPLE_W-1:0] y);
+    real angle = TWO_PI * real'(longint'({32'd0, phase})) / 4294967296.0;
+    real cosine = $cos(angle);
+    real sine = $sin(angle);
+    real exact_i = part(x, 0) * cosine + part(x, 1) * sine;
+    real exact_q = part(x, 1) * cosine - part(x, 0) * sine;
+    real bound = 0.5 + 1.0e-6 + ANGLE_ERROR * $sqrt(
+        part(x, 0) * part(x, 0) + part(x, 1) * part(x, 1)
+    );
+    real error_i = part(y, 0) - exact_i;
+    real error_q = part(y, 1) - exact_q;
+    return error_i <= bound && -error_i <= bound && error_q <= bound && -error_q <= bound;
+  endfunction
+
+  a_angle :
+  assert property (m_valid && !clipped |-> rotation_near(
+      data_pipe_reg[LATENCY-1], phase_pipe_reg[LATENCY-1], m_data
+  ));
 
 endmodule
 
@@ -310,10 +363,13 @@ bind mqr_trk_loop mqr_trk_loop_checker u_checker (
 );
 
 bind mqr_trk_rotator mqr_trk_rotator_checker u_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .s_valid(s_valid),
-    .s_data (s_data),
-    .m_valid(m_valid),
-    .m_data (m_data)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_valid     (s_valid),
+    .s_data      (s_data),
+    .s_phase     (s_phase),
+    .versine_word(versine_word),
+    .fine_word   (fine_word),
+    .m_valid     (m_valid),
+    .m_data      (m_data)
 );
