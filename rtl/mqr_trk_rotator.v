@@ -149,14 +149,10 @@ module mqr_trk_rotator #(
   reg [TABLE_W-1:0] sin_mag1_reg;
   reg cos_neg1_reg;
   reg sin_neg1_reg;
-  reg signed [VERSINE_W:0] cos_versine1_reg;
-  reg signed [VERSINE_W:0] sin_versine1_reg;
-  reg signed [FINE_W:0] cos_fine1_reg;
-  reg signed [FINE_W:0] sin_fine1_reg;
-  reg signed [VERSINE_W:0] cos_versine_low1_reg;
-  reg signed [VERSINE_W:0] sin_versine_low1_reg;
-  reg signed [FINE_W:0] cos_fine_low1_reg;
-  reg signed [FINE_W:0] sin_fine_low1_reg;
+  reg cos_low1_reg;
+  reg sin_low1_reg;
+  reg signed [VERSINE_W:0] versine1_reg;
+  reg signed [FINE_W:0] fine1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -166,70 +162,149 @@ module mqr_trk_rotator #(
     end
   end
 
-  // signed fine values, and the terms of the truncation of a negative pair
   always @(posedge clk) begin
-    data1_reg            <= s_data;
-    side1_reg            <= s_side;
-    cos_mag1_reg         <= cos_mag;
-    sin_mag1_reg         <= sin_mag;
-    cos_neg1_reg         <= cos_neg;
-    sin_neg1_reg         <= sin_neg;
-    cos_versine1_reg     <= cos_neg ? -versine : versine;
-    sin_versine1_reg     <= sin_neg ? -versine : versine;
-    cos_fine1_reg        <= cos_neg ? fine : -fine;
-    sin_fine1_reg        <= sin_neg ? -fine : fine;
-    cos_versine_low1_reg <= (cos_neg && cos_low) ? -versine : $signed({(VERSINE_W + 1) {1'b0}});
-    sin_versine_low1_reg <= (sin_neg && sin_low) ? -versine : $signed({(VERSINE_W + 1) {1'b0}});
-    cos_fine_low1_reg    <= (cos_neg && cos_low) ? fine : $signed({(FINE_W + 1) {1'b0}});
-    sin_fine_low1_reg    <= (sin_neg && sin_low) ? -fine : $signed({(FINE_W + 1) {1'b0}});
+    data1_reg    <= s_data;
+    side1_reg    <= s_side;
+    cos_mag1_reg <= cos_mag;
+    sin_mag1_reg <= sin_mag;
+    cos_neg1_reg <= cos_neg;
+    sin_neg1_reg <= sin_neg;
+    cos_low1_reg <= cos_low;
+    sin_low1_reg <= sin_low;
+    versine1_reg <= versine;
+    fine1_reg    <= fine;
+  end
+
+  // signed fine values, and the terms of the truncation of a negative pair
+  wire signed [VERSINE_W:0] cos_versine = cos_neg1_reg ? -versine1_reg : versine1_reg;
+  wire signed [VERSINE_W:0] sin_versine = sin_neg1_reg ? -versine1_reg : versine1_reg;
+  wire signed [FINE_W:0] cos_fine = cos_neg1_reg ? fine1_reg : -fine1_reg;
+  wire signed [FINE_W:0] sin_fine = sin_neg1_reg ? -fine1_reg : fine1_reg;
+  wire signed [SHORT_W-1:0] cos_short = {1'b0, cos_mag1_reg[TABLE_W-1:TRUNCATE]};
+  wire signed [SHORT_W-1:0] sin_short = {1'b0, sin_mag1_reg[TABLE_W-1:TRUNCATE]};
+
+  // fine products, the fine value split at bit 11 so that each multiplier is
+  // 19 x 12 and its sums wait for the next stage
+  localparam integer FINE_SPLIT = 11;
+  localparam integer VPROD_W = SHORT_W + VERSINE_W + 1;
+  localparam integer FPROD_W = SHORT_W + FINE_SPLIT + 1;
+
+  wire signed [FINE_W-FINE_SPLIT:0] cos_fine_high = cos_fine[FINE_W:FINE_SPLIT];
+  wire signed [FINE_W-FINE_SPLIT:0] sin_fine_high = sin_fine[FINE_W:FINE_SPLIT];
+  wire signed [FINE_SPLIT:0] cos_fine_low = {1'b0, cos_fine[FINE_SPLIT-1:0]};
+  wire signed [FINE_SPLIT:0] sin_fine_low = {1'b0, sin_fine[FINE_SPLIT-1:0]};
+
+  reg vp_reg;
+  reg [SAMPLE_W-1:0] datap_reg;
+  reg [SIDE_W-1:0] sidep_reg;
+  reg [TABLE_W-1:0] cos_magp_reg;
+  reg [TABLE_W-1:0] sin_magp_reg;
+  reg cos_negp_reg;
+  reg sin_negp_reg;
+  reg signed [VPROD_W-1:0] cos_versine_prod_reg;
+  reg signed [VPROD_W-1:0] sin_versine_prod_reg;
+  reg signed [FPROD_W-1:0] cos_fine_high_prod_reg;
+  reg signed [FPROD_W-1:0] cos_fine_low_prod_reg;
+  reg signed [FPROD_W-1:0] sin_fine_high_prod_reg;
+  reg signed [FPROD_W-1:0] sin_fine_low_prod_reg;
+  reg signed [VERSINE_W:0] cos_versine_low_reg;
+  reg signed [VERSINE_W:0] sin_versine_low_reg;
+  reg signed [FINE_W:0] cos_fine_low_reg;
+  reg signed [FINE_W:0] sin_fine_low_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vp_reg <= 1'b0;
+    end else begin
+      vp_reg <= v1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    datap_reg <= data1_reg;
+    sidep_reg <= side1_reg;
+    cos_magp_reg <= cos_mag1_reg;
+    sin_magp_reg <= sin_mag1_reg;
+    cos_negp_reg <= cos_neg1_reg;
+    sin_negp_reg <= sin_neg1_reg;
+    cos_versine_prod_reg <= cos_short * cos_versine;
+    sin_versine_prod_reg <= sin_short * sin_versine;
+    cos_fine_high_prod_reg <= sin_short * sin_fine_high;
+    cos_fine_low_prod_reg <= sin_short * sin_fine_low;
+    sin_fine_high_prod_reg <= cos_short * cos_fine_high;
+    sin_fine_low_prod_reg <= cos_short * cos_fine_low;
+    cos_versine_low_reg <= (cos_neg1_reg && cos_low1_reg) ? -versine1_reg : $signed(
+        {(VERSINE_W + 1) {1'b0}}
+    );
+    sin_versine_low_reg <= (sin_neg1_reg && sin_low1_reg) ? -versine1_reg : $signed(
+        {(VERSINE_W + 1) {1'b0}}
+    );
+    cos_fine_low_reg <= (cos_neg1_reg && cos_low1_reg) ? fine1_reg : $signed({(FINE_W + 1) {1'b0}});
+    sin_fine_low_reg <= (sin_neg1_reg && sin_low1_reg) ? -fine1_reg : $signed(
+        {(FINE_W + 1) {1'b0}}
+    );
   end
 
   // fine rotation, with the rounding constant of the correction
-  wire signed [CORR_W-1:0] cos_versine_low = {
-    {(CORR_W - VERSINE_W - 1) {cos_versine_low1_reg[VERSINE_W]}}, cos_versine_low1_reg
-  };
-  wire signed [CORR_W-1:0] sin_versine_low = {
-    {(CORR_W - VERSINE_W - 1) {sin_versine_low1_reg[VERSINE_W]}}, sin_versine_low1_reg
-  };
-  wire signed [CORR_W-1:0] cos_fine_low = {
-    {(CORR_W - FINE_W - 1) {cos_fine_low1_reg[FINE_W]}}, cos_fine_low1_reg
-  };
-  wire signed [CORR_W-1:0] sin_fine_low = {
-    {(CORR_W - FINE_W - 1) {sin_fine_low1_reg[FINE_W]}}, sin_fine_low1_reg
-  };
   localparam signed [CORR_W-1:0] CORR_HALF = 1 <<< (FINE_SHIFT - 1);
-  wire signed [ SHORT_W-1:0] cos_short = {1'b0, cos_mag1_reg[TABLE_W-1:TRUNCATE]};
-  wire signed [ SHORT_W-1:0] sin_short = {1'b0, sin_mag1_reg[TABLE_W-1:TRUNCATE]};
 
-  reg                        vf1_reg;
-  reg         [SAMPLE_W-1:0] dataf1_reg;
-  reg         [  SIDE_W-1:0] sidef1_reg;
-  reg         [ TABLE_W-1:0] cos_magf1_reg;
-  reg         [ TABLE_W-1:0] sin_magf1_reg;
-  reg                        cos_negf1_reg;
-  reg                        sin_negf1_reg;
-  reg signed  [  CORR_W-1:0] cos_corr_reg;
-  reg signed  [  CORR_W-1:0] sin_corr_reg;
+  function signed [CORR_W-1:0] corr_sum;
+    input signed [VPROD_W-1:0] versine_prod;
+    input signed [FPROD_W-1:0] fine_high_prod;
+    input signed [FPROD_W-1:0] fine_low_prod;
+    input signed [VERSINE_W:0] versine_low;
+    input signed [FINE_W:0] fine_low;
+    reg signed [CORR_W-1:0] high;
+    begin
+      high = {{(CORR_W - FPROD_W) {fine_high_prod[FPROD_W-1]}}, fine_high_prod};
+      corr_sum = {{(CORR_W - VPROD_W) {versine_prod[VPROD_W-1]}}, versine_prod}
+          + (high <<< FINE_SPLIT)
+          + {{(CORR_W - FPROD_W) {fine_low_prod[FPROD_W-1]}}, fine_low_prod}
+          + {{(CORR_W - VERSINE_W - 1) {versine_low[VERSINE_W]}}, versine_low}
+          + {{(CORR_W - FINE_W - 1) {fine_low[FINE_W]}}, fine_low}
+          + CORR_HALF;
+    end
+  endfunction
+
+  reg vf1_reg;
+  reg [SAMPLE_W-1:0] dataf1_reg;
+  reg [SIDE_W-1:0] sidef1_reg;
+  reg [TABLE_W-1:0] cos_magf1_reg;
+  reg [TABLE_W-1:0] sin_magf1_reg;
+  reg cos_negf1_reg;
+  reg sin_negf1_reg;
+  reg signed [CORR_W-1:0] cos_corr_reg;
+  reg signed [CORR_W-1:0] sin_corr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       vf1_reg <= 1'b0;
     end else begin
-      vf1_reg <= v1_reg;
+      vf1_reg <= vp_reg;
     end
   end
 
   always @(posedge clk) begin
-    dataf1_reg <= data1_reg;
-    sidef1_reg <= side1_reg;
-    cos_magf1_reg <= cos_mag1_reg;
-    sin_magf1_reg <= sin_mag1_reg;
-    cos_negf1_reg <= cos_neg1_reg;
-    sin_negf1_reg <= sin_neg1_reg;
-    cos_corr_reg  <= cos_short * cos_versine1_reg + sin_short * sin_fine1_reg
-        + cos_versine_low + sin_fine_low + CORR_HALF;
-    sin_corr_reg  <= sin_short * sin_versine1_reg + cos_short * cos_fine1_reg
-        + sin_versine_low + cos_fine_low + CORR_HALF;
+    dataf1_reg <= datap_reg;
+    sidef1_reg <= sidep_reg;
+    cos_magf1_reg <= cos_magp_reg;
+    sin_magf1_reg <= sin_magp_reg;
+    cos_negf1_reg <= cos_negp_reg;
+    sin_negf1_reg <= sin_negp_reg;
+    cos_corr_reg <= corr_sum(
+        cos_versine_prod_reg,
+        cos_fine_high_prod_reg,
+        cos_fine_low_prod_reg,
+        cos_versine_low_reg,
+        sin_fine_low_reg
+    );
+    sin_corr_reg <= corr_sum(
+        sin_versine_prod_reg,
+        sin_fine_high_prod_reg,
+        sin_fine_low_prod_reg,
+        sin_versine_low_reg,
+        cos_fine_low_reg
+    );
   end
 
   // corrected cosine and sine: -2|C| - step is ~(2|C|) + ~step + 2
