@@ -23,8 +23,8 @@
 /* chain v runs its first v stages in fixed point and the rest exactly */
 enum { STAGE_INPUT, STAGE_OSC, STAGE_FFT, STAGE_RAMP, STAGE_CRS, STAGE_INTERP, STAGE_EQ, STAGES };
 
-/* the exact computation of the rule: the 16-bit input, the design's derotation angle and every
-   later stage exact */
+/* the exact computation of the rule: the 16-bit input, derotated by the receiver's oscillator
+   phase 2πφ/2^32, and every later stage exact */
 #define REFERENCE (STAGES + 1)
 #define CHAINS (STAGES + 2)
 /* a point whose exact computation lands this far from the transmitted point is not covered */
@@ -150,10 +150,7 @@ static void front(int64_t subframe_index, int sym, int rx, int backoff)
 
             sample[0] = is_fixed(STAGE_INPUT) ? in_fix[rx][first + p][0] : in_exact[rx][first + p][0];
             sample[1] = is_fixed(STAGE_INPUT) ? in_fix[rx][first + p][1] : in_exact[rx][first + p][1];
-            if (fixed_count == REFERENCE)
-                mqr_exact_rotate(mqr_exact_angle(received), sample, x[p]);
-            else
-                mqr_exact_rotate(2.0 * M_PI * (double)phase / 4294967296.0, sample, x[p]);
+            mqr_exact_rotate(mqr_exact_angle(fixed_count == REFERENCE ? received : phase), sample, x[p]);
         }
     }
 
@@ -833,7 +830,7 @@ int main(int argc, char **argv)
     print_table(e == num_plans ? "every subframe, none has a clipped FFT symbol" :
                                  "only the subframes without a clipped FFT symbol", unclipped);
 
-    printf("\nexact computation of the rule (16-bit input, the receiver's derotation angle, every later stage\n");
+    printf("\nexact computation of the rule (16-bit input, the receiver's oscillator phase, every later stage\n");
     printf("exact): %.3f LSB rms, %.3f LSB worst from the transmitted points\n", stat_rms(&result[REFERENCE].total),
            result[REFERENCE].total.worst);
     printf("the chain's own error against it, every stage ahead of the equalizer fixed and the equalizer exact:\n");

@@ -22,10 +22,10 @@ void mqr_exact_free(mqr_exact_t *e)
     free(e);
 }
 
-/* the angle θ of the oscillator at phase φ (tracking, section Oscillator) */
+/* the angle 2πφ/2^32 of the oscillator at phase φ (tracking, section Oscillator) */
 double mqr_exact_angle(uint32_t phase)
 {
-    return 2.0 * M_PI * ((double)(phase >> 16) + 0.5) / 65536.0;
+    return 2.0 * M_PI * (double)phase / 4294967296.0;
 }
 
 void mqr_exact_rotate(double angle, const double *x, double *y)
