@@ -50,10 +50,10 @@ uint32_t mqr_model_fe_time_add(uint32_t stamp, int delta);
 /* tracking; the derotator takes and gives 19-bit components */
 void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq);
 /* cosine and sine of the derotator at a phase, 27-bit, in units of 2^-25 */
-void mqr_model_trk_cos_sin(uint32_t phase, int32_t *cos_theta, int32_t *sin_theta);
-/* eighth-wave pair Tc[k], Ts[k], and the fine tables F[m], E[m] */
+void mqr_model_trk_cos_sin(uint32_t phase, int32_t *cosine, int32_t *sine);
+/* eighth-wave pair Tc[k], Ts[k], and the fine tables F[m], E[m], H[m] */
 void mqr_model_trk_coarse(int k, int *tc, int *ts);
-void mqr_model_trk_fine(int m, int *f, int *e);
+void mqr_model_trk_fine(int m, int *f, int *e, int *h);
 /* the correlator's 16-bit sample of a td word, bits 18:3 of each part, I low */
 uint32_t mqr_model_trk_corr_sample(uint64_t word);
 /* vectoring cordic of (x, y), 24-bit signed inputs, angle in 2^-16 turn */

@@ -78,6 +78,7 @@ static int64_t trk_cos[512];
 static int64_t trk_sin[512];
 static int64_t trk_fine_sin[16];
 static int64_t trk_fine_cos[16];
+static int64_t trk_fine_residue[16];
 static int trk_table_ready;
 
 static void trk_build_tables(void)
@@ -95,6 +96,7 @@ static void trk_build_tables(void)
 
         trk_fine_sin[k] = (int64_t)floor(1073741824.0 * sin(d) + 0.5);
         trk_fine_cos[k] = (int64_t)floor(1073741824.0 * (1.0 - cos(d)) + 0.5);
+        trk_fine_residue[k] = (int64_t)floor(1048576.0 * (M_PI / 2.0) * sin(d) + 0.5);
     }
     trk_table_ready = 1;
 }
@@ -107,22 +109,24 @@ void mqr_model_trk_coarse(int k, int *tc, int *ts)
     *ts = (int)trk_sin[k & 511];
 }
 
-void mqr_model_trk_fine(int m, int *f, int *e)
+void mqr_model_trk_fine(int m, int *f, int *e, int *h)
 {
     if (!trk_table_ready)
         trk_build_tables();
     *f = (int)trk_fine_sin[m & 15];
     *e = (int)trk_fine_cos[m & 15];
+    *h = (int)trk_fine_residue[m & 15];
 }
 
-void mqr_model_trk_cos_sin(uint32_t phase, int32_t *cos_theta, int32_t *sin_theta)
+void mqr_model_trk_cos_sin(uint32_t phase, int32_t *cosine, int32_t *sine)
 {
     int p = (int)(phase >> 16);
     int coarse = p >> 4;
     int q = (coarse >> 10) & 3;
     int i = coarse & 1023;
     int m = p & 15;
-    int64_t a, b, c, s, ch, sh;
+    int64_t u = (int64_t)(phase & 0xffff) - 32768;
+    int64_t a, b, c, s, ch, sh, fc, ec;
 
     if (!trk_table_ready)
         trk_build_tables();
@@ -156,20 +160,24 @@ void mqr_model_trk_cos_sin(uint32_t phase, int32_t *cos_theta, int32_t *sin_thet
         break;
     }
 
+    /* fine sine and versine with the residue to first order */
+    fc = trk_fine_sin[m] + ((u * 3217 + (1 << 10)) >> 11);
+    ec = trk_fine_cos[m] + ((u * trk_fine_residue[m] + (1 << 19)) >> 20);
+
     /* fine rotation */
     ch = c >> 6;
     sh = s >> 6;
-    *cos_theta = (int32_t)(2 * c - ((ch * trk_fine_cos[m] + sh * trk_fine_sin[m] + (1 << 22)) >> 23));
-    *sin_theta = (int32_t)(2 * s - ((sh * trk_fine_cos[m] - ch * trk_fine_sin[m] + (1 << 22)) >> 23));
+    *cosine = (int32_t)(2 * c - ((ch * ec + sh * fc + (1 << 22)) >> 23));
+    *sine = (int32_t)(2 * s - ((sh * ec - ch * fc + (1 << 22)) >> 23));
 }
 
 void mqr_model_trk_rotate(uint32_t phase, int xi, int xq, int *yi, int *yq)
 {
-    int32_t cos_theta, sin_theta;
+    int32_t cosine, sine;
 
-    mqr_model_trk_cos_sin(phase, &cos_theta, &sin_theta);
-    *yi = sat19(((int64_t)xi * cos_theta + (int64_t)xq * sin_theta + (1 << 24)) >> 25);
-    *yq = sat19(((int64_t)xq * cos_theta - (int64_t)xi * sin_theta + (1 << 24)) >> 25);
+    mqr_model_trk_cos_sin(phase, &cosine, &sine);
+    *yi = sat19(((int64_t)xi * cosine + (int64_t)xq * sine + (1 << 24)) >> 25);
+    *yq = sat19(((int64_t)xq * cosine - (int64_t)xi * sine + (1 << 24)) >> 25);
 }
 
 int mqr_model_trk_angle(int32_t x_in, int32_t y_in)

@@ -670,42 +670,76 @@ static int check_frontend(void)
 
 /*
  * derotator tables by hand: F[m] = 2^30 sin(2 pi (2m - 15) / 2^17) is -772077.74, -51471.85,
- * 51471.85 and 772077.74 for m = 0, 7, 8 and 15, and E[m] = 2^30 (1 - cos) is 277.58 and 1.23.
- * Tc[0], Ts[0] are 2^24 cos and sin of 2 pi 0.5 / 4096, 16777211.07 and 12867.96, and Tc[511],
- * Ts[511] those of 2 pi 511.5 / 4096, 11872378.74 and 11854180.69.
+ * 51471.85 and 772077.74 for m = 0, 7, 8 and 15, E[m] = 2^30 (1 - cos) is 277.58 and 1.23, and
+ * H[m] = 2^20 (pi / 2) sin is -1184.35, -78.96, 78.96 and 1184.35. Tc[0], Ts[0] are 2^24 cos and
+ * sin of 2 pi 0.5 / 4096, 16777211.07 and 12867.96, and Tc[511], Ts[511] those of
+ * 2 pi 511.5 / 4096, 11872378.74 and 11854180.69.
  *
- * rotations at the angle 2 pi (p + 0.5) / 65536 of p = phase[31:16], against the exact
- * (262142.9997, -12.5663) at p = 0, (-262156.57, -262130.43) at a quarter turn, which clips in I,
- * (68577.59, -88301.27), (-3.0003, -6.9999) at three quarters, (-199991.41, -200008.59) and
- * (367638.17, 47761.16), which clips in I.
+ * cosine and sine at phi = 0 worked through: C = 16777211, S = 12868, m = 0 and u = -32768 give
+ * R = floor(-51471.5) = -51472, G = floor(37.5) = 37, so Fc = -823550 and Ec = 315. With
+ * Ch = 262143 and Sh = 201 the cosine is 33554422 - floor(-9.39) = 2^25 and the sine is
+ * 25736 - floor(25736.35) = 0. The other words are 2^25 cos and sin of 2 pi phi / 2^32: 1608.50
+ * and 3216.94 for phi[15:0] = 2^15 and 2^16 - 1 at p = 0, (30260947.68, 14497411.91) and
+ * (30259557.64, 14500313.03) at 0x12340000 and 0x1234ffff, (-33554432.00, 0.05) at 0x7fffffff,
+ * and (27729451.34, -18893846.49) at 0xe7a18000.
+ *
+ * rotations y = x e^(-j 2 pi phi / 2^32) at phi[15:0] = 0, 2^15 and 2^16 - 1 of several coarse
+ * angles, against the exact (262143, 0), (262143, -12.566) and (262143.0, -25.132) at p = 0, the
+ * exact quarter turn, (-262156.57, -262130.43), which clips in I, (-100019.17, -199990.41),
+ * (68581.83, -88297.98), (68577.59, -88301.27) and (68573.36, -88304.56) at p = 0x1234, the exact
+ * three quarters, (-250014.38, -149976.03), (-199981.82, -200018.17), (-200001.0, -199999.0),
+ * (12790.34, 247257.78) and (12814.05, 247256.55) at p = 0x2345, (259450.44, 33696.74),
+ * (262143.0, 262143.0) and (234105.22, -124330.42).
  */
 static int check_oscillator(void)
 {
-    static const int fine[4][3] = {{0, -772078, 278}, {7, -51472, 1}, {8, 51472, 1}, {15, 772078, 278}};
+    static const int fine[4][4] = {
+        {0, -772078, 278, -1184}, {7, -51472, 1, -79}, {8, 51472, 1, 79}, {15, 772078, 278, 1184}};
     static const int coarse[2][3] = {{0, 16777211, 12868}, {511, 11872379, 11854181}};
+    static const struct {
+        uint32_t phase;
+        int32_t cosine, sine;
+    } words[] = {
+        {0x00000000u, 33554432, 0},        {0x00008000u, 33554432, 1609},
+        {0x0000ffffu, 33554432, 3217},     {0x12340000u, 30260948, 14497412},
+        {0x1234ffffu, 30259558, 14500313}, {0x7fffffffu, -33554432, 0},
+        {0xe7a18000u, 27729451, -18893846},
+    };
     static const struct {
         uint32_t phase;
         int xi, xq, yi, yq;
     } rotations[] = {
-        {0x00000000u, 262143, 0, 262143, -13},
-        {0x40000000u, 262143, -262144, -262144, -262130},
-        {0x12345678u, 100000, -50000, 68578, -88301},
-        {0xc0008000u, -7, 3, -3, -7},
-        {0x7fff0000u, 200001, 199999, -199991, -200009},
-        {0x9abcdef0u, -262144, -262144, 262143, 47761},
+        {0x00000000u, 262143, 0, 262143, 0},
+        {0x00008000u, 262143, 0, 262143, -13},
+        {0x0000ffffu, 262143, 0, 262143, -25},
+        {0x40000000u, 262143, -262144, -262144, -262143},
+        {0x40008000u, 262143, -262144, -262144, -262130},
+        {0x4000ffffu, 200000, -100000, -100019, -199990},
+        {0x12340000u, 100000, -50000, 68582, -88298},
+        {0x12348000u, 100000, -50000, 68578, -88301},
+        {0x1234ffffu, 100000, -50000, 68573, -88305},
+        {0xc0000000u, -7, 3, -3, -7},
+        {0xc000ffffu, -150000, 250000, -250014, -149976},
+        {0x7fff0000u, 200001, 199999, -199982, -200018},
+        {0x7fffffffu, 200001, 199999, -200001, -199999},
+        {0x23450000u, -180000, 170000, 12790, 247258},
+        {0x2345ffffu, -180000, 170000, 12814, 247257},
+        {0x9abcdef0u, -185000, -185000, 259450, 33697},
+        {0xffffffffu, 262143, 262143, 262143, 262143},
+        {0xe7a18000u, 123457, -234567, 234105, -124330},
     };
-    int failures = 0;
+    int failures = 0, inside = 0;
     double worst = 0.0, sum = 0.0, worst_sample = 0.0;
     unsigned i;
-    int trial;
+    int trial, k;
 
     for (i = 0; i < 4; i++) {
-        int f, e;
+        int f, e, h;
 
-        mqr_model_trk_fine(fine[i][0], &f, &e);
-        if (f != fine[i][1] || e != fine[i][2]) {
-            printf("derotator F[%d], E[%d] = %d, %d, expected %d, %d\n", fine[i][0], fine[i][0], f, e, fine[i][1],
-                   fine[i][2]);
+        mqr_model_trk_fine(fine[i][0], &f, &e, &h);
+        if (f != fine[i][1] || e != fine[i][2] || h != fine[i][3]) {
+            printf("derotator F[%d], E[%d], H[%d] = %d, %d, %d, expected %d, %d, %d\n", fine[i][0], fine[i][0],
+                   fine[i][0], f, e, h, fine[i][1], fine[i][2], fine[i][3]);
             failures++;
         }
     }
@@ -716,6 +750,16 @@ static int check_oscillator(void)
         if (tc != coarse[i][1] || ts != coarse[i][2]) {
             printf("derotator Tc[%d], Ts[%d] = %d, %d, expected %d, %d\n", coarse[i][0], coarse[i][0], tc, ts,
                    coarse[i][1], coarse[i][2]);
+            failures++;
+        }
+    }
+    for (i = 0; i < sizeof words / sizeof words[0]; i++) {
+        int32_t c, s;
+
+        mqr_model_trk_cos_sin(words[i].phase, &c, &s);
+        if (c != words[i].cosine || s != words[i].sine) {
+            printf("derotator cosine and sine at %08x: %d, %d, expected %d, %d\n", words[i].phase, c, s,
+                   words[i].cosine, words[i].sine);
             failures++;
         }
     }
@@ -730,40 +774,44 @@ static int check_oscillator(void)
         }
     }
 
-    /* the cosine and sine of every phase step against the exact ones */
-    for (trial = 0; trial < 65536; trial++) {
-        double angle = 2.0 * M_PI * (trial + 0.5) / 65536.0;
-        int32_t c, s;
-        double error;
+    /* every 16-bit phase at three residues and five random ones, against the whole phase */
+    for (trial = 0; trial < 65536; trial++)
+        for (k = 0; k < 8; k++) {
+            uint32_t low = k == 0 ? 0u : k == 1 ? 0x8000u : k == 2 ? 0xffffu : rng() & 0xffffu;
+            uint32_t phase = ((uint32_t)trial << 16) | low;
+            double angle = 2.0 * M_PI * (double)phase / 4294967296.0;
+            int32_t c, s;
+            double error;
 
-        mqr_model_trk_cos_sin((uint32_t)trial << 16, &c, &s);
-        error = hypot(c / 33554432.0 - cos(angle), s / 33554432.0 - sin(angle));
-        if (error > worst)
-            worst = error;
-        sum += error * error;
-    }
+            mqr_model_trk_cos_sin(phase, &c, &s);
+            error = hypot(c / 33554432.0 - cos(angle), s / 33554432.0 - sin(angle));
+            if (error > worst)
+                worst = error;
+            sum += error * error;
+        }
 
-    /* full-scale samples at random phases, rounded once */
+    /* full-scale samples at random 32-bit phases, rounded once */
     for (trial = 0; trial < 200000; trial++) {
         uint32_t phase = rng();
-        double angle = 2.0 * M_PI * ((phase >> 16) + 0.5) / 65536.0;
+        double angle = 2.0 * M_PI * (double)phase / 4294967296.0;
         int xi = cond_random(0), xq = cond_random(0);
         double ei = xi * cos(angle) + xq * sin(angle), eq = xq * cos(angle) - xi * sin(angle);
         int yi, yq;
 
         if (fabs(ei) > 262143.0 || fabs(eq) > 262143.0)
             continue;
+        inside++;
         mqr_model_trk_rotate(phase, xi, xq, &yi, &yq);
         if (fabs(yi - ei) > worst_sample)
             worst_sample = fabs(yi - ei);
         if (fabs(yq - eq) > worst_sample)
             worst_sample = fabs(yq - eq);
     }
-    printf("derotator cosine and sine %.2e worst, %.2e rms from the exact values; rotated samples %.3f lsb "
-           "worst from the exact rotation\n",
-           worst, sqrt(sum / 65536.0), worst_sample);
-    /* the tracking specification's 6.0e-8 and 2.7e-8, and half an lsb with its 0.022 */
-    if (worst > 6.05e-8 || sqrt(sum / 65536.0) > 2.75e-8 || worst_sample > 0.522)
+    printf("derotator cosine and sine %.2e worst, %.2e rms from the exact values at the whole phase; "
+           "%d rotated samples %.3f lsb worst from the exact rotation\n",
+           worst, sqrt(sum / (65536.0 * 8.0)), inside, worst_sample);
+    /* the tracking specification's 6.3e-8 and 2.7e-8, and half an lsb with its 0.023 */
+    if (worst > 6.35e-8 || sqrt(sum / (65536.0 * 8.0)) > 2.75e-8 || worst_sample > 0.523)
         failures++;
     return failures;
 }
