@@ -790,8 +790,8 @@ are those of the exact computation (``dv/model/mqr_model_exact.c``), which
 equalizes SFBC pairs directly and spatial multiplexing by zero forcing of
 the channel times the transmitter's precoder, scaled by √N. One more run
 gives the exact computation of the rule (Equalizer, section Error budget):
-the 16-bit input, derotated by exactly the angle θ that the receiver's
-oscillator gives each sample, and every later stage exact.
+the 16-bit input, each sample derotated by the receiver's oscillator phase
+``2πφ/2^32``, and every later stage exact.
 
 The program prints, per stage, the rms and largest change of the equalized
 points and their rms and largest distance from the transmitted points, in

@@ -470,8 +470,8 @@ lies at ``x + e`` with ``|e| < 0.5`` LSB, and ``|round(x + e) - x| < |e| +
 invariant.
 
 The exact computation applies the gain word to the 16-bit samples (DC_SHIFT
-0), derotates each sample by exactly the angle θ that the oscillator gives
-it (Tracking, section Derotator), takes the window where the tracking unit
+0), derotates each sample by the receiver's oscillator phase ``2πφ/2^32``
+(Tracking, section Oscillator), takes the window where the tracking unit
 places it (the tag's ``adv``), and then a DFT, the removal of the window
 ramp, least squares against the Gold sequence, the interpolator's taps and
 brackets with exact weights, and zero forcing of the channel times the
@@ -508,21 +508,23 @@ stage                    ``sfbc``  ``sfbc``  spatial   spatial   ``full``  ``ful
                          rms       worst     rms       worst     rms       worst
 ======================== ========= ========= ========= ========= ========= =========
 16-bit input             0.022     0.163     0.064     0.939     0.041     0.462
-oscillator               0.003     0.026     0.008     0.124     0.035     0.401
-FFT                      0.001     0.006     0.001     0.011     0.001     0.013
-ramp removal             0.001     0.006     0.001     0.010     0.001     0.011
+oscillator               0.000     0.000     0.000     0.000     0.023     0.316
+FFT                      0.001     0.006     0.001     0.010     0.001     0.013
+ramp removal             0.001     0.006     0.001     0.011     0.001     0.010
 CRS estimator            0.000     0.000     0.000     0.000     0.000     0.000
-interpolator             0.001     0.006     0.001     0.011     0.001     0.011
-equalizer rounding       0.178     0.507     0.284     0.502     0.284     0.502
-whole chain              0.178     0.583     0.293     1.120     0.291     1.029
+interpolator             0.001     0.006     0.001     0.011     0.001     0.010
+equalizer rounding       0.178     0.506     0.284     0.502     0.284     0.502
+whole chain              0.178     0.583     0.293     1.045     0.291     0.880
 ======================== ========= ========= ========= ========= ========= =========
 
 The equalizer row is the rounding into the word together with the
 equalizer's own error, the MMSE solver in the ``spatial`` and ``full`` sets.
-The oscillator's output keeps three fraction bits below the input's LSB, so
-its rounding carries about an eighth of the input's and its share follows
-that of the 16-bit input. With a 1 kHz offset matched by the frequency word
-(``BUDGET_CFO=1000``) the oscillator adds 0.012 LSB rms and 0.093 LSB worst
+The ``sfbc`` and ``spatial`` sets run at a frequency word of 0, where the
+phase stays 0 and the derotator's cosine and sine are exactly 1 and 0, so
+the oscillator passes the samples unchanged. Elsewhere its output keeps
+three fraction bits below the input's LSB, and its rounding carries about an
+eighth of the input's. With a 1 kHz offset matched by the frequency word
+(``BUDGET_CFO=1000``) the oscillator adds 0.003 LSB rms and 0.024 LSB worst
 in the ``sfbc`` set, and the chain stays within 0.583 LSB. The CRS estimator
 adds nothing because its least-squares step is exact.
 
@@ -534,15 +536,15 @@ exact computation, and the points that the rule covers.
 =============================== ============= ============= =============
 figure                          ``sfbc``      spatial       ``full``
 =============================== ============= ============= =============
-own error, rms (LSB)            0.0032        0.0083        0.0057
-own error, worst (LSB)          0.027         0.120         0.093
-components beyond 0.05 LSB      0             1,974         14
-points on another word          1,195         34,339        20,716
-points covered                  316,924       2,358,849     1,948,427
-points not covered              0             319           5
+own error, rms (LSB)            0.0016        0.0022        0.0057
+own error, worst (LSB)          0.010         0.017         0.065
+components beyond 0.05 LSB      0             0             14
+points on another word          958           11,500        22,068
+points covered                  316,924       2,358,849     1,948,430
+points not covered              0             319           2
 worst covered point (LSB)       0.583         0.971         0.880
 covered points beyond 1 LSB     0             0             0
-worst exact distance (LSB)      0.163         0.939         0.585
+worst exact distance (LSB)      0.163         0.939         0.508
 =============================== ============= ============= =============
 
 The largest errors of the ``spatial`` set come from the 16-bit input and
@@ -561,14 +563,14 @@ input rms whole chain   all but the      16-bit      worst covered points    sub
           worst (LSB)   equalizer (LSB)  input alone point (LSB)   not       1 LSB
                                          (LSB)                     covered
 ========= ============= ================ =========== ============= ========= ==================
-4,482     0.731         0.358            0.336       0.731         0         0 of 8
-3,904     0.731         0.508            0.477       0.731         0         0 of 8
-3,400     0.806         0.405            0.392       0.806         0         0 of 8
-2,961     0.806         0.467            0.461       0.806         0         0 of 8
-2,579     1.045         0.599            0.571       0.880         9         2 of 8
-2,246     1.045         0.751            0.784       0.971         19        1 of 8
-1,956     1.045         0.811            0.764       0.971         64        3 of 8
-1,704     1.120         0.922            0.939       0.971         227       5 of 8
+4,482     0.731         0.341            0.336       0.731         0         0 of 8
+3,904     0.731         0.481            0.477       0.731         0         0 of 8
+3,400     0.806         0.398            0.392       0.806         0         0 of 8
+2,961     0.806         0.457            0.461       0.806         0         0 of 8
+2,579     1.045         0.567            0.571       0.880         9         2 of 8
+2,246     1.045         0.783            0.784       0.971         19        1 of 8
+1,956     1.045         0.766            0.764       0.971         64        3 of 8
+1,704     1.045         0.942            0.939       0.971         227       5 of 8
 ========= ============= ================ =========== ============= ========= ==================
 
 ============== ============= ================ =========== ============= ========= ==================
@@ -576,6 +578,6 @@ input rms whole chain   all but the      16-bit      worst covered points    sub
 rms            worst (LSB)   equalizer (LSB)  input alone point (LSB)   not       1 LSB
                                               (LSB)                     covered
 ============== ============= ================ =========== ============= ========= ==================
-3,500          1.029         0.631            0.462       0.880         5         2 of 24
-4,317 to 6,000 0.806         0.476            0.322       0.806         0         0 of 24
+3,500          0.880         0.549            0.462       0.880         2         0 of 24
+4,317 to 6,000 0.731         0.420            0.322       0.731         0         0 of 24
 ============== ============= ================ =========== ============= ========= ==================
