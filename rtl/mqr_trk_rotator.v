@@ -175,11 +175,16 @@ module mqr_trk_rotator #(
     fine1_reg    <= fine;
   end
 
-  // signed fine values, and the terms of the truncation of a negative pair
+  // signed fine values, and the terms of the truncation of a negative pair.
+  // The fine sine is only inverted here, because a negation ahead of its
+  // multiplier does not fit the cycle; the sum adds the multiplicand once
+  // more for the missing 1.
+  wire cos_fine_invert = !cos_neg1_reg;
+  wire sin_fine_invert = sin_neg1_reg;
   wire signed [VERSINE_W:0] cos_versine = cos_neg1_reg ? -versine1_reg : versine1_reg;
   wire signed [VERSINE_W:0] sin_versine = sin_neg1_reg ? -versine1_reg : versine1_reg;
-  wire signed [FINE_W:0] cos_fine = cos_neg1_reg ? fine1_reg : -fine1_reg;
-  wire signed [FINE_W:0] sin_fine = sin_neg1_reg ? -fine1_reg : fine1_reg;
+  wire signed [FINE_W:0] cos_fine = fine1_reg ^ {(FINE_W + 1) {cos_fine_invert}};
+  wire signed [FINE_W:0] sin_fine = fine1_reg ^ {(FINE_W + 1) {sin_fine_invert}};
   wire signed [SHORT_W-1:0] cos_short = {1'b0, cos_mag1_reg[TABLE_W-1:TRUNCATE]};
   wire signed [SHORT_W-1:0] sin_short = {1'b0, sin_mag1_reg[TABLE_W-1:TRUNCATE]};
 
@@ -211,6 +216,8 @@ module mqr_trk_rotator #(
   reg signed [VERSINE_W:0] sin_versine_low_reg;
   reg signed [FINE_W:0] cos_fine_low_reg;
   reg signed [FINE_W:0] sin_fine_low_reg;
+  reg signed [SHORT_W-1:0] cos_fine_carry_reg;
+  reg signed [SHORT_W-1:0] sin_fine_carry_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -243,6 +250,8 @@ module mqr_trk_rotator #(
     sin_fine_low_reg <= (sin_neg1_reg && sin_low1_reg) ? -fine1_reg : $signed(
         {(FINE_W + 1) {1'b0}}
     );
+    cos_fine_carry_reg <= sin_fine_invert ? sin_short : $signed({SHORT_W{1'b0}});
+    sin_fine_carry_reg <= cos_fine_invert ? cos_short : $signed({SHORT_W{1'b0}});
   end
 
   // fine rotation, with the rounding constant of the correction
@@ -254,6 +263,7 @@ module mqr_trk_rotator #(
     input signed [FPROD_W-1:0] fine_low_prod;
     input signed [VERSINE_W:0] versine_low;
     input signed [FINE_W:0] fine_low;
+    input signed [SHORT_W-1:0] fine_carry;
     reg signed [CORR_W-1:0] high;
     begin
       high = {{(CORR_W - FPROD_W) {fine_high_prod[FPROD_W-1]}}, fine_high_prod};
@@ -262,6 +272,7 @@ module mqr_trk_rotator #(
           + {{(CORR_W - FPROD_W) {fine_low_prod[FPROD_W-1]}}, fine_low_prod}
           + {{(CORR_W - VERSINE_W - 1) {versine_low[VERSINE_W]}}, versine_low}
           + {{(CORR_W - FINE_W - 1) {fine_low[FINE_W]}}, fine_low}
+          + {{(CORR_W - SHORT_W) {fine_carry[SHORT_W-1]}}, fine_carry}
           + CORR_HALF;
     end
   endfunction
@@ -296,14 +307,16 @@ module mqr_trk_rotator #(
         cos_fine_high_prod_reg,
         cos_fine_low_prod_reg,
         cos_versine_low_reg,
-        sin_fine_low_reg
+        sin_fine_low_reg,
+        cos_fine_carry_reg
     );
     sin_corr_reg <= corr_sum(
         sin_versine_prod_reg,
         sin_fine_high_prod_reg,
         sin_fine_low_prod_reg,
         sin_versine_low_reg,
-        cos_fine_low_reg
+        cos_fine_low_reg,
+        sin_fine_carry_reg
     );
   end
 
