@@ -55,7 +55,7 @@ module mqr_trk_walker (
     output wire                  dec_window,
     output wire [`MQR_TAG_W-1:0] dec_tag,
     output wire [`MQR_SYM_W-1:0] dec_nsym,
-    output wire [          15:0] dec_phase,
+    output wire [          31:0] dec_phase,
 
     output wire                 hold,
     output wire                 receiving,
@@ -520,7 +520,7 @@ module mqr_trk_walker (
   assign dec_window = opening || (state_reg == OPEN);
   assign dec_tag = tag;
   assign dec_nsym = nsym_reg;
-  assign dec_phase = phase_reg[31:16];
+  assign dec_phase = phase_reg;
 
   assign start = starting;
   assign close = closing;
