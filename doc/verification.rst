@@ -1178,16 +1178,18 @@ The front end is checked on nine cases worked out by hand from its section:
 the 19-bit conditioned word and the 16-bit search copy at unit gain, a gain
 that leaves a tie of 3.5 and −3.5 conditioned LSB (rounded half up to 4 and
 −3, while the copy reads 0), both words saturated at either end, a DC shift
-with its accumulator, and a fill sample. The derotator's fine tables F and E
-at four entries and the eighth-wave table at its first and last entry are
-compared with values worked out from the tracking section, and six rotations,
-two of which saturate, with the exact rotation rounded once. Its cosine and
-sine at every one of the 65,536 phase steps must stay within the tracking
-section's 6.0·10^-8 worst and 2.7·10^-8 rms of the exact values (6.00·10^-8
-and 2.72·10^-8, with limits of 6.05·10^-8 and 2.75·10^-8), and 200,000
-full-scale samples at random phases must land within 0.522 LSB of the exact
-rotation (0.513 LSB). The vectoring CORDIC of the tracking loops must stay
-within 9 units of 2^-16 turn of atan2 over 2,000 inputs (3.54).
+with its accumulator, and a fill sample. The derotator's tables F, E and H,
+the eighth-wave table at its first and last entry, seven cosine and sine
+words and 18 rotations at residues φ[15:0] of 0, 2^15 and 2^16 − 1 in every
+quadrant are compared with values worked out from the tracking section, with
+the exact rotation rounded once. Its cosine and sine at every one of the
+65,536 steps of the 16-bit phase, each at eight residues, must stay within
+6.35·10^-8 worst and 2.75·10^-8 rms of the exact values at the whole phase
+2πφ/2^32 (6.28·10^-8 and 2.71·10^-8), and the full-scale samples of 200,000
+random phases that fit the 19-bit range must land within 0.523 LSB of the
+exact rotation (0.512 LSB over 176,300 samples). The vectoring CORDIC of the
+tracking loops must stay within 9 units of 2^-16 turn of atan2 over 2,000
+inputs (3.54).
 
 The ramp removal of 20 bins is compared with CRS REs, data REs and shifts
 worked out from the RE buffer section: bins without rotation that take each
