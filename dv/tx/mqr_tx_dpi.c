@@ -353,8 +353,8 @@ void mqr_tx_dpi_crs(void *handle, int seq, int sym, int rx, int port, int m, dou
     take->im = im;
 }
 
-/* one symbol of every antenna from the recorded samples: the 16-bit ones rotated by the design's
-   angle, or the unrounded ones rotated back by the transmitter's offset */
+/* one symbol of every antenna from the recorded samples: the 16-bit ones rotated by the receiver's
+   oscillator phase, or the unrounded ones rotated back by the transmitter's offset */
 static int exact_symbols(recorder_t *r, mqr_exact_t *e, int seq, int sym, double gain, int unrounded,
                          double cfo_hz)
 {

@@ -31,34 +31,41 @@ Two builds ship from the parameterized top `mqr_rx`:
   candidates, and SSS detection of cell ID, frame timing and CP type for FDD
   and TDD. A queue of four search instants absorbs bursts of the search
   stream, and a lost instant fails the search and is reported.
-- Tracking: per-carrier NCO derotation with a 16-bit phase, frame timer in
+- Front end and tracking: conditioned samples of 19 bits with three
+  fraction bits below the input's LSB, per-carrier NCO derotation by the
+  oscillator's whole 32-bit phase into the same format, frame timer in
   units of 1/30.72 MHz, FFT window inside the CP with whole-sample slips at
   symbol boundaries, CP-correlation fine CFO, and CRS-driven frequency and
   timing loops that follow the sample-clock drift.
-- One shared radix-2² FFT of 128 to 2048 points in 24-bit words, with a shift
-  per symbol chosen from its power and from the subcarriers its context
-  marks as used, saturation instead of wrap-around, and a per-carrier count
-  of saturated symbols (`FFT_SAT`).
-- RE buffer with window-ramp removal that keeps the bins' two fraction bits
-  (20-bit CRS REs, and data REs stored with a shift of 0 to 2 into 18 bits
+- One shared radix-2² FFT of 128 to 2048 points in 28-bit words with 22-bit
+  twiddles, rounding half to even, and 24-bit bins with six fraction bits,
+  with a shift per symbol chosen from its power and from the subcarriers its
+  context marks as used, saturation instead of wrap-around, and a per-carrier
+  count of saturated symbols (`FFT_SAT`).
+- RE buffer with window-ramp removal that keeps the bins' six fraction bits
+  (24-bit CRS REs, and data REs stored with a shift of 0 to 6 into 18 bits
   that their exponent carries), CRS extraction for 1, 2 and 4 ports,
   data-RE selection around CRS, PSS, SSS, PBCH and the control region, and
   read gating that holds a data symbol until the later CRS symbol it is
   interpolated from has its estimates, and an estimate guard that keeps a
   CRS symbol out of an estimate slot until the interpolator has released
   every symbol that reads the slot's older occupant.
-- CRS estimation (LS, noise variance, loop statistics) into a store banked by
-  port group and estimate slot on single-port macros, linear interpolation in
-  frequency across DC with band-edge extrapolation and in time between the
-  CRS symbols of each port group (extrapolated after the last), and PDSCH
-  power ratios P_A and P_B.
+- CRS estimation (24-bit LS, noise variance, loop statistics) into a store
+  banked by port group and estimate slot on single-port macros, linear
+  interpolation in frequency across DC with band-edge extrapolation and in
+  time between the CRS symbols of each port group (extrapolated after the
+  last), and PDSCH power ratios P_A and P_B, with channel values normalized
+  per antenna to 17 or 18 significant bits.
 - Equalization for a single port (receive combining), SFBC and SFBC-FSTD,
   and MMSE spatial multiplexing by LDLᴴ factorization for up to four layers
   (two in the small build) in a folded solver that shares its multipliers
   over the 4 or 8 cycles of an RE: closed loop with the two- and four-port
   codebooks, open loop with large-delay CDD, one or two codewords with their
   own modulations, and per-layer post-equalization SINR, into a 16-bit point
-  word with an LSB of 2^-9 of unit average power.
+  word with an LSB of 2^-9 of unit average power. The precoded channel, the
+  Gram sums and the solver keep enough bits that a noiseless point lands
+  within 0.03 LSB beyond the rounding of the exact solution of the
+  equalizer's own input words.
 - Max-log soft demapping of QPSK to 256QAM, SINR-scaled and saturated to
   8 bits, with the sign kept when a non-zero metric rounds to zero, and an
   output arbiter that moves whole RE groups, older symbol first.
@@ -83,6 +90,7 @@ synthesis tool's elaboration check for latches, loops and driver faults on
 both builds), `test` (the unit testbenches of the control unit, the FFT, the
 PSS correlator, the SSS detector, the RE buffer, the CRS estimator, the
 interpolator, the equalizer, its MMSE solver, Gram accumulator and MMSE rate,
+the ramp removal of the RE buffer,
 and the CRS tap rule of the checkers, the self tests of the C model, the
 transmitter and the NumPy model,
 the top-level tests of `dv/run_tests.sh` with the unit-boundary monitors
