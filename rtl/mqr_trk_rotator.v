@@ -105,11 +105,32 @@ module mqr_trk_rotator #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // input register; the phase comes through the tracking unit's carrier
+  // select, which leaves no time for the residue products in the same cycle
+  reg in_valid_reg;
+  reg [SAMPLE_W-1:0] in_data_reg;
+  reg [31:0] in_phase_reg;
+  reg [SIDE_W-1:0] in_side_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_data_reg  <= s_data;
+    in_phase_reg <= s_phase;
+    in_side_reg  <= s_side;
+  end
+
   // eighth-wave lookup. The pair leaves stage 1 as magnitudes with their
   // signs, because a negation after the table does not fit the cycle. The
   // later stages fold the signs in exactly: for a negative C, C >>> 6 is
   // -(|C| >> 6) less 1 when |C| has bits below bit 6.
-  wire [15:0] phase = s_phase[31:16];
+  wire [15:0] phase = in_phase_reg[31:16];
   wire [1:0] quadrant = phase[15:14];
   wire upper = phase[13];
   wire [8:0] index = upper ? ~phase[12:4] : phase[12:4];
@@ -127,7 +148,7 @@ module mqr_trk_rotator #(
   // residue below the 16-bit phase, as r = 2 pi u / 2^32 in units of 2^-30
   // added to the fine sine and r sin d added to the fine versine
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [RESIDUE_W-1:0] residue = {~s_phase[15], s_phase[14:0]};
+  wire signed [RESIDUE_W-1:0] residue = {~in_phase_reg[15], in_phase_reg[14:0]};
   wire signed [CROSS_W-1:0] cross_word = cross_table(phase[3:0]);
   wire signed [RESIDUE_SHIFT+FINE_W-1:0] residue_scaled = residue * RESIDUE_SCALE
       + (1 <<< (RESIDUE_SHIFT - 1));
@@ -158,13 +179,13 @@ module mqr_trk_rotator #(
     if (!rst_n) begin
       v1_reg <= 1'b0;
     end else begin
-      v1_reg <= s_valid;
+      v1_reg <= in_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    data1_reg    <= s_data;
-    side1_reg    <= s_side;
+    data1_reg    <= in_data_reg;
+    side1_reg    <= in_side_reg;
     cos_mag1_reg <= cos_mag;
     sin_mag1_reg <= sin_mag;
     cos_neg1_reg <= cos_neg;

@@ -253,7 +253,7 @@ context, in two register stages, so A is valid two cycles after
 ``ctx_grant_valid``. The FFT reads A, the context fields and ``cfg_tdd``
 when the first sample of a symbol is accepted, and forms c in four register
 stages beside the sample write. Because the tracking unit accepts no sample
-of a subframe before the grant and takes 10 cycles to pass one on (section
+of a subframe before the grant and takes 11 cycles to pass one on (section
 Latency of the tracking unit), A is always valid by then.
 
 Scheduling

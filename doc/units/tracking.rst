@@ -510,7 +510,7 @@ current subframe and its token complete.
 Latency
 -------
 
-A window sample reaches ``m_td_valid`` 10 cycles after it is accepted on
+A window sample reaches ``m_td_valid`` 11 cycles after it is accepted on
 ``fe`` when the output FIFO of 16 beats is empty. The unit stops taking
 ``fe`` beats for one cycle per token, for 3 cycles when reception starts,
 and from the cycle after a subframe request until 3 cycles after its grant.

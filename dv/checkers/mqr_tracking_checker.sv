@@ -207,7 +207,7 @@ module mqr_trk_rotator_checker (
     input logic        [`MQR_COND_SAMPLE_W-1:0] m_data
 );
 
-  localparam int LATENCY = 7;
+  localparam int LATENCY = 8;
   localparam int COND_W = `MQR_COND_W;
   localparam logic signed [COND_W-1:0] COND_MAX = {1'b0, {(COND_W - 1) {1'b1}}};
   localparam logic signed [COND_W-1:0] COND_MIN = {1'b1, {(COND_W - 1) {1'b0}}};
