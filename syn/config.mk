@@ -27,6 +27,14 @@ ifneq ($(filter $(DESIGN_NAME),mqr_tracking mqr_fft mqr_crs_est),)
 export MACRO_PLACE_HALO = 12 2
 endif
 
+# the tracking unit's two register files, with the derotator's tables beside
+# them, still left 582 spacing violations and shorts in front of their pins
+# at 40 % utilization, so it gets a wider channel and more room
+ifeq ($(DESIGN_NAME),mqr_tracking)
+export MACRO_PLACE_HALO = 20 4
+export CORE_UTILIZATION = 30
+endif
+
 # the CRS estimator's 37 single-port macros routed clean with the 12 um halo
 # above and about five times their own area
 ifeq ($(DESIGN_NAME),mqr_crs_est)
