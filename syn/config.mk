@@ -27,11 +27,11 @@ ifneq ($(filter $(DESIGN_NAME),mqr_tracking mqr_fft mqr_crs_est),)
 export MACRO_PLACE_HALO = 12 2
 endif
 
-# the tracking unit's two register files, with the derotator's tables beside
-# them, still left 582 spacing violations and shorts in front of their pins
-# at 40 % utilization, so it gets a wider channel and more room
+# the tracking unit, grown by the derotator's tables, left 582 spacing
+# violations and shorts in front of its register files' pins at 40 %
+# utilization; at 30 % it routed clean with the 12 um halo (a 20 um halo
+# left 6, and 25 % and 35 % left over 240)
 ifeq ($(DESIGN_NAME),mqr_tracking)
-export MACRO_PLACE_HALO = 20 4
 export CORE_UTILIZATION = 30
 endif
 

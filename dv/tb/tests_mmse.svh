@@ -465,7 +465,7 @@
                 sm_symbol_worst[key * 16 + sym] = error;
               if (error > sm_point_worst) sm_point_worst = error;
               // a layer the RE does not carry must be 0, which no rounding excuses
-              if (l >= layers && error > 1.0)
+              if (l >= layers && error != 0.0)
                 fail($sformatf("%s: symbol %0d subcarrier %0d layer %0d of %0d: got (%.0f, %.0f)", sm_label(c, seq),
                                sym, sc, l, layers, got_i, got_q));
             end

@@ -341,13 +341,16 @@ without failing it.
   RE buffer bench, which flags no wrong shift itself. m33 to m38 were added
   with the interpolator outside any draw, and four of them use faults that
   are not in the draw's operator list.
-- The interpolator has about twice its former cells (209,080 in the large
-  build alone), because each time tap has its own multipliers and brackets,
-  although one set could serve both taps over the four cycles of an RE.
+- The interpolator has 323,588 cells in the large build alone and 184,042
+  in the small build's layout, because each time tap has its own
+  multipliers and brackets, although one set could serve both taps over the
+  four cycles of an RE, and its weights and sums carry 24 fraction bits.
   `NSYM` 11 is checked in the interpolator only by `interp_unit` against an
   estimate store of the bench, and extended CP at the top level only by
-  `gating_ext_4port`. The interpolator no
-  longer uses `s_re_est_slot`, which stays on its port list.
+  `gating_ext_4port`. The interpolator no longer uses `s_re_est_slot`, which
+  stays on its port list. Its output FIFO of six entries draws a warning of
+  the elaboration check for a read index that could pass the array's end;
+  its pointers wrap at 5, so the index never does.
 - The folded solver's latency is 158 cycles in the large build and 76 in the
   small one, and its tapped delay lines are about a quarter of the large
   build's gates by the synthesis log's count.
@@ -432,27 +435,22 @@ without failing it.
   and reads none of these registers, and no top-level or search run uses
   10 MHz or below, where a hold of the front-end stream can lose an instant
   without an input overflow.
-- `large_power_ramp` and `large_power_layers` (listed known issues): on a
-  noiseless flat channel, spatial multiplexing with three and four layers at
-  P_A +3 dB lands points beyond the one-LSB limit in symbols 10 to 13, up to
-  1.343 LSB in the four-layer open-loop subframe of `large_power_ramp` at
-  2,407 rms per component, and 1.039 LSB in one point of
-  `large_power_layers`, which passed at 0.955 LSB before the ramp removal
-  kept the bins' fraction bits. Every unit agrees bit for bit with the
-  model. `make budget BUDGET_CASES=spatial` shows the cause: with every stage
-  after the input exact, the 16-bit input's own rounding, carried by the
-  single-RE CRS estimates that are extrapolated in time after the last CRS
-  symbol and in frequency at the band edges and summed over four ports,
-  lands up to 0.939 LSB off at 1,704 rms, and the rounding into the point
-  word adds up to half an LSB. In that run the invariant holds at 2,961 rms
-  and above. No precision of the later stages can meet it below, and an
-  estimate that averages over REs is not built.
 - `drift_pos_multipath` (a listed known issue): the window slips of the
   small build sum to -3 for a drift of -4.17 samples, 1.17 samples apart
   against the one sample allowed, because the timing loop now takes its
   reference one subframe after the acquisition subframe and lags the drift
   at the end of the test. The model's loops make the same slips, and the
   large build's form of the test makes 4.
+- The rule of the Equalizer, section Error budget, is judged against an
+  exact computation that the testbench runs only for 20 MHz, normal CP and
+  `DC_SHIFT` 0, so only tests in that configuration judge their points by
+  it, and its check of the design's window and phase compares the CRS REs
+  with a limit of 60 dB, which catches a wrong window or phase but not a
+  loss of precision. With every stage ahead of the equalizer fixed, the
+  chain's own error against the exact computation reaches 0.065 LSB in the
+  `full` set of `make budget`, most of it the derotator's rounding to three
+  fraction bits below the input's LSB, about an eighth of the input's own
+  rounding.
 - Four-port spatial multiplexing carries its PDSCH at every port's CRS EPRE,
   so its input peaks near the transmitter's 16-bit limit:
   `large_mmse_cl4` clips 169 sample parts on carrier 0 and still passes, and
