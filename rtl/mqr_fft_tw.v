@@ -30,7 +30,9 @@ module mqr_fft_tw #(
   localparam integer ACC_W = PROD_W + 1;
   localparam integer SPLIT = 11;
   localparam integer HIGH_W = TW_W - SPLIT;
-  localparam integer PART_W = DATA_W + SPLIT + 1;
+  localparam integer DATA_SPLIT = DATA_W / 2;
+  localparam integer UPPER_W = DATA_W - DATA_SPLIT;
+  localparam integer PART_W = DATA_SPLIT + SPLIT + 1;
   localparam integer TW_FRAC = 20;
   localparam integer SCALED_W = ACC_W - TW_FRAC;
   localparam integer LATENCY = 7;
@@ -127,23 +129,32 @@ module mqr_fft_tw #(
     endcase
   end
 
-  // each product reads its own copy of the twiddle, which halves the fan-out
-  // of a twiddle register; keep stops synthesis from joining the copies again
-  reg signed [TW_W-1:0] twiddle_rr_reg;
-  reg signed [TW_W-1:0] twiddle_ii_reg;
-  reg signed [TW_W-1:0] twiddle_ri_reg;
-  reg signed [TW_W-1:0] twiddle_ir_reg;
+  // each half of the data word reads its own copy of the twiddle, so that a
+  // twiddle bit drives the rows of one 14-bit multiplier. keep stops
+  // synthesis from joining the copies again
+  reg signed [TW_W-1:0] twiddle_rr_upper_reg;
+  reg signed [TW_W-1:0] twiddle_ii_upper_reg;
+  reg signed [TW_W-1:0] twiddle_ri_upper_reg;
+  reg signed [TW_W-1:0] twiddle_ir_upper_reg;
+  reg signed [TW_W-1:0] twiddle_rr_lower_reg;
+  reg signed [TW_W-1:0] twiddle_ii_lower_reg;
+  reg signed [TW_W-1:0] twiddle_ri_lower_reg;
+  reg signed [TW_W-1:0] twiddle_ir_lower_reg;
 
   (* keep *)
   always @(posedge clk) begin
-    twiddle_rr_reg <= twiddle_re_next;
-    twiddle_ii_reg <= twiddle_im_next;
-    twiddle_ri_reg <= twiddle_im_next;
-    twiddle_ir_reg <= twiddle_re_next;
+    twiddle_rr_upper_reg <= twiddle_re_next;
+    twiddle_ii_upper_reg <= twiddle_im_next;
+    twiddle_ri_upper_reg <= twiddle_im_next;
+    twiddle_ir_upper_reg <= twiddle_re_next;
+    twiddle_rr_lower_reg <= twiddle_re_next;
+    twiddle_ii_lower_reg <= twiddle_im_next;
+    twiddle_ri_lower_reg <= twiddle_im_next;
+    twiddle_ir_lower_reg <= twiddle_re_next;
   end
 
-  // the data word is registered once for each partial product as well, so
-  // that a data register drives a single 24 x 9 multiplier instead of four
+  // the data word is registered once for each piece of the twiddle as well,
+  // so that a data bit drives one multiplier instead of four
   reg signed [DATA_W-1:0] data_rr_high_reg;
   reg signed [DATA_W-1:0] data_ii_high_reg;
   reg signed [DATA_W-1:0] data_ri_high_reg;
@@ -165,53 +176,89 @@ module mqr_fft_tw #(
     data_ir_low_reg  <= table_im_reg;
   end
 
-  // partial products: each product is split at bit SPLIT of the twiddle,
-  // and the two halves are summed in the next stage, because one full
-  // multiply of the data word by the twiddle misses the clock
-  wire signed [HIGH_W-1:0] twiddle_rr_high = twiddle_rr_reg[TW_W-1:SPLIT];
-  wire signed [HIGH_W-1:0] twiddle_ii_high = twiddle_ii_reg[TW_W-1:SPLIT];
-  wire signed [HIGH_W-1:0] twiddle_ri_high = twiddle_ri_reg[TW_W-1:SPLIT];
-  wire signed [HIGH_W-1:0] twiddle_ir_high = twiddle_ir_reg[TW_W-1:SPLIT];
-  wire signed [   SPLIT:0] twiddle_rr_low = {1'b0, twiddle_rr_reg[SPLIT-1:0]};
-  wire signed [   SPLIT:0] twiddle_ii_low = {1'b0, twiddle_ii_reg[SPLIT-1:0]};
-  wire signed [   SPLIT:0] twiddle_ri_low = {1'b0, twiddle_ri_reg[SPLIT-1:0]};
-  wire signed [   SPLIT:0] twiddle_ir_low = {1'b0, twiddle_ir_reg[SPLIT-1:0]};
+  // partial products: the twiddle is split at bit SPLIT and the data word at
+  // bit DATA_SPLIT, and the four pieces of a product are summed in the next
+  // stage. the whole data word times a twiddle piece missed the clock in the
+  // whole build, through the fan-out of the recoded twiddle bits and the
+  // carry chain of the product
+  function automatic signed [UPPER_W-1:0] data_upper(input signed [DATA_W-1:0] value);
+    data_upper = value[DATA_W-1:DATA_SPLIT];
+  endfunction
 
-  reg signed  [PART_W-1:0] part_rr_high_reg;
-  reg signed  [PART_W-1:0] part_ii_high_reg;
-  reg signed  [PART_W-1:0] part_ri_high_reg;
-  reg signed  [PART_W-1:0] part_ir_high_reg;
-  reg signed  [PART_W-1:0] part_rr_low_reg;
-  reg signed  [PART_W-1:0] part_ii_low_reg;
-  reg signed  [PART_W-1:0] part_ri_low_reg;
-  reg signed  [PART_W-1:0] part_ir_low_reg;
+  function automatic signed [DATA_SPLIT:0] data_lower(input signed [DATA_W-1:0] value);
+    data_lower = {1'b0, value[DATA_SPLIT-1:0]};
+  endfunction
+
+  function automatic signed [HIGH_W-1:0] twiddle_high(input signed [TW_W-1:0] value);
+    twiddle_high = value[TW_W-1:SPLIT];
+  endfunction
+
+  function automatic signed [SPLIT:0] twiddle_low(input signed [TW_W-1:0] value);
+    twiddle_low = {1'b0, value[SPLIT-1:0]};
+  endfunction
+
+  reg signed [PART_W-1:0] part_rr_upper_high_reg;
+  reg signed [PART_W-1:0] part_ii_upper_high_reg;
+  reg signed [PART_W-1:0] part_ri_upper_high_reg;
+  reg signed [PART_W-1:0] part_ir_upper_high_reg;
+  reg signed [PART_W-1:0] part_rr_lower_high_reg;
+  reg signed [PART_W-1:0] part_ii_lower_high_reg;
+  reg signed [PART_W-1:0] part_ri_lower_high_reg;
+  reg signed [PART_W-1:0] part_ir_lower_high_reg;
+  reg signed [PART_W-1:0] part_rr_upper_low_reg;
+  reg signed [PART_W-1:0] part_ii_upper_low_reg;
+  reg signed [PART_W-1:0] part_ri_upper_low_reg;
+  reg signed [PART_W-1:0] part_ir_upper_low_reg;
+  reg signed [PART_W-1:0] part_rr_lower_low_reg;
+  reg signed [PART_W-1:0] part_ii_lower_low_reg;
+  reg signed [PART_W-1:0] part_ri_lower_low_reg;
+  reg signed [PART_W-1:0] part_ir_lower_low_reg;
 
   always @(posedge clk) begin
-    part_rr_high_reg <= data_rr_high_reg * twiddle_rr_high;
-    part_ii_high_reg <= data_ii_high_reg * twiddle_ii_high;
-    part_ri_high_reg <= data_ri_high_reg * twiddle_ri_high;
-    part_ir_high_reg <= data_ir_high_reg * twiddle_ir_high;
-    part_rr_low_reg  <= data_rr_low_reg * twiddle_rr_low;
-    part_ii_low_reg  <= data_ii_low_reg * twiddle_ii_low;
-    part_ri_low_reg  <= data_ri_low_reg * twiddle_ri_low;
-    part_ir_low_reg  <= data_ir_low_reg * twiddle_ir_low;
+    part_rr_upper_high_reg <= data_upper(data_rr_high_reg) * twiddle_high(twiddle_rr_upper_reg);
+    part_ii_upper_high_reg <= data_upper(data_ii_high_reg) * twiddle_high(twiddle_ii_upper_reg);
+    part_ri_upper_high_reg <= data_upper(data_ri_high_reg) * twiddle_high(twiddle_ri_upper_reg);
+    part_ir_upper_high_reg <= data_upper(data_ir_high_reg) * twiddle_high(twiddle_ir_upper_reg);
+    part_rr_lower_high_reg <= data_lower(data_rr_high_reg) * twiddle_high(twiddle_rr_lower_reg);
+    part_ii_lower_high_reg <= data_lower(data_ii_high_reg) * twiddle_high(twiddle_ii_lower_reg);
+    part_ri_lower_high_reg <= data_lower(data_ri_high_reg) * twiddle_high(twiddle_ri_lower_reg);
+    part_ir_lower_high_reg <= data_lower(data_ir_high_reg) * twiddle_high(twiddle_ir_lower_reg);
+    part_rr_upper_low_reg  <= data_upper(data_rr_low_reg) * twiddle_low(twiddle_rr_upper_reg);
+    part_ii_upper_low_reg  <= data_upper(data_ii_low_reg) * twiddle_low(twiddle_ii_upper_reg);
+    part_ri_upper_low_reg  <= data_upper(data_ri_low_reg) * twiddle_low(twiddle_ri_upper_reg);
+    part_ir_upper_low_reg  <= data_upper(data_ir_low_reg) * twiddle_low(twiddle_ir_upper_reg);
+    part_rr_lower_low_reg  <= data_lower(data_rr_low_reg) * twiddle_low(twiddle_rr_lower_reg);
+    part_ii_lower_low_reg  <= data_lower(data_ii_low_reg) * twiddle_low(twiddle_ii_lower_reg);
+    part_ri_lower_low_reg  <= data_lower(data_ri_low_reg) * twiddle_low(twiddle_ri_lower_reg);
+    part_ir_lower_low_reg  <= data_lower(data_ir_low_reg) * twiddle_low(twiddle_ir_lower_reg);
   end
 
   // partial sums
-  function automatic signed [ACC_W-1:0] widen(input signed [PART_W-1:0] value);
-    widen = {{(ACC_W - PART_W) {value[PART_W-1]}}, value};
+  function automatic signed [ACC_W-1:0] join_parts(input signed [PART_W-1:0] upper,
+                                                   input signed [PART_W-1:0] lower);
+    join_parts = ({{(ACC_W - PART_W) {upper[PART_W-1]}}, upper} <<< DATA_SPLIT)
+        + {{(ACC_W - PART_W) {lower[PART_W-1]}}, lower};
   endfunction
 
-  reg signed [ACC_W-1:0] high_re_reg;
-  reg signed [ACC_W-1:0] high_im_reg;
-  reg signed [ACC_W-1:0] low_re_reg;
-  reg signed [ACC_W-1:0] low_im_reg;
+  wire signed [ACC_W-1:0] sum_rr_high = join_parts(part_rr_upper_high_reg, part_rr_lower_high_reg);
+  wire signed [ACC_W-1:0] sum_ii_high = join_parts(part_ii_upper_high_reg, part_ii_lower_high_reg);
+  wire signed [ACC_W-1:0] sum_ri_high = join_parts(part_ri_upper_high_reg, part_ri_lower_high_reg);
+  wire signed [ACC_W-1:0] sum_ir_high = join_parts(part_ir_upper_high_reg, part_ir_lower_high_reg);
+  wire signed [ACC_W-1:0] sum_rr_low = join_parts(part_rr_upper_low_reg, part_rr_lower_low_reg);
+  wire signed [ACC_W-1:0] sum_ii_low = join_parts(part_ii_upper_low_reg, part_ii_lower_low_reg);
+  wire signed [ACC_W-1:0] sum_ri_low = join_parts(part_ri_upper_low_reg, part_ri_lower_low_reg);
+  wire signed [ACC_W-1:0] sum_ir_low = join_parts(part_ir_upper_low_reg, part_ir_lower_low_reg);
+
+  reg signed  [ACC_W-1:0] high_re_reg;
+  reg signed  [ACC_W-1:0] high_im_reg;
+  reg signed  [ACC_W-1:0] low_re_reg;
+  reg signed  [ACC_W-1:0] low_im_reg;
 
   always @(posedge clk) begin
-    high_re_reg <= widen(part_rr_high_reg) - widen(part_ii_high_reg);
-    high_im_reg <= widen(part_ri_high_reg) + widen(part_ir_high_reg);
-    low_re_reg  <= widen(part_rr_low_reg) - widen(part_ii_low_reg);
-    low_im_reg  <= widen(part_ri_low_reg) + widen(part_ir_low_reg);
+    high_re_reg <= sum_rr_high - sum_ii_high;
+    high_im_reg <= sum_ri_high + sum_ir_high;
+    low_re_reg  <= sum_rr_low - sum_ii_low;
+    low_im_reg  <= sum_ri_low + sum_ir_low;
   end
 
   // combine and scale, a stage of its own because the two carry chains
