@@ -505,16 +505,17 @@ trivial rotation decodes the rotation from the stream position one cycle
 early and passes it on in a register. A multiplier takes seven register
 stages: twiddle index, table, quadrant, products, partial sums, sum and
 saturation. The table output is registered, and each product is registered
-as two partial products, of the upper 11 and the lower 11 bits of the
-twiddle, so the products stage holds 28 × 12 bit multiplies only. The
-partial-sum stage forms the real and imaginary sums of the upper and of the
-lower halves. The sum stage joins them, keeps the result shifted down by 20
-bits and forms the rounding increment from the 21 bits below, and the
-saturation stage adds the increment and clips the result to the pipeline
-word. The quadrant stage registers the twiddle once for each of
-the four products and the data word once for each of the eight partial
-products, so that every operand register of the products stage drives a
-single multiplier.
+as four partial products, the upper and lower 14 bits of the data word
+times the upper and lower 11 bits of the twiddle, so the products stage
+holds 14 × 12 bit multiplies only. The partial-sum stage joins the four
+pieces of each product and forms the real and imaginary sums of the upper
+and of the lower twiddle halves. The sum stage joins them, keeps the result
+shifted down by 20 bits and forms the rounding increment from the 21 bits
+below, and the saturation stage adds the increment and clips the result to
+the pipeline word. The quadrant stage registers the twiddle once for each
+product and data half and the data word once for each product and twiddle
+half, so that every operand bit of the products stage drives a single
+multiplier.
 
 The throughput at 20 MHz in the large build is 8 lanes × 14,336 useful
 samples per 0.5 ms slot, 75% of the pipeline. The scheduler adds no idle
