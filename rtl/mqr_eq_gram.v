@@ -243,15 +243,20 @@ module mqr_eq_gram #(
   wire term_valid = valid_reg[TERM_LAT-1];
   wire term_last = last_reg[TERM_LAT-1];
   wire [INFO_W-1:0] term_info = info_reg[TERM_LAT-1];
+  wire [INFO_W-1:0] early_info = info_reg[TERM_LAT-2];
+  wire early_valid = valid_reg[TERM_LAT-2];
+  wire early_half = half_reg[TERM_LAT-2];
+  wire early_first = first_reg[TERM_LAT-2];
+  wire early_wide = early_info[1];
 
-  // noise term in the lsb of g, exponent ge - 10
-  wire [9:0] term_nm = term_info[`MQR_LAYER_W+:10];
-  wire signed [5:0] term_ne = term_info[`MQR_LAYER_W+10+:6];
-  wire signed [6:0] term_ge = term_info[`MQR_LAYER_W+16+7+:7];
+  // noise term in the lsb of g, exponent ge - 10, a cycle ahead of the terms
+  wire [9:0] early_nm = early_info[`MQR_LAYER_W+:10];
+  wire signed [5:0] early_ne = early_info[`MQR_LAYER_W+10+:6];
+  wire signed [6:0] early_ge = early_info[`MQR_LAYER_W+16+7+:7];
   wire signed [7:0] noise_q = $signed(
-      {term_ne[5], term_ne[5], term_ne}
+      {early_ne[5], early_ne[5], early_ne}
   ) - $signed(
-      {term_ge[6], term_ge}
+      {early_ge[6], early_ge}
   ) - G_EXP_OFFSET;
   wire [7:0] noise_right = -noise_q;
   reg [ACC_W-1:0] noise_term;
@@ -261,16 +266,16 @@ module mqr_eq_gram #(
     noise_wide = {(ACC_W + 11) {1'b0}};
     if (noise_q >= 8'sd0) begin
       if (noise_q > NOISE_LIMIT) begin
-        noise_term = (term_nm == 10'd0) ? {ACC_W{1'b0}} : {2'b00, {(ACC_W - 2) {1'b1}}};
+        noise_term = (early_nm == 10'd0) ? {ACC_W{1'b0}} : {2'b00, {(ACC_W - 2) {1'b1}}};
       end else begin
-        noise_wide = {{(ACC_W + 1) {1'b0}}, term_nm} << noise_q[5:0];
+        noise_wide = {{(ACC_W + 1) {1'b0}}, early_nm} << noise_q[5:0];
         noise_term = (noise_wide > {{13{1'b0}}, {(ACC_W - 2) {1'b1}}}) ? {2'b00, {(ACC_W - 2) {1'b1}}} :
             noise_wide[ACC_W-1:0];
       end
     end else if (noise_q <= -8'sd11) begin
       noise_term = {ACC_W{1'b0}};
     end else begin
-      noise_wide = ({{(ACC_W + 1) {1'b0}}, term_nm} + ({{(ACC_W + 10) {1'b0}}, 1'b1} << (noise_right[3:0] - 4'd1))) >>
+      noise_wide = ({{(ACC_W + 1) {1'b0}}, early_nm} + ({{(ACC_W + 10) {1'b0}}, 1'b1} << (noise_right[3:0] - 4'd1))) >>
           noise_right[3:0];
       noise_term = noise_wide[ACC_W-1:0];
     end
@@ -287,16 +292,18 @@ module mqr_eq_gram #(
   reg signed [ACC_W-1:0] off_q_acc_reg[0:NOFF-1];
   reg signed [ACC_W-1:0] z_i_acc_reg[0:NL-1];
   reg signed [ACC_W-1:0] z_q_acc_reg[0:NL-1];
+  reg [NL-1:0] diag_energy_reg;
   reg [ACC_W-1:0] noise_term_reg;
   reg [INFO_W-1:0] acc_info_reg;
   reg acc_done_reg;
 
+  always @(posedge clk) begin
+    if (early_valid) begin
+      noise_term_reg <= noise_term;
+    end
+  end
+
   // enables per accumulator group as distinct registers, to split the fan-out
-  wire [INFO_W-1:0] early_info = info_reg[TERM_LAT-2];
-  wire early_valid = valid_reg[TERM_LAT-2];
-  wire early_half = half_reg[TERM_LAT-2];
-  wire early_first = first_reg[TERM_LAT-2];
-  wire early_wide = early_info[1];
   reg low_en_reg;
   reg high_en_reg;
   reg cross_en_reg;
@@ -322,10 +329,20 @@ module mqr_eq_gram #(
     cross_keep_reg <= !early_first && early_half && early_wide;
   end
 
+  // the diagonal sums start from the noise term, so that the normalization
+  // stage has no wide add. the sums are exact, which leaves every result as
+  // if the noise came last, and a sticky flag of nonzero terms stands in for
+  // the test of the sum without noise that marks a void layer
   always @(posedge clk) begin
     if (low_en_reg) begin
-      diag_acc_reg[0] <= low_keep_reg ? split_add(diag_acc_reg[0], diag_low_i, 1'b0) : diag_low_i;
-      diag_acc_reg[1] <= low_keep_reg ? split_add(diag_acc_reg[1], diag_high_i, 1'b0) : diag_high_i;
+      diag_acc_reg[0] <= split_add(
+          low_keep_reg ? diag_acc_reg[0] : noise_term_reg, diag_low_i, 1'b0
+      );
+      diag_acc_reg[1] <= split_add(
+          low_keep_reg ? diag_acc_reg[1] : noise_term_reg, diag_high_i, 1'b0
+      );
+      diag_energy_reg[0] <= (low_keep_reg && diag_energy_reg[0]) || (diag_low_i != {ACC_W{1'b0}});
+      diag_energy_reg[1] <= (low_keep_reg && diag_energy_reg[1]) || (diag_high_i != {ACC_W{1'b0}});
       off_i_acc_reg[0] <= low_keep_reg ? split_add(off_i_acc_reg[0], pair_i, 1'b0) : pair_i;
       off_q_acc_reg[0] <= low_keep_reg ? split_add(off_q_acc_reg[0], pair_q, 1'b0) : pair_q;
       z_i_acc_reg[0] <= low_keep_reg ? split_add(z_i_acc_reg[0], z_low_i, 1'b0) : z_low_i;
@@ -334,10 +351,14 @@ module mqr_eq_gram #(
       z_q_acc_reg[1] <= low_keep_reg ? split_add(z_q_acc_reg[1], z_high_q, 1'b0) : z_high_q;
     end
     if (high_en_reg) begin
-      diag_acc_reg[2] <= high_keep_reg ? split_add(diag_acc_reg[2], diag_low_i, 1'b0) : diag_low_i;
-      diag_acc_reg[3] <= high_keep_reg ? split_add(
-          diag_acc_reg[3], diag_high_i, 1'b0
-      ) : diag_high_i;
+      diag_acc_reg[2] <= split_add(
+          high_keep_reg ? diag_acc_reg[2] : noise_term_reg, diag_low_i, 1'b0
+      );
+      diag_acc_reg[3] <= split_add(
+          high_keep_reg ? diag_acc_reg[3] : noise_term_reg, diag_high_i, 1'b0
+      );
+      diag_energy_reg[2] <= (high_keep_reg && diag_energy_reg[2]) || (diag_low_i != {ACC_W{1'b0}});
+      diag_energy_reg[3] <= (high_keep_reg && diag_energy_reg[3]) || (diag_high_i != {ACC_W{1'b0}});
       off_i_acc_reg[5] <= high_keep_reg ? split_add(off_i_acc_reg[5], pair_i, 1'b0) : pair_i;
       off_q_acc_reg[5] <= high_keep_reg ? split_add(off_q_acc_reg[5], pair_q, 1'b0) : pair_q;
       z_i_acc_reg[2] <= high_keep_reg ? split_add(z_i_acc_reg[2], z_low_i, 1'b0) : z_low_i;
@@ -372,8 +393,7 @@ module mqr_eq_gram #(
       ) : cross_q[3];
     end
     if (term_valid && term_last) begin
-      noise_term_reg <= noise_term;
-      acc_info_reg   <= term_info;
+      acc_info_reg <= term_info;
     end
   end
 
@@ -385,7 +405,7 @@ module mqr_eq_gram #(
     end
   end
 
-  // noise on the diagonal, inactive layers to zero
+  // inactive layers to zero
   wire [`MQR_LAYER_W-1:0] acc_layers = acc_info_reg[0+:`MQR_LAYER_W];
   reg [ACC_W-1:0] norm_diag_reg[0:NL-1];
   reg signed [ACC_W-1:0] norm_off_i_reg[0:NOFF-1];
@@ -422,19 +442,15 @@ module mqr_eq_gram #(
   // a layer without channel energy is void
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
-      norm_void_reg[l] <= active(acc_layers, l) && (diag_acc_reg[l] == {ACC_W{1'b0}});
+      norm_void_reg[l] <= active(acc_layers, l) && !diag_energy_reg[l];
     end
   end
 
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
-      norm_diag_reg[l] <= active(
-          acc_layers, l
-      ) ? split_add(
-          diag_acc_reg[l], noise_term_reg, 1'b0
-      ) : {ACC_W{1'b0}};
-      norm_z_i_reg[l] <= active(acc_layers, l) ? z_i_acc_reg[l] : {ACC_W{1'b0}};
-      norm_z_q_reg[l] <= active(acc_layers, l) ? z_q_acc_reg[l] : {ACC_W{1'b0}};
+      norm_diag_reg[l] <= active(acc_layers, l) ? diag_acc_reg[l] : {ACC_W{1'b0}};
+      norm_z_i_reg[l]  <= active(acc_layers, l) ? z_i_acc_reg[l] : {ACC_W{1'b0}};
+      norm_z_q_reg[l]  <= active(acc_layers, l) ? z_q_acc_reg[l] : {ACC_W{1'b0}};
     end
     for (l = 0; l < NOFF; l = l + 1) begin
       norm_off_i_reg[l] <= active(acc_layers, off_row(l)) ? off_i_acc_reg[l] : {ACC_W{1'b0}};
