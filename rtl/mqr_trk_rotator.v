@@ -351,11 +351,22 @@ module mqr_trk_rotator #(
   wire        [  PAIR_W-1:0] cos_step_not = ~{{(PAIR_W - STEP_W) {cos_step[STEP_W-1]}}, cos_step};
   wire        [  PAIR_W-1:0] sin_step_not = ~{{(PAIR_W - STEP_W) {sin_step[STEP_W-1]}}, sin_step};
 
+  // the pair and the sample are registered once for each product, so that
+  // a register bit drives one 19 x 14 multiplier pair and not two; the flat
+  // synthesis of the small build missed by 270 ps behind a shared copy
   reg                        vf2_reg;
-  reg         [SAMPLE_W-1:0] dataf2_reg;
   reg         [  SIDE_W-1:0] sidef2_reg;
-  reg signed  [  PAIR_W-1:0] cosf2_reg;
-  reg signed  [  PAIR_W-1:0] sinf2_reg;
+  reg signed  [  COND_W-1:0] i_ic2_reg;
+  reg signed  [  COND_W-1:0] q_qs2_reg;
+  reg signed  [  COND_W-1:0] q_qc2_reg;
+  reg signed  [  COND_W-1:0] i_is2_reg;
+  reg signed  [  PAIR_W-1:0] cos_ic2_reg;
+  reg signed  [  PAIR_W-1:0] sin_qs2_reg;
+  reg signed  [  PAIR_W-1:0] cos_qc2_reg;
+  reg signed  [  PAIR_W-1:0] sin_is2_reg;
+
+  wire signed [  PAIR_W-1:0] cos_corrected = cos_twice + cos_step_not + {{(PAIR_W - 2) {1'b0}}, cos_negf1_reg, !cos_negf1_reg};
+  wire signed [  PAIR_W-1:0] sin_corrected = sin_twice + sin_step_not + {{(PAIR_W - 2) {1'b0}}, sin_negf1_reg, !sin_negf1_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -366,10 +377,19 @@ module mqr_trk_rotator #(
   end
 
   always @(posedge clk) begin
-    dataf2_reg <= dataf1_reg;
     sidef2_reg <= sidef1_reg;
-    cosf2_reg  <= cos_twice + cos_step_not + {{(PAIR_W - 2) {1'b0}}, cos_negf1_reg, !cos_negf1_reg};
-    sinf2_reg  <= sin_twice + sin_step_not + {{(PAIR_W - 2) {1'b0}}, sin_negf1_reg, !sin_negf1_reg};
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    i_ic2_reg    <= dataf1_reg[0+:COND_W];
+    q_qs2_reg    <= dataf1_reg[COND_W+:COND_W];
+    q_qc2_reg    <= dataf1_reg[COND_W+:COND_W];
+    i_is2_reg    <= dataf1_reg[0+:COND_W];
+    cos_ic2_reg  <= cos_corrected;
+    sin_qs2_reg  <= sin_corrected;
+    cos_qc2_reg  <= cos_corrected;
+    sin_is2_reg  <= sin_corrected;
   end
 
   // partial products, the pair split at bit 13 so that each multiplier is 19 x 14
@@ -380,8 +400,6 @@ module mqr_trk_rotator #(
 
   `include "mqr_split_mul.vh"
 
-  wire signed [COND_W-1:0] x_i = dataf2_reg[0+:COND_W];
-  wire signed [COND_W-1:0] x_q = dataf2_reg[COND_W+:COND_W];
 
   reg                      v2_reg;
   reg         [SIDE_W-1:0] side2_reg;
@@ -404,14 +422,14 @@ module mqr_trk_rotator #(
 
   always @(posedge clk) begin
     side2_reg    <= sidef2_reg;
-    ic_high2_reg <= part_high(x_i, cosf2_reg);
-    ic_low2_reg  <= part_low(x_i, cosf2_reg);
-    qs_high2_reg <= part_high(x_q, sinf2_reg);
-    qs_low2_reg  <= part_low(x_q, sinf2_reg);
-    qc_high2_reg <= part_high(x_q, cosf2_reg);
-    qc_low2_reg  <= part_low(x_q, cosf2_reg);
-    is_high2_reg <= part_high(x_i, sinf2_reg);
-    is_low2_reg  <= part_low(x_i, sinf2_reg);
+    ic_high2_reg <= part_high(i_ic2_reg, cos_ic2_reg);
+    ic_low2_reg  <= part_low(i_ic2_reg, cos_ic2_reg);
+    qs_high2_reg <= part_high(q_qs2_reg, sin_qs2_reg);
+    qs_low2_reg  <= part_low(q_qs2_reg, sin_qs2_reg);
+    qc_high2_reg <= part_high(q_qc2_reg, cos_qc2_reg);
+    qc_low2_reg  <= part_low(q_qc2_reg, cos_qc2_reg);
+    is_high2_reg <= part_high(i_is2_reg, sin_is2_reg);
+    is_low2_reg  <= part_low(i_is2_reg, sin_is2_reg);
   end
 
   // sums

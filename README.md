@@ -224,15 +224,15 @@ one period.
 |---|---|---|---|---|---|---|---|---|---|
 | `mqr_llr_arbiter` | 59115dd | 537 | 0 | 533.1 | 0.0 | 681.9 | 0.0 | 0 | equivalent |
 | `mqr_ctrl` | 59115dd | 9,004 | 0 | 188.2 | 64.1 | 325.7 | 18.2 | 0 | equivalent |
-| `mqr_tracking` | c97bc74 | 22,632 | 2 | 619.2 | 50.3 | 755.2 | 7.5 | 0 | equivalent |
+| `mqr_tracking` | e12c88c | 28,434 | 2 | 488.9 | 49.6 | 662.6 | 11.6 | 0 | equivalent |
 | `mqr_demapper` | 59115dd | 31,416 | 0 | 294.1 | 47.0 | 617.1 | 19.2 | 0 | equivalent |
-| `mqr_frontend` | c97bc74 | 38,652 | 0 | 469.1 | 46.1 | 764.4 | 16.3 | 0 | equivalent |
+| `mqr_frontend` | b8db1d2 | 39,151 | 0 | 331.4 | 47.3 | 747.5 | 17.7 | 0 | equivalent |
 | `mqr_sss_detect` | cb6a15d | 55,719 | 2 | 633.8 | 45.1 | 1,051.7 | 11.0 | 0 | equivalent |
 | `mqr_pss_search` | 59115dd | 61,191 | 15 | 783.8 | 50.6 | 1,026.2 | 22.0 | 0 | equivalent |
-| `mqr_re_buffer` | 3ba0ceb | 17,864 | 12 | 332.4 | 46.6 | 812.7 | 17.7 | 0 | equivalent |
-| `mqr_crs_est` | 87397c6 | 49,620 | 37 | 507.2 | 47.9 | 875.1 | 4.6 | 0 | equivalent |
+| `mqr_re_buffer` | 3f1f20b | 22,358 | 12 | 507.2 | 41.0 | 875.8 | 19.2 | 0 | equivalent |
+| `mqr_crs_est` | 3f1f20b | 62,830 | 37 | 532.5 | 45.9 | 881.8 | 7.6 | 0 | equivalent |
 | `mqr_fft` | 497f4e1 | 69,945 | 9 | 202.8 | 37.9 | 506.6 | 10.8 | 0 | equivalent |
-| `mqr_interp` | 0079412 | 117,788 | 0 | 252.7 | 42.5 | 558.5 | 14.9 | 0 | equivalent |
+| `mqr_interp` | 29d73ea | 184,042 | 0 | 196.7 | 42.7 | 540.9 | 14.2 | 0 | INTERP_EQ |
 | `mqr_equalizer` | 497f4e1 | 143,615 | 0 | 163.3 | 33.5 | 501.9 | 10.9 | 0 | equivalent |
 
 Every run read the SDC of this README. The RTL column names the commit laid
