@@ -282,17 +282,6 @@ module mqr_eq_gram #(
   end
 
   // accumulation over the antennas
-  localparam integer ADD_W = ACC_W;
-  localparam integer ADD_LOW_W = ACC_W / 2;
-
-  `include "mqr_eq_split_add.vh"
-
-  reg signed [ACC_W-1:0] diag_acc_reg[0:NL-1];
-  reg signed [ACC_W-1:0] off_i_acc_reg[0:NOFF-1];
-  reg signed [ACC_W-1:0] off_q_acc_reg[0:NOFF-1];
-  reg signed [ACC_W-1:0] z_i_acc_reg[0:NL-1];
-  reg signed [ACC_W-1:0] z_q_acc_reg[0:NL-1];
-  reg [NL-1:0] diag_energy_reg;
   reg [ACC_W-1:0] noise_term_reg;
   reg [INFO_W-1:0] acc_info_reg;
   reg acc_done_reg;
@@ -303,95 +292,7 @@ module mqr_eq_gram #(
     end
   end
 
-  // enables per accumulator group as distinct registers, to split the fan-out
-  reg low_en_reg;
-  reg high_en_reg;
-  reg cross_en_reg;
-  reg low_keep_reg;
-  reg high_keep_reg;
-  reg cross_keep_reg;
-
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      low_en_reg   <= 1'b0;
-      high_en_reg  <= 1'b0;
-      cross_en_reg <= 1'b0;
-    end else begin
-      low_en_reg   <= early_valid && !early_half;
-      high_en_reg  <= early_valid && early_half;
-      cross_en_reg <= early_valid && early_half && early_wide;
-    end
-  end
-
-  always @(posedge clk) begin
-    low_keep_reg   <= !early_first && !early_half;
-    high_keep_reg  <= !early_first && early_half;
-    cross_keep_reg <= !early_first && early_half && early_wide;
-  end
-
-  // the diagonal sums start from the noise term, so that the normalization
-  // stage has no wide add. the sums are exact, which leaves every result as
-  // if the noise came last, and a sticky flag of nonzero terms stands in for
-  // the test of the sum without noise that marks a void layer
-  always @(posedge clk) begin
-    if (low_en_reg) begin
-      diag_acc_reg[0] <= split_add(
-          low_keep_reg ? diag_acc_reg[0] : noise_term_reg, diag_low_i, 1'b0
-      );
-      diag_acc_reg[1] <= split_add(
-          low_keep_reg ? diag_acc_reg[1] : noise_term_reg, diag_high_i, 1'b0
-      );
-      diag_energy_reg[0] <= (low_keep_reg && diag_energy_reg[0]) || (diag_low_i != {ACC_W{1'b0}});
-      diag_energy_reg[1] <= (low_keep_reg && diag_energy_reg[1]) || (diag_high_i != {ACC_W{1'b0}});
-      off_i_acc_reg[0] <= low_keep_reg ? split_add(off_i_acc_reg[0], pair_i, 1'b0) : pair_i;
-      off_q_acc_reg[0] <= low_keep_reg ? split_add(off_q_acc_reg[0], pair_q, 1'b0) : pair_q;
-      z_i_acc_reg[0] <= low_keep_reg ? split_add(z_i_acc_reg[0], z_low_i, 1'b0) : z_low_i;
-      z_q_acc_reg[0] <= low_keep_reg ? split_add(z_q_acc_reg[0], z_low_q, 1'b0) : z_low_q;
-      z_i_acc_reg[1] <= low_keep_reg ? split_add(z_i_acc_reg[1], z_high_i, 1'b0) : z_high_i;
-      z_q_acc_reg[1] <= low_keep_reg ? split_add(z_q_acc_reg[1], z_high_q, 1'b0) : z_high_q;
-    end
-    if (high_en_reg) begin
-      diag_acc_reg[2] <= split_add(
-          high_keep_reg ? diag_acc_reg[2] : noise_term_reg, diag_low_i, 1'b0
-      );
-      diag_acc_reg[3] <= split_add(
-          high_keep_reg ? diag_acc_reg[3] : noise_term_reg, diag_high_i, 1'b0
-      );
-      diag_energy_reg[2] <= (high_keep_reg && diag_energy_reg[2]) || (diag_low_i != {ACC_W{1'b0}});
-      diag_energy_reg[3] <= (high_keep_reg && diag_energy_reg[3]) || (diag_high_i != {ACC_W{1'b0}});
-      off_i_acc_reg[5] <= high_keep_reg ? split_add(off_i_acc_reg[5], pair_i, 1'b0) : pair_i;
-      off_q_acc_reg[5] <= high_keep_reg ? split_add(off_q_acc_reg[5], pair_q, 1'b0) : pair_q;
-      z_i_acc_reg[2] <= high_keep_reg ? split_add(z_i_acc_reg[2], z_low_i, 1'b0) : z_low_i;
-      z_q_acc_reg[2] <= high_keep_reg ? split_add(z_q_acc_reg[2], z_low_q, 1'b0) : z_low_q;
-      z_i_acc_reg[3] <= high_keep_reg ? split_add(z_i_acc_reg[3], z_high_i, 1'b0) : z_high_i;
-      z_q_acc_reg[3] <= high_keep_reg ? split_add(z_q_acc_reg[3], z_high_q, 1'b0) : z_high_q;
-    end
-    if (cross_en_reg) begin
-      off_i_acc_reg[1] <= cross_keep_reg ? split_add(
-          off_i_acc_reg[1], cross_i[0], 1'b0
-      ) : cross_i[0];
-      off_q_acc_reg[1] <= cross_keep_reg ? split_add(
-          off_q_acc_reg[1], cross_q[0], 1'b0
-      ) : cross_q[0];
-      off_i_acc_reg[2] <= cross_keep_reg ? split_add(
-          off_i_acc_reg[2], cross_i[1], 1'b0
-      ) : cross_i[1];
-      off_q_acc_reg[2] <= cross_keep_reg ? split_add(
-          off_q_acc_reg[2], cross_q[1], 1'b0
-      ) : cross_q[1];
-      off_i_acc_reg[3] <= cross_keep_reg ? split_add(
-          off_i_acc_reg[3], cross_i[2], 1'b0
-      ) : cross_i[2];
-      off_q_acc_reg[3] <= cross_keep_reg ? split_add(
-          off_q_acc_reg[3], cross_q[2], 1'b0
-      ) : cross_q[2];
-      off_i_acc_reg[4] <= cross_keep_reg ? split_add(
-          off_i_acc_reg[4], cross_i[3], 1'b0
-      ) : cross_i[3];
-      off_q_acc_reg[4] <= cross_keep_reg ? split_add(
-          off_q_acc_reg[4], cross_q[3], 1'b0
-      ) : cross_q[3];
-    end
     if (term_valid && term_last) begin
       acc_info_reg <= term_info;
     end
@@ -404,6 +305,161 @@ module mqr_eq_gram #(
       acc_done_reg <= term_valid && term_last;
     end
   end
+
+  // every sum is kept in two halves, and the carry out of the lower half is
+  // added into the upper half a cycle later, so that no carry crosses the
+  // word in the loop. the normalization stage adds the last pending carry
+  localparam integer LOW_W = ACC_W / 2;
+  localparam integer HIGH_W = ACC_W - LOW_W;
+  localparam integer PEND_W = ACC_W + 1;
+  localparam integer NACC = NL + 2 * NOFF + 2 * NL;
+  localparam integer OFF_I_BASE = NL;
+  localparam integer OFF_Q_BASE = NL + NOFF;
+  localparam integer Z_I_BASE = NL + 2 * NOFF;
+  localparam integer Z_Q_BASE = NL + 2 * NOFF + NL;
+  localparam integer GROUP_LOW = 0;
+  localparam integer GROUP_HIGH = 1;
+  localparam integer GROUP_CROSS = 2;
+
+  // {pending carry, upper half, lower half} + term
+  function automatic [PEND_W-1:0] pending_add;
+    input [PEND_W-1:0] base;
+    input [ACC_W-1:0] term;
+    reg [LOW_W:0] low;
+    reg [HIGH_W-1:0] high;
+    begin
+      low = {1'b0, base[LOW_W-1:0]} + {1'b0, term[LOW_W-1:0]};
+      high = base[ACC_W-1:LOW_W] + term[ACC_W-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, base[ACC_W]};
+      pending_add = {low[LOW_W], high, low[LOW_W-1:0]};
+    end
+  endfunction
+
+  // layer pair of an item that feeds each sum
+  function automatic integer acc_group;
+    input integer index;
+    begin
+      if (index < OFF_I_BASE) begin
+        acc_group = (index < 2) ? GROUP_LOW : GROUP_HIGH;
+      end else if (index < Z_I_BASE) begin
+        case ((index - OFF_I_BASE) % NOFF)
+          0: acc_group = GROUP_LOW;
+          NOFF - 1: acc_group = GROUP_HIGH;
+          default: acc_group = GROUP_CROSS;
+        endcase
+      end else begin
+        acc_group = ((index - Z_I_BASE) % NL < 2) ? GROUP_LOW : GROUP_HIGH;
+      end
+    end
+  endfunction
+
+  // terms of the sums
+  wire [ACC_W-1:0] acc_term[0:NACC-1];
+
+  assign acc_term[0] = diag_low_i;
+  assign acc_term[1] = diag_high_i;
+  assign acc_term[2] = diag_low_i;
+  assign acc_term[3] = diag_high_i;
+
+  assign acc_term[OFF_I_BASE+0] = pair_i;
+  assign acc_term[OFF_I_BASE+1] = cross_i[0];
+  assign acc_term[OFF_I_BASE+2] = cross_i[1];
+  assign acc_term[OFF_I_BASE+3] = cross_i[2];
+  assign acc_term[OFF_I_BASE+4] = cross_i[3];
+  assign acc_term[OFF_I_BASE+5] = pair_i;
+  assign acc_term[OFF_Q_BASE+0] = pair_q;
+  assign acc_term[OFF_Q_BASE+1] = cross_q[0];
+  assign acc_term[OFF_Q_BASE+2] = cross_q[1];
+  assign acc_term[OFF_Q_BASE+3] = cross_q[2];
+  assign acc_term[OFF_Q_BASE+4] = cross_q[3];
+  assign acc_term[OFF_Q_BASE+5] = pair_q;
+
+  assign acc_term[Z_I_BASE+0] = z_low_i;
+  assign acc_term[Z_I_BASE+1] = z_high_i;
+  assign acc_term[Z_I_BASE+2] = z_low_i;
+  assign acc_term[Z_I_BASE+3] = z_high_i;
+  assign acc_term[Z_Q_BASE+0] = z_low_q;
+  assign acc_term[Z_Q_BASE+1] = z_high_q;
+  assign acc_term[Z_Q_BASE+2] = z_low_q;
+  assign acc_term[Z_Q_BASE+3] = z_high_q;
+
+  // the diagonal sums start from the noise term, so that the normalization
+  // stage need not add it. the sums are exact, which leaves every result as
+  // if the noise came last, and a sticky flag of nonzero terms stands in for
+  // the test of the sum without noise that marks a void layer
+  wire [PEND_W-1:0] noise_low_start = pending_add({1'b0, noise_term_reg}, diag_low_i);
+  wire [PEND_W-1:0] noise_high_start = pending_add({1'b0, noise_term_reg}, diag_high_i);
+
+  wire group_en_next[0:2];
+
+  assign group_en_next[GROUP_LOW]   = early_valid && !early_half;
+  assign group_en_next[GROUP_HIGH]  = early_valid && early_half;
+  assign group_en_next[GROUP_CROSS] = early_valid && early_half && early_wide;
+
+  wire [ACC_W-1:0] acc_total[0:NACC-1];
+  wire [NL-1:0] diag_energy;
+
+  genvar a;
+  generate
+    for (a = 0; a < NACC; a = a + 1) begin : g_acc
+      localparam integer GROUP = acc_group(a);
+
+      reg [LOW_W-1:0] low_reg;
+      reg [HIGH_W-1:0] high_reg;
+      reg carry_reg;
+      reg [1:0] en_reg;
+      reg [1:0] keep_reg;
+
+      wire [PEND_W-1:0] start;
+      wire [PEND_W-1:0] sum = pending_add({carry_reg, high_reg, low_reg}, acc_term[a]);
+
+      if (a < NL) begin : g_noise
+        assign start = (a % 2 == 0) ? noise_low_start : noise_high_start;
+      end else begin : g_zero
+        assign start = {1'b0, acc_term[a]};
+      end
+
+      // one copy of the enable and of the keep select for each half, so that
+      // each drives about 28 bits; the keep attribute stops synthesis from
+      // joining the copies again
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || clear) begin
+          en_reg <= 2'b00;
+        end else begin
+          en_reg <= {2{group_en_next[GROUP]}};
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        keep_reg <= {2{!early_first}};
+      end
+
+      always @(posedge clk) begin
+        if (en_reg[0]) begin
+          low_reg   <= keep_reg[0] ? sum[LOW_W-1:0] : start[LOW_W-1:0];
+          carry_reg <= keep_reg[0] ? sum[ACC_W] : start[ACC_W];
+        end
+        if (en_reg[1]) begin
+          high_reg <= keep_reg[1] ? sum[ACC_W-1:LOW_W] : start[ACC_W-1:LOW_W];
+        end
+      end
+
+      assign acc_total[a] = {high_reg + {{(HIGH_W - 1) {1'b0}}, carry_reg}, low_reg};
+
+      if (a < NL) begin : g_energy
+        reg energy_reg;
+
+        always @(posedge clk) begin
+          if (en_reg[0]) begin
+            energy_reg <= (keep_reg[0] && energy_reg) || (acc_term[a] != {ACC_W{1'b0}});
+          end
+        end
+
+        assign diag_energy[a] = energy_reg;
+      end
+    end
+  endgenerate
 
   // inactive layers to zero
   wire [`MQR_LAYER_W-1:0] acc_layers = acc_info_reg[0+:`MQR_LAYER_W];
@@ -442,19 +498,19 @@ module mqr_eq_gram #(
   // a layer without channel energy is void
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
-      norm_void_reg[l] <= active(acc_layers, l) && !diag_energy_reg[l];
+      norm_void_reg[l] <= active(acc_layers, l) && !diag_energy[l];
     end
   end
 
   always @(posedge clk) begin
     for (l = 0; l < NL; l = l + 1) begin
-      norm_diag_reg[l] <= active(acc_layers, l) ? diag_acc_reg[l] : {ACC_W{1'b0}};
-      norm_z_i_reg[l]  <= active(acc_layers, l) ? z_i_acc_reg[l] : {ACC_W{1'b0}};
-      norm_z_q_reg[l]  <= active(acc_layers, l) ? z_q_acc_reg[l] : {ACC_W{1'b0}};
+      norm_diag_reg[l] <= active(acc_layers, l) ? acc_total[l] : {ACC_W{1'b0}};
+      norm_z_i_reg[l]  <= active(acc_layers, l) ? acc_total[Z_I_BASE+l] : {ACC_W{1'b0}};
+      norm_z_q_reg[l]  <= active(acc_layers, l) ? acc_total[Z_Q_BASE+l] : {ACC_W{1'b0}};
     end
     for (l = 0; l < NOFF; l = l + 1) begin
-      norm_off_i_reg[l] <= active(acc_layers, off_row(l)) ? off_i_acc_reg[l] : {ACC_W{1'b0}};
-      norm_off_q_reg[l] <= active(acc_layers, off_row(l)) ? off_q_acc_reg[l] : {ACC_W{1'b0}};
+      norm_off_i_reg[l] <= active(acc_layers, off_row(l)) ? acc_total[OFF_I_BASE+l] : {ACC_W{1'b0}};
+      norm_off_q_reg[l] <= active(acc_layers, off_row(l)) ? acc_total[OFF_Q_BASE+l] : {ACC_W{1'b0}};
     end
     norm_info_reg <= acc_info_reg;
   end
