@@ -60,7 +60,8 @@ module mqr_fe_datapath #(
   reg         [       `MQR_LANE_W-1:0] lane2_reg;
   reg         [      `MQR_COUNT_W-1:0] time2_reg;
   reg                                  fill2_reg;
-  reg         [       `MQR_GAIN_W-1:0] gain2_reg;
+  reg         [       `MQR_GAIN_W-1:0] gain_i2_reg;
+  reg         [       `MQR_GAIN_W-1:0] gain_q2_reg;
   reg signed  [               Y_W-1:0] y_i2_reg;
   reg signed  [               Y_W-1:0] y_q2_reg;
 
@@ -213,9 +214,17 @@ module mqr_fe_datapath #(
     lane2_reg <= lane1_reg;
     time2_reg <= time1_reg;
     fill2_reg <= fill1_reg;
-    gain2_reg <= gain1_reg;
     y_i2_reg  <= {x_i1_reg[IQ_W-1], x_i1_reg} - dc_i1_reg;
     y_q2_reg  <= {x_q1_reg[IQ_W-1], x_q1_reg} - dc_q1_reg;
+  end
+
+  // each gain product reads its own copy of the gain, so that a gain bit
+  // drives one multiplier; the flat synthesis of the large build missed by
+  // 44 ps behind the shared copy. keep stops synthesis from joining them
+  (* keep *)
+  always @(posedge clk) begin
+    gain_i2_reg <= gain1_reg;
+    gain_q2_reg <= gain1_reg;
   end
 
   // stage 3
@@ -231,8 +240,8 @@ module mqr_fe_datapath #(
     lane3_reg <= lane2_reg;
     time3_reg <= time2_reg;
     fill3_reg <= fill2_reg;
-    p_i3_reg  <= y_i2_reg * $signed({1'b0, gain2_reg});
-    p_q3_reg  <= y_q2_reg * $signed({1'b0, gain2_reg});
+    p_i3_reg  <= y_i2_reg * $signed({1'b0, gain_i2_reg});
+    p_q3_reg  <= y_q2_reg * $signed({1'b0, gain_q2_reg});
   end
 
   // stage 4
