@@ -68,6 +68,8 @@ module mqr_interp #(
   localparam integer WEIGHT_W = 28;
   // amplitude copies: one per port of the group and per weight
   localparam integer GAMMA_COPIES = 4;
+  // operand copies of the piece products, one per pair of pieces
+  localparam integer OPERAND_COPIES = 2;
 
   // beat sideband carried through the pipeline
   localparam integer SIDE_W = NA * RE_W + NA * EXP_W + `MQR_SC_W + `MQR_TAG_W + 2 + `MQR_RE_LEFT_W;
@@ -282,11 +284,9 @@ module mqr_interp #(
   reg [9:0] p0_half_reg;
   reg [9:0] p1_half_reg;
   reg [8:0] p1_q_reg;
-  // one amplitude copy per product; keep stops synthesis from joining them
-  (* keep *)
-  reg [NUM_GROUPS*NUM_TAPS*GAMMA_W-1:0] p1_gamma_reg;
-  reg [NUM_GROUPS*B_W-1:0] p1_b0_reg;
-  reg [NUM_GROUPS*B_W-1:0] p1_b1_reg;
+  reg [OPERAND_COPIES*NUM_GROUPS*NUM_TAPS*GAMMA_W-1:0] p1_gamma_reg;
+  reg [OPERAND_COPIES*NUM_GROUPS*B_W-1:0] p1_b0_reg;
+  reg [OPERAND_COPIES*NUM_GROUPS*B_W-1:0] p1_b1_reg;
   reg [NB-1:0] p1_used_reg;
   reg [NB-1:0] p2_used_reg;
   reg [NB-1:0] p3_used_reg;
@@ -303,8 +303,8 @@ module mqr_interp #(
   reg [NB*5-1:0] p3_t_reg;
   reg [NB-1:0] p3_d7_reg;
   reg [NB*CRS_W-1:0] f_m_reg;
-  reg [NB*W_W-1:0] f_w0_reg;
-  reg [NB*W_W-1:0] f_w1_reg;
+  reg [OPERAND_COPIES*NB*W_W-1:0] f_w0_reg;
+  reg [OPERAND_COPIES*NB*W_W-1:0] f_w1_reg;
 
   // credits for the output fifo, held from the read stage on
   reg [LEVEL_W-1:0] inflight_reg;
@@ -453,16 +453,29 @@ module mqr_interp #(
 
   assign est_release = est_release_reg;
 
+  // the amplitude and the tap weights are registered once for each product
+  // and pair of pieces, so that an operand bit drives one piece multiplier.
+  // the flat synthesis of the large build missed by 30 ps behind a weight
+  // bit that drove two pieces. keep stops synthesis from joining the copies
+  (* keep *)
+  always @(posedge clk) begin
+    if (p1_ready) begin
+      p1_gamma_reg <= {(OPERAND_COPIES * NUM_GROUPS * NUM_TAPS) {rom_gamma}};
+      p1_b0_reg <= {OPERAND_COPIES{tap_b0}};
+      p1_b1_reg <= {OPERAND_COPIES{tap_b1}};
+    end
+  end
+
   // tap amplitudes gamma_1 = (gamma * b1 + 2^23) >>> 24 and gamma_0 =
   // gamma - gamma_1, the latter taken as (gamma * b0 + 2^23 - 1) >>> 24, over
   // stages p2, p3 and f
-  wire [GAMMA_COPIES*NUM_GROUPS*GAMMA_T_W-1:0] f_gamma0;
-  wire [GAMMA_COPIES*NUM_GROUPS*GAMMA_T_W-1:0] f_gamma1;
-  wire [NUM_GROUPS*GAMMA_T_W-1:0] p1_gamma_x0;
-  wire [NUM_GROUPS*GAMMA_T_W-1:0] p1_gamma_x1;
+  wire [  GAMMA_COPIES*NUM_GROUPS*GAMMA_T_W-1:0] f_gamma0;
+  wire [  GAMMA_COPIES*NUM_GROUPS*GAMMA_T_W-1:0] f_gamma1;
+  wire [OPERAND_COPIES*NUM_GROUPS*GAMMA_T_W-1:0] p1_gamma_x0;
+  wire [OPERAND_COPIES*NUM_GROUPS*GAMMA_T_W-1:0] p1_gamma_x1;
 
   generate
-    for (gp = 0; gp < NUM_GROUPS; gp = gp + 1) begin : g_gamma_in
+    for (gp = 0; gp < OPERAND_COPIES * NUM_GROUPS; gp = gp + 1) begin : g_gamma_in
       assign p1_gamma_x0[gp*GAMMA_T_W+:GAMMA_T_W] = {
         {(GAMMA_T_W - GAMMA_W) {1'b0}}, p1_gamma_reg[(gp*NUM_TAPS)*GAMMA_W+:GAMMA_W]
       };
@@ -478,6 +491,8 @@ module mqr_interp #(
       .Y_W   (B_W),
       .OUT_W (GAMMA_T_W),
       .COPIES(GAMMA_COPIES),
+      .X_COPIES(OPERAND_COPIES),
+      .Y_COPIES(OPERAND_COPIES),
       .FRAC_W(FRAC_W)
   ) u_amplitudes (
       .clk   (clk),
@@ -514,6 +529,17 @@ module mqr_interp #(
     end
   endgenerate
 
+  // the frequency weights likewise, once for each pair of pieces, because
+  // their products came within 6 ps of the amplitude path in the synthesis
+  // of the unit alone
+  (* keep *)
+  always @(posedge clk) begin
+    if (f_ready) begin
+      f_w0_reg <= {OPERAND_COPIES{rom_w0}};
+      f_w1_reg <= {OPERAND_COPIES{rom_w1}};
+    end
+  end
+
   // frequency weights a_t1 = (gamma_t * w1 + 2^23) >>> 24 and a_t0 = gamma_t -
   // a_t1, the latter taken as (gamma_t * w0 + 2^23 - 1) >>> 24, over stages s0
   // to s2
@@ -526,6 +552,8 @@ module mqr_interp #(
       .Y_W   (W_W),
       .OUT_W (WEIGHT_W),
       .COPIES(1),
+      .X_COPIES(1),
+      .Y_COPIES(OPERAND_COPIES),
       .FRAC_W(FRAC_W)
   ) u_weights (
       .clk   (clk),
@@ -591,9 +619,6 @@ module mqr_interp #(
       p1_side_reg <= p0_side_reg;
       p1_active_reg <= p0_active_reg;
       p1_two_reg <= tap_two;
-      p1_b0_reg <= tap_b0;
-      p1_b1_reg <= tap_b1;
-      p1_gamma_reg <= {(NUM_GROUPS * NUM_TAPS) {rom_gamma}};
       p1_used_reg <= tap_used;
       p1_slot_reg <= tap_slot;
       p1_k0_reg <= tap_k0;
@@ -629,8 +654,6 @@ module mqr_interp #(
       f_used_reg <= p3_used_reg;
       f_slot_reg <= p3_slot_reg;
       f_m_reg <= p3_m_reg;
-      f_w0_reg <= rom_w0;
-      f_w1_reg <= rom_w1;
     end
     post_side_reg <= {post_side_reg[(POST-1)*SIDE_W-1:0], f_side_reg};
     post_active_reg <= {post_active_reg[EST_STAGE*NP-1:0], f_active_reg};

@@ -6,16 +6,18 @@ module mqr_ip_weights #(
     parameter integer Y_W    = 26,
     parameter integer OUT_W  = 28,
     parameter integer COPIES = 1,
+    parameter integer X_COPIES = 1,
+    parameter integer Y_COPIES = 1,
     parameter integer FRAC_W = 24
 ) (
     input wire clk,
     input wire [2:0] enable,
 
     input wire [COUNT-1:0] used,
-    input wire [COUNT*X_W-1:0] x0,
-    input wire [COUNT*X_W-1:0] x1,
-    input wire [COUNT*Y_W-1:0] y0,
-    input wire [COUNT*Y_W-1:0] y1,
+    input wire [X_COPIES*COUNT*X_W-1:0] x0,
+    input wire [X_COPIES*COUNT*X_W-1:0] x1,
+    input wire [Y_COPIES*COUNT*Y_W-1:0] y0,
+    input wire [Y_COPIES*COUNT*Y_W-1:0] y1,
 
     output wire [COPIES*COUNT*OUT_W-1:0] a0,
     output wire [COPIES*COUNT*OUT_W-1:0] a1
@@ -41,23 +43,29 @@ module mqr_ip_weights #(
   localparam integer ROUND_SHIFT = SPLIT - FRAC_W;
   localparam [LOW_W-1:0] HALF = {{(LOW_W - FRAC_W) {1'b0}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
   localparam [LOW_W-1:0] HALF_DOWN = HALF - 1'b1;
+  localparam integer X_SECOND = X_COPIES - 1;
+  localparam integer Y_SECOND = Y_COPIES - 1;
 
   integer n;
   integer c;
 
-  // four pieces of x * y, low pieces unsigned
+  // four pieces of x * y, low pieces unsigned. where an operand comes in two
+  // copies, its first copy meets the low half of the other operand and its
+  // second the high half, so that a bit of the copy drives a single piece
   function automatic [PIECES_W-1:0] pieces;
-    input [X_W-1:0] x;
-    input [Y_W-1:0] y;
+    input [X_W-1:0] x_first;
+    input [X_W-1:0] x_second;
+    input [Y_W-1:0] y_first;
+    input [Y_W-1:0] y_second;
     reg [LL_W-1:0] ll;
     reg signed [LH_W-1:0] lh;
     reg signed [HL_W-1:0] hl;
     reg signed [HH_W-1:0] hh;
     begin
-      ll = x[XL_W-1:0] * y[YL_W-1:0];
-      lh = $signed({1'b0, x[XL_W-1:0]}) * $signed(y[Y_W-1:YL_W]);
-      hl = $signed(x[X_W-1:XL_W]) * $signed({1'b0, y[YL_W-1:0]});
-      hh = $signed(x[X_W-1:XL_W]) * $signed(y[Y_W-1:YL_W]);
+      ll = x_first[XL_W-1:0] * y_first[YL_W-1:0];
+      lh = $signed({1'b0, x_second[XL_W-1:0]}) * $signed(y_first[Y_W-1:YL_W]);
+      hl = $signed(x_first[X_W-1:XL_W]) * $signed({1'b0, y_second[YL_W-1:0]});
+      hh = $signed(x_second[X_W-1:XL_W]) * $signed(y_second[Y_W-1:YL_W]);
       pieces = {hh, hl, lh, ll};
     end
   endfunction
@@ -100,8 +108,18 @@ module mqr_ip_weights #(
 
   always @(*) begin
     for (n = 0; n < COUNT; n = n + 1) begin
-      pieces0_next[n*PIECES_W+:PIECES_W] = pieces(x0[n*X_W+:X_W], y0[n*Y_W+:Y_W]);
-      pieces1_next[n*PIECES_W+:PIECES_W] = pieces(x1[n*X_W+:X_W], y1[n*Y_W+:Y_W]);
+      pieces0_next[n*PIECES_W+:PIECES_W] = pieces(
+        x0[n*X_W+:X_W],
+        x0[(X_SECOND*COUNT+n)*X_W+:X_W],
+        y0[n*Y_W+:Y_W],
+        y0[(Y_SECOND*COUNT+n)*Y_W+:Y_W]
+      );
+      pieces1_next[n*PIECES_W+:PIECES_W] = pieces(
+        x1[n*X_W+:X_W],
+        x1[(X_SECOND*COUNT+n)*X_W+:X_W],
+        y1[n*Y_W+:Y_W],
+        y1[(Y_SECOND*COUNT+n)*Y_W+:Y_W]
+      );
     end
   end
 
