@@ -163,32 +163,32 @@ the specification's limit.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 11,007 cycles worst over the top-level tests (`mmse_flat_points`), 9,489 without spatial multiplexing (`flat_points`); the gating and long-stall tests stall the sink past the limit on purpose and are not judged on it | `make test` |
-| latency, large build, two aligned carriers | 30,720 cycles | 23,254 cycles worst over the large-build tests without spatial multiplexing (`large_drift_neg_flat`, `large_drift_neg_multipath`) | `make test` |
-| latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 28,180 cycles worst subframe (`large_mmse_latency`), with its tail printed per FFT item, lane and output, and 28,183 over every large-build test with spatial multiplexing (`large_power_layers`) | `make test` |
-| sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,182 cycles worst, on commit f3c151f | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
-| post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.00 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart, no FFT symbol or CRS estimate saturated, on commit f3c151f (see `doc/verification.rst`, section Accuracy measurement) | `make accuracy` |
-| 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.24·10^-4 (77 of 619,872) with a zero LLR counted as an error; on the RTL before the PDSCH power per port and the 20-bit bins it was 1.74·10^-4 against 1.69·10^-4 for the NumPy model on the same samples (`make stage-swap`, not run since) | `make test` (`large_mmse_multipath`), `make stage-swap` |
-| FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 89.6 / 92.0 / 88.8 / 91.2 / 88.2 dB | `make test` (`fft_unit`) |
-| FFT SQNR of OFDM symbols, 1.4 to 20 MHz | | 87.4 dB worst | `make test` (`fft_unit`) |
-| equalized points of a noiseless flat channel, worst RE, LSB of 2^-9 | 1 LSB | 0.731 (`flat_points`), 0.726 (`flat_backoff`, `sparse_control`), 0.583 (`headroom_sfbc4`), 0.657 (`large_headroom_sfbc4`, `power_schemes`), 0.731 over one and two layers (`mmse_flat_points`), 0.806 (`power_layers`, `large_mmse_flat_points` with three and four layers), 0.971 (`large_power_schemes`), on commit fcd915c; beyond 1 LSB at P_A +3 dB with three and four layers: 1.039 in one point of `large_power_layers` and 1.343 worst in `large_power_ramp` (both known issues) | `make test` |
-| equalized points of a noiseless flat channel on the C model, worst RE, LSB of 2^-9, four ports and receive antennas, eight spatial-multiplexing cases at eight input levels from 4,482 to 1,704 rms per component | 1 LSB | 0.657 over the transmit-diversity set; spatial set within 1 LSB at 2,961 rms and above, 15 of 64 subframes beyond it below that level, 1.492 worst at 1,704 rms, where the 16-bit input alone (every later stage exact) lands 0.939 LSB off (see Known issues) | `make budget`, `make budget BUDGET_CASES=spatial` |
+| latency, last LLR after last input sample of a subframe, small build | 30,720 cycles | 11,012 cycles worst over the top-level tests (`mmse_rank_one`), 9,230 without spatial multiplexing (`flat_backoff`); the gating and long-stall tests stall the sink past the limit on purpose and are not judged on it | `make test` |
+| latency, large build, two aligned carriers | 30,720 cycles | 23,377 cycles worst over the large-build tests without four layers (`large_mmse_cl2`), 23,260 without spatial multiplexing (`large_drift_neg_flat`, `large_drift_neg_multipath`) | `make test` |
+| latency, large build, two aligned carriers, 4 ports, four layers, 256QAM, 10 % ready drop | 30,720 cycles | 28,189 cycles worst subframe (`large_mmse_latency`), with its tail printed per FFT item, lane and output, and 28,189 over every large-build test with spatial multiplexing (`large_mmse_cl4`) | `make test` |
+| sustained throughput, large build, two aligned carriers, 4 ports, four layers of 256QAM, every RB, loops on at 10 ppm of drift, 10 % ready drop, 20 subframes | no overflow, every LLR in order, 30,720 cycles | no overflow, input FIFO peak 2 of 32, 8,158,208 LLRs per carrier with every subframe equal to its records, 28,187 cycles worst, on commit b8e9949 | `make throughput` (`large_throughput`); `make test` runs three subframes (`large_throughput_short`) |
+| post-equalization SINR against the NumPy model, large build, four antennas, 25 dB SNR, multipath at 300 Hz Doppler, SFBC on 2 and 4 ports, MMSE with 2 and 4 layers, two input levels | within 0.3 dB per layer | within 0.00 dB in every mode, level and layer, and in the interpolated, one-tap and extrapolated symbols of four ports apart, no FFT symbol or CRS estimate saturated, on commit b8e9949 (see `doc/verification.rst`, section Accuracy measurement, whose table is from an earlier commit) | `make accuracy` |
+| 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.27·10^-4 (79 of 619,872) with a zero LLR counted as an error; on an earlier state of the RTL, with 20-bit bins and before the PDSCH power per port, it was 1.74·10^-4 against 1.69·10^-4 for the NumPy model on the same samples (`make stage-swap`, not run since) | `make test` (`large_mmse_multipath`), `make stage-swap` |
+| FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 114.5 / 116.6 / 113.6 / 116.4 / 113.5 dB | `make test` (`fft_unit`) |
+| FFT SQNR of OFDM symbols, 1.4 to 20 MHz, against a double-precision DFT of the same 19-bit samples | | 112.4 dB worst (15 MHz), 110 dB required by the bench | `make test` (`fft_unit`) |
+| equalized points of a noiseless flat channel, worst point that the rule of the Equalizer, section Error budget, covers, LSB of 2^-9 | 1 LSB | 0.583 (`flat_points`, `flat_backoff`, `sparse_control`, `headroom_sfbc4`, `large_headroom_sfbc4`, every point covered), 0.657 (`power_schemes`, `mmse_flat_points`, `power_layers`, `large_power_layers`), 0.726 (`large_mmse_flat_points`), 0.731 (`large_power_schemes`), 0.806 (`large_power_full`, four-port spatial multiplexing at 3,500 to 6,000 rms, one point not covered, within 1 LSB) and 0.983 (`large_power_ramp`, whose 3 points beyond 1 LSB, at 1.029, the exact computation places 0.519 to 0.595 LSB off); no covered point beyond 1 LSB | `make test` |
+| equalized points of a noiseless flat channel on the C model, worst point that the rule of the Equalizer, section Error budget, covers (the same algorithms, computed exactly from the same 16-bit samples, place it less than half an LSB off), LSB of 2^-9 | 1 LSB | 0.583 over the transmit-diversity set (also with a 1 kHz offset), 0.971 over the spatial set (four ports and receive antennas, eight cases at eight levels from 4,482 to 1,704 rms per component, 319 points not covered), 0.880 over the `full` set (the cases of `large_power_full`, 48 subframes at 3,500 and up to 6,000 rms, 2 points not covered); no covered point beyond 1 LSB; the chain's own error against the exact computation 0.010, 0.017 and 0.065 LSB worst | `make budget`, `make budget BUDGET_CASES=spatial`, `make budget BUDGET_CASES=full` |
 | 16QAM sign errors at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | 1·10^-4 | 0 in every one of the 8 drift tests | `make test` |
 | window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in 7 of the 8 drift tests; `drift_pos_multipath` ends 1.17 samples from the drift (a known issue) | `make test` |
 | channel estimate at 300 Hz Doppler, 4 ports, error against the transmitter's channel, interpolated (most recent CRS symbol alone in brackets) | | ports 0 and 1: −25.1 to −26.1 dB (−12.8 to −14.5 dB); ports 2 and 3: −16.0 to −16.6 dB (−8.9 to −9.6 dB) | `make test` (`large_doppler_flat`, `large_doppler_multipath`) |
 | MMSE RE rate at the equalizer's ports, layer count changing RE by RE, both builds' parameters | one RE per 4 cycles for 1 and 2 layers, per 8 for 3 and 4 | 3,000 REs accepted in exactly the sum of their periods and delivered at that pace | `make test` (`eq_rate_unit`, `eq_rate_unit_small`) |
 | use of every multiplier of the MMSE solver, four-layer REs at one per 8 cycles (large), two-layer REs at one per 4 (small) | at least half of the cycles | 50 % lowest (pivot, v and scale units) | `make test` (`eq_solve_unit`, `eq_solve_unit_small`) |
-| interpolator rate at its ports, 20 MHz | one RE per 4 cycles | 2.66 cycles per RE with 4 ports and two taps, 2.50 with 1 or 2 ports | `make test` (`interp_unit`) |
+| interpolator rate at its ports, 20 MHz | one RE per 4 cycles | 2.333 cycles per RE with 4 ports and two taps, 2.328 to 2.329 with 1 or 2 ports | `make test` (`interp_unit`) |
 | cell search, large build, −6 dB SNR, four antennas, ±13.5 kHz, two frames, flat channel | 95 % of 200 trials | 196 of 200 trials (98.0 %) on the search path before this release's SSS detector and front-end changes; after the SSS detector's level change, 39 of seeds 1 to 40 (97.5 %, seed 37 without a PSS candidate as before) on commit 0e0af68, and 20 of seeds 1 to 20 on commit 02887a2, whose search path is that of this README | `make search` |
 | every RE a descriptor names yields one LLR group, in order, under a 10 % ready drop | every test | every passing top-level test | `make test` |
 | unit transactions against the C model (FFT, RE buffer, CRS estimator, interpolator, equalizer, demapper, arbiter, front end, tracking with its loops, PSS candidates, SSS detector) | 0 mismatches | 0 mismatches in every passing top-level test and search run | `make test` |
-| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles); the ramp removal's rounding, shift choice and saturation against a checker formed from the exact products (unbounded, 3-induction) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
+| formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles); the ramp removal's rounding, shift choice and saturation against a checker formed from the exact products (unbounded, 4-induction) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit, on commit 227df3b; the equalizer at 97.6 % of lines and 99.4 % of branches over its eight unit benches on commit f9c4f7e, with its constant functions excluded | `make coverage`, `make coverage COVERAGE_TESTS=...` |
 | deliberate one-line RTL faults (52 rows, three draws) caught | all, at most two waived | 46 caught, 3 proved equivalent by eqy and two (m04, m50) by 2-induction from reset, one waived (m52); the six caught rows of the third draw were run by `dv/mutants/run.sh` with their ids, m50 and m04 were proved by `dv/mutants/prove.sh` after its rule for a macro's write data, the scripts of the two targets, and the proofs of m01, m02 and m22 were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +69.3 ps by the timing report (the interpolator's alignment shifter), 1,690,100 cells and 230 macros, on commit 87397c6, whose RTL is that of this README | `make synth` |
-| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +145.6 ps by the timing report (the SFBC sequencer's accumulator), 372,247 cells on commit cb6a15d, whose equalizer RTL is that of this README, timed at the equalizer's port budgets of the layout; the MMSE solver was 196,834 of 371,211 cells (53 %; 358,140 and 71 % before it was folded) in an earlier run | `make synth-equalizer` |
-| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +103.3 ps by the timing report (the tracking unit's CP correlator), 603,286 cells and 77 macros, on commit 87397c6; on 7a0585b it missed by 83.7 ps at the select of the ramp removal's quarter turn, which 3ba0ceb registered with the sums, and on 3ba0ceb by 51.6 ps at the CRS estimator's gate ahead of the time statistic's multipliers, which 87397c6 moved into the register before them | `make gl` (its synthesis step) |
-| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units: routed, 0 DRC, setup and hold slack ≥ 0, routed netlist equivalent to the RTL, with port budgets between units that fit one period (see the table) | `make pnr` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +45.6 ps by the timing report (a cross term of the equalizer's Gram stage), 2,025,389 cells and 230 macros, on commit b8e9949, whose RTL is that of this README; on earlier states of this change it missed by 99.9 ps (the FFT's twiddle products) and then by 44.1 ps (the front end's gain products) | `make synth` |
+| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +82.5 ps by the timing report (the SFBC sequencer's accumulator), 406,673 cells on commit a23964b, whose equalizer RTL is that of this README, timed at the equalizer's port budgets of the layout | `make synth-equalizer` |
+| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +58.0 ps by the timing report (a Gram term of the equalizer), 729,109 cells and 77 macros, on commit b8e9949; on earlier states of this change it missed by 138.3 ps and 269.9 ps in the derotator and by 225.6 ps at the Gram stage's accumulators, each fixed in the RTL | `make gl` (its synthesis step) |
+| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units routed with 0 DRC and setup and hold slack ≥ 0 at both corners; 11 of 12 routed netlists proved equivalent to the RTL, the interpolator's left undecided by the equivalence checker (see the table and Known issues) | `make pnr` |
 | gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 2,703 s and 3,453 s of wall time side by side beside a CI run, on commit 87397c6, whose RTL is that of this README | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
@@ -198,8 +198,7 @@ come from runs outside the per-landing CI, on the commits they name. The
 detector scales its bins to the captured level, which the 40-trial run
 covers, and the front end flushes the search chain at a group boundary and
 the SSS detector takes one more pipeline stage, both after that run and
-before the 20-trial run. The throughput run was made before the SSS detector's
-pipeline stage, which it does not use.
+before the 20-trial run.
 
 `make pnr` lays out the small build unit by unit, because the synthesized
 small build is about 593,000 cells. Each of the twelve unit instances of the
@@ -224,21 +223,27 @@ one period.
 |---|---|---|---|---|---|---|---|---|---|
 | `mqr_llr_arbiter` | 59115dd | 537 | 0 | 533.1 | 0.0 | 681.9 | 0.0 | 0 | equivalent |
 | `mqr_ctrl` | 59115dd | 9,004 | 0 | 188.2 | 64.1 | 325.7 | 18.2 | 0 | equivalent |
-| `mqr_tracking` | e12c88c | 28,434 | 2 | 488.9 | 49.6 | 662.6 | 11.6 | 0 | equivalent |
+| `mqr_tracking` | df430d0 | 28,838 | 2 | 465.0 | 46.7 | 685.7 | 12.3 | 0 | equivalent |
 | `mqr_demapper` | 59115dd | 31,416 | 0 | 294.1 | 47.0 | 617.1 | 19.2 | 0 | equivalent |
-| `mqr_frontend` | b8db1d2 | 39,151 | 0 | 331.4 | 47.3 | 747.5 | 17.7 | 0 | equivalent |
+| `mqr_frontend` | b8e9949 | 39,267 | 0 | 353.8 | 46.5 | 780.9 | 16.8 | 0 | equivalent |
 | `mqr_sss_detect` | cb6a15d | 55,719 | 2 | 633.8 | 45.1 | 1,051.7 | 11.0 | 0 | equivalent |
 | `mqr_pss_search` | 59115dd | 61,191 | 15 | 783.8 | 50.6 | 1,026.2 | 22.0 | 0 | equivalent |
 | `mqr_re_buffer` | 3f1f20b | 22,358 | 12 | 507.2 | 41.0 | 875.8 | 19.2 | 0 | equivalent |
 | `mqr_crs_est` | 3f1f20b | 62,830 | 37 | 532.5 | 45.9 | 881.8 | 7.6 | 0 | equivalent |
-| `mqr_fft` | 497f4e1 | 69,945 | 9 | 202.8 | 37.9 | 506.6 | 10.8 | 0 | equivalent |
-| `mqr_interp` | 29d73ea | 184,042 | 0 | 196.7 | 42.7 | 540.9 | 14.2 | 0 | INTERP_EQ |
-| `mqr_equalizer` | 497f4e1 | 143,615 | 0 | 163.3 | 33.5 | 501.9 | 10.9 | 0 | equivalent |
+| `mqr_fft` | 88f68bd | 82,596 | 9 | 303.9 | 43.3 | 640.5 | 12.5 | 0 | equivalent |
+| `mqr_interp` | b8e9949 | 188,441 | 0 | 186.0 | 41.1 | 544.1 | 14.2 | 0 | not proved (undecided) |
+| `mqr_equalizer` | b8e9949 | 162,157 | 0 | 53.2 | 42.4 | 446.3 | 16.3 | 0 | equivalent |
 
 Every run read the SDC of this README. The RTL column names the commit laid
 out, whose RTL of that unit is the RTL here. The units laid out before
-0079412 read the shared include `rtl/mqr_defs.vh` without the defines added
-to it since, which they do not use. Every unit routed with no unrouted net. The RE
+cd5570c read the shared include `rtl/mqr_defs.vh` without the defines added
+to it since, which they do not use, and the RE buffer and CRS estimator
+(3f1f20b) read it with six equalizer widths that were removed since, which
+they do not use. Every unit routed with no unrouted net. The tracking unit
+is laid out at 30 % utilization (`syn/config.mk`), because at the 40 % of
+the other units it left 582 spacing violations and shorts in front of the
+pins of its register files, and a wider halo or 25 % and 35 % did not clear
+them. The RE
 buffer's hold repair runs a second time after clock tree synthesis with a
 larger buffer budget (`syn/pnr_cts_post.tcl`), because its wide context
 inputs have left hundreds of hold endpoints failing at the default budget.
@@ -355,12 +360,14 @@ without failing it.
   small one, and its tapped delay lines are about a quarter of the large
   build's gates by the synthesis log's count.
 - Synthesis meets 307.2 MHz on both builds and on the equalizer alone, but
-  the slowest path of each build, the CRS estimator's noise sum, keeps less
-  than the 50 ps aimed at (+32.9 ps in both builds). Single paths move by up
-  to about 380 ps between the synthesis of a unit alone and of a whole
-  build: the SSS detector's transform kept +161 ps in its own synthesis and
-  missed by 221.1 ps in the small build's, until its capture word was
-  registered ahead of the multipliers.
+  the large build keeps +45.6 ps, less than the 50 ps aimed at, at a cross
+  term of the equalizer's Gram stage. Single paths move by up to about
+  400 ps between the synthesis of a unit alone and of a whole build: the
+  derotator, the FFT's twiddle products, the front end's gain products, the
+  interpolator's amplitude pieces and the Gram accumulators each missed in a
+  whole build after meeting the clock alone, until the operands of their
+  multipliers were registered once for each multiplier and the accumulators
+  were split into halves with a pending carry.
 - At 300 Hz Doppler 16QAM makes sign errors at 1.8 to 2.0·10^-4, which the
   Doppler tests print without judging, because the specification sets no
   limit there. At 300 Hz the acquisition leaves the frequency 9 to 39 Hz off,
@@ -477,14 +484,21 @@ without failing it.
   weakens its estimate. For up to 20 cycles after a change of the search
   carrier, output times of the old carrier still leave on the search stream,
   and a search started within that time could take one of them.
+- The interpolator's routed netlist is not proved equivalent to its RTL:
+  the equivalence checker stopped undecided at its wall-clock budget on the
+  layout of commit 29d73ea (1,800 s, then 5,400 s, then 5,400 s with the
+  reset named), with some 10,000 compare points open and 2,676 registers
+  that synthesis had merged without a partner, and again on the layout of
+  commit b8e9949 (3,600 s). The other eleven units are proved equivalent, and the
+  interpolator before this change (117,788 cells) was.
 - The top is not laid out. Between the units' budgets its wires and the
   busy OR get 5 % of the period (163 ps), and the clock is taken to reach
   every unit at the same time, so skew between units comes out of that 5 %
   for setup and is not covered for hold. The large build is not laid out
   unit by unit. Its units alone meet the unit budgets in synthesis only,
-  with +5.3 ps at the front end (`trk_rate` to the search timer) and
-  +46.8 ps at the FFT (`rb_slot_free`), on the RTL before this release's
-  front-end change.
+  with the large build's parameters: front end +260.3 ps, tracking
+  +474.2 ps, FFT +215.8 ps, RE buffer +323.5 ps, CRS estimator +312.5 ps,
+  interpolator +228.0 ps and equalizer +82.5 ps.
 - The CI run misses its processor budget: held to two cores, `.ci/run`
   took 303 processor-minutes and 152.4 minutes of wall time on commit
   f3c151f, against the 150 minutes aimed at and a two-hour limit of a
