@@ -104,26 +104,16 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-On a clean clone of commit f3c151f held to two cores, `.ci/run` passed in
-152.4 minutes of wall time and 18,200 s (303 minutes) of processor time,
-with 110 runs of the test list passed and its three known issues reported.
-On a clean clone of commit fcd915c and all 8 cores, beside a gate-level
-run, it passed in 39.3 minutes and 15,971 s. On commit f5e65ef, held to two
-cores on the same kind of machine earlier, it had taken 72.9 minutes and
-8,675 s (144.6 minutes). The difference is the machine's speed on the day
-more than the change: `large_basic` and `basic_single`, run one at a time
-on otherwise idle cores beside the two-core run, took 108 s and 33 s of
-processor time on commit 36bf0ac and 104 s and 33 s on f93786b, and this
-change adds one test (`large_power_ramp`, 222 to 273 s) and one proof of
-3 s. On commit 4b9bd4f it had
-taken 51.1 minutes and 6,074 s (101.2 minutes). On
-commit bb5bd72 and all 8 cores it took 16.6 minutes and 7,048 s, with a
-gate-level run beside it at low priority. The processor time grows when
-other work shares the cores: a run of commit 91933e7 beside a coverage run
-took 10,354 s. On commit 07b3627 and all 8 cores, beside a gate-level run and
-the layout of two units, it took 22.6 minutes and 7,730 s (128.8 minutes),
-with `large_power_schemes` and `drift_pos_multipath` failing before they were
-listed as known issues.
+On a clean clone of commit 6d72a97 and all 8 cores, shared with the
+layout, synthesis, gate-level, accuracy and throughput runs of this README,
+`.ci/run` passed in 119.7 minutes of wall time and 21,237 s of processor
+time: lint, elab, budget-check, 114 runs of the test list with
+`drift_pos_multipath` reported as its known issue, 8 search runs, 12 proofs,
+and 46 mutant rows killed with 6 proved or waived. The commits after it
+restructure five multipliers and accumulators without changing a result
+bit, make the point check's test of unused layers exact, and change the
+README and the documents. CI_FINAL The last run held to two cores, on commit
+f3c151f, took 152.4 minutes and 18,200 s (303 minutes) of processor time.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage (`COVERAGE_TESTS` names a part of it, whose report then fails
@@ -502,10 +492,10 @@ without failing it.
 - The CI run misses its processor budget: held to two cores, `.ci/run`
   took 303 processor-minutes and 152.4 minutes of wall time on commit
   f3c151f, against the 150 minutes aimed at and a two-hour limit of a
-  two-core runner, on a machine that ran the same tests about twice as slow
-  as when commit f5e65ef took 144.6 minutes. Even at that earlier speed the
-  suite sits at the budget, so tests added next need time taken from
-  others.
+  two-core runner, and the runs since add `large_power_full` (about 270 to
+  330 s of processor time) and the ramp removal's bench. It has not been
+  run held to two cores since; on 8 cores shared with other work it took
+  354 processor-minutes. Tests added next need time taken from others.
 
 Not built yet, and so not claimed above: reception at bandwidths other than
 20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
