@@ -189,10 +189,7 @@ runs of ``make search-ci`` (section Search measurement). The runner runs
 every test on its fixed seed in parallel, the longest first, and prints one
 line per test and a final count. Tests that are expected to fail are listed with a reason in the
 runner, are reported as known issues and do not fail the run. The runner
-lists three, ``large_power_ramp``, ``large_power_layers`` and
-``drift_pos_multipath``. The first two passed when the runner ran them on
-this RTL, under the rule of section Error budget, so their entries are out
-of date.
+lists one, ``drift_pos_multipath``.
 
 ================= ======= ======================================================================
 test              build   content
@@ -321,8 +318,7 @@ power_*           both    power_schemes (small) and large_power_schemes (large):
                           judged by the rule of section Error budget, no sign error, no
                           transmitted part clipped.
                           power_layers and large_power_layers: the same over one to four
-                          layers, closed and open loop and P_A up to +3 dB (large_power_layers
-                          is a listed known issue)
+                          layers, closed and open loop and P_A up to +3 dB
 large_power_ramp  large   carrier 0, four receive antennas, a noiseless unitary channel, 256QAM
                           on every RB, NSYM 14, BACKOFF 4 and LLR_SCALE 1: six four-port
                           subframes whose input falls by 1.2 dB per subframe from 3,400 rms per
@@ -335,7 +331,7 @@ large_power_ramp  large   carrier 0, four receive antennas, a noiseless unitary 
                           0.25 dB of its level and below a peak of 30,000, every layer point
                           judged by the rule of section Error budget, no sign error, no
                           transmitted part clipped, no input overflow, and the worst point of
-                          every subframe printed; a listed known issue
+                          every subframe printed
 large_power_full  large   carrier 0, four receive antennas, a noiseless unitary channel, P_A
                           +3 dB, 256QAM on every RB, NSYM 14, BACKOFF 4, LLR_SCALE 1, GAIN 4096,
                           LOOP_GAIN 0xFFFF: twelve four-port subframes of closed loop with 3
@@ -600,22 +596,21 @@ run by ``dv/run_tests.sh`` on this RTL passed. Subframes 1 to 6 came in at
 3,500 rms per component and subframes 7 to 12 at 4,784 to 6,000 rms, with
 peaks up to 29,990. Of the 499,872 layer points, the worst covered point lay
 0.806 LSB from its transmitted point, and one point, which the exact
-computation places 0.667 LSB off, was not covered and landed within one
-LSB. The worst exact distance per subframe was 0.236 to 0.667 LSB, every
-point lay within 0.533 LSB of the exact computation's, the CRS REs lay 93.2
-to 98.3 dB from the exact ones and the self check within 5.2·10^-11 LSB. No
+computation places 0.558 LSB off, was not covered and landed within one
+LSB. The worst exact distance per subframe was 0.202 to 0.558 LSB, every
+point lay within 0.526 LSB of the exact computation's, the CRS REs lay 93.4
+to 115.3 dB from the exact ones and the self check within 5.2·10^-11 LSB. No
 sign error was made in 3,998,976 bits, no FFT symbol saturated, every unit
-monitor agreed with the model, and the run ended at cycle 3,757,796 of its
-budget of 4,700,000 (272 s of processor time).
+monitor agreed with the model, and the run ended at cycle 3,757,798 of its
+budget of 4,700,000 (321 s of processor time).
 
 In the run of large_power_ramp on this RTL the worst covered point lay
-0.971 LSB from its transmitted point. 27 points were not covered by the
-rule, 11 of them beyond one LSB (up to 1.045 LSB, in symbols 12 and 13 of
-the four-layer open-loop subframe of 64QAM and 256QAM and of the
-three-layer subframe at PMI 8), where the exact computation places them
-0.525 to 0.629 LSB off. large_power_layers, power_layers and
-mmse_flat_points covered every point, at worst 0.731, 0.880 and 0.583 LSB
-from the transmitted points.
+0.983 LSB from its transmitted point. 19 points were not covered by the
+rule, 3 of them beyond one LSB (1.023 to 1.029 LSB, in symbol 13 of the
+four-layer open-loop subframe of 64QAM and 256QAM and of the three-layer
+subframe at PMI 8), where the exact computation places them 0.519 to 0.595
+LSB off. large_power_layers, power_layers and mmse_flat_points covered
+every point, at worst 0.657 LSB from the transmitted points.
 
 The hold tests give the carrier one subframe of two-layer closed-loop spatial
 multiplexing, so that a group has two beats. The signs of that subframe are

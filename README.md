@@ -161,7 +161,7 @@ the specification's limit.
 | 64QAM sign errors over the multipath profile at 40 dB SNR, large build, subframes with fewer layers than antennas (`large_mmse_multipath`, seed 76) | 1·10^-3 | 1.27·10^-4 (79 of 619,872) with a zero LLR counted as an error; on an earlier state of the RTL, with 20-bit bins and before the PDSCH power per port, it was 1.74·10^-4 against 1.69·10^-4 for the NumPy model on the same samples (`make stage-swap`, not run since) | `make test` (`large_mmse_multipath`), `make stage-swap` |
 | FFT SQNR, full-scale random input, worst symbol, N = 128 / 256 / 512 / 1024 / 2048 | 60 dB | 114.5 / 116.6 / 113.6 / 116.4 / 113.5 dB | `make test` (`fft_unit`) |
 | FFT SQNR of OFDM symbols, 1.4 to 20 MHz, against a double-precision DFT of the same 19-bit samples | | 112.4 dB worst (15 MHz), 110 dB required by the bench | `make test` (`fft_unit`) |
-| equalized points of a noiseless flat channel, worst point that the rule of the Equalizer, section Error budget, covers, LSB of 2^-9 | 1 LSB | 0.583 (`flat_points`, `flat_backoff`, `sparse_control`, `headroom_sfbc4`, `large_headroom_sfbc4`, every point covered), 0.657 (`power_schemes`, `mmse_flat_points`, `power_layers`, `large_power_layers`), 0.726 (`large_mmse_flat_points`), 0.731 (`large_power_schemes`), 0.806 (`large_power_full`, four-port spatial multiplexing at 3,500 to 6,000 rms, one point not covered, within 1 LSB) and 0.983 (`large_power_ramp`, whose 3 points beyond 1 LSB, at 1.029, the exact computation places 0.519 to 0.595 LSB off); no covered point beyond 1 LSB | `make test` |
+| equalized points of a noiseless flat channel, worst point that the rule of the Equalizer, section Error budget, covers, LSB of 2^-9 | 1 LSB | 0.583 (`flat_points`, `flat_backoff`, `sparse_control`, `headroom_sfbc4`, `large_headroom_sfbc4`, every point covered), 0.657 (`power_schemes`, `mmse_flat_points`, `power_layers`, `large_power_layers`), 0.726 (`large_mmse_flat_points`), 0.731 (`large_power_schemes`), 0.806 (`large_power_full`, four-port spatial multiplexing at 3,500 to 6,000 rms, one point not covered, within 1 LSB) and 0.983 (`large_power_ramp`, whose 3 points beyond 1 LSB, 1.023 to 1.029, the exact computation places 0.519 to 0.595 LSB off); no covered point beyond 1 LSB | `make test` |
 | equalized points of a noiseless flat channel on the C model, worst point that the rule of the Equalizer, section Error budget, covers (the same algorithms, computed exactly from the same 16-bit samples, place it less than half an LSB off), LSB of 2^-9 | 1 LSB | 0.583 over the transmit-diversity set (also with a 1 kHz offset), 0.971 over the spatial set (four ports and receive antennas, eight cases at eight levels from 4,482 to 1,704 rms per component, 319 points not covered), 0.880 over the `full` set (the cases of `large_power_full`, 48 subframes at 3,500 and up to 6,000 rms, 2 points not covered); no covered point beyond 1 LSB; the chain's own error against the exact computation 0.010, 0.017 and 0.065 LSB worst | `make budget`, `make budget BUDGET_CASES=spatial`, `make budget BUDGET_CASES=full` |
 | 16QAM sign errors at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | 1·10^-4 | 0 in every one of the 8 drift tests | `make test` |
 | window slips at ±20 ppm of drift with ±13.5 kHz, both builds, flat and multipath | within one sample of the drift | within one sample in 7 of the 8 drift tests; `drift_pos_multipath` ends 1.17 samples from the drift (a known issue) | `make test` |
