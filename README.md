@@ -112,7 +112,8 @@ time: lint, elab, budget-check, 114 runs of the test list with
 and 46 mutant rows killed with 6 proved or waived. The commits after it
 restructure five multipliers and accumulators without changing a result
 bit, make the point check's test of unused layers exact, and change the
-README and the documents. CI_FINAL The last run held to two cores, on commit
+README and the documents. A run on the last of them was started and had not
+ended when this README was written. The last run held to two cores, on commit
 f3c151f, took 152.4 minutes and 18,200 s (303 minutes) of processor time.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
@@ -179,7 +180,7 @@ the specification's limit.
 | setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +82.5 ps by the timing report (the SFBC sequencer's accumulator), 406,673 cells on commit a23964b, whose equalizer RTL is that of this README, timed at the equalizer's port budgets of the layout | `make synth-equalizer` |
 | setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +58.0 ps by the timing report (a Gram term of the equalizer), 729,109 cells and 77 macros, on commit b8e9949; on earlier states of this change it missed by 138.3 ps and 269.9 ps in the derotator and by 225.6 ps at the Gram stage's accumulators, each fixed in the RTL | `make gl` (its synthesis step) |
 | layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units routed with 0 DRC and setup and hold slack ≥ 0 at both corners; 11 of 12 routed netlists proved equivalent to the RTL, the interpolator's left undecided by the equivalence checker (see the table and Known issues) | `make pnr` |
-| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 2,703 s and 3,453 s of wall time side by side beside a CI run, on commit 87397c6, whose RTL is that of this README | `make gl` |
+| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 4,261 s and 4,017 s of wall time side by side beside other runs, on commit b8e9949, whose RTL is that of this README | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
 come from runs outside the per-landing CI, on the commits they name. The
