@@ -104,17 +104,14 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-On a clean clone of commit 6d72a97 and all 8 cores, shared with the
-layout, synthesis, gate-level, accuracy and throughput runs of this README,
-`.ci/run` passed in 119.7 minutes of wall time and 21,237 s of processor
-time: lint, elab, budget-check, 114 runs of the test list with
-`drift_pos_multipath` reported as its known issue, 8 search runs, 12 proofs,
-and 46 mutant rows killed with 6 proved or waived. The commits after it
-restructure five multipliers and accumulators without changing a result
-bit, make the point check's test of unused layers exact, and change the
-README and the documents. A run on the last of them was started and had not
-ended when this README was written. The last run held to two cores, on commit
-f3c151f, took 152.4 minutes and 18,200 s (303 minutes) of processor time.
+On a clean clone of commit 51f4b2d, whose RTL and tests are those of this
+README, and all 8 cores, shared with the gate-level run, `.ci/run` passed in
+49.8 minutes of wall time and 20,397 s of processor time: lint, elab,
+budget-check, 114 runs of the test list with `drift_pos_multipath` reported
+as its known issue, 8 search runs, 12 proofs, and 46 mutant rows killed
+with 6 proved or waived. The commits after it change only the README and
+`doc/verification.rst`. The last run held to two cores, on commit f3c151f,
+took 152.4 minutes and 18,200 s (303 minutes) of processor time.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage (`COVERAGE_TESTS` names a part of it, whose report then fails
