@@ -493,7 +493,7 @@ without failing it.
   two-core runner, and the runs since add `large_power_full` (about 270 to
   330 s of processor time) and the ramp removal's bench. It has not been
   run held to two cores since; on 8 cores shared with other work it took
-  354 processor-minutes. Tests added next need time taken from others.
+  340 processor-minutes on commit 51f4b2d. Tests added next need time taken from others.
 
 Not built yet, and so not claimed above: reception at bandwidths other than
 20 MHz and of TDD cells (the search finds TDD cells, and the FFT bench runs
