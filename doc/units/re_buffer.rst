@@ -133,12 +133,12 @@ smallest shift at which both parts fit 18 bits.
 The products and sums of step 1 are exact (51 and 52 bits), so the bin's
 fraction bits and the rotation are rounded once. The table entries lie
 within 2^−27 of 2^26 times the exact cosine and sine, so a component of
-the rotation with the table lies within (|x| + |y|) · 2^−27 steps of the bin
+the rotation with the table lies within (``|x| + |y|``) · 2^−27 steps of the bin
 of the exact rotation. That is 0.125 step at most, for a bin at a corner of
 the 24-bit word, and about 0.01 step at the rms magnitude of a full
 allocation. The quarter turn is exact. A CRS RE therefore lies within
-0.5 + (|x| + |y|) · 2^−27 steps of the exactly rotated bin in each
-component, and a data RE of shift s within 2^(s−1) + (|x| + |y|) · 2^−27.
+0.5 + (``|x| + |y|``) · 2^−27 steps of the exactly rotated bin in each
+component, and a data RE of shift s within 2^(s−1) + (``|x| + |y|``) · 2^−27.
 
 The REs of a full allocation have an rms magnitude A between about 314,000
 and 794,000 steps, 28.6 to 20.5 dB below the full scale of 2^23 (FFT
