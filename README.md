@@ -110,7 +110,7 @@ README, and all 8 cores, shared with the gate-level run, `.ci/run` passed in
 budget-check, 114 runs of the test list with `drift_pos_multipath` reported
 as its known issue, 8 search runs, 12 proofs, and 46 mutant rows killed
 with 6 proved or waived. The commits after it change only the README and
-`doc/verification.rst`. The last run held to two cores, on commit f3c151f,
+two documents in `doc/`. The last run held to two cores, on commit f3c151f,
 took 152.4 minutes and 18,200 s (303 minutes) of processor time.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
