@@ -29,8 +29,30 @@ module mqr_fifo #(
 
   assign s_ready = (level_reg != DEPTH[LEVEL_W-1:0]);
   assign m_valid = (level_reg != {LEVEL_W{1'b0}});
-  assign m_data  = mem[rd_ptr_reg];
   assign level   = level_reg;
+
+  // read mux. a depth that is not a power of two leaves pointer codes past
+  // the last entry, which the pointers never take; entry 0 is read there, so
+  // that the read is defined and a netlist can be proved equal to it
+  generate
+    if (DEPTH == (1 << PTR_W)) begin : g_read_whole
+      assign m_data = mem[rd_ptr_reg];
+    end else begin : g_read_part
+      reg     [WIDTH-1:0] read_data;
+      integer             entry;
+
+      always @(*) begin
+        read_data = mem[0];
+        for (entry = 1; entry < DEPTH; entry = entry + 1) begin
+          if (rd_ptr_reg == entry[PTR_W-1:0]) begin
+            read_data = mem[entry];
+          end
+        end
+      end
+
+      assign m_data = read_data;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (push) begin
