@@ -7,6 +7,8 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SIDES = ("setup", "hold")
+# 307.2 MHz in ps
+CLOCK_PERIOD = 1e6 / 307.2
 
 
 class Unreadable(Exception):
@@ -79,12 +81,18 @@ def unit_row(out_dir, unit):
             if words[3] == "none":
                 raise Unreadable(f"no timed path for {words[1]} {words[2]}")
             signoff[(words[1], words[2])] = float(words[3])
+        elif len(words) == 3 and words[0] == "clock_period" and words[1] == "clk":
+            signoff["clock_period"] = float(words[2])
         elif len(words) == 2 and words[0] in ("signal_nets", "unrouted_nets", "wiring_faults"):
             signoff[words[0]] = int(words[1])
         elif len(words) == 2 and words[0] == "drc_report":
             pass
         else:
             raise Unreadable(f"{reports / '6_signoff.rpt'}: {line!r}")
+    if "clock_period" not in signoff:
+        raise Unreadable("no clock_period line")
+    if signoff["clock_period"] > CLOCK_PERIOD:
+        faults.append(f"clock timed at {signoff['clock_period']:.1f} ps, slower than 307.2 MHz")
     for corner in CORNERS:
         for side in SIDES:
             if (corner, side) not in signoff:

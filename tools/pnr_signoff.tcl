@@ -1,7 +1,10 @@
 set signoff_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
 set channel [open $signoff_file w]
 
-# worst setup and hold slack by corner
+# the period that every path was timed at
+puts $channel [format "clock_period clk %.1f" [get_property [get_clocks clk] period]]
+
+# worst setup and hold slack by corner, over every path group
 foreach corner $::env(CORNERS) {
   foreach {side delay} {setup max hold min} {
     set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
@@ -9,6 +12,9 @@ foreach corner $::env(CORNERS) {
       puts $channel "slack $corner $side none"
     } else {
       set slack [get_property [lindex $paths 0] slack]
+      foreach path [lrange $paths 1 end] {
+        set slack [expr {min($slack, [get_property $path slack])}]
+      }
       puts $channel [format "slack %s %s %.1f" $corner $side $slack]
     }
   }
