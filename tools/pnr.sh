@@ -17,7 +17,7 @@ python3 "$root/syn/pnr_budget_check.py" >"$out_dir/budget_check.txt" 2>&1 || {
 
 # every unit instance of the top has its line in the unit list
 listed=$(awk '$1 !~ /^#/ && NF {print $1}' "$root/syn/pnr_units.txt" | sort -u)
-instanced=$(sed -n 's/^ *\(mqr_[a-z_]*\) #($/\1/p' "$root/rtl/mqr_rx.v" | sort -u)
+instanced=$(sed -n 's/^ *\(mqr_[a-z0-9_]*\) *\(#\|u_\).*$/\1/p' "$root/rtl/mqr_rx.v" | sort -u)
 missing=$(comm -13 <(echo "$listed") <(echo "$instanced"))
 if [ -z "$instanced" ] || [ -n "$missing" ]; then
   echo "syn/pnr_units.txt leaves out units of mqr_rx: ${missing:-none found}"
@@ -34,8 +34,17 @@ while read -r unit parameters; do
   fi
 done <"$root/syn/pnr_units.txt"
 
+# no folder of an earlier run is left to be read
+for unit in "${units[@]}"; do
+  rm -rf "${out_dir:?}/$unit" "$out_dir/$unit.out"
+done
+
 printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I {} sh -c \
   '"$1/tools/pnr_unit.sh" "$2" "$3/$2" $(cut -d" " -f2- "$3/$2.parameters") >"$3/$2.out" 2>&1' \
   sh "$root" {} "$out_dir"
+runs=$?
 
+# the run fails where a unit failed or was never started
 python3 "$root/tools/pnr_report.py" "$out_dir" "${units[@]}"
+report=$?
+[ "$runs" = 0 ] && [ "$report" = 0 ]

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # usage: tools/pnr_report.py OUT_DIR UNIT...
 # a unit fails on any miss, and so does a report or line that is not understood
+import hashlib
 import re
 import sys
 from pathlib import Path
@@ -49,10 +50,27 @@ def ports_without_delays(netlist_path, sdc_path):
     return [port for port in ports if port != "clk" and delays.get(port) != {"min", "max"}]
 
 
+def changed_sources(path):
+    root = Path(__file__).resolve().parent.parent
+    changed = []
+    for line in read_text(path).splitlines():
+        match = re.fullmatch(r"([0-9a-f]{64})  (\S+)", line)
+        if not match:
+            raise Unreadable(f"{path}: {line!r}")
+        source = root / match.group(2)
+        if not source.is_file() or hashlib.sha256(source.read_bytes()).hexdigest() != match.group(1):
+            changed.append(match.group(2))
+    return changed
+
+
 def unit_row(out_dir, unit):
     base = out_dir / unit
     row = {"unit": unit}
     faults = []
+
+    changed = changed_sources(base / "rtl.sha256")
+    if changed:
+        faults.append(f"sources changed since the run, such as {changed[0]}")
 
     times = {}
     for line in read_text(base / "times.txt").splitlines():
@@ -64,6 +82,8 @@ def unit_row(out_dir, unit):
         if step not in times:
             raise Unreadable(f"{base / 'times.txt'}: no {step} line")
     row["minutes"] = sum(seconds for _, seconds in times.values()) / 60
+    if times["synth"][0] != 0:
+        faults.append(f"synthesis exit {times['synth'][0]}")
     if times["flow"][0] != 0:
         faults.append(f"flow exit {times['flow'][0]}")
 
@@ -83,7 +103,8 @@ def unit_row(out_dir, unit):
             signoff[(words[1], words[2])] = float(words[3])
         elif len(words) == 3 and words[0] == "clock_period" and words[1] == "clk":
             signoff["clock_period"] = float(words[2])
-        elif len(words) == 2 and words[0] in ("signal_nets", "unrouted_nets", "wiring_faults"):
+        elif len(words) == 2 and words[0] in ("signal_nets", "unrouted_nets", "wiring_faults",
+                                              "unclocked_pins", "unconstrained_endpoints"):
             signoff[words[0]] = int(words[1])
         elif len(words) == 2 and words[0] == "drc_report":
             pass
@@ -100,11 +121,14 @@ def unit_row(out_dir, unit):
             slack = signoff[(corner, side)]
             row[f"{corner}_{side}"] = slack
             if slack < 0:
-                faults.append(f"{corner} {side} {slack:.1f} ps")
-    for key in ("signal_nets", "unrouted_nets", "wiring_faults"):
+                faults.append(f"{corner} {side} {slack} ps")
+    for key in ("signal_nets", "unrouted_nets", "wiring_faults", "unclocked_pins", "unconstrained_endpoints"):
         if key not in signoff:
             raise Unreadable(f"no {key} line")
         row[key] = signoff[key]
+    if row["unclocked_pins"] or row["unconstrained_endpoints"]:
+        faults.append(f"{row['unclocked_pins']} unclocked register pins, "
+                      f"{row['unconstrained_endpoints']} unconstrained endpoints")
     if row["signal_nets"] == 0:
         raise Unreadable("no signal nets counted")
     if row["unrouted_nets"] or row["wiring_faults"]:

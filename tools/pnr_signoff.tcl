@@ -15,9 +15,25 @@ foreach corner $::env(CORNERS) {
       foreach path [lrange $paths 1 end] {
         set slack [expr {min($slack, [get_property $path slack])}]
       }
-      puts $channel [format "slack %s %s %.1f" $corner $side $slack]
+      # full precision, because a slack of -0.04 ps written to one decimal
+      # reads as -0.0 and would pass
+      puts $channel [format "slack %s %s %.9g" $corner $side $slack]
     }
   }
+}
+
+# registers that no clock reaches and endpoints that nothing constrains,
+# whose paths the slacks above leave out
+foreach {key option pattern} {
+  unclocked_pins -no_clock {([0-9]+) unclocked}
+  unconstrained_endpoints -unconstrained_endpoints {([0-9]+) unconstrained endpoint}
+} {
+  sta::redirect_string_begin
+  check_setup -verbose $option
+  set text [sta::redirect_string_end]
+  set count 0
+  regexp $pattern $text -> count
+  puts $channel "$key $count"
 }
 
 # signal nets of two or more pins that have no wire
