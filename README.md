@@ -104,14 +104,14 @@ runs two make targets more than there are cores, so that the proofs and
 mutant rows fill the cores that the pool leaves idle. The simulations run at
 a lower priority than the proofs, whose time limits are wall-clock, and the
 mutant rows take the suite's own runs of their top-level tests as baselines.
-On a clean clone of commit 51f4b2d, whose RTL and tests are those of this
-README, and all 8 cores, shared with the gate-level run, `.ci/run` passed in
-49.8 minutes of wall time and 20,397 s of processor time: lint, elab,
-budget-check, 114 runs of the test list with `drift_pos_multipath` reported
-as its known issue, 8 search runs, 12 proofs, and 46 mutant rows killed
-with 6 proved or waived. The commits after it change only the README and
-two documents in `doc/`. The last run held to two cores, on commit f3c151f,
-took 152.4 minutes and 18,200 s (303 minutes) of processor time.
+On a clean clone of commit a251dbe, whose RTL and tests are those of this
+README, and all 8 cores, shared at first with the gate-level run, `.ci/run`
+passed in 33.9 minutes of wall time: lint, elab, budget-check, 114 runs of
+the test list with `drift_pos_multipath` reported as its known issue, 8
+search runs, 12 proofs, and 46 mutant rows killed with 6 proved or waived.
+Its processor time was not measured. The commits after it change only the
+README. The last run held to two cores, on commit f3c151f, took 152.4
+minutes and 18,200 s (303 minutes) of processor time.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
 branch coverage (`COVERAGE_TESTS` names a part of it, whose report then fails
@@ -173,11 +173,11 @@ the specification's limit.
 | formal proofs: descriptor queue with context ownership, output arbiter (unbounded); RE buffer lane reader slot, queue and last-beat rules (unbounded, 3-induction), its RE count invariants and, on them, its order and progress rules (unbounded, 1-induction), all rules also 20 cycles from reset with the real count; the RE buffer at its own ports with two antennas and contexts that change at subframe boundaries: the last flag (unbounded), the RE class, count and word of a symbol's first beat (bounded, 24 cycles, first beat covered at step 23), ascending subcarrier, one RE fewer left, no repeat and no write after an RE has left over the first four beats (bounded, 27 cycles), a complete symbol's first beat within 24 ready cycles (bounded, 36 cycles); the ramp removal's rounding, shift choice and saturation against a checker formed from the exact products (unbounded, 4-induction) | proved | proved; at the RE buffer's ports every rule but the last flag is bounded | `make formal` |
 | line and branch coverage of `rtl/` under Verilator, per unit and in total | 90 % each | 96.1 % of lines and 97.8 % of branches in total over the whole suite (86 runs of the test list and 10 search runs), every unit at 90 % or more but the equalizer (84.9 % of lines, 90.4 % of branches), all 106 cover bins hit, on commit 227df3b; the equalizer at 97.6 % of lines and 99.4 % of branches over its eight unit benches on commit f9c4f7e, with its constant functions excluded | `make coverage`, `make coverage COVERAGE_TESTS=...` |
 | deliberate one-line RTL faults (52 rows, three draws) caught | all, at most two waived | 46 caught, 3 proved equivalent by eqy and two (m04, m50) by 2-induction from reset, one waived (m52); the six caught rows of the third draw were run by `dv/mutants/run.sh` with their ids, m50 and m04 were proved by `dv/mutants/prove.sh` after its rule for a macro's write data, the scripts of the two targets, and the proofs of m01, m02 and m22 were rerun after the last change to the files they mutate | `make mutants`, `make mutants-prove` |
-| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +45.6 ps by the timing report (a cross term of the equalizer's Gram stage), 2,025,389 cells and 230 macros, on commit b8e9949, whose RTL is that of this README; on earlier states of this change it missed by 99.9 ps (the FFT's twiddle products) and then by 44.1 ps (the front end's gain products) | `make synth` |
-| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +82.5 ps by the timing report (the SFBC sequencer's accumulator), 406,673 cells on commit a23964b, whose equalizer RTL is that of this README, timed at the equalizer's port budgets of the layout | `make synth-equalizer` |
-| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +58.0 ps by the timing report (a Gram term of the equalizer), 729,109 cells and 77 macros, on commit b8e9949; on earlier states of this change it missed by 138.3 ps and 269.9 ps in the derotator and by 225.6 ps at the Gram stage's accumulators, each fixed in the RTL | `make gl` (its synthesis step) |
-| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units routed with 0 DRC and setup and hold slack ≥ 0 at both corners; 11 of 12 routed netlists proved equivalent to the RTL, the interpolator's left undecided by the equivalence checker (see the table and Known issues) | `make pnr` |
-| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 4,261 s and 4,017 s of wall time side by side beside other runs, on commit b8e9949, whose RTL is that of this README | `make gl` |
+| setup slack at the slow corner, synthesis of the large build, 307.2 MHz | ≥ 0 | +55.7 ps by the timing report (the pair term of the equalizer's Gram stage), 2,021,411 cells and 230 macros, in 225 s on a clean checkout of commit 4f75fa5, whose RTL is that of this README | `make synth` |
+| setup slack at the slow corner, synthesis of the equalizer alone with the large build's parameters, 307.2 MHz | ≥ 0 | +82.5 ps by the timing report (the SFBC sequencer's accumulator), 406,673 cells on commit a23964b, whose equalizer RTL is that of this README but for the FIFO's read mux for depths that are not a power of two, which the equalizer does not use, timed at the equalizer's port budgets of the layout | `make synth-equalizer` |
+| setup slack at the slow corner, synthesis of the small build, 307.2 MHz | ≥ 0 | +34.4 ps by the timing report (the tracking unit's CP correlation, from its store's read row), 729,060 cells and 77 macros, on commit f1266ab, whose RTL is that of this README | `make gl` (its synthesis step) |
+| layout of the small build unit by unit, 307.2 MHz, slow and fast corners | routed, no DRC, slack ≥ 0, equivalent | 12 of 12 units routed with 0 DRC, setup and hold slack ≥ 0 at both corners and no unclocked register or unconstrained endpoint, and every routed netlist proved equivalent to its RTL, in one run of `make pnr` (27.4 minutes on 8 cores) on a clean checkout of commit 4f75fa5 after `make synth` (see the table) | `make pnr` |
+| gate-level run of the synthesized small build, one subframe of SFBC and one of two-layer MMSE | same checks as at RTL | both pass from X, LLR beats equal to the RTL run's (13,200 and 26,400), the reset bench leaves every control output known; 2,478 s and 2,843 s of wall time side by side beside other runs, on commit f1266ab, whose RTL is that of this README | `make gl` |
 
 The search, synthesis, layout, throughput, accuracy and gate-level figures
 come from runs outside the per-landing CI, on the commits they name. The
@@ -189,7 +189,7 @@ the SSS detector takes one more pipeline stage, both after that run and
 before the 20-trial run.
 
 `make pnr` lays out the small build unit by unit, because the synthesized
-small build is about 593,000 cells. Each of the twelve unit instances of the
+small build is about 729,000 cells. Each of the twelve unit instances of the
 top is run at full size and with the small build's parameters
 (`syn/pnr_units.txt`), from one flow config (`syn/config.mk`) and one SDC
 (`syn/mqr_rx.sdc`). No unit is reduced. Slacks are in ps, cells are counted
@@ -207,27 +207,27 @@ runs `syn/pnr_budget_check.py` (also `make budget-check`, in `make check`),
 which fails where the two delays of a net between units add up to less than
 one period.
 
-| unit | RTL | cells | macros | WC setup | WC hold | BC setup | BC hold | DRC | routed netlist |
-|---|---|---|---|---|---|---|---|---|---|
-| `mqr_llr_arbiter` | 59115dd | 537 | 0 | 533.1 | 0.0 | 681.9 | 0.0 | 0 | equivalent |
-| `mqr_ctrl` | 59115dd | 9,004 | 0 | 188.2 | 64.1 | 325.7 | 18.2 | 0 | equivalent |
-| `mqr_tracking` | df430d0 | 28,838 | 2 | 465.0 | 46.7 | 685.7 | 12.3 | 0 | equivalent |
-| `mqr_demapper` | 59115dd | 31,416 | 0 | 294.1 | 47.0 | 617.1 | 19.2 | 0 | equivalent |
-| `mqr_frontend` | b8e9949 | 39,267 | 0 | 353.8 | 46.5 | 780.9 | 16.8 | 0 | equivalent |
-| `mqr_sss_detect` | cb6a15d | 55,719 | 2 | 633.8 | 45.1 | 1,051.7 | 11.0 | 0 | equivalent |
-| `mqr_pss_search` | 59115dd | 61,191 | 15 | 783.8 | 50.6 | 1,026.2 | 22.0 | 0 | equivalent |
-| `mqr_re_buffer` | 3f1f20b | 22,358 | 12 | 507.2 | 41.0 | 875.8 | 19.2 | 0 | equivalent |
-| `mqr_crs_est` | 3f1f20b | 62,830 | 37 | 532.5 | 45.9 | 881.8 | 7.6 | 0 | equivalent |
-| `mqr_fft` | 88f68bd | 82,596 | 9 | 303.9 | 43.3 | 640.5 | 12.5 | 0 | equivalent |
-| `mqr_interp` | b8e9949 | 188,441 | 0 | 186.0 | 41.1 | 544.1 | 14.2 | 0 | not proved (undecided) |
-| `mqr_equalizer` | b8e9949 | 162,157 | 0 | 53.2 | 42.4 | 446.3 | 16.3 | 0 | equivalent |
+| unit | cells | macros | WC setup | WC hold | BC setup | BC hold | DRC | routed netlist |
+|---|---|---|---|---|---|---|---|---|
+| `mqr_llr_arbiter` | 537 | 0 | 533.1 | 0.0 | 681.9 | 0.0 | 0 | equivalent |
+| `mqr_ctrl` | 9,004 | 0 | 188.2 | 64.1 | 325.7 | 18.2 | 0 | equivalent |
+| `mqr_tracking` | 28,838 | 2 | 465.0 | 46.7 | 685.7 | 12.3 | 0 | equivalent |
+| `mqr_demapper` | 31,416 | 0 | 294.1 | 47.0 | 617.1 | 19.2 | 0 | equivalent |
+| `mqr_frontend` | 39,267 | 0 | 353.8 | 46.5 | 780.9 | 16.8 | 0 | equivalent |
+| `mqr_sss_detect` | 55,719 | 2 | 633.8 | 45.1 | 1,051.7 | 11.0 | 0 | equivalent |
+| `mqr_pss_search` | 61,191 | 15 | 783.8 | 50.6 | 1,026.2 | 22.0 | 0 | equivalent |
+| `mqr_re_buffer` | 22,358 | 12 | 507.2 | 41.0 | 875.8 | 19.2 | 0 | equivalent |
+| `mqr_crs_est` | 62,830 | 37 | 532.5 | 45.9 | 881.8 | 7.6 | 0 | equivalent |
+| `mqr_fft` | 82,596 | 9 | 303.9 | 43.3 | 640.5 | 12.5 | 0 | equivalent |
+| `mqr_interp` | 188,256 | 0 | 140.1 | 35.1 | 504.5 | 15.2 | 0 | equivalent |
+| `mqr_equalizer` | 162,157 | 0 | 53.2 | 42.4 | 446.3 | 16.3 | 0 | equivalent |
 
-Every run read the SDC of this README. The RTL column names the commit laid
-out, whose RTL of that unit is the RTL here. The units laid out before
-cd5570c read the shared include `rtl/mqr_defs.vh` without the defines added
-to it since, which they do not use, and the RE buffer and CRS estimator
-(3f1f20b) read it with six equalizer widths that were removed since, which
-they do not use. Every unit routed with no unrouted net. The tracking unit
+Every unit was laid out in the same run of `make pnr` on commit 4f75fa5,
+whose RTL, SDC and flow config are those of this README. `make pnr` fails
+on a negative slack, an unrouted net, a DRC violation, an unclocked register
+pin or unconstrained endpoint, a clock slower than 307.2 MHz, a port without
+a minimum and a maximum delay, a failed synthesis, flow or proof, and a
+source changed since a unit's run (`tools/README.rst`). The tracking unit
 is laid out at 30 % utilization (`syn/config.mk`), because at the 40 % of
 the other units it left 582 spacing violations and shorts in front of the
 pins of its register files, and a wider halo or 25 % and 35 % did not clear
@@ -334,23 +334,20 @@ without failing it.
   RE buffer bench, which flags no wrong shift itself. m33 to m38 were added
   with the interpolator outside any draw, and four of them use faults that
   are not in the draw's operator list.
-- The interpolator has 323,588 cells in the large build alone and 184,042
+- The interpolator has 323,588 cells in the large build alone and 188,256
   in the small build's layout, because each time tap has its own
   multipliers and brackets, although one set could serve both taps over the
   four cycles of an RE, and its weights and sums carry 24 fraction bits.
   `NSYM` 11 is checked in the interpolator only by `interp_unit` against an
   estimate store of the bench, and extended CP at the top level only by
   `gating_ext_4port`. The interpolator no longer uses `s_re_est_slot`, which
-  stays on its port list. Its output FIFO of six entries draws a warning of
-  the elaboration check for a read index that could pass the array's end;
-  its pointers wrap at 5, so the index never does.
+  stays on its port list.
 - The folded solver's latency is 158 cycles in the large build and 76 in the
   small one, and its tapped delay lines are about a quarter of the large
   build's gates by the synthesis log's count.
-- Synthesis meets 307.2 MHz on both builds and on the equalizer alone, but
-  the large build keeps +45.6 ps, less than the 50 ps aimed at, at a cross
-  term of the equalizer's Gram stage. Single paths move by up to about
-  400 ps between the synthesis of a unit alone and of a whole build: the
+- Synthesis meets 307.2 MHz on both builds and on the equalizer alone, with
+  +55.7 ps in the large build and +34.4 ps in the small one. Single paths
+  move by up to about 400 ps between the synthesis of a unit alone and of a whole build: the
   derotator, the FFT's twiddle products, the front end's gain products, the
   interpolator's amplitude pieces and the Gram accumulators each missed in a
   whole build after meeting the clock alone, until the operands of their
@@ -472,13 +469,6 @@ without failing it.
   weakens its estimate. For up to 20 cycles after a change of the search
   carrier, output times of the old carrier still leave on the search stream,
   and a search started within that time could take one of them.
-- The interpolator's routed netlist is not proved equivalent to its RTL:
-  the equivalence checker stopped undecided at its wall-clock budget on the
-  layout of commit 29d73ea (1,800 s, then 5,400 s, then 5,400 s with the
-  reset named), with some 10,000 compare points open and 2,676 registers
-  that synthesis had merged without a partner, and again on the layout of
-  commit b8e9949 (3,600 s). The other eleven units are proved equivalent, and the
-  interpolator before this change (117,788 cells) was.
 - The top is not laid out. Between the units' budgets its wires and the
   busy OR get 5 % of the period (163 ps), and the clock is taken to reach
   every unit at the same time, so skew between units comes out of that 5 %
@@ -486,7 +476,12 @@ without failing it.
   unit by unit. Its units alone meet the unit budgets in synthesis only,
   with the large build's parameters: front end +260.3 ps, tracking
   +474.2 ps, FFT +215.8 ps, RE buffer +323.5 ps, CRS estimator +312.5 ps,
-  interpolator +228.0 ps and equalizer +82.5 ps.
+  interpolator +228.0 ps (before the read mux of its output FIFO) and
+  equalizer +82.5 ps. The layout's slacks are timed on the extracted
+  parasitics with coupling taken as ground, so crosstalk is not in them, and
+  the SDC sets no clock uncertainty. `make pnr` does not judge antenna
+  violations, although the global router's logs of the run on commit
+  4f75fa5 count none in every unit.
 - The CI run misses its processor budget: held to two cores, `.ci/run`
   took 303 processor-minutes and 152.4 minutes of wall time on commit
   f3c151f, against the 150 minutes aimed at and a two-hour limit of a
