@@ -8,7 +8,8 @@
 #   through both units fits one period (what is over is the top's share);
 #   on every such net, the receiver's minimum input delay is no later than
 #   the earliest change that the driver's minimum output delay lets through;
-#   a unit port on a port of the block keeps at least the block's budget.
+#   a unit port on a port of the block keeps at least the block's budget;
+#   every unit of rtl/mqr_rx.v has its line in syn/pnr_units.txt.
 import re
 import subprocess
 import sys
@@ -17,6 +18,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 SDC = ROOT / "syn" / "mqr_rx.sdc"
+UNITS = ROOT / "syn" / "pnr_units.txt"
 STUB_LIBERTY = """library (ports_only) {
   delay_model : table_lookup;
   time_unit : "1ps";
@@ -82,6 +84,11 @@ def main():
     block_ports = module_ports(top_text, "mqr_rx")
 
     faults = []
+    listed = {line.split()[0] for line in UNITS.read_text().splitlines()
+              if line.strip() and not line.startswith("#")}
+    for module in sorted({module for module, _ in connections} - listed):
+        faults.append(f"{module}: not laid out, because syn/pnr_units.txt has no line for it")
+
     budgets = {}
     with tempfile.TemporaryDirectory() as temporary:
         folder = Path(temporary)
