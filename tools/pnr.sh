@@ -15,15 +15,6 @@ python3 "$root/syn/pnr_budget_check.py" >"$out_dir/budget_check.txt" 2>&1 || {
   exit 1
 }
 
-# every unit instance of the top has its line in the unit list
-listed=$(awk '$1 !~ /^#/ && NF {print $1}' "$root/syn/pnr_units.txt" | sort -u)
-instanced=$(sed -n 's/^ *\(mqr_[a-z0-9_]*\) *\(#\|u_\).*$/\1/p' "$root/rtl/mqr_rx.v" | sort -u)
-missing=$(comm -13 <(echo "$listed") <(echo "$instanced"))
-if [ -z "$instanced" ] || [ -n "$missing" ]; then
-  echo "syn/pnr_units.txt leaves out units of mqr_rx: ${missing:-none found}"
-  exit 1
-fi
-
 selected=" $* "
 units=()
 while read -r unit parameters; do

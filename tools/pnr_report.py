@@ -8,6 +8,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SIDES = ("setup", "hold")
+COUNTS = ("signal_nets", "unrouted_nets", "wiring_faults", "unclocked_pins", "unconstrained_endpoints")
 # 307.2 MHz in ps
 CLOCK_PERIOD = 1e6 / 307.2
 
@@ -103,8 +104,7 @@ def unit_row(out_dir, unit):
             signoff[(words[1], words[2])] = float(words[3])
         elif len(words) == 3 and words[0] == "clock_period" and words[1] == "clk":
             signoff["clock_period"] = float(words[2])
-        elif len(words) == 2 and words[0] in ("signal_nets", "unrouted_nets", "wiring_faults",
-                                              "unclocked_pins", "unconstrained_endpoints"):
+        elif len(words) == 2 and words[0] in COUNTS:
             signoff[words[0]] = int(words[1])
         elif len(words) == 2 and words[0] == "drc_report":
             pass
@@ -122,7 +122,7 @@ def unit_row(out_dir, unit):
             row[f"{corner}_{side}"] = slack
             if slack < 0:
                 faults.append(f"{corner} {side} {slack} ps")
-    for key in ("signal_nets", "unrouted_nets", "wiring_faults", "unclocked_pins", "unconstrained_endpoints"):
+    for key in COUNTS:
         if key not in signoff:
             raise Unreadable(f"no {key} line")
         row[key] = signoff[key]

@@ -1,8 +1,8 @@
 set signoff_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
 set channel [open $signoff_file w]
 
-# the period that every path was timed at
-puts $channel [format "clock_period clk %.1f" [get_property [get_clocks clk] period]]
+# the period that every path was timed at, at full precision like the slacks
+puts $channel [format "clock_period clk %.9g" [get_property [get_clocks clk] period]]
 
 # worst setup and hold slack by corner, over every path group
 foreach corner $::env(CORNERS) {
@@ -16,7 +16,7 @@ foreach corner $::env(CORNERS) {
         set slack [expr {min($slack, [get_property $path slack])}]
       }
       # full precision, because a slack of -0.04 ps written to one decimal
-      # reads as -0.0 and would pass
+      # reads as -0.0 and would pass, and a period 0.04 ps too long likewise
       puts $channel [format "slack %s %s %.9g" $corner $side $slack]
     }
   }
