@@ -110,7 +110,9 @@ passed in 33.9 minutes of wall time: lint, elab, budget-check, 114 runs of
 the test list with `drift_pos_multipath` reported as its known issue, 8
 search runs, 12 proofs, and 46 mutant rows killed with 6 proved or waived.
 Its processor time was not measured. The commits after it change only the
-README. The last run held to two cores, on commit f3c151f, took 152.4
+README, the tool notes, the layout's report scripts and
+`syn/pnr_budget_check.py`, which `budget-check` runs and which passed on
+them. The last run held to two cores, on commit f3c151f, took 152.4
 minutes and 18,200 s (303 minutes) of processor time.
 
 Outside CI, `make coverage` runs the suite under Verilator with line and
@@ -205,7 +207,7 @@ output of a unit is timed between its two groups, so the twelve runs
 together time every path between units within one period. `make pnr` first
 runs `syn/pnr_budget_check.py` (also `make budget-check`, in `make check`),
 which fails where the two delays of a net between units add up to less than
-one period.
+one period, or where `syn/pnr_units.txt` leaves out a unit of the top.
 
 | unit | cells | macros | WC setup | WC hold | BC setup | BC hold | DRC | routed netlist |
 |---|---|---|---|---|---|---|---|---|
@@ -223,7 +225,12 @@ one period.
 | `mqr_equalizer` | 162,157 | 0 | 53.2 | 42.4 | 446.3 | 16.3 | 0 | equivalent |
 
 Every unit was laid out in the same run of `make pnr` on commit 4f75fa5,
-whose RTL, SDC and flow config are those of this README. `make pnr` fails
+whose RTL, SDC and flow config are those of this README. The layout flow
+was not run again after its scripts changed since: the clock period is now
+written at full precision like the slacks, and the check that the unit list
+covers every unit moved from `tools/pnr.sh` into
+`syn/pnr_budget_check.py`. The arbiter's layout ran through the changed
+scripts and passed. `make pnr` fails
 on a negative slack, an unrouted net, a DRC violation, an unclocked register
 pin or unconstrained endpoint, a clock slower than 307.2 MHz, a port without
 a minimum and a maximum delay, a failed synthesis, flow or proof, and a
